@@ -1,0 +1,18 @@
+// =============================================================================
+// sk_job_if.sv : job token handoff between pipeline stages
+// =============================================================================
+interface sk_job_if (
+    input logic clk,
+    input logic rst_n
+);
+  import sk_pkg::*;
+
+  logic valid;
+  logic ready;
+  job_t job;
+
+  modport src(output valid, output job, input ready);
+  modport dst(input valid, input job, output ready);
+  modport mon(input valid, input job, input ready);
+
+endinterface
