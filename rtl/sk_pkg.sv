@@ -207,6 +207,7 @@ package sk_pkg;
     logic               store;
     logic               app_bank;
     logic [ROW_W-1:0]   rows;
+    logic               hd_valid;
     logic               hd_buf;
     logic [ITER_W-1:0]  iter_cap;
     logic [ITER_W-1:0]  iters;
