@@ -1,0 +1,289 @@
+// =============================================================================
+// sk_out_stage.sv : hard-decision buffers, output stream and CRC check
+// =============================================================================
+module sk_out_stage
+  import sk_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+
+    sk_hd_if.output_stage           hd,
+    sk_job_if.dst                   job_in,
+    sk_job_if.src                   job_out,
+
+    output logic                    m_hd_tvalid,
+    input  logic                    m_hd_tready,
+    output logic [OUT_DATA_W-1:0]   m_hd_tdata,
+    output logic                    m_hd_tlast,
+    output logic [OUT_USER_W-1:0]   m_hd_tuser,
+
+    output logic                    busy
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam int HD_DEPTH   = 2 * KB_MAX;
+  localparam int HD_ADDR_W  = $clog2(HD_DEPTH);
+  localparam int ACC_W      = OUT_DATA_W + LANES;
+  localparam int CNT_W      = $clog2(ACC_W + 1);
+  localparam int CRC_W      = 24;
+  localparam int SETTLE     = 4;
+
+  // A job is accepted a few cycles after its last hard-decision write can still
+  // be in the inverse shifter, so its first column read waits SETTLE cycles.
+
+  localparam logic [CRC_W-1:0] POLY_24A = 24'h864CFB;
+  localparam logic [CRC_W-1:0] POLY_24B = 24'h800063;
+  localparam logic [CRC_W-1:0] POLY_16  = 24'h001021;
+
+  typedef enum logic [2:0] {
+    S_IDLE,
+    S_SETTLE,
+    S_PACK,
+    S_MERGE,
+    S_DRAIN,
+    S_HANDOFF
+  } state_e;
+
+  // ===========================================================================
+  // Buffer reservation
+  // ===========================================================================
+  logic [1:0] reserved;
+  logic       release_valid;
+  logic       release_buf;
+
+  assign hd.free = ~reserved;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserved <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (hd.claim && hd.claim_buf == b[0]) begin
+          reserved[b] <= 1'b1;
+        end else if (release_valid && release_buf == b[0]) begin
+          reserved[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Hard-decision store
+  // ===========================================================================
+  logic                  rd_en;
+  logic [HD_ADDR_W-1:0]  rd_addr;
+  logic [LANES-1:0]      rd_data;
+  logic [HD_ADDR_W-1:0]  wr_addr;
+
+  assign wr_addr = hd.buf_sel ? HD_ADDR_W'(KB_MAX) + HD_ADDR_W'(hd.col) : HD_ADDR_W'(hd.col);
+
+  sk_ram_1r1w #(
+      .DEPTH(HD_DEPTH),
+      .WIDTH(LANES)
+  ) u_store (
+      .clk  (clk),
+      .re   (rd_en),
+      .raddr(rd_addr),
+      .rdata(rd_data),
+      .we   (hd.valid),
+      .waddr(wr_addr),
+      .wdata(hd.bits)
+  );
+
+  // ===========================================================================
+  // Packing state
+  // ===========================================================================
+  state_e                state;
+  job_t                  job;
+  logic [ACC_W-1:0]      acc;
+  logic [CNT_W-1:0]      cnt;
+  logic [KP_W-1:0]       load_left;
+  logic [COL_W-1:0]      col_next;
+  logic [2:0]            settle_count;
+  logic [CRC_W-1:0]      crc;
+  logic [ZC_W-1:0]       col_bits;
+  logic [LANES-1:0]      col_mask;
+  logic [ACC_W-1:0]      merged;
+
+  // output register
+  logic                  o_valid;
+  logic [OUT_DATA_W-1:0] o_data;
+  logic                  o_last;
+  logic [OUT_USER_W-1:0] o_user;
+
+  logic                  beat_avail;
+  logic                  beat_last;
+  logic                  beat_take;
+  logic [CRC_W-1:0]      crc_next;
+  status_t               final_status;
+
+  // ===========================================================================
+  // CRC over one beat, first bit in bit 0
+  // ===========================================================================
+  function automatic logic [CRC_W-1:0] crc_beat(input logic [CRC_W-1:0] state_in,
+                                                input logic [OUT_DATA_W-1:0] data,
+                                                input logic [1:0] crc_type);
+    logic [CRC_W-1:0] value;
+    logic [CRC_W-1:0] poly;
+    logic             feedback;
+    logic [4:0]       top;
+    value = state_in;
+    poly  = (crc_type == CRC_24A) ? POLY_24A : (crc_type == CRC_24B) ? POLY_24B : POLY_16;
+    top   = (crc_type == CRC_16) ? 15 : 23;
+    for (int i = 0; i < OUT_DATA_W; i++) begin
+      feedback = value[top] ^ data[i];
+      value    = value << 1;
+      if (crc_type == CRC_16) begin
+        value[CRC_W-1:16] = '0;
+      end
+      if (feedback) begin
+        value = value ^ poly;
+      end
+    end
+    return value;
+  endfunction
+
+  // ===========================================================================
+  // Beat formation
+  // ===========================================================================
+  assign col_bits = (load_left < KP_W'(job.desc.zc)) ? ZC_W'(load_left) : job.desc.zc;
+
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      col_mask[i] = (i < int'(col_bits));
+    end
+  end
+
+  assign merged       = acc | (ACC_W'(rd_data & col_mask) << cnt);
+
+  assign beat_avail   = (state == S_PACK)
+                        && ((cnt >= CNT_W'(OUT_DATA_W)) || (load_left == '0 && cnt != '0));
+  assign beat_last    = (load_left == '0) && (cnt <= CNT_W'(OUT_DATA_W));
+  assign beat_take    = beat_avail && (!o_valid || m_hd_tready);
+  assign crc_next     = crc_beat(crc, acc[OUT_DATA_W-1:0], job.desc.crc_type);
+
+  always_comb begin
+    final_status = job.status;
+    if (job.desc.crc_type != CRC_NONE && crc_next != '0) begin
+      final_status.flags[FL_CRC_FAIL] = 1'b1;
+    end
+  end
+
+  assign rd_en   = (state == S_PACK) && !beat_avail && (load_left != '0);
+  assign rd_addr = job.hd_buf ? HD_ADDR_W'(KB_MAX) + HD_ADDR_W'(col_next)
+                              : HD_ADDR_W'(col_next);
+
+  // ===========================================================================
+  // Control
+  // ===========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state        <= S_IDLE;
+      job          <= '0;
+      acc          <= '0;
+      cnt          <= '0;
+      load_left    <= '0;
+      col_next     <= '0;
+      settle_count <= '0;
+      crc          <= '0;
+    end else begin
+      case (state)
+        S_IDLE: begin
+          if (job_in.valid) begin
+            job          <= job_in.job;
+            acc          <= '0;
+            cnt          <= '0;
+            load_left    <= job_in.job.kprime;
+            col_next     <= '0;
+            crc          <= '0;
+            settle_count <= '0;
+            state        <= (job_in.job.status.code == ST_DECODED) ? S_SETTLE : S_HANDOFF;
+          end
+        end
+
+        S_SETTLE: begin
+          settle_count <= settle_count + 3'd1;
+          if (settle_count == 3'(SETTLE - 1)) begin
+            state <= S_PACK;
+          end
+        end
+
+        S_PACK: begin
+          if (beat_take) begin
+            acc <= acc >> OUT_DATA_W;
+            cnt <= (cnt >= CNT_W'(OUT_DATA_W)) ? cnt - CNT_W'(OUT_DATA_W) : '0;
+            crc <= crc_next;
+            if (beat_last) begin
+              job.status <= final_status;
+              state      <= S_DRAIN;
+            end
+          end else if (rd_en) begin
+            state <= S_MERGE;
+          end
+        end
+
+        S_MERGE: begin
+          acc       <= merged;
+          cnt       <= cnt + CNT_W'(col_bits);
+          load_left <= load_left - KP_W'(col_bits);
+          col_next  <= col_next + COL_W'(1);
+          state     <= S_PACK;
+        end
+
+        // wait for the last beat to leave the output register
+        S_DRAIN: begin
+          if (!o_valid || m_hd_tready) begin
+            state <= S_HANDOFF;
+          end
+        end
+
+        S_HANDOFF: begin
+          if (job_out.ready) begin
+            state <= S_IDLE;
+          end
+        end
+
+        default: state <= S_IDLE;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Output register
+  // ===========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      o_valid <= 1'b0;
+      o_data  <= '0;
+      o_last  <= 1'b0;
+      o_user  <= '0;
+    end else if (beat_take) begin
+      o_valid <= 1'b1;
+      o_data  <= acc[OUT_DATA_W-1:0];
+      o_last  <= beat_last;
+      o_user  <= {beat_last ? final_status : status_t'('0), job.desc.job_id};
+    end else if (m_hd_tready) begin
+      o_valid <= 1'b0;
+    end
+  end
+
+  assign m_hd_tvalid = o_valid;
+  assign m_hd_tdata  = o_data;
+  assign m_hd_tlast  = o_last;
+  assign m_hd_tuser  = o_user;
+
+  // ===========================================================================
+  // Handoff and release
+  // ===========================================================================
+  assign job_in.ready  = (state == S_IDLE);
+  assign job_out.valid = (state == S_HANDOFF);
+  assign job_out.job   = job;
+
+  assign release_valid = (state == S_HANDOFF) && job_out.ready && job.hd_valid;
+  assign release_buf   = job.hd_buf;
+
+  assign busy          = (state != S_IDLE) || o_valid;
+
+endmodule
