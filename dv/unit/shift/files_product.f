@@ -1,0 +1,6 @@
+rtl/cfg/sk_cfg_product.sv
+rtl/sk_pkg.sv
+rtl/dec/sk_cyclic_shift.sv
+rtl/dec/sk_cyclic_shift_chk.sv
+rtl/dec/sk_cyclic_shift_bind.sv
+dv/unit/shift/tb_shift.sv
