@@ -1,0 +1,858 @@
+..
+   ============================================================================
+   interface.rst : ports, registers, memory formats and protocols
+   ============================================================================
+
+=====================================
+Skerryn-LDPC Interface Specification
+=====================================
+
+1. Design
+=========
+
+Skerryn-LDPC decodes 5G NR PUSCH LDPC codeblocks. A host posts 64-byte job
+descriptors in a ring in DRAM and rings a doorbell register. For every job the
+block takes one packet of signed 8-bit LLRs from the demapper stream, undoes
+the bit interleaving and rate matching, combines the values with the job's
+soft buffer in DRAM, decodes with a layered offset min-sum decoder, sends the
+hard decisions of the information bits on the output stream and writes a
+32-byte completion record to a second ring. Every job produces exactly one
+completion record, in descriptor order. Only a job with status DECODED sends an
+output packet.
+
+Both base graphs and every lifting size up to the build's largest are
+supported. The two builds differ only in the parameters below.
+
+============  ==========  =========  ==========================================
+Parameter     Product     Layout     Meaning
+============  ==========  =========  ==========================================
+LANES         384         32         decoder lanes
+ZC_MAX        384         32         largest lifting size accepted
+E_MAX         32,768      4,096      largest rate-matched length E
+============  ==========  =========  ==========================================
+
+The numeric formats, rate recovery and decoder update are specified in the
+Skerryn-LDPC Numerics Specification. The decode time in cycles and its tables
+are specified in the Skerryn-LDPC Timing Specification.
+
+2. Ports
+========
+
+The top level ``sk_ldpc_top`` has the flat ports below. Every input is
+sampled, and every output changes, on the rising edge of ``clk``.
+
+=====================  =====  =====  ==========================================
+Port                   Dir    Width  Description
+=====================  =====  =====  ==========================================
+clk                    in     1      clock, 400 MHz (2,500 ps period)
+rst_n                  in     1      synchronous reset, active low
+apb_psel               in     1      APB4 select
+apb_penable            in     1      APB4 enable
+apb_pwrite             in     1      APB4 write
+apb_paddr              in     12     byte address
+apb_pwdata             in     32     write data
+apb_pstrb              in     4      byte strobes of a write
+apb_pprot              in     3      ignored
+apb_pready             out    1      1 outside reset, 0 in reset
+apb_prdata             out    32     read data
+apb_pslverr            out    1      transfer error (section 5)
+m_axi_awvalid          out    1      AXI4 write address channel
+m_axi_awready          in     1
+m_axi_awid             out    4
+m_axi_awaddr           out    40
+m_axi_awlen            out    8
+m_axi_awsize           out    3      always 5 (32 bytes)
+m_axi_awburst          out    2      always INCR (01)
+m_axi_awcache          out    4      always 0011
+m_axi_awprot           out    3      always 000
+m_axi_wvalid           out    1      AXI4 write data channel
+m_axi_wready           in     1
+m_axi_wdata            out    256
+m_axi_wstrb            out    32     always all ones
+m_axi_wlast            out    1
+m_axi_bvalid           in     1      AXI4 write response channel
+m_axi_bready           out    1
+m_axi_bid              in     4
+m_axi_bresp            in     2
+m_axi_arvalid          out    1      AXI4 read address channel
+m_axi_arready          in     1
+m_axi_arid             out    4
+m_axi_araddr           out    40
+m_axi_arlen            out    8
+m_axi_arsize           out    3      always 5 (32 bytes)
+m_axi_arburst          out    2      always INCR (01)
+m_axi_arcache          out    4      always 0011
+m_axi_arprot           out    3      always 000
+m_axi_rvalid           in     1      AXI4 read data channel
+m_axi_rready           out    1
+m_axi_rid              in     4
+m_axi_rdata            in     256
+m_axi_rresp            in     2
+m_axi_rlast            in     1
+s_llr_tvalid           in     1      LLR stream (section 9)
+s_llr_tready           out    1
+s_llr_tdata            in     256    32 signed 8-bit LLRs
+s_llr_tid              in     16     job ID
+s_llr_tlast            in     1      last beat of a packet
+time_value             in     64     frame timer value
+time_load              in     1      load strobe for time_value
+m_hd_tvalid            out    1      hard-decision stream (section 12)
+m_hd_tready            in     1
+m_hd_tdata             out    64     64 information bits
+m_hd_tlast             out    1      last beat of a codeblock
+m_hd_tuser             out    32     job ID and final status
+irq                    out    1      level interrupt (section 14)
+=====================  =====  =====  ==========================================
+
+The AXI manager uses one ID per requester, as listed below. Read and write
+addresses are arbitrated round-robin. Write data follows the order of the write
+addresses, and responses are routed by ID. Every burst is INCR with 32-byte
+beats and never crosses a 4 KiB boundary.
+
+====  ===============================  ==========================================
+ID    Requester                        Traffic
+====  ===============================  ==========================================
+0     descriptor reader                reads of 2 beats
+1     offset loader                    reads of up to 16 beats
+2     soft-buffer DMA                  reads and writes of up to 16 beats
+3     completion writer                writes of 1 beat
+====  ===============================  ==========================================
+
+3. Clock, Reset and Time Base
+=============================
+
+3.1 Clock and reset
+-------------------
+
+The block has one clock, ``clk``, and one synchronous active-low reset,
+``rst_n``, which resets the whole block. A cycle in which ``rst_n`` is low is a
+reset cycle. In every reset cycle all valid and ready outputs (``apb_pready``,
+``m_axi_*valid``, ``m_axi_*ready``, ``s_llr_tready``, ``m_hd_tvalid``) and
+``irq`` are low, so no port accepts or offers a transfer.
+
+At the end of a reset cycle all state returns to its reset value. This covers
+the registers of section 4, the descriptor queue, the job stages, the
+deinterleave stores' ownership, the soft-buffer ordering table, the offset bank
+valid bits, the hard-decision buffers, every counter and the time counter.
+Queued jobs are dropped without a completion record, and a partly sent output
+packet is abandoned without TLAST.
+
+Outstanding AXI transactions are abandoned. A response that arrives after reset
+for a transaction issued before it would be taken for a new transaction, so
+the AXI interconnect and the memory behind it must be reset together with the
+block. The demapper stream source and the output sink are expected to restart
+their packets after a reset.
+
+In the first cycle with ``rst_n`` high every port works normally and every
+register reads its reset value. An APB access phase in that cycle completes
+(``apb_pready`` is 1).
+
+For a clean stop the host clears CTRL.enable and waits for STATUS.idle before
+it asserts reset. STATUS.idle holds when no descriptor is queued or being
+fetched, no job is in any stage, no offset load is running or waiting and no
+AXI transaction is outstanding. After a clean stop every soft-buffer write-back
+has finished.
+
+After a reset that was not preceded by a clean stop, a soft buffer whose job
+had no completion record holds either its previous contents or a pending
+header, which the next job rejects (section 10.4).
+
+3.2 Time base
+-------------
+
+A 64-bit counter supplies the time. Let time(c) be its value in cycle c. It is
+0 in the first cycle after reset. If ``time_load`` is high in cycle c, then
+time(c + 1) equals ``time_value`` of cycle c. Otherwise time(c + 1) equals
+time(c) + 1, wrapping at 2\ :sup:`64`. ``time_load`` is ignored in reset
+cycles. Deadlines are unsigned 64-bit times, and every comparison with a
+deadline is made without wrap-around.
+
+4. Registers
+============
+
+4.1 Register map
+----------------
+
+The registers below are 32 bits wide at the byte addresses shown. Access types
+are RO (read only), RW (read and write), W1C (write 1 to clear) and W1S (write
+1 to start an action, self-clearing, reads 0).
+
+=======  =================  ======  ===========  ===================================
+Address  Name               Access  Reset        Description
+=======  =================  ======  ===========  ===================================
+0x000    ID                 RO      0x534B4C44   block identifier ("SKLD")
+0x004    CONFIG             RO      build        build parameters
+0x008    CTRL               RW/W1S  0x00000000   enable and ring reset
+0x00C    STATUS             RO      0x00000001   idle, fatal and offset bank state
+0x010    INT_STATUS         W1C     0x00000000   interrupt causes
+0x014    INT_ENABLE         RW      0x00000000   interrupt enables
+0x020    DRING_BASE_LO      RW      0x00000000   descriptor ring address [31:0]
+0x024    DRING_BASE_HI      RW      0x00000000   descriptor ring address [39:32]
+0x028    DRING_SIZE         RW      0x00000000   descriptor ring entries
+0x02C    DRING_TAIL         RW      0x00000000   next entry the host writes
+0x030    DRING_HEAD         RO      0x00000000   next entry the block fetches
+0x040    CRING_BASE_LO      RW      0x00000000   completion ring address [31:0]
+0x044    CRING_BASE_HI      RW      0x00000000   completion ring address [39:32]
+0x048    CRING_SIZE         RW      0x00000000   completion ring entries
+0x04C    CRING_HEAD         RW      0x00000000   next entry the host reads
+0x050    CRING_TAIL         RO      0x00000000   next entry the block writes
+0x060    OFS_ADDR_LO        RW      0x00000000   offset image address [31:0]
+0x064    OFS_ADDR_HI        RW      0x00000000   offset image address [39:32]
+0x068    OFS_CRC            RW      0x00000000   expected CRC-32 of the image
+0x06C    OFS_CTRL           RW/W1S  0x00000000   offset load start and bank
+0x070    NODATA_TIMEOUT     RW      0x00000000   no-data timeout in cycles
+0x080    STRAY_COUNT        RO      0x00000000   stray packets drained
+0x084    JOB_COUNT          RO      0x00000000   completion records written
+0x088    TIME_LO            RO      0x00000000   time counter [31:0]
+0x08C    TIME_HI            RO      0x00000000   time counter [63:32]
+=======  =================  ======  ===========  ===================================
+
+Every other address in the 4 KiB space is unmapped. Bits not listed in the
+field tables below are reserved, read 0 and ignore writes.
+
+4.2 CONFIG
+----------
+
+CONFIG reports the build parameters. It reads 0x00F60180 in the product build
+and 0x00C08020 in the layout build.
+
+=======  ===========  ======  ===============================================
+Bits     Field        Access  Description
+=======  ===========  ======  ===============================================
+9:0      lanes        RO      LANES
+19:10    zc_max       RO      ZC_MAX
+24:20    e_max_log2   RO      E_MAX is 2 to this power
+=======  ===========  ======  ===============================================
+
+4.3 CTRL
+--------
+
+CTRL enables descriptor fetching and resets the ring pointers.
+
+=====  ===========  ======  =====  ============================================
+Bit    Field        Access  Reset  Description
+=====  ===========  ======  =====  ============================================
+0      enable       RW      0      1 lets the block fetch descriptors
+1      ring_reset   W1S     0      clears the four ring pointers (see below)
+=====  ===========  ======  =====  ============================================
+
+Clearing enable stops the fetching of new descriptors. A descriptor read
+already issued completes and its job runs to the end. Jobs already queued
+still need their packets or the no-data timeout.
+
+A 1 written to ring_reset while STATUS.idle is 1 sets DRING_TAIL, DRING_HEAD,
+CRING_HEAD and CRING_TAIL to 0 and clears STATUS.fatal_desc and
+STATUS.fatal_cpl. While STATUS.idle is 0 the write has no effect on the
+pointers. A write of 1 to both bits performs the ring reset first.
+
+4.4 STATUS
+----------
+
+STATUS is read only.
+
+=====  ============  =====  ====================================================
+Bit    Field         Reset  Description
+=====  ============  =====  ====================================================
+0      idle          1      nothing queued, running or outstanding (section 3.1)
+1      fatal         0      fatal_desc or fatal_cpl
+2      ofs_busy      0      an offset load is waiting or running
+4      bank0_valid   0      offset bank 0 holds an image with a matching CRC
+5      bank1_valid   0      offset bank 1 holds an image with a matching CRC
+8      fatal_desc    0      a descriptor read had an error response
+9      fatal_cpl     0      a completion record write had an error response
+=====  ============  =====  ====================================================
+
+4.5 INT_STATUS and INT_ENABLE
+-----------------------------
+
+INT_STATUS holds the interrupt causes below. A bit is set by the event and
+cleared by writing 1 to it. If the event and the clearing write fall in the
+same cycle, the bit stays set. INT_ENABLE has the same layout, with RW bits
+that reset to 0.
+
+=====  ============  ======  ====================================================
+Bit    Field         Access  Set when
+=====  ============  ======  ====================================================
+0      completion    W1C     a completion record's write response arrives
+1      fatal         W1C     STATUS.fatal_desc or STATUS.fatal_cpl is set
+2      ofs_done      W1C     an offset load ends, with either CRC result
+3      stray         W1C     a stray packet is drained
+=====  ============  ======  ====================================================
+
+4.6 Ring registers
+------------------
+
+The ring registers have the fields below. The pointers count entries, not
+bytes. Entry i of the descriptor ring is at DRING_BASE + 64 i, and entry i of
+the completion ring is at CRING_BASE + 32 i.
+
+================  =======  ======  ============================================
+Register          Bits     Access  Description
+================  =======  ======  ============================================
+DRING_BASE_LO     31:6     RW      ring address bits 31:6 (bits 5:0 read 0)
+DRING_BASE_HI     7:0      RW      ring address bits 39:32
+DRING_SIZE        15:0     RW      number of entries
+DRING_TAIL        15:0     RW      written by the host after new descriptors
+DRING_HEAD        15:0     RO      advanced by the block after each fetch
+CRING_BASE_LO     31:5     RW      ring address bits 31:5 (bits 4:0 read 0)
+CRING_BASE_HI     7:0      RW      ring address bits 39:32
+CRING_SIZE        15:0     RW      number of entries
+CRING_HEAD        15:0     RW      written by the host after reading records
+CRING_TAIL        15:0     RO      advanced by the block after each record
+================  =======  ======  ============================================
+
+A ring with a SIZE below 2 is disabled. A ring of SIZE n holds at most n - 1
+entries, and the pointers wrap from n - 1 to 0. The host must write TAIL and
+CRING_HEAD values below the ring size. Larger values are not checked, and the
+resulting accesses are undefined.
+
+4.7 Offset loader registers
+---------------------------
+
+The offset loader is programmed with the registers below. OFS_ADDR and OFS_CRC
+are sampled when a load starts.
+
+==============  =======  ======  ==============================================
+Register        Bits     Access  Description
+==============  =======  ======  ==============================================
+OFS_ADDR_LO     31:5     RW      image address bits 31:5 (bits 4:0 read 0)
+OFS_ADDR_HI     7:0      RW      image address bits 39:32
+OFS_CRC         31:0     RW      expected CRC-32 of the 5,152-byte image
+OFS_CTRL        0        W1S     start a load
+OFS_CTRL        4        RW      bank to load (0 or 1)
+==============  =======  ======  ==============================================
+
+A start written while STATUS.ofs_busy is 1 is ignored. A write of 1 to start
+together with a new bank value loads the new bank.
+
+4.8 Counters and time
+---------------------
+
+The counters below are 32 bits wide and wrap. TIME_LO returns time[31:0] of
+the access cycle and copies time[63:32] of the same cycle to a holding
+register, which TIME_HI returns. A TIME_HI read without a preceding TIME_LO read
+returns the holding register as it stands (0 after reset).
+
+================  ======  =====================================================
+Register          Access  Description
+================  ======  =====================================================
+NODATA_TIMEOUT    RW      no-data timeout in cycles, 0 disables it (section 9.3)
+STRAY_COUNT       RO      +1 for every stray packet drained
+JOB_COUNT         RO      +1 for every completion record written without error
+TIME_LO           RO      time counter bits 31:0
+TIME_HI           RO      time counter bits 63:32, as held by the TIME_LO read
+================  ======  =====================================================
+
+5. APB Behaviour
+================
+
+The APB4 port has no wait states. Outside reset ``apb_pready`` is 1, so every
+transfer takes a setup cycle and one access cycle. A write takes effect at the
+end of its access cycle, and a read returns the register value of its access
+cycle. ``apb_paddr[1:0]`` is ignored. A write updates only the bytes whose
+``apb_pstrb`` bit is set, and for W1C and W1S bits a byte whose strobe is low
+writes nothing. ``apb_pstrb`` is ignored on reads.
+
+``apb_pslverr`` is 1 in the access cycle of the transfers below, and is 0
+otherwise. A transfer with an error changes no state, and a read with an error
+returns 0.
+
+=================================================  ===============================
+Transfer                                           Result
+=================================================  ===============================
+read or write of an unmapped address               PSLVERR, read data 0
+write to ID, CONFIG, STATUS, DRING_HEAD,           PSLVERR, no effect
+CRING_TAIL, STRAY_COUNT, JOB_COUNT, TIME_LO or
+TIME_HI
+write to DRING_BASE_LO/HI, DRING_SIZE,             PSLVERR, no effect
+CRING_BASE_LO/HI or CRING_SIZE while STATUS.idle
+is 0
+any other transfer                                 completes normally
+=================================================  ===============================
+
+6. Job Descriptor
+=================
+
+6.1 Descriptor ring
+-------------------
+
+The host writes descriptors into the ring and then writes DRING_TAIL. While
+CTRL.enable is 1, DRING_SIZE is at least 2, STATUS.fatal is 0 and DRING_HEAD
+differs from DRING_TAIL, the block reads the descriptor at DRING_HEAD with one
+2-beat burst (ID 0) into a queue of four entries. DRING_HEAD advances when both
+beats have arrived with OKAY, so the host may reuse an entry once DRING_HEAD
+has passed it. A job keeps its queue entry until its completion record has
+been written.
+
+If a descriptor read returns an error response, the descriptor is dropped,
+DRING_HEAD stays on it, STATUS.fatal_desc and INT_STATUS.fatal are set and no
+further descriptor is fetched. Jobs already queued run to the end.
+
+6.2 Descriptor layout
+---------------------
+
+A descriptor is 64 bytes, little-endian, in 16 words dw0 to dw15 (dw n holds
+bytes 4n to 4n + 3). Its fields are listed below. Every bit not listed is
+reserved, must be written 0 and is ignored.
+
+=====  ======  ===========  ======================================================
+Word   Bits    Field        Description
+=====  ======  ===========  ======================================================
+dw0    15:0    job_id       job ID, matched against the stream TID
+dw0    16      bg           base graph, 0 = BG1, 1 = BG2
+dw0    17      new_data     1 = first transmission, old soft buffer not read
+dw0    18      et_enable    1 = early termination enabled
+dw0    21:20   crc_type     0 none, 1 CRC24A, 2 CRC24B, 3 CRC16
+dw0    27:24   qm           bits per symbol Qm
+dw0    29:28   rv           redundancy version 0 to 3
+dw0    31      ofs_bank     offset bank 0 or 1
+dw1    8:0     zc           lifting size Zc
+dw1    31:16   filler       filler count F
+dw2    15:0    e            rate-matched length E
+dw3    15:0    ncb          circular-buffer length Ncb
+dw4    5:0     min_iter     minimum iterations
+dw4    13:8    max_iter     maximum iterations
+dw4    23:16   llr_scale    LLR scale, unsigned, 16 = 1.0
+dw6    31:0    sb_addr      soft-buffer address bits 31:0
+dw7    7:0     sb_addr      soft-buffer address bits 39:32
+dw8    31:0    deadline     deadline bits 31:0
+dw9    31:0    deadline     deadline bits 63:32
+=====  ======  ===========  ======================================================
+
+6.3 Validity rules
+------------------
+
+With K = 22 Zc and N = 66 Zc for BG1, and K = 10 Zc and N = 50 Zc for BG2, a
+descriptor is valid when every rule below holds. A descriptor that breaks any
+of them ends with status INVALID (section 13).
+
+=============  ==============================================================
+Field          Rule
+=============  ==============================================================
+zc             one of the 51 lifting sizes of 3GPP TS 38.212, Table 5.3.2-1,
+               and at most ZC_MAX
+qm             1, 2, 4, 6 or 8
+e              1 to E_MAX, and a multiple of qm
+ncb            K - 2 Zc < ncb <= N
+filler         filler < K - 2 Zc
+min_iter       1 <= min_iter <= max_iter
+max_iter       max_iter <= 32
+sb_addr        bits 8:0 are 0 (512-byte aligned)
+=============  ==============================================================
+
+Every value of bg, new_data, et_enable, crc_type, rv, ofs_bank, llr_scale and
+deadline is valid. Job IDs need not be unique. Soft buffers of different jobs
+must either have the same address or not overlap.
+
+7. Completion Record
+====================
+
+For every job the block writes one 32-byte record (ID 3) to the completion ring
+entry CRING_TAIL, in descriptor order. The write waits while the ring is full
+(CRING_TAIL + 1 equals CRING_HEAD modulo CRING_SIZE) and until every
+soft-buffer write of the job has its response. When the record's write response
+arrives with OKAY, CRING_TAIL advances, JOB_COUNT increments and
+INT_STATUS.completion is set. The record layout is given below.
+
+=======  ======  ===========  =====================================================
+Word     Bits    Field        Description
+=======  ======  ===========  =====================================================
+dw0      15:0    job_id       from the descriptor
+dw0      31:16   status       16-bit status (section 13)
+dw1      5:0     iters        iterations run
+dw1      13:8    iter_cap     iteration cap computed at decode start
+dw1      21:16   rows         active row count R
+dw1      24      bg           from the descriptor
+dw2      15:0    ring_index   descriptor ring entry of the job
+dw4-5    63:0    t_start      time at decode start
+dw6-7    63:0    t_finish     time in the finish cycle
+=======  ======  ===========  =====================================================
+
+All other bits are 0. The fields that depend on how far the job went are set
+as follows.
+
+==============  =====  ========  ====  ====================  ====================
+Status          iters  iter_cap  rows  t_start               t_finish
+==============  =====  ========  ====  ====================  ====================
+DECODED         k      cap       R     time(t_s)             time(t_s + T)
+DEADLINE_SKIP   0      cap       R     time(t_s)             time(t_s)
+BANK_INVALID    0      0         R     time(t_s)             time(t_s)
+other           0      0         0     0                     0
+==============  =====  ========  ====  ====================  ====================
+
+Here t_s is the cycle in which the decode control takes the job, k the number
+of iterations run, cap the iteration cap of section 11 and T the decode time
+after k iterations of the Skerryn-LDPC Timing Specification.
+
+If a record write returns an error response, STATUS.fatal_cpl and
+INT_STATUS.fatal are set and CRING_TAIL stays. Later jobs run to the end and
+leave without a record, and no further descriptor is fetched.
+
+8. Offset Tables
+================
+
+8.1 Banks and loading
+---------------------
+
+Two resident offset banks hold a 4-bit offset for every edge of both base
+graphs and iterations 1 to 20. Iteration k above 20 uses the entries of
+iteration 20.
+
+A load starts with a 1 written to OFS_CTRL.start. STATUS.ofs_busy rises in the
+next cycle and the valid bit of the target bank is cleared. If a running decode
+uses the target bank, the load waits until that decode ends. The loader then
+reads the 161-beat image from OFS_ADDR (ID 1) in bursts of at most 16 beats,
+computes its CRC-32 and compares it with OFS_CRC. On a match the bank's valid
+bit is set. On a mismatch, or on any read error response, the bank stays
+invalid. At the end STATUS.ofs_busy falls and INT_STATUS.ofs_done is set.
+
+8.2 Image layout
+----------------
+
+The image holds BG1 first, then BG2. Within a graph the entries run over
+iterations 1 to 20, and within an iteration over the graph edge IDs in
+ascending order. Graph edge IDs number the edges of a base graph row by row,
+and within a row by ascending column, from 0 to 315 for BG1 and 0 to 196 for
+BG2. Two offsets are packed per byte, the lower-numbered entry in bits 3:0.
+The parts of the image are listed below.
+
+===============  ============  ====================================================
+Byte range       Size          Contents
+===============  ============  ====================================================
+0 to 3159        3,160 bytes   BG1, 20 x 316 entries
+3160 to 5129     1,970 bytes   BG2, 20 x 197 entries
+5130 to 5151     22 bytes      zero padding
+===============  ============  ====================================================
+
+Entry (k, e) of BG1 is nibble 316 (k - 1) + e, and entry (k, e) of BG2 is
+nibble 6320 + 197 (k - 1) + e, where nibble n is byte n / 2, bits 3:0 for even
+n and bits 7:4 for odd n. OFS_ADDR must be 32-byte aligned.
+
+8.3 Image CRC
+-------------
+
+The CRC-32 is that of IEEE 802.3 over all 5,152 bytes in address order: the
+polynomial 0x04C11DB7 in reflected form, initial value 0xFFFFFFFF, final XOR
+0xFFFFFFFF. The CRC of the ASCII string "123456789" is 0xCBF43926.
+
+9. LLR Input Stream
+===================
+
+9.1 Packet format
+-----------------
+
+A packet carries the E rate-matched LLRs of one job in ceil(E / 32) beats.
+Byte b of beat t (``s_llr_tdata[8b+7:8b]``) is the signed LLR f(32 t + b) of
+the bit-interleaved sequence of 3GPP TS 38.212, section 5.4.2.2. Bytes of the
+last beat past E are ignored. ``s_llr_tid`` holds the job ID and is taken from
+the first beat of the packet. ``s_llr_tlast`` marks the last beat. A positive
+LLR favours bit 0.
+
+9.2 Packet matching
+-------------------
+
+A queued job awaits data from its fetch until it accepts the first beat of its
+packet or ends. The oldest queued job that awaits data is the ingest head. A
+packet at the port is handled by the first matching row below, evaluated in
+every cycle in which ``s_llr_tvalid`` is high and no packet is being accepted
+or drained.
+
+=====================================  =================================================
+Packet TID                             Result
+=====================================  =================================================
+equals the ingest head's job ID        accepted when a deinterleave store is free,
+                                       ``s_llr_tready`` low until then
+equals the ID of a later job that      the ingest head and every job between end with
+awaits data                            NO_DATA (INVALID for invalid jobs), the packet
+                                       is kept for its job
+matches no job awaiting data, some     drained as a stray packet: ``s_llr_tready``
+job awaits data and DRING_HEAD         high, beats discarded up to TLAST, STRAY_COUNT
+equals DRING_TAIL                      and INT_STATUS.stray set
+any other case                         held, ``s_llr_tready`` low
+=====================================  =================================================
+
+A packet of an invalid job is matched like any other and drained up to its
+TLAST without a length check. The job ends INVALID.
+
+9.3 No-data timeout
+-------------------
+
+A timeout counter ends a job whose packet never comes. It is cleared when the
+ingest head changes, and it counts the cycles in which the ingest head awaits
+data, a deinterleave store is free and ``s_llr_tvalid`` is low. When it reaches
+a nonzero NODATA_TIMEOUT, the ingest head ends with NO_DATA. A passed deadline
+never ends a job at ingest. It only makes the decode skip (section 11).
+
+9.4 Packet length
+-----------------
+
+An accepted packet must have TLAST on beat ceil(E / 32) - 1 and on no earlier
+beat. If TLAST comes early, or is missing on that beat, the job ends with
+LENGTH_ERROR and the rest of the packet up to TLAST is drained without being
+counted as stray. The job is neither combined nor decoded.
+
+10. Soft Buffer
+===============
+
+10.1 Layout
+-----------
+
+A soft buffer at address A (512-byte aligned) holds one header beat at A and
+one byte per circular-buffer position p = 0 to Ncb - 1 at A + 32 + p. A
+position's byte is its 6-bit soft value sign-extended to 8 bits. The buffer
+spans 1 + ceil(Ncb / 32) beats. Bytes of the last beat past Ncb are written as
+0.
+
+10.2 Header
+-----------
+
+The header beat consists of eight little-endian 32-bit words with the fields
+below. Reserved bits are written as 0.
+
+=====  ======  =============  ======================================================
+Word   Bits    Field          Description
+=====  ======  =============  ======================================================
+dw0    15:0    magic          0x5342
+dw0    16      bg             base graph, 0 = BG1
+dw0    17      pending        1 = write-back not finished
+dw0    18      write_error    1 = a write of the data had an error response
+dw0    19      zero_old       1 = formed from an old buffer taken as zero after a
+                              read error or a rejected header
+dw1    8:0     zc             lifting size
+dw1    31:16   ncb            circular-buffer length
+dw2    15:0    filler         filler count F
+dw3    15:0    writer         job ID of the writer
+dw4    31:0    coverage       columns 0 to 31, bit c = column c covered
+dw5    31:0    coverage       columns 32 to 63
+dw6    3:0     coverage       columns 64 to 67
+dw7    31:0    reserved       0
+=====  ======  =============  ======================================================
+
+A column is covered when at least one of its positions has received a value
+in this or an earlier combined transmission.
+
+10.3 Walk and write order
+-------------------------
+
+For each job that reaches the load stage the soft-buffer DMA (ID 2) walks the
+buffer once in beat order. Reads and writes use INCR bursts of at most 16 beats
+that start and end on the buffer's 512-byte boundaries. Up to eight read
+bursts are outstanding. The header is the first beat of the first read burst.
+
+A job without new_data reads the header and checks it. The old buffer is
+usable when the magic is 0x5342, pending and write_error are 0, and bg, zc,
+ncb and filler equal the job's. The zero_old bit is no reason to reject it. If
+the header is usable, every position is combined with its old value. If not,
+the old buffer is taken as zero for the whole walk, status flags HDR_REJECT
+and ZERO_OLD are set, and the remaining beats of the first burst are discarded
+without a further read. A job with new_data reads nothing, takes the old
+buffer as zero and starts with empty coverage, with no flag.
+
+The writes then follow in this order:
+
+1. The pending header: pending 1, write_error 0, zero_old 0 and the coverage
+   known at that point (old coverage, if usable, OR the coverage of this
+   transmission).
+2. After the pending header's write response, the data beats, each holding
+   the combined values of its positions (Skerryn-LDPC Numerics Specification,
+   section 3).
+3. After every data write response, the final header: pending 0, write_error
+   1 if any data write had an error response, zero_old as defined in section
+   10.2, and the final coverage.
+
+If the pending header's write response is an error, no data beat is written,
+status flag WRITE_ERROR is set and the final header is written at once with
+write_error 1. The old data then stays intact under a header that the next job
+rejects.
+
+A read error response on any beat whose data is still in use restarts the walk
+from the first position with the old buffer taken as zero, without a re-read.
+Status flags READ_ERROR and ZERO_OLD are set. The data beats are written again,
+so the written buffer and the loaded APP bank hold exactly the new values.
+Data writes of the first pass that were already issued are overwritten by the
+second pass at the same addresses, in order. Read data still arriving for the
+first pass is discarded, and error responses on discarded beats are ignored.
+
+The final coverage gives the active row count R (Skerryn-LDPC Numerics
+Specification, section 3.7).
+
+10.4 Ordering between jobs
+--------------------------
+
+Every access of a job to its soft buffer (the header read, or the first write
+of a new-data job or a flush) waits until every write of earlier jobs to a
+buffer at the same address has its response. A read therefore never overtakes
+an outstanding write to the same buffer, and the next job on a buffer reads the
+final header of the previous one.
+
+10.5 Jobs without usable data
+-----------------------------
+
+A valid job that ends with NO_DATA or LENGTH_ERROR and has new_data set writes
+one pending header to its buffer (flush) with its own geometry, writer ID, an
+empty coverage, write_error 0 and zero_old 0, so the next job on that buffer
+takes the old buffer as zero. Without new_data the buffer is not touched. An
+INVALID job never touches its buffer.
+
+11. Deadline and Iteration Cap
+==============================
+
+The decode of a job starts when its APP bank is loaded, a hard-decision buffer
+is free, and its offset bank is not loading. If the offset bank is then
+invalid, the job ends with BANK_INVALID. Otherwise, with tau = time(t_s), the
+cap is the largest I <= max_iter for which tau + T(bg, R, I) <= deadline, or 0
+if none fits. If cap < min_iter the job ends with DEADLINE_SKIP and is not
+decoded. Its soft buffer is still combined and written back. The CAPPED flag is
+set on a decoded job when cap < max_iter.
+
+If the time counter is loaded after t_s, the decode continues past the
+boundary after iteration k < cap only if time(t_s + T(bg, R, k) - 2) + 2 +
+P(bg, R) <= deadline. A decoded job whose t_finish exceeds its deadline gets
+the LATE flag, which can happen only after a time load. T and P are given in
+the Skerryn-LDPC Timing Specification.
+
+12. Output Stream
+=================
+
+Every DECODED job sends one packet of ceil(K' / 64) beats,
+where K' = K - F. Bit i of beat b (``m_hd_tdata[i]``) is the hard decision of
+information bit 64 b + i, for 64 b + i < K'. The remaining bits of the last
+beat are 0. Packets follow job order. The block presents the TLAST beat only
+after every soft-buffer write of the job has its response, so the status in
+TUSER is final.
+
+=============  ===========================================================
+TUSER bits     Contents
+=============  ===========================================================
+15:0           job ID, on every beat
+31:16          the job's status (section 13) on the TLAST beat, 0 otherwise
+=============  ===========================================================
+
+The status in TUSER equals the status in the job's completion record. The
+CRC of the codeblock, selected by crc_type, is checked over the K' bits as in
+3GPP TS 38.212, section 5.1: the remainder of the K' bits must be 0. A nonzero
+remainder sets CRC_FAIL. With crc_type 0 no check is made.
+
+13. Status
+==========
+
+13.1 Codes and flags
+--------------------
+
+The 16-bit status holds a code in bits 3:0 and flags in bits 15:4. The codes
+are listed first, then the flags.
+
+====  ===============  ==========================================================
+Code  Name             Meaning
+====  ===============  ==========================================================
+0     DECODED          decoded, output packet sent
+1     INVALID          descriptor broke a validity rule
+2     NO_DATA          no packet before a later job's packet or the timeout
+3     LENGTH_ERROR     packet length did not match E
+4     DEADLINE_SKIP    minimum iterations did not fit before the deadline
+5     BANK_INVALID     the named offset bank was invalid at decode start
+====  ===============  ==========================================================
+
+=====  ===============  ========================================================
+Bit    Flag             Set when
+=====  ===============  ========================================================
+4      CRC_FAIL         the codeblock CRC check failed
+5      NOT_CONFIRMED    the last iteration run did not meet the termination
+                        test (Skerryn-LDPC Numerics Specification, section 5)
+6      EARLY_TERM       the decode stopped early on the termination test
+7      CAPPED           the iteration cap was below max_iter
+8      ZERO_OLD         the old buffer was taken as zero after a read error or a
+                        rejected header
+9      READ_ERROR       a soft-buffer read had an error response in use
+10     WRITE_ERROR      a soft-buffer write had an error response
+11     LATE             t_finish was after the deadline
+12     HDR_REJECT       the old header was not usable
+=====  ===============  ========================================================
+
+CRC_FAIL, NOT_CONFIRMED, EARLY_TERM, CAPPED and LATE are set only with
+DECODED. ZERO_OLD, READ_ERROR and HDR_REJECT can be set with DECODED,
+DEADLINE_SKIP and BANK_INVALID. WRITE_ERROR can be set with any code that
+writes the buffer.
+
+13.2 Error table
+----------------
+
+The outcome of each case is listed below. Every job also sets
+INT_STATUS.completion when its record is written.
+
+==================================  =============  =====================  ===========================  ======
+Case                                Code           Flags                  Soft buffer written          Output
+==================================  =============  =====================  ===========================  ======
+normal decode                       DECODED        decode flags           yes                          yes
+descriptor breaks a validity rule   INVALID        none                   no                           no
+later job's packet, or timeout      NO_DATA        WRITE_ERROR possible   pending header if new_data   no
+packet length wrong                 LENGTH_ERROR   WRITE_ERROR possible   pending header if new_data   no
+minimum iterations do not fit       DEADLINE_SKIP  buffer flags           yes                          no
+offset bank invalid                 BANK_INVALID   buffer flags           yes                          no
+header not usable                   any of above   HDR_REJECT, ZERO_OLD   yes, from a zero old buffer  as code
+soft-buffer read error              any of above   READ_ERROR, ZERO_OLD   yes, from a zero old buffer  as code
+soft-buffer write error             any of above   WRITE_ERROR            yes, final header flagged    as code
+descriptor read error               no record      none                   no                           no
+completion write error              record lost    none                   yes                          as code
+stray packet                        no job         none                   no                           no
+==================================  =============  =====================  ===========================  ======
+
+A descriptor read error sets INT_STATUS.fatal, a completion write error sets
+INT_STATUS.fatal, and a stray packet sets INT_STATUS.stray.
+
+14. Interrupt
+=============
+
+``irq`` is a level output, high while any bit of INT_STATUS AND INT_ENABLE is
+1. It follows the registers in the same cycle and is low in reset.
+
+15. Concurrent Requests
+=======================
+
+The outcome where two requests meet on one address or resource is listed
+below.
+
+=======================================  ======================================================
+Requests                                 Outcome
+=======================================  ======================================================
+two jobs on one soft buffer              the later job's first access waits for every write
+                                         response of the earlier job (section 10.4), so it
+                                         reads the earlier job's final header
+retransmission while the previous        as above: the header read waits for the final header's
+write-back is outstanding                write response, then combines with the written data
+new-data job or flush on a buffer with   the first write waits for the earlier job's write
+an outstanding write-back                responses, so the earlier final header never lands
+                                         after the flush
+offset load and a decode on one bank     the load waits until the decode ends, and the decode
+                                         uses the old table throughout
+job naming a loading bank                the job waits before decode start until the load ends,
+                                         then decodes or ends with BANK_INVALID
+bank swap requested mid-decode           as for an offset load on the decode's bank: the new
+                                         table applies from the next decode start after the
+                                         load
+offset load into the other bank          starts at once, the running decode is unaffected
+second load start while ofs_busy         ignored
+time load during a decode                the cap stays, later boundaries are checked as in
+                                         section 11, LATE flags a late finish
+deadline already past at job start       DEADLINE_SKIP at decode start, buffer combined and
+                                         written back, no output packet, never a job ended at
+                                         ingest
+APB write to DRING_TAIL while the block  free order. The block compares DRING_HEAD with the
+advances DRING_HEAD                      DRING_TAIL value of the previous cycle, the host owns
+                                         TAIL and the block owns HEAD
+APB read of DRING_HEAD or CRING_TAIL in  returns the value before the advance
+the cycle the block advances it
+APB write to CRING_HEAD while the block  free order. A slot freed by the write is used from
+writes a record                          the next cycle
+APB write to a base or size register     PSLVERR, no effect
+while STATUS.idle is 0
+ring_reset while STATUS.idle is 0        no effect
+W1C write in the cycle an event sets     the bit stays set
+the same INT_STATUS bit
+CTRL.enable cleared during a fetch       the fetch completes and its job runs
+APB access in the first cycle after      completes with reset values visible
+reset
+packet for the ingest head while both    held until a store is freed
+deinterleave stores are in use
+two queued jobs with the same job ID     the older one is matched first
+=======================================  ======================================================

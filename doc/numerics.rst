@@ -1,0 +1,261 @@
+..
+   ============================================================================
+   numerics.rst : number formats, rate recovery and decoder arithmetic
+   ============================================================================
+
+===================================
+Skerryn-LDPC Numerics Specification
+===================================
+
+1. Design
+=========
+
+The decoder works on 6-bit channel values and 8-bit a-posteriori (APP) values.
+Every adder and store in front of a saturation is sized from the bound of its
+worst-case sum, so nothing wraps, and saturation happens only where this
+specification says so. The arithmetic below is bit-exact. The reference model
+and the RTL must agree on every APP word of every iteration.
+
+A positive value favours bit 0. sat\ :sub:`m`\ (x) clamps x to the range
+-m to +m. The operator >>> is an arithmetic shift right (floor division by a
+power of two).
+
+2. Width Budget
+===============
+
+The formats and the bounds behind them are listed below. E_MAX is 32,768 in
+the product build and 4,096 in the layout build. Both builds use the same
+widths.
+
+===========================  =========  ====================================================
+Quantity                     Format     Worst-case bound
+===========================  =========  ====================================================
+input LLR                    s8         -128 to 127 (port)
+LLR times scale              s16        -128 x 255 = -32,640
+rounded and shifted          s12        (-32,640 + 8) >>> 4 = -2,040
+channel and soft value       s6         sat31, so -31 to 31
+new sum of a position        s21        E_MAX x 31 = 1,015,808 < 2\ :sup:`20`
+old plus new sum             s21        1,015,808 + 31 < 2\ :sup:`20`
+combined soft value          s6         sat31(old + new sum), saturated once
+APP                          s8         sat127 at every write
+V2C = APP - C2V_old          s9         127 + 31 = 158
+min1, min2                   u5         min(\|V2C\|, 31)
+index of min1                u5         read position 0 to 18
+offset                       u4         0 to 15
+C2V magnitude                u5         max(min - offset, 0) <= 31
+new APP adder V2C + C2V_new  s9         158 + 31 = 189, then sat127
+k0 product                   u21        56 x Ncb <= 56 x 25,344 = 1,419,264
+circular-buffer position     u15        Ncb <= 66 x 384 = 25,344
+===========================  =========  ====================================================
+
+An APP that never saturates would need 11 bits, because column 0 of BG1 has
+degree 30 and 31 + 30 x 31 = 961. The APP store is 8 bits wide, so every APP
+write saturates to ±127 and the adders in front of it are 9 bits wide.
+
+3. Rate Recovery and Combining
+==============================
+
+3.1 Scaling
+-----------
+
+Every input LLR x is scaled with the descriptor's unsigned scale s (16 = 1.0)
+and quantized to a channel value:
+
+    v = sat31((x * s + 8) >>> 4)
+
+3.2 Bit deinterleaving
+----------------------
+
+The stream carries the interleaved sequence f of 3GPP TS 38.212, "Multiplexing
+and channel coding", section 5.4.2.2, in order. With H = E / Qm, the
+rate-matched value e(i H + j) is stream value j Qm + i, for i < Qm and j < H.
+For Qm = 1 the two sequences are equal. The values for Qm = 2 are an example:
+e(0) = f(0), e(1) = f(2), e(H) = f(1).
+
+3.3 Circular buffer
+-------------------
+
+With K = 22 Zc and N = 66 Zc for BG1, and K = 10 Zc and N = 50 Zc for BG2,
+codeword bit n = 0 to N + 2 Zc - 1 sits in base-graph column n / Zc and lane
+n mod Zc. Circular-buffer position p = n - 2 Zc covers columns 2 and up, and
+p runs from 0 to Ncb - 1. Columns 0 and 1 are punctured.
+
+The start k0 of the redundancy version follows 3GPP TS 38.212, section
+5.4.2.1, Table 5.4.2.1-2, as listed below. Division is floor division.
+
+====  ======================================  ======================================
+rv    BG1                                     BG2
+====  ======================================  ======================================
+0     0                                       0
+1     (17 Ncb / (66 Zc)) Zc                   (13 Ncb / (50 Zc)) Zc
+2     (33 Ncb / (66 Zc)) Zc                   (25 Ncb / (50 Zc)) Zc
+3     (56 Ncb / (66 Zc)) Zc                   (43 Ncb / (50 Zc)) Zc
+====  ======================================  ======================================
+
+The quotient is at most 56, so it is found by comparing the product with
+multiples of N and no divide operator is used on signals.
+
+3.4 Fillers and walk
+--------------------
+
+The F filler bits are codeword bits K' to K - 1, with K' = K - F. They occupy
+positions K' - 2 Zc to K - 2 Zc - 1, which lie below Ncb by the validity rules
+of the Skerryn-LDPC Interface Specification, section 6.3. The number of
+non-filler positions is L = Ncb - F.
+
+Value e(k) lands at position map(k), found by the walk of 3GPP TS 38.212,
+section 5.4.2.1: start with j = 0 and k = 0. While k < E, let p = (k0 + j) mod
+Ncb. If p is not a filler, map(k) = p and k increases by 1. In every step j
+increases by 1. When E > L the walk passes the buffer more than once, so a
+position can receive several values from one transmission.
+
+3.5 New sum
+-----------
+
+The new sum of a position is the sum of every scaled value that lands there,
+at 21 bits:
+
+    new(p) = sum of v(k) over all k < E with map(k) = p
+
+A position is covered when at least one value lands there. Repeated values are
+never saturated before they are combined with the old value. For example, old
++31 and three values of -20 give sat31(31 - 60) = -29.
+
+3.6 Combining
+-------------
+
+Let old(p) be the position's value in the old soft buffer, or 0 when the old
+buffer is taken as zero (new data, rejected header or read error, see the
+Skerryn-LDPC Interface Specification, section 10.3). The value written back and
+loaded into the APP bank is:
+
+=========================================  ==========================================
+Position                                   Combined value
+=========================================  ==========================================
+filler                                     +31
+any other p < Ncb                          sat31(old(p) + new(p))
+=========================================  ==========================================
+
+An uncovered position has new(p) = 0 and keeps its old value.
+
+3.7 APP bank load and active rows
+---------------------------------
+
+Column c, lane l of the APP bank is loaded with the value below, sign-extended
+to 8 bits, for every column of the graph.
+
+=========================================  ==========================================
+Column and lane                            Loaded value
+=========================================  ==========================================
+l >= Zc                                    0
+c = 0 or c = 1                             0
+p = (c - 2) Zc + l >= Ncb                  0
+otherwise                                  combined value of position p
+=========================================  ==========================================
+
+The coverage bitmap has bit c set when column c holds a covered position in
+this transmission, or in the old coverage when the old header is usable. With
+c_max the highest covered column and Kb = 22 for BG1 and 10 for BG2, the
+active row count is R = max(4, c_max - Kb + 1), and R = 4 when nothing is
+covered. R is at most 46 for BG1 and 42 for BG2.
+
+4. Decoder Update
+=================
+
+4.1 Layered schedule
+--------------------
+
+An iteration visits the base-graph rows below R in the schedule's row order,
+and each row reads its edges in the schedule's read order. The row order, read
+order and write order are constant tables generated for each base graph (the
+Skerryn-LDPC Timing Specification lists how they are produced). Because the
+hazard control stalls every read of a column whose update is still in the
+pipeline, the result equals the sequential one: each row sees the APP values
+written by every earlier row.
+
+Edge e of a row joins check lane l to APP lane (l + s_e) mod Zc of its column
+c_e, where s_e = V_e mod Zc is the shift of 3GPP TS 38.212, section 5.3.2,
+Tables 5.3.2-2 and 5.3.2-3, for the set of Zc. The formulas below hold for
+every lane l < Zc. Lanes at and above Zc hold 0 and are ignored.
+
+4.2 Check-node update
+---------------------
+
+For a row with d edges, numbered 0 to d - 1 in read order, the update is:
+
+1. V2C: q_e = APP[c_e][(l + s_e) mod Zc] - C2V_old(e), at 9 bits.
+2. Sign: g_e = 1 when q_e < 0, and G is the XOR of all g_e.
+3. Magnitude: m_e = min(\|q_e\|, 31).
+4. Minima in read order, from min1 = min2 = 31 and index 0: if m_e < min1,
+   then min2 = min1, min1 = m_e and index = e. Otherwise, if m_e < min2, then
+   min2 = m_e.
+5. C2V: the magnitude is max(min2 - o_e, 0) for e = index and max(min1 - o_e,
+   0) otherwise, and its sign is G XOR g_e (1 = negative).
+6. APP: APP[c_e][(l + s_e) mod Zc] = sat127(q_e + C2V_new(e)).
+
+The compare is strict, so on a tie the earlier edge keeps min1 and min2 takes
+the tied value. If every magnitude is 31, index stays 0 and min2 stays 31.
+
+C2V_old(e) is the C2V_new(e) of the same row and edge in the previous
+iteration. It is rebuilt from the stored min1, min2, index and signs and from
+the offsets that the previous iteration applied, so it equals the value then
+written. In the first iteration of a job C2V_old is 0 for every edge.
+
+4.3 Offsets
+-----------
+
+The offset o_e of edge e in iteration k is the entry (min(k, 20), graph edge
+ID of e) of the job's offset bank. Iterations past 20 use iteration 20's
+entries. An all-zero table gives plain min-sum.
+
+4.4 Hard decisions
+------------------
+
+The hard decision of codeword bit n = c Zc + l is 1 when APP[c][l] < 0 after
+the last iteration run. Information bits are columns 0 to Kb - 1, and the
+output carries bits 0 to K' - 1.
+
+5. Early Termination
+====================
+
+After every iteration the decoder evaluates a test over all rows of that
+iteration and every lane below Zc:
+
+- every row's written APP signs have even parity, and
+- no written APP sign differs from the sign of the APP value read for the same
+  edge in the same row.
+
+The decode stops after iteration k when et_enable is 1, k >= min_iter and the
+test is met. If the test is not met in the last iteration run, NOT_CONFIRMED is
+set, whether or not early termination is enabled. EARLY_TERM is set when the
+decode stopped on the test before reaching its cap.
+
+The test is sufficient, not an exact syndrome check. When no sign changed
+during the iteration, every row's parity held on the final hard decisions, so
+the active checks are satisfied. A decode that reaches a codeword only through
+a sign change in its last iteration fails the test. The codeblock CRC decides
+success.
+
+6. Memory Sizing
+================
+
+Each memory is as wide as one access of the pipeline, LANES words at a time,
+so the array is never starved. Loads hide behind compute because every
+parameter and data set that changes between jobs is resident and
+double-buffered. The memories of the product build are listed below.
+
+=======================  ==============  ==========  ===============================================
+Memory                   Size            Ports       Reason for its width or depth
+=======================  ==============  ==========  ===============================================
+APP banks                2 x 68 x 3,072  1R1W        one column of LANES x 8 bits a cycle, ping-pong
+V2C store                64 x 3,456      1R1W        LANES x 9 bits for each edge in flight
+C2V store                46 x 13,056     1           LANES x 34 bits per row
+offset side store        46 x 76         1R1W        19 x 4 bits applied per row
+offset banks             2 x 41,040      1           (316 + 197) x 20 x 4 bits, two banks
+deinterleave stores      2 x 32,768 x 6  1 per bank  32 values a cycle, two stores
+hard-decision store      2 x 22 x 384    1R1W        one buffer decodes while one sends
+soft-buffer read buffer  128 x 256       1R1W        eight 16-beat reads in flight
+=======================  ==============  ==========  ===============================================
+
+The compressed C2V word of a lane holds min1, min2 and index (5 bits each) and
+19 signs, 34 bits in all.
