@@ -1,0 +1,595 @@
+// =============================================================================
+// tb_cnu.sv : check-node array against a lane reference
+// =============================================================================
+module tb_cnu;
+  import sk_pkg::*;
+
+  localparam int CYCLE_LIMIT = 400_000;
+  localparam int COLS = NCOL_MAX;
+  localparam int ROWS = NROW_MAX;
+  localparam int SLOTS = 64;
+  localparam int NEVER = -1;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  logic                  rd_valid;
+  logic                  rd_first;
+  logic                  rd_last;
+  logic      [IDX_W-1:0] rd_pos;
+  logic      [      5:0] rd_seq;
+  app_t      [LANES-1:0] rd_app;
+  c2v_word_t [LANES-1:0] rd_c2v_word;
+  ofs_t                  rd_ofs_old;
+  logic                  rd_first_iter;
+  logic                  wr_valid;
+  logic                  wr_first;
+  logic                  wr_last;
+  logic      [IDX_W-1:0] wr_pos;
+  logic      [      5:0] wr_seq;
+  ofs_t                  wr_ofs;
+  logic                  app_valid;
+  app_t      [LANES-1:0] app_new;
+  logic                  app_sign_flip_any;
+  logic                  row_done;
+  logic                  row_parity_ok;
+  logic                  row_no_flip;
+  logic                  c2v_wr_valid;
+  c2v_word_t [LANES-1:0] c2v_wr_word;
+
+  sk_cnu_array u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rd_valid         (rd_valid),
+      .rd_first         (rd_first),
+      .rd_last          (rd_last),
+      .rd_pos           (rd_pos),
+      .rd_seq           (rd_seq),
+      .rd_app           (rd_app),
+      .rd_c2v_word      (rd_c2v_word),
+      .rd_ofs_old       (rd_ofs_old),
+      .rd_first_iter    (rd_first_iter),
+      .wr_valid         (wr_valid),
+      .wr_first         (wr_first),
+      .wr_last          (wr_last),
+      .wr_pos           (wr_pos),
+      .wr_seq           (wr_seq),
+      .wr_ofs           (wr_ofs),
+      .app_valid        (app_valid),
+      .app_new          (app_new),
+      .app_sign_flip_any(app_sign_flip_any),
+      .row_done         (row_done),
+      .row_parity_ok    (row_parity_ok),
+      .row_no_flip      (row_no_flip),
+      .c2v_wr_valid     (c2v_wr_valid),
+      .c2v_wr_word      (c2v_wr_word)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Test graph and reference state
+  // ---------------------------------------------------------------------------
+  int row_count;
+  int row_deg[ROWS];
+  int row_col[ROWS][DEG_MAX];
+  int row_order[ROWS][DEG_MAX];  // write order as read positions
+
+  int app_mem[COLS][LANES];
+  int c2v_mem[ROWS][DEG_MAX][LANES];  // C2V applied on the last visit
+  int ofs_mem[ROWS][DEG_MAX];  // offset applied on the last visit
+  c2v_word_t word_mem[ROWS][LANES];
+  int busy_until[COLS];
+
+  // offset modes
+  typedef enum int {
+    OFS_ZERO,
+    OFS_SMALL,
+    OFS_LARGE,
+    OFS_ANY
+  } ofs_mode_e;
+
+  // ---------------------------------------------------------------------------
+  // Planned write inputs and expected outputs, keyed by cycle
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit first;
+    bit last;
+    int pos;
+    int seq;
+    int ofs;
+  } wr_plan_t;
+
+  typedef struct {
+    app_t [LANES-1:0] app;
+    bit               flip_any;
+    bit               done;
+    bit               parity_ok;
+    bit               no_flip;
+  } out_plan_t;
+
+  wr_plan_t              wr_plan             [int];
+  out_plan_t             out_plan            [int];
+  c2v_word_t [LANES-1:0] word_plan           [int];
+
+  int                    cycle = 0;
+  int                    errors = 0;
+  int                    outputs_checked = 0;
+  int                    rows_checked = 0;
+
+  // coverage of the corners the reference reached
+  int                    cov_v2c_max = 0;
+  int                    cov_v2c_min = 0;
+  int                    cov_sat_pos = 0;
+  int                    cov_sat_neg = 0;
+  int                    cov_tie_min1 = 0;
+  int                    cov_all_max = 0;
+  int                    cov_ofs_over = 0;
+  int                    cov_deg3 = 0;
+  int                    cov_deg19 = 0;
+  int                    cov_flip = 0;
+  int                    cov_parity_bad = 0;
+
+  // ---------------------------------------------------------------------------
+  // Lane reference
+  // ---------------------------------------------------------------------------
+  function automatic int sat127(int value);
+    if (value > 127) return 127;
+    if (value < -127) return -127;
+    return value;
+  endfunction
+
+  function automatic int abs_val(int value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  // Row update of one lane from the APP values read, the C2V applied on the
+  // last visit and the new offsets. Returns the new word, writes new APP and C2V.
+  function automatic c2v_word_t lane_row(input int row, input int lane, input int app_read[DEG_MAX],
+                                         input bit first_iter, input int ofs_new[DEG_MAX],
+                                         output int app_out[DEG_MAX], output int c2v_out[DEG_MAX]);
+    int v2c[DEG_MAX];
+    bit sgn[DEG_MAX];
+    int min1, min2, index, deg;
+    c2v_word_t word;
+    deg   = row_deg[row];
+    min1  = 31;
+    min2  = 31;
+    index = 0;
+    word  = '0;
+    for (int k = 0; k < deg; k++) begin
+      int m;
+      v2c[k] = app_read[k] - (first_iter ? 0 : c2v_mem[row][k][lane]);
+      if (v2c[k] == 158) cov_v2c_max++;
+      if (v2c[k] == -158) cov_v2c_min++;
+      m      = (abs_val(v2c[k]) > 31) ? 31 : abs_val(v2c[k]);
+      sgn[k] = v2c[k] < 0;
+      if (m < min1) begin
+        min2  = min1;
+        min1  = m;
+        index = k;
+      end else if (m < min2) begin
+        min2 = m;
+      end
+      if (k > 0 && m == min1) cov_tie_min1++;
+      word.signs[k] = sgn[k];
+    end
+    if (min1 == 31 && min2 == 31) cov_all_max++;
+    word.min1  = mag_t'(min1);
+    word.min2  = mag_t'(min2);
+    word.index = IDX_W'(index);
+    for (int j = 0; j < deg; j++) begin
+      int mag, sum;
+      bit sign;
+      mag = ((j == index) ? min2 : min1) - ofs_new[j];
+      if (mag < 0) begin
+        mag = 0;
+        cov_ofs_over++;
+      end
+      sign = 1'b0;
+      for (int k = 0; k < deg; k++) begin
+        if (k != j) sign ^= sgn[k];
+      end
+      c2v_out[j] = sign ? -mag : mag;
+      sum        = v2c[j] + c2v_out[j];
+      if (sum > 127) cov_sat_pos++;
+      if (sum < -127) cov_sat_neg++;
+      app_out[j] = sat127(sum);
+    end
+    return word;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Row plan at its last read
+  // ---------------------------------------------------------------------------
+  int app_read[DEG_MAX] [LANES];
+  int seq_read[DEG_MAX];
+
+  task automatic finish_row(int row, int last_cycle, bit first_iter, ofs_mode_e mode);
+    int ofs_new[DEG_MAX];
+    int app_out[LANES][DEG_MAX];
+    int c2v_out[LANES][DEG_MAX];
+    c2v_word_t [LANES-1:0] words;
+    bit parity[LANES];
+    bit row_flip;
+    int deg;
+    deg = row_deg[row];
+    if (deg == 3) cov_deg3++;
+    if (deg == DEG_MAX) cov_deg19++;
+
+    for (int k = 0; k < deg; k++) begin
+      case (mode)
+        OFS_ZERO:  ofs_new[k] = 0;
+        OFS_SMALL: ofs_new[k] = $urandom_range(0, 3);
+        OFS_LARGE: ofs_new[k] = $urandom_range(8, 15);
+        default:   ofs_new[k] = $urandom_range(0, 15);
+      endcase
+    end
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      int reads[DEG_MAX];
+      int apps [DEG_MAX];
+      int c2vs [DEG_MAX];
+      for (int k = 0; k < DEG_MAX; k++) reads[k] = (k < deg) ? app_read[k][lane] : 0;
+      words[lane] = lane_row(row, lane, reads, first_iter, ofs_new, apps, c2vs);
+      for (int k = 0; k < deg; k++) begin
+        app_out[lane][k] = apps[k];
+        c2v_out[lane][k] = c2vs[k];
+      end
+      parity[lane] = 1'b0;
+    end
+
+    word_plan[last_cycle+2] = words;
+    row_flip = 1'b0;
+    for (int i = 0; i < deg; i++) begin
+      int j;
+      wr_plan_t wp;
+      out_plan_t op;
+      j                       = row_order[row][i];
+      wp.first                = (i == 0);
+      wp.last                 = (i == deg - 1);
+      wp.pos                  = j;
+      wp.seq                  = seq_read[j];
+      wp.ofs                  = ofs_new[j];
+      wr_plan[last_cycle+2+i] = wp;
+
+      op.flip_any             = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        bit new_sign;
+        op.app[lane] = app_t'(app_out[lane][j]);
+        new_sign     = app_out[lane][j] < 0;
+        if (new_sign != (app_read[j][lane] < 0)) op.flip_any = 1'b1;
+        parity[lane] ^= new_sign;
+      end
+      row_flip |= op.flip_any;
+      op.done      = wp.last;
+      op.parity_ok = 1'b1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (parity[lane]) op.parity_ok = 1'b0;
+      end
+      op.no_flip = !row_flip;
+      if (op.flip_any) cov_flip++;
+      if (op.done && !op.parity_ok) cov_parity_bad++;
+      out_plan[last_cycle+5+i] = op;
+
+      // column state after the write
+      busy_until[row_col[row][j]] = last_cycle + 5 + i;
+      for (int lane = 0; lane < LANES; lane++) begin
+        app_mem[row_col[row][j]][lane] = app_out[lane][j];
+        c2v_mem[row][j][lane]          = c2v_out[lane][j];
+      end
+      ofs_mem[row][j] = ofs_new[j];
+    end
+    for (int lane = 0; lane < LANES; lane++) word_mem[row][lane] = words[lane];
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Output scoring
+  // ---------------------------------------------------------------------------
+  task automatic score();
+    if (out_plan.exists(cycle)) begin
+      out_plan_t op;
+      op = out_plan[cycle];
+      outputs_checked++;
+      if (app_valid !== 1'b1) begin
+        errors++;
+        $error("cycle %0d: app_valid low, a write was expected", cycle);
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (app_new[lane] !== op.app[lane]) begin
+          errors++;
+          if (errors < 20)
+            $error(
+                "cycle %0d lane %0d: app_new %0d, expected %0d",
+                cycle,
+                lane,
+                app_new[lane],
+                op.app[lane]
+            );
+        end
+      end
+      if (app_sign_flip_any !== op.flip_any) begin
+        errors++;
+        $error("cycle %0d: app_sign_flip_any %b, expected %b", cycle, app_sign_flip_any,
+               op.flip_any);
+      end
+      if (row_done !== op.done) begin
+        errors++;
+        $error("cycle %0d: row_done %b, expected %b", cycle, row_done, op.done);
+      end
+      if (op.done) begin
+        rows_checked++;
+        if (row_parity_ok !== op.parity_ok || row_no_flip !== op.no_flip) begin
+          errors++;
+          $error("cycle %0d: row_parity_ok %b row_no_flip %b, expected %b %b", cycle,
+                 row_parity_ok, row_no_flip, op.parity_ok, op.no_flip);
+        end
+      end
+      out_plan.delete(cycle);
+    end else if (app_valid !== 1'b0 || row_done !== 1'b0) begin
+      errors++;
+      $error("cycle %0d: app_valid %b row_done %b, no write expected", cycle, app_valid, row_done);
+    end
+
+    if (word_plan.exists(cycle)) begin
+      if (c2v_wr_valid !== 1'b1) begin
+        errors++;
+        $error("cycle %0d: c2v_wr_valid low, a word was expected", cycle);
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (c2v_wr_word[lane] !== word_plan[cycle][lane]) begin
+          errors++;
+          if (errors < 20)
+            $error(
+                "cycle %0d lane %0d: C2V word %h, expected %h",
+                cycle,
+                lane,
+                c2v_wr_word[lane],
+                word_plan[cycle][lane]
+            );
+        end
+      end
+      word_plan.delete(cycle);
+    end else if (c2v_wr_valid !== 1'b0) begin
+      errors++;
+      $error("cycle %0d: c2v_wr_valid high, no word expected", cycle);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cycle driver
+  // ---------------------------------------------------------------------------
+  task automatic drive_write();
+    if (wr_plan.exists(cycle)) begin
+      wr_valid = 1'b1;
+      wr_first = wr_plan[cycle].first;
+      wr_last  = wr_plan[cycle].last;
+      wr_pos   = IDX_W'(wr_plan[cycle].pos);
+      wr_seq   = 6'(wr_plan[cycle].seq);
+      wr_ofs   = ofs_t'(wr_plan[cycle].ofs);
+      wr_plan.delete(cycle);
+    end else begin
+      wr_valid = 1'b0;
+      wr_first = 1'($urandom);
+      wr_last  = 1'($urandom);
+      wr_pos   = IDX_W'($urandom);
+      wr_seq   = 6'($urandom);
+      wr_ofs   = ofs_t'($urandom);
+    end
+  endtask
+
+  task automatic idle_read();
+    rd_valid      = 1'b0;
+    rd_first      = 1'($urandom);
+    rd_last       = 1'($urandom);
+    rd_pos        = IDX_W'($urandom);
+    rd_seq        = 6'($urandom);
+    rd_ofs_old    = ofs_t'($urandom);
+    rd_first_iter = 1'($urandom);
+    for (int lane = 0; lane < LANES; lane++) rd_app[lane] = app_t'($urandom);
+  endtask
+
+  task automatic next_cycle();
+    @(negedge clk);
+    cycle++;
+    score();
+    drive_write();
+  endtask
+
+  int seq_next = 0;
+  int last_read_cycle = -1000;
+  int last_read_deg = 0;
+
+  // One pass over rows 0..row_count-1. Reads wait for busy columns and for the
+  // write window of the previous row, and take random bubbles.
+  task automatic run_iteration(bit first_iter, ofs_mode_e mode, int bubble_pct);
+    for (int row = 0; row < row_count; row++) begin
+      c2v_word_t [LANES-1:0] words;
+      for (int lane = 0; lane < LANES; lane++) begin
+        words[lane] = first_iter ? c2v_word_t'({$urandom, $urandom}) : word_mem[row][lane];
+      end
+      for (int k = 0; k < row_deg[row]; k++) begin
+        int col;
+        col = row_col[row][k];
+        forever begin
+          next_cycle();
+          if (busy_until[col] >= cycle || (k > 0 && $urandom_range(
+                  0, 99
+              ) < bubble_pct) ||
+                  (k == row_deg[row] - 1 && cycle < last_read_cycle + last_read_deg)) begin
+            idle_read();
+            if (k > 0) rd_c2v_word = words;
+            else
+              for (int lane = 0; lane < LANES; lane++)
+              rd_c2v_word[lane] = c2v_word_t'({$urandom, $urandom});
+          end else begin
+            break;
+          end
+        end
+        rd_valid        = 1'b1;
+        rd_first        = (k == 0);
+        rd_last         = (k == row_deg[row] - 1);
+        rd_pos          = IDX_W'(k);
+        rd_seq          = 6'(seq_next);
+        rd_ofs_old      = ofs_t'(ofs_mem[row][k]);
+        rd_first_iter   = first_iter;
+        rd_c2v_word     = words;
+        seq_read[k]     = seq_next;
+        seq_next        = (seq_next + 1) % SLOTS;
+        busy_until[col] = cycle + 1_000_000;
+        for (int lane = 0; lane < LANES; lane++) begin
+          rd_app[lane]      = app_t'(app_mem[col][lane]);
+          app_read[k][lane] = app_mem[col][lane];
+        end
+        if (k == row_deg[row] - 1) begin
+          finish_row(row, cycle, first_iter, mode);
+          last_read_cycle = cycle;
+          last_read_deg   = row_deg[row];
+        end
+      end
+    end
+  endtask
+
+  task automatic drain();
+    repeat (DEG_MAX + 12) begin
+      next_cycle();
+      idle_read();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test graphs
+  // ---------------------------------------------------------------------------
+  task automatic make_rows(int count, int deg_lo, int deg_hi);
+    row_count = count;
+    for (int row = 0; row < count; row++) begin
+      int pick[COLS];
+      row_deg[row] = (row == 0) ? deg_lo : (row == 1) ? deg_hi : $urandom_range(deg_lo, deg_hi);
+      for (int c = 0; c < COLS; c++) pick[c] = c;
+      pick.shuffle();
+      for (int k = 0; k < row_deg[row]; k++) begin
+        row_col[row][k]   = pick[k];
+        row_order[row][k] = k;
+      end
+      for (int k = row_deg[row] - 1; k > 0; k--) begin
+        int other, swap;
+        other = $urandom_range(0, k);
+        swap = row_order[row][k];
+        row_order[row][k] = row_order[row][other];
+        row_order[row][other] = swap;
+      end
+    end
+  endtask
+
+  // App init: range picks uniform values in +-range, or only +-range itself
+  // when extremes is set.
+  task automatic init_app(int range, bit extremes);
+    for (int c = 0; c < COLS; c++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (extremes) app_mem[c][lane] = $urandom_range(0, 1) ? range : -range;
+        else app_mem[c][lane] = $signed($urandom_range(0, 2 * range)) - range;
+      end
+    end
+  endtask
+
+  task automatic run_job(string name, int iterations, ofs_mode_e mode, int bubble_pct);
+    int rows_before;
+    rows_before = rows_checked;
+    for (int it = 0; it < iterations; it++) begin
+      run_iteration(it == 0, mode, bubble_pct);
+    end
+    drain();
+    $display("tb_cnu: %0d rows checked in %s", rows_checked - rows_before, name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    for (int c = 0; c < COLS; c++) busy_until[c] = NEVER;
+    idle_read();
+    rd_c2v_word = '0;
+    drive_write();
+    repeat (4) next_cycle();
+    rst_n = 1'b1;
+    repeat (2) next_cycle();
+
+    // saturation corners: APP +-127, zero offsets so C2V reaches +-31
+    make_rows(12, 3, DEG_MAX);
+    init_app(127, 1'b1);
+    run_job("saturation", 6, OFS_ZERO, 0);
+
+    // ties: few distinct magnitudes
+    make_rows(16, 3, DEG_MAX);
+    init_app(3, 1'b0);
+    run_job("ties", 4, OFS_SMALL, 20);
+
+    // every magnitude clamped to 31
+    make_rows(6, 3, DEG_MAX);
+    init_app(60, 1'b1);
+    run_job("all-31", 2, OFS_ZERO, 0);
+
+    // offsets larger than the minima
+    make_rows(16, 3, DEG_MAX);
+    init_app(20, 1'b0);
+    run_job("large-ofs", 4, OFS_LARGE, 10);
+
+    // random rows and offsets over several iterations
+    make_rows(ROWS, 3, DEG_MAX);
+    init_app(31, 1'b0);
+    run_job("random", 8, OFS_ANY, 15);
+
+    make_rows(ROWS, 3, 10);
+    init_app(127, 1'b0);
+    run_job("random-wide", 6, OFS_SMALL, 5);
+
+    // reset in mid-traffic, then a row right after it
+    make_rows(4, 8, 12);
+    init_app(31, 1'b0);
+    fork
+      run_iteration(1'b1, OFS_ANY, 0);
+    join_none
+    repeat (20) @(negedge clk);
+    disable fork;
+    rst_n = 1'b0;
+    idle_read();
+    wr_plan.delete();
+    out_plan.delete();
+    word_plan.delete();
+    for (int c = 0; c < COLS; c++) busy_until[c] = NEVER;
+    last_read_cycle = -1000;
+    next_cycle();
+    idle_read();
+    rst_n = 1'b1;
+    run_job("after-reset", 2, OFS_ANY, 0);
+
+    $display("tb_cnu: coverage v2c=158 %0d, v2c=-158 %0d, sat+ %0d, sat- %0d", cov_v2c_max,
+             cov_v2c_min, cov_sat_pos, cov_sat_neg);
+    $display("tb_cnu: coverage ties %0d, all-31 rows %0d, offset over min %0d", cov_tie_min1,
+             cov_all_max, cov_ofs_over);
+    $display("tb_cnu: coverage degree-3 rows %0d, degree-19 rows %0d, flips %0d, odd rows %0d",
+             cov_deg3, cov_deg19, cov_flip, cov_parity_bad);
+    if (cov_v2c_max == 0 || cov_v2c_min == 0 || cov_sat_pos == 0 || cov_sat_neg == 0 ||
+        cov_tie_min1 == 0 || cov_all_max == 0 || cov_ofs_over == 0 || cov_deg3 == 0 ||
+        cov_deg19 == 0 || cov_flip == 0 || cov_parity_bad == 0) begin
+      errors++;
+      $error("tb_cnu: a coverage corner was not reached");
+    end
+    $display("tb_cnu: %0d writes and %0d rows checked, %0d errors", outputs_checked, rows_checked,
+             errors);
+    if (errors == 0 && rows_checked > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    repeat (CYCLE_LIMIT) @(posedge clk);
+    $error("tb_cnu: watchdog expired");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,218 @@
+// =============================================================================
+// sk_cnu_array.sv : check-node lanes, V2C store and row flags
+// =============================================================================
+module sk_cnu_array
+  import sk_pkg::*;
+#(
+    localparam int V2C_SLOTS  = 64,
+    localparam int V2C_SLOT_W = $clog2(V2C_SLOTS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // read stream (cycle r)
+    input logic                       rd_valid,
+    input logic                       rd_first,
+    input logic                       rd_last,
+    input logic      [     IDX_W-1:0] rd_pos,
+    input logic      [V2C_SLOT_W-1:0] rd_seq,
+    input app_t      [     LANES-1:0] rd_app,
+    input c2v_word_t [     LANES-1:0] rd_c2v_word,
+    input ofs_t                       rd_ofs_old,
+    input logic                       rd_first_iter,
+
+    // write stream (cycle w - 3)
+    input logic                  wr_valid,
+    input logic                  wr_first,
+    input logic                  wr_last,
+    input logic [     IDX_W-1:0] wr_pos,
+    input logic [V2C_SLOT_W-1:0] wr_seq,
+    input ofs_t                  wr_ofs,
+
+    // APP write (cycle w)
+    output logic             app_valid,
+    output app_t [LANES-1:0] app_new,
+    output logic             app_sign_flip_any,
+    output logic             row_done,
+    output logic             row_parity_ok,
+    output logic             row_no_flip,
+
+    // compressed C2V of a finished row (cycle r_last + 2)
+    output logic                  c2v_wr_valid,
+    output c2v_word_t [LANES-1:0] c2v_wr_word
+);
+
+  localparam int SLOT_W = V2C_W + 1;
+
+  // ---------------------------------------------------------------------------
+  // Position decode
+  // ---------------------------------------------------------------------------
+  logic [DEG_MAX-1:0] rd_sel;
+  logic [DEG_MAX-1:0] wr_sel;
+
+  always_comb begin
+    for (int pos = 0; pos < DEG_MAX; pos++) begin
+      rd_sel[pos] = rd_pos == IDX_W'(pos);
+      wr_sel[pos] = wr_pos == IDX_W'(pos);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Update stage control (cycle r + 1)
+  // ---------------------------------------------------------------------------
+  logic                  upd_valid;
+  logic                  upd_first;
+  logic                  upd_last;
+  logic [     IDX_W-1:0] upd_pos;
+  logic [   DEG_MAX-1:0] upd_sel;
+  logic [V2C_SLOT_W-1:0] upd_seq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      upd_valid <= 1'b0;
+    end else begin
+      upd_valid <= rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    upd_first <= rd_first;
+    upd_last  <= rd_last;
+    upd_pos   <= rd_pos;
+    upd_sel   <= rd_sel;
+    upd_seq   <= rd_seq;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write side control (cycles w - 2 and w - 1)
+  // ---------------------------------------------------------------------------
+  logic sum_valid;
+  logic sum_first;
+  logic sum_last;
+  logic out_valid;
+  logic out_first;
+  logic out_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sum_valid <= 1'b0;
+      out_valid <= 1'b0;
+    end else begin
+      sum_valid <= wr_valid;
+      out_valid <= sum_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sum_first <= wr_first;
+    sum_last  <= wr_last;
+    out_first <= sum_first;
+    out_last  <= sum_last;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------------
+  v2c_t [LANES-1:0]             lane_v2c;
+  logic [LANES-1:0]             lane_app_sign;
+  logic [LANES-1:0][SLOT_W-1:0] store_wdata;
+  logic [LANES-1:0][SLOT_W-1:0] store_rdata;
+  logic [LANES-1:0]             lane_flip;
+  logic [LANES-1:0]             lane_parity;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    assign store_wdata[lane] = {lane_app_sign[lane], lane_v2c[lane]};
+
+    sk_cnu_lane u_lane (
+        .clk          (clk),
+        .rd_app       (rd_app[lane]),
+        .rd_c2v_word  (rd_c2v_word[lane]),
+        .rd_pos       (rd_pos),
+        .rd_sel       (rd_sel),
+        .rd_ofs_old   (rd_ofs_old),
+        .rd_first_iter(rd_first_iter),
+        .v2c          (lane_v2c[lane]),
+        .app_sign     (lane_app_sign[lane]),
+        .upd_valid    (upd_valid),
+        .upd_first    (upd_first),
+        .upd_last     (upd_last),
+        .upd_pos      (upd_pos),
+        .upd_sel      (upd_sel),
+        .row_word     (c2v_wr_word[lane]),
+        .wr_pos       (wr_pos),
+        .wr_sel       (wr_sel),
+        .wr_ofs       (wr_ofs),
+        .sum_v2c      (store_rdata[lane][V2C_W-1:0]),
+        .sum_app_sign (store_rdata[lane][V2C_W]),
+        .out_valid    (out_valid),
+        .out_first    (out_first),
+        .flip         (lane_flip[lane]),
+        .parity_next  (lane_parity[lane]),
+        .app_new      (app_new[lane])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // V2C store
+  // ---------------------------------------------------------------------------
+  // Written one cycle after the read and read at the write side's first stage,
+  // so a slot is read no earlier than one cycle after it was written.
+  sk_ram_1r1w #(
+      .DEPTH(V2C_SLOTS),
+      .WIDTH(LANES * SLOT_W)
+  ) u_v2c_store (
+      .clk  (clk),
+      .re   (wr_valid),
+      .raddr(wr_seq),
+      .rdata(store_rdata),
+      .we   (upd_valid),
+      .waddr(upd_seq),
+      .wdata(store_wdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Compressed C2V output
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      c2v_wr_valid <= 1'b0;
+    end else begin
+      c2v_wr_valid <= upd_valid && upd_last;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Row flags
+  // ---------------------------------------------------------------------------
+  logic flip_any;
+  logic parity_odd_any;
+  logic row_flip;
+  logic row_flip_next;
+
+  assign flip_any       = |lane_flip;
+  assign parity_odd_any = |lane_parity;
+  assign row_flip_next  = (out_first ? 1'b0 : row_flip) | flip_any;
+
+  always_ff @(posedge clk) begin
+    if (out_valid) begin
+      row_flip <= row_flip_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      app_valid <= 1'b0;
+      row_done  <= 1'b0;
+    end else begin
+      app_valid <= out_valid;
+      row_done  <= out_valid && out_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    app_sign_flip_any <= flip_any;
+    row_parity_ok     <= !parity_odd_any;
+    row_no_flip       <= !row_flip_next;
+  end
+
+endmodule

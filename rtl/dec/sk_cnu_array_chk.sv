@@ -1,0 +1,93 @@
+// =============================================================================
+// sk_cnu_array_chk.sv : check-node stream framing checks
+// =============================================================================
+module sk_cnu_array_chk
+  import sk_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  rd_valid,
+    input logic                  rd_first,
+    input logic                  rd_last,
+    input logic      [IDX_W-1:0] rd_pos,
+    input c2v_word_t [LANES-1:0] rd_c2v_word,
+    input logic                  rd_first_iter,
+    input logic                  upd_valid,
+    input logic                  upd_last,
+    input logic                  wr_valid,
+    input logic                  wr_first,
+    input logic                  wr_last,
+    input logic      [IDX_W-1:0] wr_pos
+);
+
+  // ---------------------------------------------------------------------------
+  // Stream state
+  // ---------------------------------------------------------------------------
+  // in_row: a row's first read has been seen and its last read not yet.
+  // row_pending: a finished row's minima are held and its writes are not over.
+  // in_write: a row's first write has been seen and its last write not yet.
+  logic in_row;
+  logic row_pending;
+  logic in_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_row      <= 1'b0;
+      row_pending <= 1'b0;
+      in_write    <= 1'b0;
+    end else begin
+      if (rd_valid) begin
+        in_row <= !rd_last;
+      end
+      if (upd_valid && upd_last) begin
+        row_pending <= 1'b1;
+      end else if (wr_valid && wr_last) begin
+        row_pending <= 1'b0;
+      end
+      if (wr_valid) begin
+        in_write <= !wr_last;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read stream
+  // ---------------------------------------------------------------------------
+  a_rd_pos :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd_pos < IDX_W'(DEG_MAX))
+  else $error("cnu: read position %0d out of range", rd_pos);
+
+  a_rd_framing :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd_first == !in_row)
+  else $error("cnu: rd_first %b while a row is %0s", rd_first, in_row ? "open" : "closed");
+
+  a_rd_word_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) in_row && !rd_first_iter && !(rd_valid && rd_first)
+                   |-> $stable(
+      rd_c2v_word
+  ))
+  else $error("cnu: old C2V word changed inside a row");
+
+  // ---------------------------------------------------------------------------
+  // Write stream
+  // ---------------------------------------------------------------------------
+  a_wr_pos :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_pos < IDX_W'(DEG_MAX))
+  else $error("cnu: write position %0d out of range", wr_pos);
+
+  a_wr_framing :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_first == !in_write)
+  else $error("cnu: wr_first %b while a row write is %0s", wr_first, in_write ? "open" : "closed");
+
+  // A write needs the minima of a finished row, which are held from two cycles
+  // after its last read.
+  a_wr_has_row :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> row_pending)
+  else $error("cnu: write with no finished row held");
+
+  a_row_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   upd_valid && upd_last && row_pending |-> wr_valid && wr_last)
+  else $error("cnu: a row finished while the previous row still had writes to issue");
+
+endmodule
