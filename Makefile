@@ -1,0 +1,191 @@
+# =============================================================================
+# Makefile : lint, tests, elaboration and implementation flow
+# =============================================================================
+SHELL := /bin/bash
+
+# -----------------------------------------------------------------------------
+# Settings
+# -----------------------------------------------------------------------------
+TOP       ?= sk_ldpc_top
+BUILDS    := product layout
+BUILD_DIR := build
+JOBS      ?= $(shell nproc)
+
+# Tops of lint and elab while units are still outside $(TOP). The word all
+# lets the linters take every module that nothing instantiates.
+LINT_TOPS ?= all
+ELAB_TOPS ?= $(TOP) sk_cyclic_shift sk_out_stage sk_ram_1p sk_ram_1r1w
+
+RAM_MODELS_LIST := rtl/ram/models.f
+RAM_MODELS      := $(shell cat $(RAM_MODELS_LIST))
+CHECKERS_LIST   := rtl/chk.f
+VERILATOR_WAIVERS := rtl/lint/verilator.vlt
+SLANG_OPTIONS     := rtl/lint/slang.f
+SDC               := syn/constraints.sdc
+
+TOP_FOUND := $(shell grep -rlE --include='*.sv' '^\s*module\s+$(TOP)\b' rtl)
+
+include tools/flow.mk
+-include dv/checks.mk
+
+.PHONY: all lint lint-verilator lint-slang test test-verilator elab model synth pnr \
+	coverage formal mutants clean FORCE
+all: lint test elab
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+verilator_top = $(if $(filter all,$(LINT_TOPS)),rtl/lint/verilator_multitop.vlt,--top-module $(1))
+slang_top     = $(if $(filter all,$(LINT_TOPS)),-f rtl/lint/slang_multitop.f,--top $(1))
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@command -v verilator > /dev/null || { echo "lint: verilator not found"; exit 1; }
+	@set -e; for build in $(BUILDS); do for top in $(LINT_TOPS); do \
+	  echo "lint: verilator $$build $$top"; \
+	  verilator --lint-only -Wall $(VERILATOR_WAIVERS) $(call verilator_top,$$top) \
+	    -f $(RAM_MODELS_LIST) -f rtl/$$build.f -f $(CHECKERS_LIST); \
+	done; done
+
+lint-slang:
+	@command -v slang > /dev/null || { echo "lint: slang not found"; exit 1; }
+	@set -e; for build in $(BUILDS); do for top in $(LINT_TOPS); do \
+	  echo "lint: slang $$build $$top"; \
+	  slang -q -f $(SLANG_OPTIONS) $(call slang_top,$$top) -f $(RAM_MODELS_LIST) -f rtl/$$build.f \
+	    -f $(CHECKERS_LIST); \
+	done; done
+
+# -----------------------------------------------------------------------------
+# Unit tests and script checks
+# -----------------------------------------------------------------------------
+# A test is a folder dv/unit/NAME with files.f (paths from the repository
+# root), top module tb_NAME, optional *.c DPI sources and optional seeds.txt.
+# It passes when the simulator exits 0 and the log holds "TEST PASSED" and no
+# "TEST FAILED" or error report. Script checks come from dv/checks.mk.
+UNITS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
+
+seeds_of = $(or $(shell sed -e 's/\#.*//' dv/unit/$(1)/seeds.txt 2> /dev/null),1)
+unit_sources = -f $(RAM_MODELS_LIST) -f dv/unit/$(1)/files.f $(wildcard dv/unit/$(1)/*.c)
+
+TEST_RESULTS  := $(foreach unit,$(UNITS),$(foreach seed,$(call seeds_of,$(unit)), \
+	$(BUILD_DIR)/test/$(unit)/seed$(seed)/result))
+CHECK_RESULTS := $(foreach check,$(CHECKS),$(BUILD_DIR)/check/$(check)/result)
+VTEST_RESULTS := $(foreach unit,$(UNITS),$(foreach seed,$(call seeds_of,$(unit)), \
+	$(BUILD_DIR)/vtest/$(unit)/seed$(seed)/result))
+
+LOG_FAIL_PATTERN := TEST FAILED|$(SIM_ERROR_PATTERN)
+VLOG_FAIL_PATTERN := TEST FAILED|^%Error|^%Fatal
+
+# $(call verdict,LOG,EXIT_FILE,FAIL_PATTERN)
+verdict = if [[ $$(cat $(2)) == 0 ]] && grep -q '^TEST PASSED' $(1) \
+	  && ! grep -qE '$(3)' $(1); then echo pass; else echo fail; fi
+
+$(BUILD_DIR)/test/%/result: FORCE
+	@mkdir -p $(@D)
+	@$(call sim_run,tb_$(*D),$(patsubst seed%,%,$(*F)),$(call unit_sources,$(*D))) \
+	  > $(@D)/sim.log 2>&1; echo $$? > $(@D)/exit
+	@$(call verdict,$(@D)/sim.log,$(@D)/exit,$(LOG_FAIL_PATTERN)) > $@
+
+$(BUILD_DIR)/check/%/result: FORCE
+	@mkdir -p $(@D)
+	@$(CHECK_CMD_$*) > $(@D)/check.log 2>&1; echo $$? > $(@D)/exit
+	@if [[ $$(cat $(@D)/exit) == 0 ]]; then echo pass; else echo fail; fi > $@
+
+# Summary over test folders: a test passes when every run in its folder passed
+define summarize
+	@known=$$(sed -e 's/\#.*//' dv/known_failures.txt 2> /dev/null | awk 'NF {print $$1}'); \
+	passed=0; failed=0; known_failed=0; known_passed=0; \
+	for folder in $(1); do \
+	  name=$$(basename $$folder); status=pass; \
+	  for result in $$folder/result $$folder/seed*/result; do \
+	    [[ -f $$result ]] || continue; \
+	    [[ $$(cat $$result) == pass ]] || { status=fail; echo "$$name: failed, see $${result%/result}/"; }; \
+	  done; \
+	  if grep -qxF "$$name" <<< "$$known"; then \
+	    if [[ $$status == pass ]]; then known_passed=$$((known_passed + 1)); echo "$$name: listed as known failure, passed"; \
+	    else known_failed=$$((known_failed + 1)); fi; \
+	  elif [[ $$status == pass ]]; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "known failures: $$known_failed failed, $$known_passed passed"; \
+	echo "$(2): $$passed passed, $$failed failed"; \
+	[[ $$failed == 0 ]]
+endef
+
+test: $(TEST_RESULTS) $(CHECK_RESULTS)
+	@[[ -n "$(UNITS)$(CHECKS)" ]] || { echo "test: no tests found"; exit 1; }
+	@command -v $(SIM_TOOL) > /dev/null || { echo "test: the simulator is not installed"; exit 1; }
+	$(call summarize,$(addprefix $(BUILD_DIR)/test/,$(UNITS)) $(addprefix $(BUILD_DIR)/check/,$(CHECKS)),test)
+
+# The same testbenches built by Verilator, one build per unit
+$(BUILD_DIR)/vtest/%/obj/tb: FORCE
+	@mkdir -p $(@D)
+	@verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	  --x-initial unique --x-assign unique --Mdir $(@D) --top-module tb_$* -o tb \
+	  $(VERILATOR_WAIVERS) $(call unit_sources,$*) > $(@D)/build.log 2>&1 \
+	  || { rm -f $@; echo "test-verilator: $* does not build, see $(@D)/build.log"; }
+
+.SECONDEXPANSION:
+$(BUILD_DIR)/vtest/%/result: FORCE | $(BUILD_DIR)/vtest/$$(*D)/obj/tb
+	@mkdir -p $(@D)
+	@if [[ -x $(BUILD_DIR)/vtest/$(*D)/obj/tb ]]; then \
+	  $(BUILD_DIR)/vtest/$(*D)/obj/tb +verilator+seed+$(patsubst seed%,%,$(*F)) \
+	    +verilator+rand+reset+2 +seed=$(patsubst seed%,%,$(*F)) > $(@D)/sim.log 2>&1; \
+	  echo $$? > $(@D)/exit; \
+	else echo 1 > $(@D)/exit; : > $(@D)/sim.log; fi
+	@$(call verdict,$(@D)/sim.log,$(@D)/exit,$(VLOG_FAIL_PATTERN)) > $@
+
+test-verilator: $(VTEST_RESULTS)
+	@[[ -n "$(UNITS)" ]] || { echo "test-verilator: no tests found"; exit 1; }
+	$(call summarize,$(addprefix $(BUILD_DIR)/vtest/,$(UNITS)),test-verilator)
+
+# -----------------------------------------------------------------------------
+# Elaboration by synthesis
+# -----------------------------------------------------------------------------
+elab:
+	@command -v $(SYNTH_TOOL) > /dev/null || { echo "elab: synthesis is not installed"; exit 1; }
+	@[[ -n "$(ELAB_TOPS)" ]] || { echo "elab: ELAB_TOPS is empty"; exit 1; }
+	@set -e; for build in $(BUILDS); do for top in $(ELAB_TOPS); do \
+	  echo "elab: $$build $$top"; \
+	  $(call elab_run,$$top,rtl/$$build.f,$(RAM_MODELS)); \
+	done; done
+
+# -----------------------------------------------------------------------------
+# Protocol models (outside CI)
+# -----------------------------------------------------------------------------
+MODELS := $(wildcard model/*.m)
+
+model:
+	@[[ -n "$(MODELS)" ]] || { echo "model: no models in model/"; exit 1; }
+	@command -v rumur > /dev/null || { echo "model: rumur not found (apt-get install rumur)"; exit 1; }
+	@set -e; mkdir -p $(BUILD_DIR)/model; for source in $(MODELS); do \
+	  name=$$(basename $$source .m); \
+	  echo "model: $$name"; \
+	  rumur --output $(BUILD_DIR)/model/$$name.c $$source; \
+	  cc -std=c11 -O2 -mcx16 -o $(BUILD_DIR)/model/$$name $(BUILD_DIR)/model/$$name.c -lpthread; \
+	  $(BUILD_DIR)/model/$$name > $(BUILD_DIR)/model/$$name.log 2>&1 \
+	    || { tail -40 $(BUILD_DIR)/model/$$name.log; exit 1; }; \
+	  tail -5 $(BUILD_DIR)/model/$$name.log; \
+	done
+
+# -----------------------------------------------------------------------------
+# Implementation
+# -----------------------------------------------------------------------------
+synth:
+	@command -v $(SYNTH_TOOL) > /dev/null || { echo "synth: synthesis is not installed"; exit 1; }
+	@[[ -n "$(TOP_FOUND)" ]] || { echo "synth: top $(TOP) not found in rtl/"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/synth
+	set -o pipefail; $(call synth_run,$(TOP),rtl/product.f,$(SDC),$(BUILD_DIR)/synth) 2>&1 \
+	  | tee $(BUILD_DIR)/synth/synth.log
+
+pnr:
+	@echo "pnr: not built yet (the layout build needs syn/config.mk and the top level)"; exit 1
+
+coverage formal mutants:
+	@echo "$@: not built yet"; exit 1
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+FORCE:

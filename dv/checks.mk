@@ -1,0 +1,6 @@
+# =============================================================================
+# dv/checks.mk : script checks run by make test
+# =============================================================================
+# Each check is a name in CHECKS and a command in CHECK_CMD_<name>, run from
+# the repository root. It passes when the command exits 0.
+CHECKS :=

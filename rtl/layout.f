@@ -1,0 +1,2 @@
+rtl/cfg/sk_cfg_layout.sv
+-f rtl/common.f

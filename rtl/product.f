@@ -1,0 +1,2 @@
+rtl/cfg/sk_cfg_product.sv
+-f rtl/common.f
