@@ -3,4 +3,6 @@
 # =============================================================================
 # Each check is a name in CHECKS and a command in CHECK_CMD_<name>, run from
 # the repository root. It passes when the command exits 0.
-CHECKS :=
+CHECKS := schedule
+
+CHECK_CMD_schedule := python3 scripts/check_schedule.py
