@@ -1,0 +1,12 @@
+// =============================================================================
+// sk_c2v_store_bind.sv : checker binding for the C2V store
+// =============================================================================
+bind sk_c2v_store sk_c2v_store_chk u_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rd_en       (rd_en),
+    .rd_row      (rd_row),
+    .wr_en       (wr_en),
+    .wr_row      (wr_row),
+    .buffer_valid(buffer_valid)
+);
