@@ -6,19 +6,19 @@ SHELL := /bin/bash
 # -----------------------------------------------------------------------------
 # Settings
 # -----------------------------------------------------------------------------
-TOP       ?= sk_ldpc_top
-BUILDS    := product layout
-BUILD_DIR := build
-JOBS      ?= $(shell nproc)
+TOP               ?= sk_ldpc_top
+BUILDS            := product layout
+BUILD_DIR         := build
+JOBS              ?= $(shell nproc)
 
 # Tops of lint and elab while units are still outside $(TOP). The word all
 # lets the linters take every module that nothing instantiates.
 LINT_TOPS ?= all
 ELAB_TOPS ?= $(TOP) sk_cyclic_shift sk_out_stage sk_ram_1p sk_ram_1r1w
 
-RAM_MODELS_LIST := rtl/ram/models.f
-RAM_MODELS      := $(shell cat $(RAM_MODELS_LIST))
-CHECKERS_LIST   := rtl/chk.f
+RAM_MODELS_LIST   := rtl/ram/models.f
+RAM_MODELS        := $(shell cat $(RAM_MODELS_LIST))
+CHECKERS_LIST     := rtl/chk.f
 VERILATOR_WAIVERS := rtl/lint/verilator.vlt
 SLANG_OPTIONS     := rtl/lint/slang.f
 SDC               := syn/constraints.sdc
