@@ -1,0 +1,107 @@
+// =============================================================================
+// sk_rate_recovery_chk.sv : rate recovery handshake and store checks
+// =============================================================================
+module sk_rate_recovery_chk
+  import sk_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          in_ready,
+    input logic                          beat_ready,
+    input logic                          out_valid,
+    input logic                          out_ready,
+    input job_t                          out_job,
+    input logic                          req_valid,
+    input logic                          req_ready,
+    input logic                          req_store,
+    input logic                          rsp_valid,
+    input logic                          rsp_ready,
+    input logic [LLR_PER_BEAT*SUM_W-1:0] rsp_sum,
+    input logic                          release_valid,
+    input logic                          release_store,
+    input logic [                   1:0] store_busy,
+    input logic                          job_accept,
+    input logic                          job_loaded,
+    input logic                          free_store,
+    input logic                          store_write,
+    input logic                          store_q,
+    input logic                          rd_valid,
+    input logic                          rd_store,
+    input logic                          rsp_push,
+    input logic                          rsp_full
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------
+  a_out_stable :
+  assert property (out_valid && !out_ready |=> out_valid && $stable(out_job));
+
+  a_rsp_stable :
+  assert property (rsp_valid && !rsp_ready |=> rsp_valid && $stable(rsp_sum));
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !in_ready && !beat_ready && !req_ready && !out_valid
+                   && !rsp_valid);
+
+  // ---------------------------------------------------------------------------
+  // Store ownership
+  // ---------------------------------------------------------------------------
+  a_acquire_free :
+  assert property (job_accept && job_loaded |-> !store_busy[free_store]);
+
+  a_release_owned :
+  assert property (release_valid |-> store_busy[release_store]);
+
+  a_request_owned :
+  assert property (req_valid |-> store_busy[req_store]);
+
+  a_write_owned :
+  assert property (store_write |-> store_busy[store_q]);
+
+  a_no_read_while_write :
+  assert property (store_write && rd_valid |-> rd_store != store_q);
+
+  // ---------------------------------------------------------------------------
+  // FIFOs
+  // ---------------------------------------------------------------------------
+  a_rsp_no_overflow :
+  assert property (rsp_push |-> !rsp_full);
+
+  c_both_stores_busy :
+  cover property (store_busy == 2'b11);
+
+endmodule
+
+bind sk_rate_recovery sk_rate_recovery_chk u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_ready     (job_in.ready),
+    .beat_ready   (beat_in.ready),
+    .out_valid    (job_out.valid),
+    .out_ready    (job_out.ready),
+    .out_job      (job_out.job),
+    .req_valid    (cbuf.req_valid),
+    .req_ready    (cbuf.req_ready),
+    .req_store    (cbuf.req_store),
+    .rsp_valid    (cbuf.rsp_valid),
+    .rsp_ready    (cbuf.rsp_ready),
+    .rsp_sum      (cbuf.rsp_sum),
+    .release_valid(cbuf.release_valid),
+    .release_store(cbuf.release_store),
+    .store_busy   (store_busy),
+    .job_accept   (job_accept),
+    .job_loaded   (job_loaded),
+    .free_store   (free_store),
+    .store_write  (store_wr_valid),
+    .store_q      (store_q),
+    .rd_valid     (rd_valid),
+    .rd_store     (rd_store),
+    .rsp_push     (u_gather.g3_valid && u_gather.g3_last),
+    .rsp_full     (u_gather.rsp_full)
+);
