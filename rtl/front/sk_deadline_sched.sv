@@ -1,0 +1,163 @@
+// =============================================================================
+// sk_deadline_sched.sv : iteration cap and boundary checks against deadline
+// =============================================================================
+module sk_deadline_sched (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic [sk_pkg::TIME_W-1:0] time_now,
+    input  logic [sk_pkg::TIME_W-1:0] time_next,
+    input  logic                      time_load,
+    sk_cap_if.scheduler               cap_if
+);
+  import sk_pkg::*;
+  import sk_sched_pkg::CYCLE_W;
+  import sk_sched_pkg::P_TABLE;
+  import sk_sched_pkg::T_TAIL_TABLE;
+  import sk_sched_pkg::T_START;
+
+  localparam int WIDE_W   = TIME_W + 1;
+  localparam int MULT_W   = CYCLE_W + 5;
+  localparam int STAGES   = 3;
+
+  // ---------------------------------------------------------------------------
+  // Stage 0: sample at decode start
+  // ---------------------------------------------------------------------------
+  logic [STAGES-1:0] stage_valid;
+  logic [TIME_W-1:0] tau;
+  logic [TIME_W-1:0] deadline;
+  logic              bg;
+  logic [ROW_W-1:0]  rows;
+  logic [ITER_W-1:0] min_iter;
+  logic [ITER_W-1:0] max_iter;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[STAGES-2:0], cap_if.start};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cap_if.start) begin
+      tau      <= time_now;
+      deadline <= cap_if.deadline;
+      bg       <= cap_if.bg;
+      rows     <= cap_if.rows;
+      min_iter <= cap_if.min_iter;
+      max_iter <= cap_if.max_iter;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: fixed part of the decode time
+  // ---------------------------------------------------------------------------
+  logic [CYCLE_W-1:0] period;
+  logic [WIDE_W-1:0]  fixed_end;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[0]) begin
+      period    <= P_TABLE[bg][rows];
+      fixed_end <= WIDE_W'(tau) + WIDE_W'(T_START) + WIDE_W'(T_TAIL_TABLE[bg][rows]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: slack and the multiples of the period
+  // ---------------------------------------------------------------------------
+  // The slack is kept to MULT_W bits with a flag above, since 32 periods
+  // always fit below 2^MULT_W. A fixed end past 2^64 or past the deadline
+  // leaves no iteration, so wrap-around never makes a late job fit.
+  logic [WIDE_W-1:0]  slack_wide;
+  logic [MULT_W-1:0]  slack;
+  logic               slack_big;
+  logic               none_fit;
+  logic [MULT_W-1:0]  multiple [ITER_MAX+1];
+  logic [WIDE_W-1:0]  limit_wide;
+  logic [TIME_W-1:0]  limit;
+  logic               limit_none;
+
+  assign slack_wide = WIDE_W'(deadline) - fixed_end;
+  assign limit_wide = WIDE_W'(deadline) - WIDE_W'(period) - WIDE_W'(2);
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[1]) begin
+      none_fit   <= fixed_end > WIDE_W'(deadline);
+      slack      <= slack_wide[MULT_W-1:0];
+      slack_big  <= slack_wide[TIME_W-1:MULT_W] != '0;
+      limit      <= limit_wide[TIME_W-1:0];
+      limit_none <= limit_wide[TIME_W];
+      for (int m = 0; m <= ITER_MAX; m++) begin
+        multiple[m] <= MULT_W'(period) * MULT_W'(m);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: largest fitting count
+  // ---------------------------------------------------------------------------
+  logic [ITER_MAX:0] fits;
+  logic [ITER_W-1:0] fit_count;
+  logic [ITER_W-1:0] cap_value;
+
+  always_comb begin
+    fit_count = '0;
+    for (int m = 0; m <= ITER_MAX; m++) begin
+      fits[m] = !none_fit && (slack_big || multiple[m] <= slack);
+      if (m != 0 && fits[m]) begin
+        fit_count = ITER_W'(m);
+      end
+    end
+    cap_value = fits[max_iter] ? max_iter : fit_count;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cap_if.cap_valid <= 1'b0;
+      cap_if.cap       <= '0;
+      cap_if.skip      <= 1'b0;
+      cap_if.t_start   <= '0;
+    end else begin
+      cap_if.cap_valid <= stage_valid[2];
+      if (stage_valid[2]) begin
+        cap_if.cap     <= cap_value;
+        cap_if.skip    <= cap_value < min_iter;
+        cap_if.t_start <= tau;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Boundary and finish checks
+  // ---------------------------------------------------------------------------
+  // Both compares use next cycle's time value, so the answers are ready from
+  // registers in the boundary and finish cycles.
+  logic loaded;
+  logic next_fits;
+  logic next_late;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loaded    <= 1'b0;
+      next_fits <= 1'b0;
+      next_late <= 1'b0;
+    end else begin
+      if (cap_if.start) begin
+        loaded <= time_load;
+      end else if (time_load) begin
+        loaded <= 1'b1;
+      end
+      next_fits <= !limit_none && time_next <= limit;
+      next_late <= time_next > deadline;
+    end
+  end
+
+  assign cap_if.proceed  = !loaded || next_fits;
+  assign cap_if.t_finish = time_now;
+  assign cap_if.late     = next_late;
+
+  // The answers hold in every cycle, so the strobes themselves are not needed.
+  logic unused_strobes;
+  assign unused_strobes = cap_if.boundary ^ cap_if.finish ^ (^cap_if.iter) ^ slack_wide[TIME_W];
+
+endmodule
