@@ -1,0 +1,347 @@
+// =============================================================================
+// sk_dec_core.sv : layered decoder core with control and memories
+// =============================================================================
+module sk_dec_core
+  import sk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // job stages
+    sk_job_if.dst job_in,
+    sk_job_if.src job_out,
+
+    // loaders, deadline scheduler and hard-decision buffers
+    sk_app_load_if.banks app_load,
+    sk_ofs_load_if.banks ofs_load,
+    sk_cap_if.decoder    cap_link,
+    sk_hd_if.decoder     hd,
+
+    // APP write monitor
+    output logic                    mon_wr_valid,
+    output logic [       COL_W-1:0] mon_wr_col,
+    output logic [        ZC_W-1:0] mon_wr_rot,
+    output logic [       ROW_W-1:0] mon_wr_row,
+    output logic [      ITER_W-1:0] mon_wr_iter,
+    output app_t [       LANES-1:0] mon_wr_data
+);
+
+  localparam int SEQ_W = 6;
+  localparam int REL_W = 16;
+
+  // ===========================================================================
+  // Nets
+  // ===========================================================================
+  logic              sched_start;
+  logic              sched_stop;
+  logic              job_bg;
+  logic [SET_W-1:0]  job_set;
+  logic [ZC_W-1:0]   job_zc;
+  logic [ROW_W-1:0]  job_rows;
+  logic [ITER_W-1:0] job_cap;
+  logic [REL_W-1:0]  job_period;
+
+  logic              dec_acquire;
+  logic              dec_release;
+  logic              dec_bank;
+  logic [1:0]        ofs_valid;
+  logic [1:0]        ofs_pending;
+  logic              lock_valid;
+  logic              lock_bank;
+
+  logic              app_rd_en;
+  logic [COL_W-1:0]  app_rd_col;
+  app_t [LANES-1:0]  app_rd_data;
+  logic              rot_valid;
+  logic [ZC_W-1:0]   rot_shift;
+  app_t [LANES-1:0]  rot_data;
+
+  logic              rd_valid;
+  logic              rd_first;
+  logic              rd_last;
+  logic [IDX_W-1:0]  rd_pos;
+  logic [SEQ_W-1:0]  rd_seq;
+  logic              rd_first_iter;
+
+  logic              c2v_rd_en;
+  logic [ROW_W-1:0]  c2v_rd_row;
+  c2v_word_t [LANES-1:0] c2v_rd_word;
+  logic              cnu_c2v_wr_valid;
+  c2v_word_t [LANES-1:0] cnu_c2v_wr_word;
+  logic              c2v_wr_en;
+  logic [ROW_W-1:0]  c2v_wr_row;
+
+  logic [EDGE_W-1:0] side_rd_edge;
+  ofs_t              side_rd_ofs;
+  logic              side_wr_en;
+  logic [EDGE_W-1:0] side_wr_edge;
+  ofs_t              side_wr_ofs;
+
+  logic              ofs_rd_en;
+  logic [ITER_W-1:0] ofs_rd_iter;
+  logic [EDGE_W-1:0] ofs_rd_edge;
+  ofs_t              ofs_rd_data;
+
+  logic              wr_valid;
+  logic              wr_first;
+  logic              wr_last;
+  logic [IDX_W-1:0]  wr_pos;
+  logic [SEQ_W-1:0]  wr_seq;
+  ofs_t              wr_ofs;
+
+  logic              commit_valid;
+  logic [COL_W-1:0]  commit_col;
+  logic [ZC_W-1:0]   commit_shift;
+  logic [ROW_W-1:0]  commit_row;
+  logic [ITER_W-1:0] commit_iter;
+
+  // The write valid and the flip flag of the check nodes repeat what the
+  // schedule already knows, and only the bound checker reads them.
+  // verilator lint_off UNUSEDSIGNAL
+  logic              app_valid;
+  logic              app_sign_flip_any;
+  logic              rot_valid_out;
+  // verilator lint_on UNUSEDSIGNAL
+  app_t [LANES-1:0]  app_new;
+  logic              row_done;
+  logic              row_parity_ok;
+  logic              row_no_flip;
+
+  logic              hd_wr_valid;
+  logic [COL_W-1:0]  hd_wr_col;
+  logic [LANES-1:0]  hd_wr_bits;
+
+  // ===========================================================================
+  // Control
+  // ===========================================================================
+  sk_dec_ctrl u_ctrl (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .job_in       (job_in),
+      .job_out      (job_out),
+      .cap_link     (cap_link),
+      .hd           (hd),
+      .hd_wr_valid  (hd_wr_valid),
+      .hd_wr_col    (hd_wr_col),
+      .hd_wr_bits   (hd_wr_bits),
+      .dec_acquire  (dec_acquire),
+      .dec_release  (dec_release),
+      .dec_bank     (dec_bank),
+      .ofs_valid    (ofs_valid),
+      .ofs_pending  (ofs_pending),
+      .lock_valid   (lock_valid),
+      .lock_bank    (lock_bank),
+      .sched_start  (sched_start),
+      .sched_stop   (sched_stop),
+      .job_bg       (job_bg),
+      .job_set      (job_set),
+      .job_zc       (job_zc),
+      .job_rows     (job_rows),
+      .job_cap      (job_cap),
+      .job_period   (job_period),
+      .row_done     (row_done),
+      .row_parity_ok(row_parity_ok),
+      .row_no_flip  (row_no_flip)
+  );
+
+  sk_layer_sched u_sched (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (sched_start),
+      .stop            (sched_stop),
+      .job_bg          (job_bg),
+      .job_set         (job_set),
+      .job_zc          (job_zc),
+      .job_rows        (job_rows),
+      .job_cap         (job_cap),
+      .job_period      (job_period),
+      .app_rd_en       (app_rd_en),
+      .app_rd_col      (app_rd_col),
+      .rot_valid       (rot_valid),
+      .rot_shift       (rot_shift),
+      .rd_valid        (rd_valid),
+      .rd_first        (rd_first),
+      .rd_last         (rd_last),
+      .rd_pos          (rd_pos),
+      .rd_seq          (rd_seq),
+      .rd_first_iter   (rd_first_iter),
+      .c2v_rd_en       (c2v_rd_en),
+      .c2v_rd_row      (c2v_rd_row),
+      .cnu_c2v_wr_valid(cnu_c2v_wr_valid),
+      .c2v_wr_en       (c2v_wr_en),
+      .c2v_wr_row      (c2v_wr_row),
+      .side_rd_edge    (side_rd_edge),
+      .side_wr_en      (side_wr_en),
+      .side_wr_edge    (side_wr_edge),
+      .side_wr_ofs     (side_wr_ofs),
+      .ofs_rd_en       (ofs_rd_en),
+      .ofs_rd_iter     (ofs_rd_iter),
+      .ofs_rd_edge     (ofs_rd_edge),
+      .ofs_rd_data     (ofs_rd_data),
+      .wr_valid        (wr_valid),
+      .wr_first        (wr_first),
+      .wr_last         (wr_last),
+      .wr_pos          (wr_pos),
+      .wr_seq          (wr_seq),
+      .wr_ofs          (wr_ofs),
+      .commit_valid    (commit_valid),
+      .commit_col      (commit_col),
+      .commit_shift    (commit_shift),
+      .commit_row      (commit_row),
+      .commit_iter     (commit_iter)
+  );
+
+  // ===========================================================================
+  // Offset tables
+  // ===========================================================================
+  sk_ofs_banks u_ofs_banks (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .load       (ofs_load),
+      .lock_valid (lock_valid),
+      .lock_bank  (lock_bank),
+      .dec_valid  (ofs_valid),
+      .dec_pending(ofs_pending),
+      .rd_en      (ofs_rd_en),
+      .rd_bank    (lock_bank),
+      .rd_graph   (job_bg),
+      .rd_iter    (ofs_rd_iter),
+      .rd_edge    (ofs_rd_edge),
+      .rd_ofs     (ofs_rd_data)
+  );
+
+  sk_ofs_side_store u_side_store (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_edge(side_rd_edge),
+      .rd_ofs (side_rd_ofs),
+      .wr_en  (side_wr_en),
+      .wr_edge(side_wr_edge),
+      .wr_ofs (side_wr_ofs)
+  );
+
+  // ===========================================================================
+  // APP banks and forward rotation
+  // ===========================================================================
+  sk_app_banks u_app_banks (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .load       (app_load),
+      .dec_acquire(dec_acquire),
+      .dec_bank   (dec_bank),
+      .dec_release(dec_release),
+      .dec_rd_en  (app_rd_en),
+      .dec_rd_col (app_rd_col),
+      .dec_rd_data(app_rd_data),
+      .dec_wr_en  (commit_valid),
+      .dec_wr_col (commit_col),
+      .dec_wr_data(app_new)
+  );
+
+  sk_cyclic_shift #(
+      .W(APP_W)
+  ) u_rotate (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rot_valid),
+      .in_data  (app_rd_data),
+      .zc       (job_zc),
+      .shift    (rot_shift),
+      .inverse  (1'b0),
+      .out_valid(rot_valid_out),
+      .out_data (rot_data)
+  );
+
+  // ===========================================================================
+  // Check nodes and C2V store
+  // ===========================================================================
+  sk_cnu_array u_cnu (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rd_valid         (rd_valid),
+      .rd_first         (rd_first),
+      .rd_last          (rd_last),
+      .rd_pos           (rd_pos),
+      .rd_seq           (rd_seq),
+      .rd_app           (rot_data),
+      .rd_c2v_word      (c2v_rd_word),
+      .rd_ofs_old       (side_rd_ofs),
+      .rd_first_iter    (rd_first_iter),
+      .wr_valid         (wr_valid),
+      .wr_first         (wr_first),
+      .wr_last          (wr_last),
+      .wr_pos           (wr_pos),
+      .wr_seq           (wr_seq),
+      .wr_ofs           (wr_ofs),
+      .app_valid        (app_valid),
+      .app_new          (app_new),
+      .app_sign_flip_any(app_sign_flip_any),
+      .row_done         (row_done),
+      .row_parity_ok    (row_parity_ok),
+      .row_no_flip      (row_no_flip),
+      .c2v_wr_valid     (cnu_c2v_wr_valid),
+      .c2v_wr_word      (cnu_c2v_wr_word)
+  );
+
+  sk_c2v_store u_c2v_store (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (c2v_rd_en),
+      .rd_row (c2v_rd_row),
+      .rd_word(c2v_rd_word),
+      .wr_en  (c2v_wr_en),
+      .wr_row (c2v_wr_row),
+      .wr_word(cnu_c2v_wr_word)
+  );
+
+  // ===========================================================================
+  // Hard decisions
+  // ===========================================================================
+  localparam int HD_DELAY = 2;
+
+  logic             hd_in_valid;
+  logic [LANES-1:0] hd_in_bits;
+  logic [COL_W-1:0] hd_col [HD_DELAY];
+
+  assign hd_in_valid = commit_valid && (commit_col < sk_sched_pkg::KB[job_bg]);
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      hd_in_bits[lane] = app_new[lane][APP_W-1];
+    end
+  end
+
+  sk_cyclic_shift #(
+      .W(1)
+  ) u_hd_rotate (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (hd_in_valid),
+      .in_data  (hd_in_bits),
+      .zc       (job_zc),
+      .shift    (commit_shift),
+      .inverse  (1'b1),
+      .out_valid(hd_wr_valid),
+      .out_data (hd_wr_bits)
+  );
+
+  always_ff @(posedge clk) begin
+    hd_col[0] <= commit_col;
+    for (int d = 1; d < HD_DELAY; d++) begin
+      hd_col[d] <= hd_col[d-1];
+    end
+  end
+
+  assign hd_wr_col = hd_col[HD_DELAY-1];
+
+  // ===========================================================================
+  // Monitor
+  // ===========================================================================
+  assign mon_wr_valid = commit_valid;
+  assign mon_wr_col   = commit_col;
+  assign mon_wr_rot   = commit_shift;
+  assign mon_wr_row   = commit_row;
+  assign mon_wr_iter  = commit_iter;
+  assign mon_wr_data  = app_new;
+
+endmodule

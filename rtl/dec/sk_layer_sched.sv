@@ -1,0 +1,663 @@
+// =============================================================================
+// sk_layer_sched.sv : layer schedule, scoreboard and write sequencing
+// =============================================================================
+module sk_layer_sched
+  import sk_pkg::*;
+#(
+    localparam int SEQ_W   = 6,
+    localparam int REL_W   = 16,
+    localparam int POW_W   = 4,
+    localparam int ODD_W   = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // decode control
+    input logic                 start,
+    input logic                 stop,
+    input logic                 job_bg,
+    input logic [    SET_W-1:0] job_set,
+    input logic [     ZC_W-1:0] job_zc,
+    input logic [    ROW_W-1:0] job_rows,
+    input logic [   ITER_W-1:0] job_cap,
+    input logic [  REL_W-1:0] job_period,
+
+    // APP bank
+    output logic             app_rd_en,
+    output logic [COL_W-1:0] app_rd_col,
+
+    // forward rotation (cycle t + 1)
+    output logic            rot_valid,
+    output logic [ZC_W-1:0] rot_shift,
+
+    // check-node read stream (cycle t + 3)
+    output logic             rd_valid,
+    output logic             rd_first,
+    output logic             rd_last,
+    output logic [IDX_W-1:0] rd_pos,
+    output logic [SEQ_W-1:0] rd_seq,
+    output logic             rd_first_iter,
+
+    // compressed C2V store
+    output logic             c2v_rd_en,
+    output logic [ROW_W-1:0] c2v_rd_row,
+    input  logic             cnu_c2v_wr_valid,
+    output logic             c2v_wr_en,
+    output logic [ROW_W-1:0] c2v_wr_row,
+
+    // offset side store, read every cycle
+    output logic [EDGE_W-1:0] side_rd_edge,
+    output logic              side_wr_en,
+    output logic [EDGE_W-1:0] side_wr_edge,
+    output ofs_t              side_wr_ofs,
+
+    // offset bank, two-cycle read
+    output logic              ofs_rd_en,
+    output logic [ITER_W-1:0] ofs_rd_iter,
+    output logic [EDGE_W-1:0] ofs_rd_edge,
+    input  ofs_t              ofs_rd_data,
+
+    // check-node write stream (cycle w - 3)
+    output logic             wr_valid,
+    output logic             wr_first,
+    output logic             wr_last,
+    output logic [IDX_W-1:0] wr_pos,
+    output logic [SEQ_W-1:0] wr_seq,
+    output ofs_t             wr_ofs,
+
+    // write commit (cycle w)
+    output logic              commit_valid,
+    output logic [ COL_W-1:0] commit_col,
+    output logic [  ZC_W-1:0] commit_shift,
+    output logic [ ROW_W-1:0] commit_row,
+    output logic [ITER_W-1:0] commit_iter
+);
+  import sk_sched_pkg::*;
+
+  localparam int Q_W = ROW_W;
+
+  // ===========================================================================
+  // Schedule tables
+  // ===========================================================================
+  function automatic logic [ROW_W-1:0] order_row(input logic bg, input logic [Q_W-1:0] q);
+    return ROW_W'(ROW_ORDER[bg][q]);
+  endfunction
+
+  function automatic logic [DEG_W-1:0] order_deg(input logic bg, input logic [Q_W-1:0] q);
+    return DEG_W'(ROW_DEG[bg][ROW_ORDER[bg][q]]);
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] order_base(input logic bg, input logic [Q_W-1:0] q);
+    return SLOT_W'(ROW_SLOT[bg][ROW_ORDER[bg][q]]);
+  endfunction
+
+  function automatic logic [COL_W-1:0] slot_col(input logic bg, input logic [SLOT_W-1:0] slot);
+    return COL_W'(SLOT_COL[bg][slot]);
+  endfunction
+
+  function automatic logic [EDGE_W-1:0] slot_edge(input logic bg, input logic [SLOT_W-1:0] slot);
+    return EDGE_W'(SLOT_EDGE[bg][slot]);
+  endfunction
+
+  function automatic logic [IDX_W-1:0] slot_write_pos(input logic bg,
+                                                      input logic [SLOT_W-1:0] slot);
+    return IDX_W'(SLOT_WRITE_POS[bg][slot]);
+  endfunction
+
+  function automatic logic [ZC_W-1:0] edge_coef(input logic bg, input logic [SET_W-1:0] set,
+                                                input logic [EDGE_W-1:0] edge_id);
+    return ZC_W'(EDGE_SHIFT[bg][set][edge_id]);
+  endfunction
+
+  // ===========================================================================
+  // Shift coefficient modulo Zc
+  // ===========================================================================
+  // Zc = odd * 2^pow with pow the trailing zeros of Zc. The odd part is at
+  // most 15, so the remainder of the high bits follows from a short chain of
+  // conditional subtractions. For set 0 the split gives odd = 1 where the
+  // lifting table has a = 2, with the same remainder.
+  localparam int REM_W = ZC_W + ODD_W;
+
+  function automatic logic [ZC_W-1:0] coef_mod(input logic [ZC_W-1:0] coef,
+                                               input logic [POW_W-1:0] pow,
+                                               input logic [ODD_W-1:0] odd);
+    logic [ZC_W-1:0]  low_mask;
+    logic [REM_W-1:0] rem;
+    logic [REM_W-1:0] step;
+    low_mask = ~({ZC_W{1'b1}} << pow);
+    rem      = REM_W'(coef >> pow);
+    for (int k = ZC_W - 1; k >= 0; k--) begin
+      step = REM_W'(odd) << k;
+      if (rem >= step) begin
+        rem = rem - step;
+      end
+    end
+    return (ZC_W'(rem) << pow) | (coef & low_mask);
+  endfunction
+
+  // ===========================================================================
+  // Job registers
+  // ===========================================================================
+  logic                 running;
+  logic                 bg;
+  logic [    SET_W-1:0] set;
+  logic [     ZC_W-1:0] zc;
+  logic [    POW_W-1:0] zc_pow;
+  logic [    ODD_W-1:0] zc_odd;
+  logic [ NROW_MAX-1:0] active;
+  logic [  REL_W-1:0] rel;
+  logic [    POW_W-1:0] start_pow;
+
+  always_comb begin
+    start_pow = '0;
+    for (int b = ZC_W - 1; b >= 0; b--) begin
+      if (job_zc[b]) begin
+        start_pow = POW_W'(b);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+      rel     <= '0;
+    end else if (start) begin
+      running <= 1'b1;
+      rel     <= REL_W'(1);
+    end else if (stop) begin
+      running <= 1'b0;
+    end else if (running) begin
+      rel <= rel + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      bg     <= job_bg;
+      set    <= job_set;
+      zc     <= job_zc;
+      zc_pow <= start_pow;
+      zc_odd <= ODD_W'(job_zc >> start_pow);
+      for (int q = 0; q < NROW_MAX; q++) begin
+        active[q] <= (q < BG_ROWS[job_bg]) && (order_row(job_bg, Q_W'(q)) < job_rows);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Schedule pointer
+  // ===========================================================================
+  logic                   init;
+  logic                   advance;
+  logic                   ptr_valid;
+  logic [        Q_W-1:0] ptr_q;
+  logic [      DEG_W-1:0] ptr_pos;
+  logic [      DEG_W-1:0] ptr_deg;
+  logic [     SLOT_W-1:0] ptr_base;
+  logic [     ITER_W-1:0] ptr_iter;
+  logic                   ptr_iter_first;
+  logic [        Q_W-1:0] next_q;
+  logic                   next_wrap;
+  logic [        Q_W-1:0] first_q;
+  logic [        Q_W-1:0] scan_q;
+  logic                   scan_found;
+  logic                   ptr_row_end;
+
+  // next active schedule position after ptr_q, or the first one on a wrap
+  always_comb begin
+    first_q    = '0;
+    scan_q     = '0;
+    scan_found = 1'b0;
+    for (int q = NROW_MAX - 1; q >= 0; q--) begin
+      if (active[q]) begin
+        first_q = Q_W'(q);
+        if (Q_W'(q) > ptr_q) begin
+          scan_q     = Q_W'(q);
+          scan_found = 1'b1;
+        end
+      end
+    end
+  end
+
+  // The next position is registered. A row has at least three edges, so it
+  // is settled before the pointer leaves the row.
+  always_ff @(posedge clk) begin
+    next_q    <= scan_found ? scan_q : first_q;
+    next_wrap <= !scan_found;
+  end
+
+  assign ptr_row_end = (ptr_pos == ptr_deg - 1'b1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init      <= 1'b0;
+      ptr_valid <= 1'b0;
+    end else if (stop) begin
+      init      <= 1'b0;
+      ptr_valid <= 1'b0;
+    end else begin
+      init <= start;
+      if (init) begin
+        ptr_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (init) begin
+      ptr_q          <= first_q;
+      ptr_pos        <= '0;
+      ptr_deg        <= order_deg(bg, first_q);
+      ptr_base       <= order_base(bg, first_q);
+      ptr_iter       <= ITER_W'(1);
+      ptr_iter_first <= 1'b1;
+    end else if (ptr_valid && advance) begin
+      if (ptr_row_end) begin
+        ptr_q          <= next_q;
+        ptr_pos        <= '0;
+        ptr_deg        <= order_deg(bg, next_q);
+        ptr_base       <= order_base(bg, next_q);
+        ptr_iter       <= ptr_iter + ITER_W'(next_wrap);
+        ptr_iter_first <= next_wrap;
+      end else begin
+        ptr_pos        <= ptr_pos + 1'b1;
+        ptr_iter_first <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Prefetch stages: table lookup, coefficient, shift
+  // ===========================================================================
+  typedef struct packed {
+    logic [COL_W-1:0]  col;
+    logic [EDGE_W-1:0] edge_id;
+    logic [ROW_W-1:0]  row;
+    logic [DEG_W-1:0]  pos;
+    logic [DEG_W-1:0]  deg;
+    logic [SLOT_W-1:0] base;
+    logic [ITER_W-1:0] iter;
+    logic              first;
+    logic              last;
+    logic              iter_first;
+    logic              iter_last;
+  } read_slot_t;
+
+  logic       look_valid;
+  read_slot_t look;
+  logic       coef_valid;
+  read_slot_t coef_slot;
+  logic [ZC_W-1:0] coef;
+  logic       head_valid;
+  read_slot_t head;
+  logic [ZC_W-1:0] head_shift;
+  logic       issue;
+  read_slot_t ptr_slot;
+
+  always_comb begin
+    ptr_slot.col        = slot_col(bg, ptr_base + SLOT_W'(ptr_pos));
+    ptr_slot.edge_id    = slot_edge(bg, ptr_base + SLOT_W'(ptr_pos));
+    ptr_slot.row        = order_row(bg, ptr_q);
+    ptr_slot.pos        = ptr_pos;
+    ptr_slot.deg        = ptr_deg;
+    ptr_slot.base       = ptr_base;
+    ptr_slot.iter       = ptr_iter;
+    ptr_slot.first      = (ptr_pos == '0);
+    ptr_slot.last       = ptr_row_end;
+    ptr_slot.iter_first = ptr_iter_first;
+    ptr_slot.iter_last  = ptr_row_end && next_wrap;
+  end
+
+  assign advance = !head_valid || issue;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      look_valid <= 1'b0;
+      coef_valid <= 1'b0;
+      head_valid <= 1'b0;
+    end else if (stop || start) begin
+      look_valid <= 1'b0;
+      coef_valid <= 1'b0;
+      head_valid <= 1'b0;
+    end else if (advance) begin
+      look_valid <= ptr_valid;
+      coef_valid <= look_valid;
+      head_valid <= coef_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      look       <= ptr_slot;
+      coef_slot  <= look;
+      coef       <= edge_coef(bg, set, look.edge_id);
+      head       <= coef_slot;
+      head_shift <= coef_mod(coef, zc_pow, zc_odd);
+    end
+  end
+
+  // ===========================================================================
+  // Scoreboard and rotation registers
+  // ===========================================================================
+  logic [NCOL_MAX-1:0]            busy;
+  logic [NCOL_MAX-1:0][ZC_W-1:0]  rotation;
+  logic                           iter_ok;
+  logic                           window_ok;
+  logic [REL_W-1:0]             iter_start;
+  logic [REL_W-1:0]             window_free;
+
+  assign iter_ok   = !head.iter_first || (rel >= iter_start);
+  assign window_ok = !head.last || (rel >= window_free);
+  assign issue     = running && head_valid && !busy[head.col] && (head.iter <= job_cap)
+                     && iter_ok && window_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy <= '0;
+    end else if (start || stop) begin
+      busy <= '0;
+    end else begin
+      for (int c = 0; c < NCOL_MAX; c++) begin
+        if (issue && head.col == COL_W'(c)) begin
+          busy[c] <= 1'b1;
+        end else if (commit_valid && commit_col == COL_W'(c)) begin
+          busy[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rotation <= '0;
+    end else if (start) begin
+      rotation <= '0;
+    end else if (commit_valid) begin
+      rotation[commit_col] <= commit_shift;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      iter_start  <= REL_W'(T_START);
+      window_free <= '0;
+    end else if (issue) begin
+      if (head.iter_first) begin
+        iter_start <= iter_start + job_period;
+      end
+      if (head.last) begin
+        window_free <= rel + REL_W'(head.deg);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Read issue (cycle t)
+  // ===========================================================================
+  typedef struct packed {
+    logic [COL_W-1:0]  col;
+    logic [EDGE_W-1:0] edge_id;
+    logic [ZC_W-1:0]   shift;
+  } seq_entry_t;
+
+  logic [      SEQ_W-1:0] seq;
+  logic [      SEQ_W-1:0] row_seq;
+  logic [      SEQ_W-1:0] first_seq;
+  seq_entry_t             seq_file [2**SEQ_W];
+  logic signed [ZC_W:0]   rot_diff;
+
+  assign app_rd_en  = issue;
+  assign app_rd_col = head.col;
+  assign first_seq  = head.first ? seq : row_seq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seq <= '0;
+    end else if (start) begin
+      seq <= '0;
+    end else if (issue) begin
+      seq <= seq + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      seq_file[seq] <= '{col: head.col, edge_id: head.edge_id, shift: head_shift};
+      if (head.first) begin
+        row_seq <= seq;
+      end
+    end
+  end
+
+  // read rotation: (s - rotation of the stored column) mod Zc
+  assign rot_diff = $signed({1'b0, head_shift}) - $signed({1'b0, rotation[head.col]});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rot_valid <= 1'b0;
+    end else begin
+      rot_valid <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      rot_shift <= rot_diff[ZC_W] ? ZC_W'(rot_diff + $signed({1'b0, zc})) : ZC_W'(rot_diff);
+    end
+  end
+
+  // ===========================================================================
+  // Read stream delay (cycles t + 1 to t + 3)
+  // ===========================================================================
+  typedef struct packed {
+    logic              first;
+    logic              last;
+    logic [IDX_W-1:0]  pos;
+    logic [SEQ_W-1:0]  seq;
+    logic              first_iter;
+    logic [EDGE_W-1:0] edge_id;
+    logic [ROW_W-1:0]  row;
+  } read_tag_t;
+
+  localparam int READ_DELAY = 3;
+
+  logic      [READ_DELAY-1:0] tag_valid;
+  read_tag_t                  tag       [READ_DELAY];
+  read_tag_t                  issue_tag;
+
+  always_comb begin
+    issue_tag.first      = head.first;
+    issue_tag.last       = head.last;
+    issue_tag.pos        = IDX_W'(head.pos);
+    issue_tag.seq        = seq;
+    issue_tag.first_iter = (head.iter == ITER_W'(1));
+    issue_tag.edge_id    = head.edge_id;
+    issue_tag.row        = head.row;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_valid <= '0;
+    end else if (stop) begin
+      tag_valid <= '0;
+    end else begin
+      tag_valid <= {tag_valid[READ_DELAY-2:0], issue};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag[0] <= issue_tag;
+    for (int d = 1; d < READ_DELAY; d++) begin
+      tag[d] <= tag[d-1];
+    end
+  end
+
+  // old offset and old C2V are fetched one cycle ahead of the stream
+  assign side_rd_edge = tag[1].edge_id;
+  assign c2v_rd_en    = tag_valid[1] && tag[1].first && !tag[1].first_iter;
+  assign c2v_rd_row   = tag[1].row;
+
+  assign rd_valid      = tag_valid[2];
+  assign rd_first      = tag[2].first;
+  assign rd_last       = tag[2].last;
+  assign rd_pos        = tag[2].pos;
+  assign rd_seq        = tag[2].seq;
+  assign rd_first_iter = tag[2].first_iter;
+
+  // The compressed word follows the row's last read by a fixed two cycles,
+  // and rows are at least three reads apart, so one register holds the row.
+  always_ff @(posedge clk) begin
+    if (rd_valid && rd_last) begin
+      c2v_wr_row <= tag[2].row;
+    end
+  end
+
+  assign c2v_wr_en = cnu_c2v_wr_valid && running;
+
+  // ===========================================================================
+  // Write sequencer (cycle t_last + 2 + i)
+  // ===========================================================================
+  typedef struct packed {
+    logic [SEQ_W-1:0]  seq0;
+    logic [SLOT_W-1:0] base;
+    logic [DEG_W-1:0]  deg;
+    logic [ROW_W-1:0]  row;
+    logic [ITER_W-1:0] iter;
+    logic              iter_last;
+  } row_rec_t;
+
+  logic             rec_valid;
+  row_rec_t         rec;
+  logic             sq_active;
+  row_rec_t         sq;
+  logic [DEG_W-1:0] sq_i;
+  logic             sq_end;
+  logic [IDX_W-1:0] sq_pos;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec_valid <= 1'b0;
+    end else if (stop) begin
+      rec_valid <= 1'b0;
+    end else begin
+      rec_valid <= issue && head.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue && head.last) begin
+      rec.seq0      <= first_seq;
+      rec.base      <= head.base;
+      rec.deg       <= head.deg;
+      rec.row       <= head.row;
+      rec.iter      <= head.iter;
+      rec.iter_last <= head.iter_last;
+    end
+  end
+
+  assign sq_end = (sq_i == sq.deg - 1'b1);
+  assign sq_pos = slot_write_pos(bg, sq.base + SLOT_W'(sq_i));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sq_active <= 1'b0;
+    end else if (stop) begin
+      sq_active <= 1'b0;
+    end else if (rec_valid) begin
+      sq_active <= 1'b1;
+    end else if (sq_end) begin
+      sq_active <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rec_valid) begin
+      sq   <= rec;
+      sq_i <= '0;
+    end else if (sq_active) begin
+      sq_i <= sq_i + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Write pipeline (cycles t_last + 3 + i to w)
+  // ===========================================================================
+  typedef struct packed {
+    logic [IDX_W-1:0]  pos;
+    logic [SEQ_W-1:0]  seq;
+    logic              first;
+    logic              last;
+    logic [ROW_W-1:0]  row;
+    logic [ITER_W-1:0] iter;
+    logic              iter_last;
+    logic [COL_W-1:0]  col;
+    logic [EDGE_W-1:0] edge_id;
+    logic [ZC_W-1:0]   shift;
+  } write_tag_t;
+
+  localparam int WRITE_STAGES = 6;
+
+  logic       [WRITE_STAGES-1:0] wt_valid;
+  write_tag_t                    wt          [WRITE_STAGES];
+  write_tag_t                    sq_tag;
+  seq_entry_t                    wt_entry;
+
+  always_comb begin
+    sq_tag           = '0;
+    sq_tag.pos       = sq_pos;
+    sq_tag.seq       = sq.seq0 + SEQ_W'(sq_pos);
+    sq_tag.first     = (sq_i == '0);
+    sq_tag.last      = sq_end;
+    sq_tag.row       = sq.row;
+    sq_tag.iter      = sq.iter;
+    sq_tag.iter_last = sq.iter_last && sq_end;
+  end
+
+  // stage 0 reads the slot file and issues the offset read
+  assign wt_entry = seq_file[wt[0].seq];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wt_valid <= '0;
+    end else if (stop) begin
+      wt_valid <= '0;
+    end else begin
+      wt_valid <= {wt_valid[WRITE_STAGES-2:0], sq_active};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wt[0] <= sq_tag;
+    wt[1] <= wt[0];
+    wt[1].col     <= wt_entry.col;
+    wt[1].edge_id <= wt_entry.edge_id;
+    wt[1].shift   <= wt_entry.shift;
+    for (int s = 2; s < WRITE_STAGES; s++) begin
+      wt[s] <= wt[s-1];
+    end
+  end
+
+  assign ofs_rd_en   = wt_valid[0];
+  assign ofs_rd_iter = wt[0].iter;
+  assign ofs_rd_edge = wt_entry.edge_id;
+
+  // stage 2 is cycle w - 3
+  assign wr_valid = wt_valid[2];
+  assign wr_first = wt[2].first;
+  assign wr_last  = wt[2].last;
+  assign wr_pos   = wt[2].pos;
+  assign wr_seq   = wt[2].seq;
+  assign wr_ofs   = ofs_rd_data;
+
+  assign side_wr_en   = wt_valid[2];
+  assign side_wr_edge = wt[2].edge_id;
+  assign side_wr_ofs  = ofs_rd_data;
+
+  // stage 5 is cycle w; the stop cycle commits nothing
+  assign commit_valid     = wt_valid[5] && !stop;
+  assign commit_col       = wt[5].col;
+  assign commit_shift     = wt[5].shift;
+  assign commit_row       = wt[5].row;
+  assign commit_iter      = wt[5].iter;
+
+endmodule
