@@ -1,0 +1,1366 @@
+/* ============================================================================
+ * sk_model.c : bit-true transaction model of the decoder
+ * ========================================================================== */
+#include "sk_model.h"
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+/* ----------------------------------------------------------------------------
+ * Geometry limits
+ * -------------------------------------------------------------------------- */
+#define NUM_BG      2
+#define ROW_MAX     46
+#define COL_MAX     68
+#define EDGE_MAX    316
+#define DEG_MAX     19
+#define NUM_SETS    8
+#define ROW_INDEX   47
+#define ROWS_MIN    4
+#define ITER_MAX    32
+#define OFS_ITERS   20
+#define OFS_BYTES   5152
+#define ZC_LIMIT    384
+#define HDR_MAGIC   0x5342u
+#define WRITE_DELAY 8
+#define CH_MAX      31
+#define APP_MAX     127
+#define JOB_SLOTS   256
+#define SB_SLOTS    1024
+#define SB_BYTES    (32 * (1 + (66 * ZC_LIMIT + 31) / 32))
+
+typedef struct {
+    int rows;
+    int cols;
+    int edges;
+    int kb;
+    int order[ROW_MAX];
+    int deg[ROW_MAX];
+    int first_edge[ROW_MAX];
+    int read_col[ROW_MAX][DEG_MAX];
+    int read_edge[ROW_MAX][DEG_MAX];
+    int write_pos[ROW_MAX][DEG_MAX];
+    int edge_row[EDGE_MAX];
+    int edge_col[EDGE_MAX];
+    int shift[NUM_SETS][EDGE_MAX];
+    int period[ROW_INDEX];
+    int tail[ROW_INDEX];
+} graph_t;
+
+typedef struct {
+    int      used;
+    /* descriptor */
+    int      job_id, bg, zc, qm, e, rv, ncb, filler, crc_type, llr_scale;
+    uint64_t sb_addr;
+    int      new_data, et_enable, min_iter, max_iter, ofs_bank;
+    uint64_t deadline;
+    /* inputs */
+    int8_t  *llr;
+    int      packet;
+    int      read_error, write_error;
+    /* derived */
+    int      valid;
+    int      set, k, kprime, n, ncol, kb, k0, pf0, pf1;
+    int     *pos;
+    int     *value;
+    int32_t *new_sum;
+    uint8_t *covered;
+    int8_t  *combined;
+    int8_t  *app_load;
+    int      rows;
+    uint8_t  coverage[COL_MAX];
+    int      prepared, finished;
+    int      code, flags;
+    int      sb_mode;
+    uint8_t *sb_image;
+    int      sb_bytes;
+    /* decode */
+    int      decodable;
+    uint8_t  offsets[ITER_MAX][EDGE_MAX];
+    int      iters_run_max;
+    int      et_pass[ITER_MAX + 1];
+    uint8_t *hard;
+    int      wr_count;
+    int     *wr_iter, *wr_row, *wr_col, *wr_cycle;
+    int8_t  *wr_data;
+    int      wr_per_iter;
+    /* result */
+    int      cap, iters, et_iter, cycles, decoded;
+} job_t;
+
+typedef struct {
+    int      used;
+    uint64_t addr;
+    uint8_t  bytes[SB_BYTES];
+} sbuf_t;
+
+static graph_t  graph[NUM_BG];
+static int      t_start_cycles;
+static int      loaded;
+static int      cfg_lanes = 384, cfg_zc_max = 384, cfg_e_max = 32768;
+static int      verbose;
+static char     error_text[512];
+static job_t   *jobs[JOB_SLOTS];
+static sbuf_t  *sbufs[SB_SLOTS];
+static uint8_t  ofs_stage[OFS_BYTES];
+static uint8_t  ofs_bank_image[2][OFS_BYTES];
+static int      ofs_bank_ok[2];
+
+static void fail(const char *fmt, ...)
+{
+    va_list ap;
+    va_start(ap, fmt);
+    vsnprintf(error_text, sizeof error_text, fmt, ap);
+    va_end(ap);
+    if (verbose)
+        fprintf(stderr, "sk_model: %s\n", error_text);
+}
+
+const char *sk_model_error(void) { return error_text; }
+
+int sk_model_verbose(int level)
+{
+    int old = verbose;
+    verbose = level;
+    return old;
+}
+
+static int sat(int v, int limit)
+{
+    if (v > limit)
+        return limit;
+    if (v < -limit)
+        return -limit;
+    return v;
+}
+
+/* ============================================================================
+ * Package reader
+ * The schedule package lists packed constants highest index first, so each
+ * braced literal list is reversed into ascending flattened order.
+ * ========================================================================== */
+typedef struct {
+    char     name[64];
+    int64_t *values;
+    int      count;
+} param_t;
+
+static param_t params[160];
+static int     param_count;
+
+static int is_ident(int c)
+{
+    return (c >= 'A' && c <= 'Z') || (c >= 'a' && c <= 'z') || (c >= '0' && c <= '9') || c == '_';
+}
+
+static int digit_value(int c)
+{
+    if (c >= '0' && c <= '9')
+        return c - '0';
+    if (c >= 'a' && c <= 'f')
+        return c - 'a' + 10;
+    if (c >= 'A' && c <= 'F')
+        return c - 'A' + 10;
+    return -1;
+}
+
+static void strip_comments(char *text)
+{
+    char *p = text;
+    while (*p) {
+        if (p[0] == '/' && p[1] == '/') {
+            while (*p && *p != '\n')
+                *p++ = ' ';
+        } else if (p[0] == '/' && p[1] == '*') {
+            while (*p && !(p[0] == '*' && p[1] == '/'))
+                *p++ = ' ';
+            if (*p) {
+                p[0] = ' ';
+                p[1] = ' ';
+                p += 2;
+            }
+        } else {
+            p++;
+        }
+    }
+}
+
+static int parse_literals(const char *start, const char *end, param_t *param)
+{
+    int      capacity = 64;
+    int      braced = 0;
+    const char *p = start;
+    param->values = malloc(sizeof(int64_t) * capacity);
+    param->count = 0;
+    while (p < end) {
+        int     have = 0;
+        int64_t value = 0;
+        if (*p == '{')
+            braced = 1;
+        if ((*p >= 'A' && *p <= 'Z') || (*p >= 'a' && *p <= 'z') || *p == '_') {
+            while (p < end && is_ident(*p))
+                p++;
+            continue;
+        }
+        if ((*p >= '0' && *p <= '9') || *p == '\'') {
+            int64_t plain = 0;
+            while (p < end && ((*p >= '0' && *p <= '9') || *p == '_')) {
+                if (*p != '_')
+                    plain = plain * 10 + (*p - '0');
+                p++;
+            }
+            if (p < end && *p == '\'') {
+                int base = 10;
+                int digits = 0;
+                p++;
+                if (*p == 's' || *p == 'S')
+                    p++;
+                switch (*p) {
+                case 'd': case 'D': base = 10; break;
+                case 'h': case 'H': base = 16; break;
+                case 'b': case 'B': base = 2; break;
+                case 'o': case 'O': base = 8; break;
+                default: return -1;
+                }
+                p++;
+                while (p < end && (digit_value(*p) >= 0 || *p == '_')) {
+                    if (*p != '_') {
+                        value = value * base + digit_value(*p);
+                        digits++;
+                    }
+                    p++;
+                }
+                /* flag vectors wider than a word are not needed */
+                have = !(base == 2 && digits > 62);
+            } else {
+                value = plain;
+                have = 1;
+            }
+            if (have) {
+                if (param->count == capacity) {
+                    capacity *= 2;
+                    param->values = realloc(param->values, sizeof(int64_t) * capacity);
+                }
+                param->values[param->count++] = value;
+            }
+            continue;
+        }
+        p++;
+    }
+    if (braced) {
+        for (int i = 0; i < param->count / 2; i++) {
+            int64_t t = param->values[i];
+            param->values[i] = param->values[param->count - 1 - i];
+            param->values[param->count - 1 - i] = t;
+        }
+    }
+    return 0;
+}
+
+static int read_package(const char *path)
+{
+    FILE *f = fopen(path, "rb");
+    long  size;
+    char *text;
+    char *p;
+    if (!f) {
+        fail("cannot open %s", path);
+        return -1;
+    }
+    fseek(f, 0, SEEK_END);
+    size = ftell(f);
+    fseek(f, 0, SEEK_SET);
+    text = malloc(size + 1);
+    if (fread(text, 1, size, f) != (size_t)size) {
+        fclose(f);
+        free(text);
+        fail("cannot read %s", path);
+        return -1;
+    }
+    text[size] = 0;
+    fclose(f);
+    strip_comments(text);
+
+    for (int i = 0; i < param_count; i++)
+        free(params[i].values);
+    param_count = 0;
+
+    p = text;
+    while ((p = strstr(p, "localparam")) != NULL) {
+        char *eq;
+        char *semi;
+        char *q;
+        int   depth = 0;
+        char  name[64] = "";
+        if ((p > text && is_ident(p[-1])) || is_ident(p[10])) {
+            p += 10;
+            continue;
+        }
+        p += 10;
+        eq = strchr(p, '=');
+        if (!eq)
+            break;
+        for (q = p; q < eq; q++) {
+            if (*q == '[')
+                depth++;
+            else if (*q == ']')
+                depth--;
+            else if (depth == 0 && is_ident(*q) && !is_ident(q[-1])) {
+                int n = 0;
+                while (is_ident(q[n]) && n < 63)
+                    n++;
+                memcpy(name, q, n);
+                name[n] = 0;
+                q += n - 1;
+            }
+        }
+        semi = strchr(eq, ';');
+        if (!semi)
+            break;
+        if (param_count < (int)(sizeof params / sizeof params[0])) {
+            param_t *param = &params[param_count];
+            snprintf(param->name, sizeof param->name, "%s", name);
+            if (parse_literals(eq + 1, semi, param) == 0)
+                param_count++;
+        }
+        p = semi + 1;
+    }
+    free(text);
+    return 0;
+}
+
+static const param_t *find_param(const char *name, int count)
+{
+    for (int i = 0; i < param_count; i++) {
+        if (strcmp(params[i].name, name) == 0) {
+            if (params[i].count < count) {
+                fail("table %s holds %d values, %d expected", name, params[i].count, count);
+                return NULL;
+            }
+            return &params[i];
+        }
+    }
+    fail("table %s not found", name);
+    return NULL;
+}
+
+#define PARAM(var, name, count)              \
+    const param_t *var = find_param(name, count); \
+    if (!var)                                \
+        return -1
+
+static int build_graphs(void)
+{
+    PARAM(p_tstart, "T_START", 1);
+    PARAM(p_rows, "BG_ROWS", 2);
+    PARAM(p_cols, "BG_COLS", 2);
+    PARAM(p_edges, "BG_EDGES", 2);
+    PARAM(p_kb, "KB", 2);
+    PARAM(p_order, "ROW_ORDER", 2 * ROW_MAX);
+    PARAM(p_deg, "ROW_DEG", 2 * ROW_MAX);
+    PARAM(p_first, "ROW_FIRST_EDGE", 2 * ROW_MAX);
+    PARAM(p_slot, "ROW_SLOT", 2 * ROW_MAX);
+    PARAM(p_scol, "SLOT_COL", 2 * EDGE_MAX);
+    PARAM(p_sedge, "SLOT_EDGE", 2 * EDGE_MAX);
+    PARAM(p_srow, "SLOT_ROW", 2 * EDGE_MAX);
+    PARAM(p_swpos, "SLOT_WRITE_POS", 2 * EDGE_MAX);
+    PARAM(p_shift, "EDGE_SHIFT", 2 * NUM_SETS * EDGE_MAX);
+    PARAM(p_period, "P_TABLE", 2 * ROW_INDEX);
+    PARAM(p_tail, "T_TAIL_TABLE", 2 * ROW_INDEX);
+
+    t_start_cycles = (int)p_tstart->values[0];
+    for (int bg = 0; bg < NUM_BG; bg++) {
+        graph_t *g = &graph[bg];
+        int      seen[ROW_MAX];
+        memset(g, 0, sizeof *g);
+        memset(seen, 0, sizeof seen);
+        g->rows = (int)p_rows->values[bg];
+        g->cols = (int)p_cols->values[bg];
+        g->edges = (int)p_edges->values[bg];
+        g->kb = (int)p_kb->values[bg];
+        if (g->rows < ROWS_MIN || g->rows > ROW_MAX || g->cols > COL_MAX || g->edges > EDGE_MAX) {
+            fail("BG%d geometry out of range", bg + 1);
+            return -1;
+        }
+        for (int i = 0; i < g->rows; i++) {
+            int r = (int)p_order->values[bg * ROW_MAX + i];
+            if (r < 0 || r >= g->rows || seen[r]) {
+                fail("BG%d row order is not a permutation", bg + 1);
+                return -1;
+            }
+            seen[r] = 1;
+            g->order[i] = r;
+        }
+        for (int r = 0; r < g->rows; r++) {
+            int slot = (int)p_slot->values[bg * ROW_MAX + r];
+            int used[DEG_MAX];
+            g->deg[r] = (int)p_deg->values[bg * ROW_MAX + r];
+            g->first_edge[r] = (int)p_first->values[bg * ROW_MAX + r];
+            if (g->deg[r] < 3 || g->deg[r] > DEG_MAX) {
+                fail("BG%d row %d degree %d out of range", bg + 1, r, g->deg[r]);
+                return -1;
+            }
+            memset(used, 0, sizeof used);
+            for (int j = 0; j < g->deg[r]; j++) {
+                int s = bg * EDGE_MAX + slot + j;
+                int e = (int)p_sedge->values[s];
+                int w = (int)p_swpos->values[s];
+                g->read_col[r][j] = (int)p_scol->values[s];
+                g->read_edge[r][j] = e;
+                g->write_pos[r][j] = w;
+                if ((int)p_srow->values[s] != r || e < g->first_edge[r] ||
+                    e >= g->first_edge[r] + g->deg[r] || w < 0 || w >= g->deg[r] || used[w]) {
+                    fail("BG%d row %d slot table inconsistent", bg + 1, r);
+                    return -1;
+                }
+                used[w] = 1;
+                g->edge_row[e] = r;
+                g->edge_col[e] = g->read_col[r][j];
+            }
+        }
+        /* edge ids ascend with the column within a row */
+        for (int e = 1; e < g->edges; e++) {
+            if (g->edge_row[e] == g->edge_row[e - 1] && g->edge_col[e] <= g->edge_col[e - 1]) {
+                fail("BG%d edge %d out of column order", bg + 1, e);
+                return -1;
+            }
+        }
+        for (int s = 0; s < NUM_SETS; s++)
+            for (int e = 0; e < EDGE_MAX; e++)
+                g->shift[s][e] = (int)p_shift->values[(bg * NUM_SETS + s) * EDGE_MAX + e];
+        for (int r = 0; r < ROW_INDEX; r++) {
+            g->period[r] = (int)p_period->values[bg * ROW_INDEX + r];
+            g->tail[r] = (int)p_tail->values[bg * ROW_INDEX + r];
+        }
+    }
+    return 0;
+}
+
+/* ============================================================================
+ * Set-up and table queries
+ * ========================================================================== */
+int sk_model_init(const char *sched_pkg_path, int lanes, int zc_max, int e_max)
+{
+    loaded = 0;
+    if (read_package(sched_pkg_path) != 0)
+        return -1;
+    if (build_graphs() != 0)
+        return -1;
+    cfg_lanes = lanes;
+    cfg_zc_max = zc_max;
+    cfg_e_max = e_max;
+    loaded = 1;
+    sk_model_reset();
+    return 0;
+}
+
+void sk_model_reset(void)
+{
+    for (int i = 0; i < JOB_SLOTS; i++)
+        if (jobs[i])
+            sk_model_job_close(i);
+    ofs_bank_ok[0] = 0;
+    ofs_bank_ok[1] = 0;
+}
+
+int sk_model_t_start(void) { return t_start_cycles; }
+
+static int rows_ok(int bg, int rows)
+{
+    return loaded && bg >= 0 && bg < NUM_BG && rows >= ROWS_MIN && rows <= graph[bg].rows;
+}
+
+int sk_model_period(int bg, int rows) { return rows_ok(bg, rows) ? graph[bg].period[rows] : -1; }
+int sk_model_tail(int bg, int rows) { return rows_ok(bg, rows) ? graph[bg].tail[rows] : -1; }
+
+int sk_model_decode_time(int bg, int rows, int iters)
+{
+    if (!rows_ok(bg, rows))
+        return -1;
+    return t_start_cycles + iters * graph[bg].period[rows] + graph[bg].tail[rows];
+}
+
+int sk_model_zc_set(int zc)
+{
+    static const int bases[NUM_SETS] = {2, 3, 5, 7, 9, 11, 13, 15};
+    for (int s = 0; s < NUM_SETS; s++)
+        for (int z = bases[s]; z <= ZC_LIMIT; z *= 2)
+            if (z == zc)
+                return s;
+    return -1;
+}
+
+int sk_model_shift(int bg, int set, int edge) { return graph[bg].shift[set][edge]; }
+int sk_model_graph_edges(int bg) { return graph[bg].edges; }
+int sk_model_edge_row(int bg, int edge) { return graph[bg].edge_row[edge]; }
+int sk_model_edge_col(int bg, int edge) { return graph[bg].edge_col[edge]; }
+
+/* ============================================================================
+ * Cycle rules of the decode pipeline
+ * Replays the read-side rules (one read a cycle, column scoreboard, write
+ * window of the previous row, iteration start S_k) and returns the cycle of
+ * every APP write relative to the decode start.
+ * ========================================================================== */
+static int schedule_cycles(int bg, int rows, int period, int iters, int *write_cycle, int *last_write)
+{
+    const graph_t *g = &graph[bg];
+    int ready[COL_MAX];
+    int cycle = -1;
+    int prev_last = -1000000;
+    int prev_deg = 0;
+    int n = 0;
+    for (int c = 0; c < COL_MAX; c++)
+        ready[c] = -1000000;
+    for (int k = 1; k <= iters; k++) {
+        int start = t_start_cycles + (k - 1) * period;
+        int first = 1;
+        for (int i = 0; i < g->rows; i++) {
+            int r = g->order[i];
+            int d = g->deg[r];
+            int t_last = 0;
+            if (r >= rows)
+                continue;
+            for (int j = 0; j < d; j++) {
+                int c = g->read_col[r][j];
+                int t = cycle + 1;
+                if (t < ready[c])
+                    t = ready[c];
+                if (first && t < start)
+                    t = start;
+                if (j == d - 1 && t < prev_last + prev_deg)
+                    t = prev_last + prev_deg;
+                first = 0;
+                cycle = t;
+                ready[c] = 1000000000;
+                t_last = t;
+            }
+            for (int w = 0; w < d; w++) {
+                int c = g->read_col[r][g->write_pos[r][w]];
+                int wc = t_last + WRITE_DELAY + w;
+                ready[c] = wc + 1;
+                if (write_cycle)
+                    write_cycle[n] = wc;
+                n++;
+                if (last_write)
+                    last_write[k] = wc;
+            }
+            prev_last = t_last;
+            prev_deg = d;
+        }
+    }
+    return n;
+}
+
+/* Returns 0 when the replayed cycles end every iteration k <= iters exactly at
+ * T(bg, rows, k) and the period is the smallest that does so, else the first
+ * failing k (or iters + 1 when a smaller period would also fit). */
+int sk_model_timing_check(int bg, int rows, int iters)
+{
+    int last_write[ITER_MAX + 2];
+    int period;
+    if (!rows_ok(bg, rows) || iters < 1 || iters > ITER_MAX)
+        return -1;
+    period = graph[bg].period[rows];
+    schedule_cycles(bg, rows, period, iters, NULL, last_write);
+    for (int k = 1; k <= iters; k++)
+        if (last_write[k] + 1 != sk_model_decode_time(bg, rows, k))
+            return k;
+    if (iters >= 3 && period > 1) {
+        int base;
+        int periodic = 1;
+        schedule_cycles(bg, rows, period - 1, iters, NULL, last_write);
+        base = last_write[1] - (period - 1);
+        for (int k = 2; k <= iters; k++)
+            if (last_write[k] - k * (period - 1) != base)
+                periodic = 0;
+        if (periodic)
+            return iters + 1;
+    }
+    return 0;
+}
+
+/* ============================================================================
+ * Offset banks
+ * ========================================================================== */
+uint32_t sk_model_crc32(const uint8_t *data, int length)
+{
+    uint32_t crc = 0xFFFFFFFFu;
+    for (int i = 0; i < length; i++) {
+        crc ^= data[i];
+        for (int b = 0; b < 8; b++)
+            crc = (crc >> 1) ^ (0xEDB88320u & (0u - (crc & 1u)));
+    }
+    return crc ^ 0xFFFFFFFFu;
+}
+
+void sk_model_ofs_clear(void) { memset(ofs_stage, 0, sizeof ofs_stage); }
+
+void sk_model_ofs_byte(int index, int value)
+{
+    if (index >= 0 && index < OFS_BYTES)
+        ofs_stage[index] = (uint8_t)value;
+}
+
+uint32_t sk_model_ofs_crc(void) { return sk_model_crc32(ofs_stage, OFS_BYTES); }
+
+int sk_model_ofs_commit(int bank, uint32_t expected_crc)
+{
+    if (bank < 0 || bank > 1)
+        return 0;
+    memcpy(ofs_bank_image[bank], ofs_stage, OFS_BYTES);
+    ofs_bank_ok[bank] = sk_model_ofs_crc() == expected_crc;
+    return ofs_bank_ok[bank];
+}
+
+void sk_model_ofs_invalidate(int bank)
+{
+    if (bank == 0 || bank == 1)
+        ofs_bank_ok[bank] = 0;
+}
+
+int sk_model_ofs_valid(int bank) { return (bank == 0 || bank == 1) ? ofs_bank_ok[bank] : 0; }
+
+static int ofs_from_image(const uint8_t *image, int bg, int iter, int edge)
+{
+    int k = iter > OFS_ITERS ? OFS_ITERS : iter;
+    int index = (bg == 0 ? 0 : OFS_ITERS * EDGE_MAX) + (k - 1) * graph[bg].edges + edge;
+    int byte = image[index >> 1];
+    return (index & 1) ? (byte >> 4) & 15 : byte & 15;
+}
+
+int sk_model_ofs_get(int bank, int bg, int iter, int edge)
+{
+    if (bank < 0 || bank > 1 || iter < 1)
+        return -1;
+    return ofs_from_image(ofs_bank_image[bank], bg, iter, edge);
+}
+
+/* ============================================================================
+ * Soft buffers
+ * ========================================================================== */
+static sbuf_t *sb_find(uint64_t addr, int create)
+{
+    int free_slot = -1;
+    for (int i = 0; i < SB_SLOTS; i++) {
+        if (sbufs[i] && sbufs[i]->addr == addr)
+            return sbufs[i];
+        if (!sbufs[i] && free_slot < 0)
+            free_slot = i;
+    }
+    if (!create || free_slot < 0)
+        return NULL;
+    sbufs[free_slot] = calloc(1, sizeof(sbuf_t));
+    sbufs[free_slot]->addr = addr;
+    return sbufs[free_slot];
+}
+
+void sk_model_sb_set(uint64_t addr, int offset, int value)
+{
+    sbuf_t *b = sb_find(addr, 1);
+    if (b && offset >= 0 && offset < SB_BYTES)
+        b->bytes[offset] = (uint8_t)value;
+}
+
+int sk_model_sb_get(uint64_t addr, int offset)
+{
+    sbuf_t *b = sb_find(addr, 0);
+    if (!b || offset < 0 || offset >= SB_BYTES)
+        return 0;
+    return b->bytes[offset];
+}
+
+void sk_model_sb_forget(uint64_t addr)
+{
+    for (int i = 0; i < SB_SLOTS; i++) {
+        if (sbufs[i] && sbufs[i]->addr == addr) {
+            free(sbufs[i]);
+            sbufs[i] = NULL;
+        }
+    }
+}
+
+static uint32_t get32(const uint8_t *p) { return p[0] | (p[1] << 8) | (p[2] << 16) | ((uint32_t)p[3] << 24); }
+
+static void put32(uint8_t *p, uint32_t v)
+{
+    p[0] = v & 255;
+    p[1] = (v >> 8) & 255;
+    p[2] = (v >> 16) & 255;
+    p[3] = (v >> 24) & 255;
+}
+
+/* ============================================================================
+ * Jobs
+ * ========================================================================== */
+static job_t *job_get(int h)
+{
+    if (h < 0 || h >= JOB_SLOTS)
+        return NULL;
+    return jobs[h];
+}
+
+int sk_model_job_open(int job_id, int bg, int zc, int qm, int e, int rv, int ncb,
+                      int filler, int crc_type, int llr_scale, uint64_t sb_addr,
+                      int new_data, int et_enable, int min_iter, int max_iter,
+                      int ofs_bank, uint64_t deadline)
+{
+    int    h;
+    job_t *j;
+    for (h = 0; h < JOB_SLOTS; h++)
+        if (!jobs[h])
+            break;
+    if (h == JOB_SLOTS) {
+        fail("no free job slot");
+        return -1;
+    }
+    j = calloc(1, sizeof(job_t));
+    jobs[h] = j;
+    j->used = 1;
+    j->job_id = job_id & 0xFFFF;
+    j->bg = bg & 1;
+    j->zc = zc;
+    j->qm = qm;
+    j->e = e;
+    j->rv = rv & 3;
+    j->ncb = ncb;
+    j->filler = filler;
+    j->crc_type = crc_type & 3;
+    j->llr_scale = llr_scale & 255;
+    j->sb_addr = sb_addr;
+    j->new_data = new_data & 1;
+    j->et_enable = et_enable & 1;
+    j->min_iter = min_iter;
+    j->max_iter = max_iter;
+    j->ofs_bank = ofs_bank & 1;
+    j->deadline = deadline;
+    j->llr = calloc(e > 0 ? e : 1, 1);
+    j->packet = SK_PKT_OK;
+    return h;
+}
+
+void sk_model_job_llr(int h, int index, int value)
+{
+    job_t *j = job_get(h);
+    if (j && index >= 0 && index < j->e)
+        j->llr[index] = (int8_t)value;
+}
+
+void sk_model_job_llr_block(int h, const int8_t *values, int count)
+{
+    job_t *j = job_get(h);
+    if (!j)
+        return;
+    if (count > j->e)
+        count = j->e;
+    memcpy(j->llr, values, count);
+}
+
+void sk_model_job_packet(int h, int outcome)
+{
+    job_t *j = job_get(h);
+    if (j)
+        j->packet = outcome;
+}
+
+void sk_model_job_inject(int h, int read_error, int write_error)
+{
+    job_t *j = job_get(h);
+    if (j) {
+        j->read_error = read_error;
+        j->write_error = write_error;
+    }
+}
+
+void sk_model_job_close(int h)
+{
+    job_t *j = job_get(h);
+    if (!j)
+        return;
+    free(j->llr);
+    free(j->pos);
+    free(j->value);
+    free(j->new_sum);
+    free(j->covered);
+    free(j->combined);
+    free(j->app_load);
+    free(j->sb_image);
+    free(j->hard);
+    free(j->wr_iter);
+    free(j->wr_row);
+    free(j->wr_col);
+    free(j->wr_cycle);
+    free(j->wr_data);
+    free(j);
+    jobs[h] = NULL;
+}
+
+/* ----------------------------------------------------------------------------
+ * Descriptor checks and derived values
+ * -------------------------------------------------------------------------- */
+static int descriptor_ok(job_t *j)
+{
+    int kb_full = j->bg == 0 ? 22 : 10;
+    int ncol = j->bg == 0 ? 66 : 50;
+    if (j->set < 0 || j->zc > cfg_zc_max)
+        return 0;
+    if (!(j->qm == 1 || j->qm == 2 || j->qm == 4 || j->qm == 6 || j->qm == 8))
+        return 0;
+    if (j->e < 1 || j->e > cfg_e_max || j->e % j->qm != 0)
+        return 0;
+    if (j->ncb <= kb_full * j->zc - 2 * j->zc || j->ncb > ncol * j->zc)
+        return 0;
+    if (j->filler < 0 || j->filler >= kb_full * j->zc - 2 * j->zc)
+        return 0;
+    if (j->min_iter < 1 || j->max_iter < j->min_iter || j->max_iter > ITER_MAX)
+        return 0;
+    if (j->sb_addr & 511)
+        return 0;
+    return 1;
+}
+
+static void derive(job_t *j)
+{
+    static const int k0_num[2][4] = {{0, 17, 33, 56}, {0, 13, 25, 43}};
+    int ncol_cw;
+    j->set = sk_model_zc_set(j->zc);
+    j->kb = j->bg == 0 ? 22 : 10;
+    ncol_cw = j->bg == 0 ? 66 : 50;
+    j->ncol = graph[j->bg].cols;
+    j->k = j->kb * j->zc;
+    j->n = ncol_cw * j->zc;
+    j->kprime = j->k - j->filler;
+    j->pf0 = j->kprime - 2 * j->zc;
+    j->pf1 = j->k - 2 * j->zc;
+    j->k0 = 0;
+    if (j->zc > 0 && j->rv > 0)
+        j->k0 = (int)(((int64_t)k0_num[j->bg][j->rv] * j->ncb) / j->n) * j->zc;
+}
+
+/* ----------------------------------------------------------------------------
+ * Rate recovery: scale, deinterleave, position map and repetition sums
+ * -------------------------------------------------------------------------- */
+static void rate_recover(job_t *j)
+{
+    int h_len = j->e / j->qm;
+    int pos = 0;
+    j->pos = calloc(j->e, sizeof(int));
+    j->value = calloc(j->e, sizeof(int));
+    j->new_sum = calloc(j->ncb, sizeof(int32_t));
+    j->covered = calloc(j->ncb, 1);
+
+    for (int s = 0; s < j->e; s++) {
+        int scaled = ((int)j->llr[s] * j->llr_scale + 8) >> 4;
+        int i = s % j->qm;
+        int jj = s / j->qm;
+        j->value[i * h_len + jj] = sat(scaled, CH_MAX);
+    }
+
+    pos = j->k0;
+    for (int k = 0; k < j->e;) {
+        if (!(pos >= j->pf0 && pos < j->pf1)) {
+            j->pos[k] = pos;
+            j->new_sum[pos] += j->value[k];
+            j->covered[pos] = 1;
+            k++;
+        }
+        pos++;
+        if (pos == j->ncb)
+            pos = 0;
+    }
+}
+
+static int sext6(int byte)
+{
+    int v = byte & 63;
+    return v >= 32 ? v - 64 : v;
+}
+
+/* ----------------------------------------------------------------------------
+ * Soft-buffer combine, header and APP bank load
+ * -------------------------------------------------------------------------- */
+static void write_header(uint8_t *hdr, const job_t *j, int pending, int write_error, int zero_old,
+                         const uint8_t *coverage)
+{
+    uint32_t cov[3] = {0, 0, 0};
+    memset(hdr, 0, 32);
+    put32(hdr, HDR_MAGIC | ((uint32_t)j->bg << 16) | ((uint32_t)pending << 17) |
+                   ((uint32_t)write_error << 18) | ((uint32_t)zero_old << 19));
+    put32(hdr + 4, (uint32_t)j->zc | ((uint32_t)j->ncb << 16));
+    put32(hdr + 8, (uint32_t)j->filler);
+    put32(hdr + 12, (uint32_t)j->job_id);
+    for (int c = 0; c < COL_MAX; c++)
+        if (coverage && coverage[c])
+            cov[c >> 5] |= 1u << (c & 31);
+    put32(hdr + 16, cov[0]);
+    put32(hdr + 20, cov[1]);
+    put32(hdr + 24, cov[2]);
+}
+
+static void combine(job_t *j)
+{
+    sbuf_t  *old = j->new_data ? NULL : sb_find(j->sb_addr, 0);
+    uint8_t  old_hdr[32];
+    int      usable = 0;
+    int      zero_old;
+    uint8_t  old_cov[COL_MAX];
+    int      c_max = -1;
+
+    memset(old_hdr, 0, sizeof old_hdr);
+    memset(old_cov, 0, sizeof old_cov);
+    if (old)
+        memcpy(old_hdr, old->bytes, 32);
+    if (!j->new_data) {
+        uint32_t dw0 = get32(old_hdr);
+        uint32_t dw1 = get32(old_hdr + 4);
+        uint32_t dw2 = get32(old_hdr + 8);
+        usable = (dw0 & 0xFFFF) == HDR_MAGIC && ((dw0 >> 17) & 1) == 0 && ((dw0 >> 18) & 1) == 0 &&
+                 (int)((dw0 >> 16) & 1) == j->bg && (int)(dw1 & 0x1FF) == j->zc &&
+                 (int)((dw1 >> 16) & 0xFFFF) == j->ncb && (int)(dw2 & 0xFFFF) == j->filler;
+        /* a rejected header ends the read, so a later read error cannot occur */
+        if (!usable) {
+            j->flags |= 1 << SK_FL_HDR_REJECT;
+            j->flags |= 1 << SK_FL_ZERO_OLD;
+        } else if (j->read_error) {
+            j->flags |= 1 << SK_FL_READ_ERROR;
+            j->flags |= 1 << SK_FL_ZERO_OLD;
+            usable = 0;
+        }
+    }
+    zero_old = !j->new_data && !usable;
+    if (usable)
+        for (int c = 0; c < COL_MAX; c++)
+            old_cov[c] = (get32(old_hdr + 16 + 4 * (c >> 5)) >> (c & 31)) & 1;
+
+    j->combined = calloc(j->ncb, 1);
+    for (int p = 0; p < j->ncb; p++) {
+        if (p >= j->pf0 && p < j->pf1) {
+            j->combined[p] = CH_MAX;
+        } else {
+            int o = usable ? sext6(old->bytes[32 + p]) : 0;
+            j->combined[p] = (int8_t)sat(o + j->new_sum[p], CH_MAX);
+        }
+    }
+
+    for (int c = 0; c < COL_MAX; c++)
+        j->coverage[c] = old_cov[c];
+    for (int p = 0; p < j->ncb; p++)
+        if (j->covered[p])
+            j->coverage[p / j->zc + 2] = 1;
+    for (int c = 0; c < COL_MAX; c++)
+        if (j->coverage[c])
+            c_max = c;
+    j->rows = c_max - j->kb + 1;
+    if (j->rows < ROWS_MIN)
+        j->rows = ROWS_MIN;
+    if (j->rows > graph[j->bg].rows)
+        j->rows = graph[j->bg].rows;
+
+    j->sb_bytes = 32 * (1 + (j->ncb + 31) / 32);
+    j->sb_image = calloc(j->sb_bytes, 1);
+    write_header(j->sb_image, j, 0, j->write_error ? 1 : 0, zero_old, j->coverage);
+    for (int p = 0; p < j->ncb; p++)
+        j->sb_image[32 + p] = (uint8_t)j->combined[p];
+    j->sb_mode = SK_SB_WRITTEN;
+    if (j->write_error)
+        j->flags |= 1 << SK_FL_WRITE_ERROR;
+
+    /* An error on the pending header stops the data writes, so the old data
+     * stays under a final header flagged with write_error. */
+    {
+        sbuf_t *b = sb_find(j->sb_addr, 1);
+        if (b && j->write_error == SK_WERR_HEADER) {
+            for (int p = 0; p < j->ncb; p++)
+                j->sb_image[32 + p] = b->bytes[32 + p];
+            memset(j->sb_image + 32 + j->ncb, 0, j->sb_bytes - 32 - j->ncb);
+        }
+        if (b) {
+            memcpy(b->bytes, j->sb_image, j->sb_bytes);
+            memset(b->bytes + j->sb_bytes, 0, SB_BYTES - j->sb_bytes);
+        }
+    }
+
+    j->app_load = calloc(COL_MAX * ZC_LIMIT, 1);
+    for (int c = 2; c < j->ncol; c++) {
+        for (int l = 0; l < j->zc; l++) {
+            int p = (c - 2) * j->zc + l;
+            if (p < j->ncb)
+                j->app_load[c * ZC_LIMIT + l] = j->combined[p];
+        }
+    }
+}
+
+/* A job that ends without usable data and carries the new-data flag leaves a
+ * pending header, so the next reader takes its buffer as zero. */
+static void flush_buffer(job_t *j)
+{
+    sbuf_t *b = sb_find(j->sb_addr, 1);
+    uint8_t none[COL_MAX];
+    memset(none, 0, sizeof none);
+    j->sb_bytes = 32;
+    j->sb_image = calloc(32, 1);
+    write_header(j->sb_image, j, 1, 0, 0, none);
+    j->sb_mode = SK_SB_FLUSHED;
+    if (b)
+        memcpy(b->bytes, j->sb_image, 32);
+}
+
+/* ----------------------------------------------------------------------------
+ * Layered offset min-sum decode
+ * -------------------------------------------------------------------------- */
+static void decode(job_t *j)
+{
+    const graph_t *g = &graph[j->bg];
+    int     zc = j->zc;
+    int     iters = j->max_iter;
+    int     writes_per_iter = 0;
+    int8_t *app = malloc(COL_MAX * ZC_LIMIT);
+    int8_t *c2v = calloc((size_t)EDGE_MAX * zc, 1);
+    int     v2c[DEG_MAX];
+    int     read_sign[DEG_MAX];
+    int     n = 0;
+
+    memcpy(app, j->app_load, COL_MAX * ZC_LIMIT);
+    for (int i = 0; i < g->rows; i++)
+        if (g->order[i] < j->rows)
+            writes_per_iter += g->deg[g->order[i]];
+    j->wr_per_iter = writes_per_iter;
+    j->wr_count = writes_per_iter * iters;
+    j->wr_iter = malloc(sizeof(int) * j->wr_count);
+    j->wr_row = malloc(sizeof(int) * j->wr_count);
+    j->wr_col = malloc(sizeof(int) * j->wr_count);
+    j->wr_cycle = malloc(sizeof(int) * j->wr_count);
+    j->wr_data = malloc((size_t)j->wr_count * zc);
+    j->hard = calloc((size_t)(iters + 1) * j->k, 1);
+    schedule_cycles(j->bg, j->rows, g->period[j->rows], iters, j->wr_cycle, NULL);
+
+    for (int k = 1; k <= iters; k++) {
+        int pass = 1;
+        for (int oi = 0; oi < g->rows; oi++) {
+            int r = g->order[oi];
+            int d = g->deg[r];
+            if (r >= j->rows)
+                continue;
+            for (int lane = 0; lane < zc; lane++) {
+                int min1 = CH_MAX;
+                int min2 = CH_MAX;
+                int index = 0;
+                int sign_all = 0;
+                int parity = 0;
+                for (int q = 0; q < d; q++) {
+                    int c = g->read_col[r][q];
+                    int e = g->read_edge[r][q];
+                    int s = g->shift[j->set][e] % zc;
+                    int a = app[c * ZC_LIMIT + (lane + s) % zc];
+                    int old = k == 1 ? 0 : c2v[e * zc + lane];
+                    int v = a - old;
+                    int m = v < 0 ? -v : v;
+                    if (m > CH_MAX)
+                        m = CH_MAX;
+                    if (m < min1) {
+                        min2 = min1;
+                        min1 = m;
+                        index = q;
+                    } else if (m < min2) {
+                        min2 = m;
+                    }
+                    v2c[q] = v;
+                    read_sign[q] = a < 0;
+                    sign_all ^= v < 0;
+                }
+                for (int q = 0; q < d; q++) {
+                    int c = g->read_col[r][q];
+                    int e = g->read_edge[r][q];
+                    int s = g->shift[j->set][e] % zc;
+                    int mag = (q == index ? min2 : min1) - j->offsets[k - 1][e];
+                    int sign = sign_all ^ (v2c[q] < 0);
+                    int cnew;
+                    int a;
+                    if (mag < 0)
+                        mag = 0;
+                    cnew = sign ? -mag : mag;
+                    c2v[e * zc + lane] = (int8_t)cnew;
+                    a = sat(v2c[q] + cnew, APP_MAX);
+                    app[c * ZC_LIMIT + (lane + s) % zc] = (int8_t)a;
+                    parity ^= a < 0;
+                    if ((a < 0) != read_sign[q])
+                        pass = 0;
+                }
+                if (parity)
+                    pass = 0;
+            }
+            for (int w = 0; w < d; w++) {
+                int c = g->read_col[r][g->write_pos[r][w]];
+                j->wr_iter[n] = k;
+                j->wr_row[n] = r;
+                j->wr_col[n] = c;
+                memcpy(&j->wr_data[(size_t)n * zc], &app[c * ZC_LIMIT], zc);
+                n++;
+            }
+        }
+        j->et_pass[k] = pass;
+        for (int b = 0; b < j->k; b++)
+            j->hard[(size_t)k * j->k + b] = app[(b / zc) * ZC_LIMIT + b % zc] < 0;
+    }
+    j->iters_run_max = iters;
+    j->et_iter = 0;
+    if (j->et_enable)
+        for (int k = j->min_iter; k <= iters && !j->et_iter; k++)
+            if (j->et_pass[k])
+                j->et_iter = k;
+    free(app);
+    free(c2v);
+}
+
+int sk_model_job_prepare(int h)
+{
+    job_t *j = job_get(h);
+    if (!j || !loaded)
+        return -1;
+    if (j->prepared)
+        return j->code | j->flags;
+    j->prepared = 1;
+    derive(j);
+    j->valid = descriptor_ok(j);
+    j->decodable = 0;
+    if (!j->valid) {
+        j->code = SK_ST_INVALID;
+        return j->code;
+    }
+    if (j->packet != SK_PKT_OK) {
+        j->code = j->packet == SK_PKT_NONE ? SK_ST_NO_DATA : SK_ST_LENGTH_ERROR;
+        if (j->new_data)
+            flush_buffer(j);
+        return j->code;
+    }
+    rate_recover(j);
+    combine(j);
+    if (!ofs_bank_ok[j->ofs_bank]) {
+        j->code = SK_ST_BANK_INVALID;
+        return j->code | j->flags;
+    }
+    for (int k = 1; k <= ITER_MAX; k++)
+        for (int e = 0; e < graph[j->bg].edges; e++)
+            j->offsets[k - 1][e] = (uint8_t)ofs_from_image(ofs_bank_image[j->ofs_bank], j->bg, k, e);
+    j->decodable = 1;
+    decode(j);
+    j->code = SK_ST_DECODED;
+    return j->code | j->flags;
+}
+
+/* ----------------------------------------------------------------------------
+ * Iteration cap, termination, CRC and status
+ * -------------------------------------------------------------------------- */
+static int crc_check(const job_t *j, int iters)
+{
+    uint32_t poly;
+    int      length;
+    uint32_t reg = 0;
+    const uint8_t *bits = &j->hard[(size_t)iters * j->k];
+    switch (j->crc_type) {
+    case 1: poly = 0x864CFB; length = 24; break;
+    case 2: poly = 0x800063; length = 24; break;
+    case 3: poly = 0x1021; length = 16; break;
+    default: return 1;
+    }
+    if (j->kprime < length)
+        return 0;
+    for (int i = 0; i < j->kprime; i++) {
+        int top = (reg >> (length - 1)) & 1;
+        reg = ((reg << 1) | bits[i]) & ((1u << length) - 1);
+        if (top)
+            reg ^= poly;
+    }
+    return reg == 0;
+}
+
+int sk_model_job_finish(int h, uint64_t tau, int iter_limit)
+{
+    job_t *j = job_get(h);
+    int    cap = 0;
+    if (!j || !j->prepared)
+        return -1;
+    j->finished = 1;
+    j->decoded = 0;
+    j->iters = 0;
+    j->cap = 0;
+    j->cycles = 0;
+    if (!j->decodable)
+        return j->code | j->flags;
+    for (int i = j->max_iter; i >= 1; i--) {
+        if (tau + (uint64_t)sk_model_decode_time(j->bg, j->rows, i) <= j->deadline) {
+            cap = i;
+            break;
+        }
+    }
+    j->cap = cap;
+    if (cap < j->min_iter) {
+        j->code = SK_ST_DEADLINE_SKIP;
+        return j->code | j->flags;
+    }
+    if (cap < j->max_iter)
+        j->flags |= 1 << SK_FL_CAPPED;
+    j->iters = cap;
+    if (iter_limit > 0 && iter_limit < j->iters)
+        j->iters = iter_limit;
+    if (j->et_iter && j->et_iter < j->iters) {
+        j->iters = j->et_iter;
+        j->flags |= 1 << SK_FL_EARLY_TERM;
+    }
+    if (!j->et_pass[j->iters])
+        j->flags |= 1 << SK_FL_NOT_CONFIRMED;
+    if (!crc_check(j, j->iters))
+        j->flags |= 1 << SK_FL_CRC_FAIL;
+    j->cycles = sk_model_decode_time(j->bg, j->rows, j->iters);
+    j->decoded = 1;
+    j->code = SK_ST_DECODED;
+    return j->code | j->flags;
+}
+
+/* ----------------------------------------------------------------------------
+ * Job queries
+ * -------------------------------------------------------------------------- */
+#define JOB_FIELD(fn, expr)         \
+    int fn(int h)                   \
+    {                               \
+        job_t *j = job_get(h);      \
+        return j ? (expr) : -1;     \
+    }
+
+JOB_FIELD(sk_model_job_valid, j->valid)
+JOB_FIELD(sk_model_job_status, (j->code & 15) | j->flags)
+JOB_FIELD(sk_model_job_iters, j->iters)
+JOB_FIELD(sk_model_job_cap, j->cap)
+JOB_FIELD(sk_model_job_rows, j->rows)
+JOB_FIELD(sk_model_job_k0, j->k0)
+JOB_FIELD(sk_model_job_kprime, j->kprime)
+JOB_FIELD(sk_model_job_cycles, j->cycles)
+JOB_FIELD(sk_model_job_decoded, j->decoded)
+JOB_FIELD(sk_model_job_et_iter, j->et_iter)
+JOB_FIELD(sk_model_job_sb_mode, j->sb_mode)
+JOB_FIELD(sk_model_job_sb_bytes, j->sb_bytes)
+JOB_FIELD(sk_model_job_filler_first, j->pf0)
+JOB_FIELD(sk_model_job_filler_count, j->pf1 - j->pf0)
+JOB_FIELD(sk_model_job_out_bits, j->decoded ? j->kprime : 0)
+JOB_FIELD(sk_model_job_out_beats, j->decoded ? (j->kprime + 63) / 64 : 0)
+
+uint64_t sk_model_job_out_beat(int h, int beat)
+{
+    job_t   *j = job_get(h);
+    uint64_t word = 0;
+    if (!j || !j->decoded)
+        return 0;
+    for (int i = 0; i < 64; i++) {
+        int b = beat * 64 + i;
+        if (b < j->kprime && j->hard[(size_t)j->iters * j->k + b])
+            word |= (uint64_t)1 << i;
+    }
+    return word;
+}
+
+int sk_model_job_hard_bit(int h, int n)
+{
+    job_t *j = job_get(h);
+    if (!j || !j->decoded || n < 0 || n >= j->k)
+        return -1;
+    return j->hard[(size_t)j->iters * j->k + n];
+}
+
+int sk_model_job_writes(int h)
+{
+    job_t *j = job_get(h);
+    if (!j || !j->decodable)
+        return 0;
+    if (j->finished)
+        return j->decoded ? j->wr_per_iter * j->iters : 0;
+    return j->wr_count;
+}
+
+int sk_model_job_writes_upto(int h, int iters)
+{
+    job_t *j = job_get(h);
+    if (!j || !j->decodable)
+        return 0;
+    return j->wr_per_iter * iters;
+}
+
+static int write_ok(job_t *j, int n) { return j && j->decodable && n >= 0 && n < j->wr_count; }
+
+int sk_model_job_write_iter(int h, int n)
+{
+    job_t *j = job_get(h);
+    return write_ok(j, n) ? j->wr_iter[n] : -1;
+}
+
+int sk_model_job_write_row(int h, int n)
+{
+    job_t *j = job_get(h);
+    return write_ok(j, n) ? j->wr_row[n] : -1;
+}
+
+int sk_model_job_write_col(int h, int n)
+{
+    job_t *j = job_get(h);
+    return write_ok(j, n) ? j->wr_col[n] : -1;
+}
+
+int sk_model_job_write_cycle(int h, int n)
+{
+    job_t *j = job_get(h);
+    return write_ok(j, n) ? j->wr_cycle[n] : -1;
+}
+
+int sk_model_job_write_lane(int h, int n, int lane)
+{
+    job_t *j = job_get(h);
+    if (!write_ok(j, n) || lane < 0 || lane >= j->zc)
+        return 0;
+    return j->wr_data[(size_t)n * j->zc + lane];
+}
+
+int sk_model_job_sb_byte(int h, int index)
+{
+    job_t *j = job_get(h);
+    if (!j || !j->sb_image || index < 0 || index >= j->sb_bytes)
+        return 0;
+    return j->sb_image[index];
+}
+
+int sk_model_job_pos(int h, int k)
+{
+    job_t *j = job_get(h);
+    return (j && j->pos && k >= 0 && k < j->e) ? j->pos[k] : -1;
+}
+
+int sk_model_job_value(int h, int k)
+{
+    job_t *j = job_get(h);
+    return (j && j->value && k >= 0 && k < j->e) ? j->value[k] : 0;
+}
+
+int sk_model_job_new_sum(int h, int p)
+{
+    job_t *j = job_get(h);
+    return (j && j->new_sum && p >= 0 && p < j->ncb) ? j->new_sum[p] : 0;
+}
+
+int sk_model_job_covered(int h, int p)
+{
+    job_t *j = job_get(h);
+    return (j && j->covered && p >= 0 && p < j->ncb) ? j->covered[p] : 0;
+}
+
+int sk_model_job_combined(int h, int p)
+{
+    job_t *j = job_get(h);
+    return (j && j->combined && p >= 0 && p < j->ncb) ? j->combined[p] : 0;
+}
+
+int sk_model_job_app_load(int h, int col, int lane)
+{
+    job_t *j = job_get(h);
+    if (!j || !j->app_load || col < 0 || col >= COL_MAX || lane < 0 || lane >= ZC_LIMIT)
+        return 0;
+    return j->app_load[col * ZC_LIMIT + lane];
+}

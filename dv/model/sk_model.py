@@ -1,0 +1,140 @@
+# =============================================================================
+# sk_model.py : ctypes binding of the bit-true model
+# =============================================================================
+import ctypes
+import os
+import subprocess
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+REPO = os.path.dirname(os.path.dirname(HERE))
+SCHED_PKG = os.path.join(REPO, "rtl", "gen", "sk_sched_pkg.sv")
+
+# Status codes and flag bits
+DECODED, INVALID, NO_DATA, LENGTH_ERROR, DEADLINE_SKIP, BANK_INVALID = range(6)
+FL_CRC_FAIL = 4
+FL_NOT_CONFIRMED = 5
+FL_EARLY_TERM = 6
+FL_CAPPED = 7
+FL_ZERO_OLD = 8
+FL_READ_ERROR = 9
+FL_WRITE_ERROR = 10
+FL_LATE = 11
+FL_HDR_REJECT = 12
+
+_INT = ctypes.c_int
+_U64 = ctypes.c_uint64
+_U32 = ctypes.c_uint32
+
+_SIGNATURES = {
+    "sk_model_init": (_INT, [ctypes.c_char_p, _INT, _INT, _INT]),
+    "sk_model_error": (ctypes.c_char_p, []),
+    "sk_model_reset": (None, []),
+    "sk_model_verbose": (_INT, [_INT]),
+    "sk_model_t_start": (_INT, []),
+    "sk_model_period": (_INT, [_INT, _INT]),
+    "sk_model_tail": (_INT, [_INT, _INT]),
+    "sk_model_decode_time": (_INT, [_INT, _INT, _INT]),
+    "sk_model_timing_check": (_INT, [_INT, _INT, _INT]),
+    "sk_model_zc_set": (_INT, [_INT]),
+    "sk_model_shift": (_INT, [_INT, _INT, _INT]),
+    "sk_model_graph_edges": (_INT, [_INT]),
+    "sk_model_edge_row": (_INT, [_INT, _INT]),
+    "sk_model_edge_col": (_INT, [_INT, _INT]),
+    "sk_model_ofs_clear": (None, []),
+    "sk_model_ofs_byte": (None, [_INT, _INT]),
+    "sk_model_ofs_crc": (_U32, []),
+    "sk_model_ofs_commit": (_INT, [_INT, _U32]),
+    "sk_model_ofs_valid": (_INT, [_INT]),
+    "sk_model_ofs_get": (_INT, [_INT, _INT, _INT, _INT]),
+    "sk_model_sb_set": (None, [_U64, _INT, _INT]),
+    "sk_model_sb_get": (_INT, [_U64, _INT]),
+    "sk_model_sb_forget": (None, [_U64]),
+    "sk_model_job_open": (_INT, [_INT] * 10 + [_U64] + [_INT] * 5 + [_U64]),
+    "sk_model_job_llr_block": (None, [_INT, ctypes.c_void_p, _INT]),
+    "sk_model_job_packet": (None, [_INT, _INT]),
+    "sk_model_job_inject": (None, [_INT, _INT, _INT]),
+    "sk_model_job_prepare": (_INT, [_INT]),
+    "sk_model_job_finish": (_INT, [_INT, _U64, _INT]),
+    "sk_model_job_close": (None, [_INT]),
+    "sk_model_job_out_beat": (_U64, [_INT, _INT]),
+}
+
+for _name in ("valid", "status", "iters", "cap", "rows", "k0", "kprime", "cycles", "decoded",
+              "et_iter", "out_bits", "out_beats", "sb_mode", "sb_bytes", "filler_first",
+              "filler_count", "writes"):
+    _SIGNATURES["sk_model_job_" + _name] = (_INT, [_INT])
+for _name in ("pos", "value", "new_sum", "covered", "combined", "hard_bit", "sb_byte",
+              "write_iter", "write_row", "write_col", "write_cycle", "writes_upto"):
+    _SIGNATURES["sk_model_job_" + _name] = (_INT, [_INT, _INT])
+_SIGNATURES["sk_model_job_app_load"] = (_INT, [_INT, _INT, _INT])
+_SIGNATURES["sk_model_job_write_lane"] = (_INT, [_INT, _INT, _INT])
+
+
+def build_library(out_dir):
+    os.makedirs(out_dir, exist_ok=True)
+    target = os.path.join(out_dir, "libsk_model.so")
+    source = os.path.join(HERE, "sk_model.c")
+    if not os.path.exists(target) or os.path.getmtime(target) < os.path.getmtime(source):
+        subprocess.run(["gcc", "-O2", "-fPIC", "-shared", "-o", target, source], check=True)
+    return target
+
+
+class Model:
+    def __init__(self, lanes=384, zc_max=384, e_max=32768, sched=None, build_dir=None):
+        build_dir = build_dir or os.environ.get("SK_BUILD", os.path.join(REPO, "build", "model"))
+        self.lib = ctypes.CDLL(build_library(build_dir))
+        for name, (restype, argtypes) in _SIGNATURES.items():
+            fn = getattr(self.lib, name)
+            fn.restype = restype
+            fn.argtypes = argtypes
+        sched = sched or os.environ.get("SK_SCHED_PKG", SCHED_PKG)
+        if self.lib.sk_model_init(sched.encode(), lanes, zc_max, e_max) != 0:
+            raise RuntimeError(self.lib.sk_model_error().decode())
+
+    def __getattr__(self, name):
+        return getattr(self.lib, "sk_model_" + name)
+
+    def load_offsets(self, bank, image):
+        self.lib.sk_model_ofs_clear()
+        for i, v in enumerate(image):
+            self.lib.sk_model_ofs_byte(i, int(v))
+        crc = self.lib.sk_model_ofs_crc()
+        return self.lib.sk_model_ofs_commit(bank, crc)
+
+    def open_job(self, job_id=0, bg=1, zc=16, qm=2, e=400, rv=0, ncb=None, filler=0, crc_type=0,
+                 llr_scale=16, sb_addr=0x10000, new_data=1, et_enable=0, min_iter=1, max_iter=8,
+                 ofs_bank=0, deadline=(1 << 64) - 1):
+        bgi = 0 if bg == 1 else 1
+        if ncb is None:
+            ncb = (66 if bg == 1 else 50) * zc
+        return self.lib.sk_model_job_open(job_id, bgi, zc, qm, e, rv, ncb, filler, crc_type,
+                                          llr_scale, sb_addr, new_data, et_enable, min_iter,
+                                          max_iter, ofs_bank, deadline)
+
+    def set_llr(self, h, llr):
+        buf = np.ascontiguousarray(np.asarray(llr, dtype=np.int8))
+        self.lib.sk_model_job_llr_block(h, buf.ctypes.data, len(buf))
+
+    def out_bits(self, h):
+        n = self.lib.sk_model_job_out_bits(h)
+        words = [self.lib.sk_model_job_out_beat(h, b) for b in range((n + 63) // 64)]
+        bits = np.zeros(n, dtype=np.uint8)
+        for i in range(n):
+            bits[i] = (words[i >> 6] >> (i & 63)) & 1
+        return bits
+
+
+def offset_image(table):
+    """Bank image from per-graph arrays table[bg] of shape (20, edges), bg 1 and 2."""
+    nibbles = np.concatenate([np.asarray(table[1], dtype=np.uint8).ravel(),
+                              np.asarray(table[2], dtype=np.uint8).ravel()])
+    image = np.zeros(5152, dtype=np.uint8)
+    for i, v in enumerate(nibbles):
+        image[i >> 1] |= (int(v) & 15) << (4 * (i & 1))
+    return image
+
+
+def uniform_image(value):
+    return offset_image({1: np.full((20, 316), value), 2: np.full((20, 197), value)})
