@@ -1,7 +1,6 @@
 rtl/cfg/sk_cfg_layout.sv
 rtl/sk_pkg.sv
 rtl/ram/sk_ram_pkg.sv
--f rtl/ram/models.f
 rtl/ram/sk_ram_1p_macro.sv
 rtl/ram/sk_ram_1r1w_macro.sv
 rtl/ram/sk_ram_1p.sv

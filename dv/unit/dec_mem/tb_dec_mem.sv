@@ -242,19 +242,21 @@ module tb_dec_mem;
   // A write that meets a read fills the buffer, which drains in the next cycle
   // without a read; the next write waits for that.
   c2v_word_t [LANES-1:0] ref_c2v          [NROW_MAX];
+  bit                    ref_c2v_written  [NROW_MAX];
+  bit                    c2v_expect_known;
   c2v_word_t [LANES-1:0] c2v_expect;
   bit                    c2v_expect_valid;
   bit                    c2v_buffer_full;
   logic      [ROW_W-1:0] last_c2v_row;
 
   task automatic run_c2v();
-    for (int row = 0; row < NROW_MAX; row++) ref_c2v[row] = 'x;
+    for (int row = 0; row < NROW_MAX; row++) ref_c2v_written[row] = 1'b0;
     c2v_expect_valid = 1'b0;
     c2v_buffer_full  = 1'b0;
     last_c2v_row     = '0;
     for (int op = 0; op < C2V_OPS; op++) begin
       @(negedge clk);
-      if (c2v_expect_valid && !$isunknown(c2v_expect)) begin
+      if (c2v_expect_valid && c2v_expect_known) begin
         checks++;
         if (c2v_rd_word !== c2v_expect) fail("c2v store: read word differs");
       end
@@ -267,11 +269,13 @@ module tb_dec_mem;
       if (c2v_rd_en && $urandom_range(0, 1)) c2v_rd_row = last_c2v_row;
       if (c2v_rd_en) begin
         c2v_expect       = ref_c2v[c2v_rd_row];
+        c2v_expect_known = ref_c2v_written[c2v_rd_row];
         c2v_expect_valid = 1'b1;
       end
       if (c2v_wr_en) begin
-        ref_c2v[c2v_wr_row] = c2v_wr_word;
-        last_c2v_row        = c2v_wr_row;
+        ref_c2v[c2v_wr_row]         = c2v_wr_word;
+        ref_c2v_written[c2v_wr_row] = 1'b1;
+        last_c2v_row                = c2v_wr_row;
       end
       c2v_buffer_full = c2v_wr_en && c2v_rd_en || c2v_buffer_full && c2v_rd_en;
     end
@@ -284,15 +288,17 @@ module tb_dec_mem;
   // Offset side store sequence
   // ---------------------------------------------------------------------------
   ofs_t ref_ofs[EDGES_BG1];
+  bit ref_ofs_written[EDGES_BG1];
 
   task automatic run_ofs();
     ofs_t expect_ofs;
     bit   expect_ofs_valid;
+    bit   expect_ofs_known;
     expect_ofs_valid = 1'b0;
-    for (int edge_id = 0; edge_id < EDGES_BG1; edge_id++) ref_ofs[edge_id] = 'x;
+    for (int edge_id = 0; edge_id < EDGES_BG1; edge_id++) ref_ofs_written[edge_id] = 1'b0;
     for (int op = 0; op < OFS_OPS; op++) begin
       @(negedge clk);
-      if (expect_ofs_valid && !$isunknown(expect_ofs)) begin
+      if (expect_ofs_valid && expect_ofs_known) begin
         checks++;
         if (ofs_rd_ofs !== expect_ofs) fail("offset side store: read offset differs");
       end
@@ -302,8 +308,12 @@ module tb_dec_mem;
           EDGE_W'($urandom_range(0, EDGES_BG1 - 1));
       ofs_wr_ofs = ofs_t'($urandom);
       expect_ofs = ref_ofs[ofs_rd_edge];
+      expect_ofs_known = ref_ofs_written[ofs_rd_edge];
       expect_ofs_valid = 1'b1;
-      if (ofs_wr_en) ref_ofs[ofs_wr_edge] = ofs_wr_ofs;
+      if (ofs_wr_en) begin
+        ref_ofs[ofs_wr_edge]         = ofs_wr_ofs;
+        ref_ofs_written[ofs_wr_edge] = 1'b1;
+      end
     end
     @(negedge clk);
     ofs_wr_en = 1'b0;
