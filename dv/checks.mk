@@ -3,6 +3,7 @@
 # =============================================================================
 # Each check is a name in CHECKS and a command in CHECK_CMD_<name>, run from
 # the repository root. It passes when the command exits 0.
-CHECKS := schedule
+CHECKS := schedule regs
 
 CHECK_CMD_schedule := python3 scripts/check_schedule.py
+CHECK_CMD_regs := python3 scripts/check_regs.py

@@ -1,0 +1,178 @@
+/* =============================================================================
+ * sk_ldpc_regs.h : register map and memory formats for software
+ * ============================================================================= */
+#ifndef SK_LDPC_REGS_H
+#define SK_LDPC_REGS_H
+
+#include <stdint.h>
+
+/* ---------------------------------------------------------------------------
+ * Register offsets
+ * --------------------------------------------------------------------------- */
+#define SK_REG_ID              0x000u
+#define SK_REG_CONFIG          0x004u
+#define SK_REG_CTRL            0x008u
+#define SK_REG_STATUS          0x00Cu
+#define SK_REG_INT_STATUS      0x010u
+#define SK_REG_INT_ENABLE      0x014u
+#define SK_REG_DRING_BASE_LO   0x020u
+#define SK_REG_DRING_BASE_HI   0x024u
+#define SK_REG_DRING_SIZE      0x028u
+#define SK_REG_DRING_TAIL      0x02Cu
+#define SK_REG_DRING_HEAD      0x030u
+#define SK_REG_CRING_BASE_LO   0x040u
+#define SK_REG_CRING_BASE_HI   0x044u
+#define SK_REG_CRING_SIZE      0x048u
+#define SK_REG_CRING_HEAD      0x04Cu
+#define SK_REG_CRING_TAIL      0x050u
+#define SK_REG_OFS_ADDR_LO     0x060u
+#define SK_REG_OFS_ADDR_HI     0x064u
+#define SK_REG_OFS_CRC         0x068u
+#define SK_REG_OFS_CTRL        0x06Cu
+#define SK_REG_NODATA_TIMEOUT  0x070u
+#define SK_REG_STRAY_COUNT     0x080u
+#define SK_REG_JOB_COUNT       0x084u
+#define SK_REG_TIME_LO         0x088u
+#define SK_REG_TIME_HI         0x08Cu
+
+#define SK_ID_VALUE            0x534B4C44u
+
+/* ---------------------------------------------------------------------------
+ * Register fields
+ * --------------------------------------------------------------------------- */
+#define SK_CONFIG_LANES(v)       ((v) & 0x3FFu)
+#define SK_CONFIG_ZC_MAX(v)      (((v) >> 10) & 0x3FFu)
+#define SK_CONFIG_E_MAX_LOG2(v)  (((v) >> 20) & 0x1Fu)
+
+#define SK_CTRL_ENABLE           (1u << 0)
+#define SK_CTRL_RING_RESET       (1u << 1)
+
+#define SK_STATUS_IDLE           (1u << 0)
+#define SK_STATUS_FATAL          (1u << 1)
+#define SK_STATUS_OFS_BUSY       (1u << 2)
+#define SK_STATUS_BANK0_VALID    (1u << 4)
+#define SK_STATUS_BANK1_VALID    (1u << 5)
+#define SK_STATUS_FATAL_DESC     (1u << 8)
+#define SK_STATUS_FATAL_CPL      (1u << 9)
+
+#define SK_INT_COMPLETION        (1u << 0)
+#define SK_INT_FATAL             (1u << 1)
+#define SK_INT_OFS_DONE          (1u << 2)
+#define SK_INT_STRAY             (1u << 3)
+
+#define SK_OFS_CTRL_START        (1u << 0)
+#define SK_OFS_CTRL_BANK(b)      (((uint32_t)(b) & 1u) << 4)
+
+/* ---------------------------------------------------------------------------
+ * Descriptor, 64 bytes, little-endian words
+ * --------------------------------------------------------------------------- */
+#define SK_DESC_BYTES            64u
+
+typedef struct {
+    uint32_t word0;     /* job_id 15:0, bg 16, new_data 17, et_enable 18,
+                           crc_type 21:20, qm 27:24, rv 29:28, ofs_bank 31 */
+    uint32_t word1;     /* zc 8:0, filler 31:16 */
+    uint32_t e;         /* E 15:0 */
+    uint32_t ncb;       /* Ncb 15:0 */
+    uint32_t iter;      /* min_iter 5:0, max_iter 13:8, llr_scale 23:16 */
+    uint32_t reserved5;
+    uint32_t sb_addr_lo;
+    uint32_t sb_addr_hi; /* address bits 39:32 in 7:0 */
+    uint32_t deadline_lo;
+    uint32_t deadline_hi;
+    uint32_t reserved[6];
+} sk_desc_t;
+
+#define SK_DESC_WORD0(job_id, bg, new_data, et, crc_type, qm, rv, bank)           \
+    (((uint32_t)(job_id) & 0xFFFFu) | (((uint32_t)(bg) & 1u) << 16) |              \
+     (((uint32_t)(new_data) & 1u) << 17) | (((uint32_t)(et) & 1u) << 18) |         \
+     (((uint32_t)(crc_type) & 3u) << 20) | (((uint32_t)(qm) & 0xFu) << 24) |       \
+     (((uint32_t)(rv) & 3u) << 28) | (((uint32_t)(bank) & 1u) << 31))
+#define SK_DESC_WORD1(zc, filler)                                                  \
+    (((uint32_t)(zc) & 0x1FFu) | (((uint32_t)(filler) & 0xFFFFu) << 16))
+#define SK_DESC_ITER(min_iter, max_iter, scale)                                    \
+    (((uint32_t)(min_iter) & 0x3Fu) | (((uint32_t)(max_iter) & 0x3Fu) << 8) |      \
+     (((uint32_t)(scale) & 0xFFu) << 16))
+
+#define SK_CRC_NONE              0u
+#define SK_CRC_24A               1u
+#define SK_CRC_24B               2u
+#define SK_CRC_16                3u
+
+/* ---------------------------------------------------------------------------
+ * Completion record, 32 bytes
+ * --------------------------------------------------------------------------- */
+#define SK_CPL_BYTES             32u
+
+typedef struct {
+    uint32_t word0;     /* job_id 15:0, status 31:16 */
+    uint32_t word1;     /* iterations 5:0, cap 13:8, rows 21:16, bg 24 */
+    uint32_t ring_index;
+    uint32_t reserved3;
+    uint32_t t_start_lo;
+    uint32_t t_start_hi;
+    uint32_t t_finish_lo;
+    uint32_t t_finish_hi;
+} sk_cpl_t;
+
+#define SK_CPL_JOB_ID(c)         ((c)->word0 & 0xFFFFu)
+#define SK_CPL_STATUS(c)         ((c)->word0 >> 16)
+#define SK_CPL_ITERS(c)          ((c)->word1 & 0x3Fu)
+#define SK_CPL_CAP(c)            (((c)->word1 >> 8) & 0x3Fu)
+#define SK_CPL_ROWS(c)           (((c)->word1 >> 16) & 0x3Fu)
+
+/* ---------------------------------------------------------------------------
+ * Status: code in 3:0, flags above
+ * --------------------------------------------------------------------------- */
+#define SK_STATUS_CODE(s)        ((s) & 0xFu)
+#define SK_CODE_DECODED          0u
+#define SK_CODE_INVALID          1u
+#define SK_CODE_NO_DATA          2u
+#define SK_CODE_LENGTH_ERROR     3u
+#define SK_CODE_DEADLINE         4u
+#define SK_CODE_BANK_INVALID     5u
+
+#define SK_FLAG_CRC_FAIL         (1u << 4)
+#define SK_FLAG_NOT_CONFIRMED    (1u << 5)
+#define SK_FLAG_EARLY_TERM       (1u << 6)
+#define SK_FLAG_CAPPED           (1u << 7)
+#define SK_FLAG_ZERO_OLD         (1u << 8)
+#define SK_FLAG_READ_ERROR       (1u << 9)
+#define SK_FLAG_WRITE_ERROR      (1u << 10)
+#define SK_FLAG_LATE             (1u << 11)
+#define SK_FLAG_HDR_REJECT       (1u << 12)
+
+/* ---------------------------------------------------------------------------
+ * Soft buffer: header beat, then one byte per circular-buffer position
+ * --------------------------------------------------------------------------- */
+#define SK_SOFT_ALIGN            512u
+#define SK_SOFT_HDR_BYTES        32u
+#define SK_HDR_MAGIC             0x5342u
+#define SK_HDR_BG                (1u << 16)
+#define SK_HDR_PENDING           (1u << 17)
+#define SK_HDR_WRITE_ERROR       (1u << 18)
+#define SK_HDR_ZERO_OLD          (1u << 19)
+
+static inline uint32_t sk_soft_bytes(uint32_t ncb)
+{
+    return SK_SOFT_HDR_BYTES + ((ncb + 31u) & ~31u);
+}
+
+/* ---------------------------------------------------------------------------
+ * Offset table image
+ * --------------------------------------------------------------------------- */
+#define SK_OFS_IMAGE_BYTES       5152u
+#define SK_OFS_ITERS             20u
+#define SK_OFS_EDGES_BG1         316u
+#define SK_OFS_EDGES_BG2         197u
+
+/* nibble index of an edge's offset in the image; iterations past 20 use 20 */
+static inline uint32_t sk_ofs_nibble(uint32_t bg2, uint32_t iter, uint32_t edge)
+{
+    uint32_t it = (iter > SK_OFS_ITERS) ? SK_OFS_ITERS : iter;
+    if (bg2)
+        return SK_OFS_EDGES_BG1 * SK_OFS_ITERS + (it - 1u) * SK_OFS_EDGES_BG2 + edge;
+    return (it - 1u) * SK_OFS_EDGES_BG1 + edge;
+}
+
+#endif
