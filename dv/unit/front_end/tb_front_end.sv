@@ -1,0 +1,1175 @@
+// =============================================================================
+// tb_front_end.sv : job front end with arbiter and AXI memory model
+// =============================================================================
+`timescale 1ns / 1ps
+
+module tb_front_end;
+  import sk_pkg::*;
+
+  localparam int WATCHDOG = 200000;
+
+  // ---------------------------------------------------------------------------
+  // Memory map of the test
+  // ---------------------------------------------------------------------------
+  localparam longint unsigned DRING_BASE = 40'h12_3400_1000;
+  localparam longint unsigned CRING_BASE = 40'h12_3400_8000;
+  localparam longint unsigned OFS_BASE   = 40'h05_0000_0000;
+  localparam int              DRING_SIZE = 8;
+  localparam int              CRING_SIZE = 4;
+
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                  psel;
+  logic                  penable;
+  logic                  pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [           3:0] pstrb;
+  logic                  pready;
+  logic [APB_DATA_W-1:0] prdata;
+  logic                  pslverr;
+
+  logic                  s_llr_tvalid;
+  logic                  s_llr_tready;
+  logic [ IN_DATA_W-1:0] s_llr_tdata;
+  logic [   IN_ID_W-1:0] s_llr_tid;
+  logic                  s_llr_tlast;
+
+  logic [    TIME_W-1:0] time_now;
+  logic                  pipe_busy;
+  logic                  axi_outstanding;
+  logic                  irq;
+
+  sk_axi_if desc_axi (.clk(clk), .rst_n(rst_n));
+  sk_axi_if ofs_axi (.clk(clk), .rst_n(rst_n));
+  sk_axi_if soft_axi (.clk(clk), .rst_n(rst_n));
+  sk_axi_if cpl_axi (.clk(clk), .rst_n(rst_n));
+  sk_axi_if mem_axi (.clk(clk), .rst_n(rst_n));
+  sk_job_if job_out (.clk(clk), .rst_n(rst_n));
+  sk_job_if done_in (.clk(clk), .rst_n(rst_n));
+  sk_beat_if beat_out (.clk(clk), .rst_n(rst_n));
+  sk_ofs_load_if ofs_load (.clk(clk), .rst_n(rst_n));
+
+  sk_front_end u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .pprot           (3'b000),
+      .pready          (pready),
+      .prdata          (prdata),
+      .pslverr         (pslverr),
+      .s_llr_tvalid    (s_llr_tvalid),
+      .s_llr_tready    (s_llr_tready),
+      .s_llr_tdata     (s_llr_tdata),
+      .s_llr_tid       (s_llr_tid),
+      .s_llr_tlast     (s_llr_tlast),
+      .time_now        (time_now),
+      .pipe_busy       (pipe_busy),
+      .axi_outstanding (axi_outstanding),
+      .desc_axi        (desc_axi),
+      .ofs_axi         (ofs_axi),
+      .cpl_axi         (cpl_axi),
+      .job_out         (job_out),
+      .beat_out        (beat_out),
+      .done_in         (done_in),
+      .ofs_load        (ofs_load),
+      .irq             (irq)
+  );
+
+  sk_axi_arbiter u_arbiter (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .desc_axi    (desc_axi),
+      .ofs_axi     (ofs_axi),
+      .soft_axi    (soft_axi),
+      .cpl_axi     (cpl_axi),
+      .mem_axi     (mem_axi),
+      .outstanding (axi_outstanding)
+  );
+
+  // soft-buffer requester stays quiet in this test
+  assign soft_axi.arvalid = 1'b0;
+  assign soft_axi.arid    = AXI_ID_SOFT;
+  assign soft_axi.araddr  = '0;
+  assign soft_axi.arlen   = '0;
+  assign soft_axi.awvalid = 1'b0;
+  assign soft_axi.awid    = AXI_ID_SOFT;
+  assign soft_axi.awaddr  = '0;
+  assign soft_axi.awlen   = '0;
+  assign soft_axi.wvalid  = 1'b0;
+  assign soft_axi.wdata   = '0;
+  assign soft_axi.wstrb   = '0;
+  assign soft_axi.wlast   = 1'b0;
+  assign soft_axi.bready  = 1'b1;
+  assign soft_axi.rready  = 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Cycle count, time and watchdog
+  // ---------------------------------------------------------------------------
+  int cycle;
+  int errors;
+  int tokens_checked;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      time_now <= 64'h0000_0001_2345_6789;
+    end else begin
+      time_now <= time_now + 1;
+    end
+  end
+
+  initial begin
+    cycle = 0;
+    wait (cycle == WATCHDOG);
+    $display("watchdog expired at cycle %0d", cycle);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+  task automatic fail(input string what);
+    $display("cycle %0d: %s", cycle, what);
+    errors++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // AXI memory model: random ready, latency 2 to 40 cycles, injected errors
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint unsigned beat;
+    int              len;
+    int              id;
+    int              due;
+    int              done;
+  } burst_t;
+
+  typedef struct {
+    int id;
+    int resp;
+    int due;
+  } bresp_t;
+
+  logic [AXI_DATA_W-1:0] mem        [longint unsigned];
+  bit                    read_fault [longint unsigned];
+  bit                    write_fault[longint unsigned];
+  int                    mem_ready_pct;
+  int                    latency_max;
+
+  burst_t read_q[$];
+  burst_t write_q[$];
+  bresp_t bresp_q[$];
+  bit     write_burst_fault;
+  int     cpl_writes;
+
+  function automatic int latency();
+    return $urandom_range(latency_max, 2);
+  endfunction
+
+  function automatic bit chance(input int percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_q.delete();
+      write_q.delete();
+      bresp_q.delete();
+      write_burst_fault = 1'b0;
+      mem_axi.arready <= 1'b0;
+      mem_axi.awready <= 1'b0;
+      mem_axi.wready  <= 1'b0;
+      mem_axi.rvalid  <= 1'b0;
+      mem_axi.bvalid  <= 1'b0;
+    end else begin
+      burst_t rb;
+      burst_t wb;
+
+      // address channels
+      if (mem_axi.arvalid && mem_axi.arready) begin
+        rb.beat = mem_axi.araddr >> 5;
+        rb.len  = int'(mem_axi.arlen) + 1;
+        rb.id   = int'(mem_axi.arid);
+        rb.due  = cycle + latency();
+        rb.done = 0;
+        if (((mem_axi.araddr & 40'hFFF) + rb.len * 32) > 4096) begin
+          fail("read burst crosses 4 KiB");
+        end
+        read_q.push_back(rb);
+      end
+      if (mem_axi.awvalid && mem_axi.awready) begin
+        wb.beat = mem_axi.awaddr >> 5;
+        wb.len  = int'(mem_axi.awlen) + 1;
+        wb.id   = int'(mem_axi.awid);
+        wb.due  = 0;
+        wb.done = 0;
+        write_q.push_back(wb);
+      end
+
+      // read data
+      if (mem_axi.rvalid && mem_axi.rready) begin
+        read_q[0].done++;
+        if (read_q[0].done == read_q[0].len) begin
+          void'(read_q.pop_front());
+        end
+      end
+      if (read_q.size() != 0 && cycle >= read_q[0].due && (mem_axi.rvalid || chance(80))) begin
+        longint unsigned beat;
+        beat = read_q[0].beat + longint'(read_q[0].done);
+        mem_axi.rvalid <= 1'b1;
+        mem_axi.rid    <= AXI_ID_W'(read_q[0].id);
+        mem_axi.rdata  <= mem.exists(beat) ? mem[beat] : '0;
+        mem_axi.rresp  <= read_fault.exists(beat) ? RESP_SLVERR : AXI_RESP_OKAY;
+        mem_axi.rlast  <= read_q[0].done == read_q[0].len - 1;
+      end else begin
+        mem_axi.rvalid <= 1'b0;
+      end
+
+      // write data
+      if (mem_axi.wvalid && mem_axi.wready) begin
+        longint unsigned beat;
+        beat = write_q[0].beat + longint'(write_q[0].done);
+        if (!mem.exists(beat)) begin
+          mem[beat] = '0;
+        end
+        for (int b = 0; b < AXI_STRB_W; b++) begin
+          if (mem_axi.wstrb[b]) begin
+            mem[beat][8*b+:8] = mem_axi.wdata[8*b+:8];
+          end
+        end
+        if (write_fault.exists(beat)) begin
+          write_burst_fault = 1'b1;
+        end
+        if (write_q[0].id == int'(AXI_ID_CPL)) begin
+          cpl_writes++;
+        end
+        write_q[0].done++;
+        if (mem_axi.wlast != (write_q[0].done == write_q[0].len)) begin
+          fail("WLAST does not match the burst length");
+        end
+        if (mem_axi.wlast) begin
+          bresp_t br;
+          br.id   = write_q[0].id;
+          br.resp = write_burst_fault ? int'(RESP_SLVERR) : int'(AXI_RESP_OKAY);
+          br.due  = cycle + latency();
+          bresp_q.push_back(br);
+          write_burst_fault = 1'b0;
+          void'(write_q.pop_front());
+        end
+      end
+
+      // write response
+      if (mem_axi.bvalid && mem_axi.bready) begin
+        void'(bresp_q.pop_front());
+      end
+      if (bresp_q.size() != 0 && cycle >= bresp_q[0].due && (mem_axi.bvalid || chance(80))) begin
+        mem_axi.bvalid <= 1'b1;
+        mem_axi.bid    <= AXI_ID_W'(bresp_q[0].id);
+        mem_axi.bresp  <= 2'(bresp_q[0].resp);
+      end else begin
+        mem_axi.bvalid <= 1'b0;
+      end
+
+      mem_axi.arready <= chance(mem_ready_pct);
+      mem_axi.awready <= chance(mem_ready_pct);
+      mem_axi.wready  <= write_q.size() != 0 && chance(mem_ready_pct);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rate recovery side: job tokens and beats
+  // ---------------------------------------------------------------------------
+  job_t                  tokens[$];
+  int                    token_cycle[$];
+  logic [IN_DATA_W-1:0]  beats[$];
+  bit                    beat_lasts[$];
+  bit                    rr_take_jobs;
+  int                    beat_ready_pct;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_out.ready  <= 1'b0;
+      beat_out.ready <= 1'b0;
+    end else begin
+      if (job_out.valid && job_out.ready) begin
+        tokens.push_back(job_out.job);
+        token_cycle.push_back(cycle);
+      end
+      if (beat_out.valid && beat_out.ready) begin
+        beats.push_back(beat_out.data);
+        beat_lasts.push_back(beat_out.last);
+      end
+      job_out.ready  <= rr_take_jobs;
+      beat_out.ready <= chance(beat_ready_pct);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Offset bank side
+  // ---------------------------------------------------------------------------
+  logic [OFS_WORD_W-1:0] ofs_words[OFS_WORDS];
+  int                    ofs_word_count;
+  int                    ofs_done_count;
+  bit                    ofs_ok;
+  bit                    ofs_granted;
+
+  assign ofs_load.bank_valid   = 2'b01;
+  assign ofs_load.bank_loading = 2'b00;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ofs_load.grant <= 1'b0;
+      ofs_granted = 1'b0;
+    end else begin
+      if (ofs_load.req && ofs_load.grant) begin
+        ofs_granted = 1'b1;
+      end
+      if (ofs_load.wr_valid) begin
+        if (!ofs_granted) begin
+          fail("offset write before grant");
+        end
+        if (int'(ofs_load.wr_addr) != ofs_word_count) begin
+          fail($sformatf("offset word address %0d, expected %0d", ofs_load.wr_addr,
+                         ofs_word_count));
+        end
+        ofs_words[ofs_load.wr_addr] = ofs_load.wr_data;
+        ofs_word_count++;
+      end
+      if (ofs_load.done) begin
+        ofs_done_count++;
+        ofs_ok      = ofs_load.ok;
+        ofs_granted = 1'b0;
+      end
+      ofs_load.grant <= ofs_load.req && !ofs_load.grant && chance(20);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // APB master
+  // ---------------------------------------------------------------------------
+  task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, output logic [31:0] rdata,
+                            output bit error);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= addr;
+    pwdata  <= data;
+    pstrb   <= write ? strb : 4'b0000;
+    @(posedge clk);
+    penable <= 1'b1;
+    do begin
+      @(posedge clk);
+    end while (!pready);
+    rdata = prdata;
+    error = pslverr;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
+                           input bit expect_error = 1'b0, input logic [3:0] strb = 4'hF);
+    logic [31:0] unused;
+    bit          error;
+    apb_access(1'b1, addr, data, strb, unused, error);
+    if (error != expect_error) begin
+      fail($sformatf("write %03h = %08h: PSLVERR %0d, expected %0d", addr, data, error,
+                     expect_error));
+    end
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data,
+                          input bit expect_error = 1'b0);
+    bit error;
+    apb_access(1'b0, addr, '0, 4'h0, data, error);
+    if (error != expect_error) begin
+      fail($sformatf("read %03h: PSLVERR %0d, expected %0d", addr, error, expect_error));
+    end
+  endtask
+
+  task automatic reg_expect(input logic [11:0] addr, input logic [31:0] expected,
+                            input logic [31:0] mask = '1);
+    logic [31:0] data;
+    reg_read(addr, data);
+    if ((data & mask) != (expected & mask)) begin
+      fail($sformatf("read %03h = %08h, expected %08h (mask %08h)", addr, data, expected, mask));
+    end
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Descriptor fields and the reference checks
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int              job_id;
+    int              bg;
+    int              new_data;
+    int              et_enable;
+    int              crc_type;
+    int              qm;
+    int              rv;
+    int              ofs_bank;
+    int              zc;
+    int              filler;
+    int              e;
+    int              ncb;
+    int              min_iter;
+    int              max_iter;
+    int              llr_scale;
+    longint unsigned sb_addr;
+    longint unsigned deadline;
+  } fields_t;
+
+  // Lifting sizes a * 2^j <= 384 with set index of a
+  function automatic int zc_set_of(input int zc);
+    int a_values[8] = '{2, 3, 5, 7, 9, 11, 13, 15};
+    for (int set = 0; set < 8; set++) begin
+      for (int j = 0; j < 8; j++) begin
+        if (a_values[set] * (1 << j) == zc && zc <= 384) begin
+          return set;
+        end
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit ref_valid(input fields_t f);
+    int k_punct;
+    int n_full;
+    k_punct = (f.bg == 0) ? 20 * f.zc : 8 * f.zc;
+    n_full  = (f.bg == 0) ? 66 * f.zc : 50 * f.zc;
+    if (zc_set_of(f.zc) < 0 || f.zc > ZC_MAX) return 0;
+    if (!(f.qm inside {1, 2, 4, 6, 8})) return 0;
+    if (f.e < 1 || f.e > E_MAX || f.e % f.qm != 0) return 0;
+    if (!(f.ncb > k_punct && f.ncb <= n_full)) return 0;
+    if (f.filler >= k_punct) return 0;
+    if (f.min_iter < 1 || f.min_iter > f.max_iter || f.max_iter > 32) return 0;
+    if (f.sb_addr % 512 != 0) return 0;
+    return 1;
+  endfunction
+
+  function automatic int ref_k0(input fields_t f);
+    int factor[2][4] = '{'{0, 17, 33, 56}, '{0, 13, 25, 43}};
+    int ncol;
+    ncol = (f.bg == 0) ? 66 : 50;
+    return ((factor[f.bg][f.rv] * f.ncb) / (ncol * f.zc)) * f.zc;
+  endfunction
+
+  function automatic logic [DESC_W-1:0] desc_image(input fields_t f);
+    logic [DESC_W-1:0] raw;
+    raw          = '0;
+    raw[15:0]    = 16'(f.job_id);
+    raw[16]      = f.bg[0];
+    raw[17]      = f.new_data[0];
+    raw[18]      = f.et_enable[0];
+    raw[21:20]   = 2'(f.crc_type);
+    raw[27:24]   = 4'(f.qm);
+    raw[29:28]   = 2'(f.rv);
+    raw[31]      = f.ofs_bank[0];
+    raw[40:32]   = 9'(f.zc);
+    raw[63:48]   = 16'(f.filler);
+    raw[79:64]   = 16'(f.e);
+    raw[111:96]  = 16'(f.ncb);
+    raw[133:128] = 6'(f.min_iter);
+    raw[141:136] = 6'(f.max_iter);
+    raw[151:144] = 8'(f.llr_scale);
+    raw[231:192] = 40'(f.sb_addr);
+    raw[319:256] = f.deadline;
+    return raw;
+  endfunction
+
+  function automatic fields_t random_fields(input int job_id);
+    fields_t f;
+    int      zcs[$];
+    int      qms[5] = '{1, 2, 4, 6, 8};
+    int      k_punct;
+    int      n_full;
+    for (int zc = 2; zc <= ZC_MAX; zc++) begin
+      if (zc_set_of(zc) >= 0) zcs.push_back(zc);
+    end
+    f.job_id    = job_id;
+    f.bg        = $urandom_range(1, 0);
+    f.zc        = zcs[$urandom_range(zcs.size() - 1, 0)];
+    f.qm        = qms[$urandom_range(4, 0)];
+    f.e         = f.qm * $urandom_range(E_MAX / f.qm, 1);
+    f.rv        = $urandom_range(3, 0);
+    k_punct     = (f.bg == 0) ? 20 * f.zc : 8 * f.zc;
+    n_full      = (f.bg == 0) ? 66 * f.zc : 50 * f.zc;
+    f.ncb       = chance(50) ? n_full : $urandom_range(n_full, k_punct + 1);
+    f.filler    = chance(30) ? 0 : $urandom_range(k_punct - 1, 0);
+    f.max_iter  = $urandom_range(32, 1);
+    f.min_iter  = $urandom_range(f.max_iter, 1);
+    f.new_data  = $urandom_range(1, 0);
+    f.et_enable = $urandom_range(1, 0);
+    f.crc_type  = $urandom_range(3, 0);
+    f.ofs_bank  = $urandom_range(1, 0);
+    f.llr_scale = $urandom_range(255, 0);
+    f.sb_addr   = longint'($urandom_range(32'hFFFF, 0)) << 9;
+    f.deadline  = {$urandom(), $urandom()};
+    return f;
+  endfunction
+
+  // one field broken at a time, each against the rule it violates
+  function automatic fields_t break_field(input fields_t f, input int rule);
+    int k_punct;
+    int n_full;
+    k_punct = (f.bg == 0) ? 20 * f.zc : 8 * f.zc;
+    n_full  = (f.bg == 0) ? 66 * f.zc : 50 * f.zc;
+    unique case (rule)
+      0: f.zc = 17;
+      1: f.zc = 384;
+      2: f.qm = 3;
+      3: f.e = 0;
+      4: f.e = E_MAX + f.qm;
+      5: begin f.qm = 6; f.e = 6 * $urandom_range(E_MAX / 6 - 1, 1) + 2; end
+      6: f.ncb = k_punct;
+      7: f.ncb = n_full + 1;
+      8: f.filler = k_punct;
+      9: f.min_iter = 0;
+      10: begin f.min_iter = 5; f.max_iter = 4; end
+      11: begin f.min_iter = 1; f.max_iter = 33; end
+      12: f.sb_addr = f.sb_addr + 64;
+      default: f.qm = 0;
+    endcase
+    return f;
+  endfunction
+
+  localparam int RULES = 14;
+
+  // ---------------------------------------------------------------------------
+  // Host ring operations
+  // ---------------------------------------------------------------------------
+  int      dring_tail;
+  fields_t posted[$];
+
+  task automatic post_descriptor(input fields_t f, input bit doorbell = 1'b1);
+    logic [DESC_W-1:0] raw;
+    longint unsigned   beat;
+    raw  = desc_image(f);
+    beat = (DRING_BASE + 64 * dring_tail) >> 5;
+    mem[beat]     = raw[255:0];
+    mem[beat + 1] = raw[511:256];
+    dring_tail = (dring_tail + 1) % DRING_SIZE;
+    posted.push_back(f);
+    if (doorbell) begin
+      reg_write(REG_DRING_TAIL, dring_tail);
+    end
+  endtask
+
+  task automatic wait_head(input int head, input int limit = 2000);
+    logic [31:0] data;
+    int          polls;
+    polls = 0;
+    do begin
+      reg_read(REG_DRING_HEAD, data);
+      polls++;
+    end while (int'(data) != head && polls < limit);
+    if (int'(data) != head) begin
+      fail($sformatf("DRING_HEAD stays %0d, expected %0d", data, head));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stream source
+  // ---------------------------------------------------------------------------
+  logic [IN_DATA_W-1:0] sent_beats[$];
+
+  function automatic logic [IN_DATA_W-1:0] beat_pattern(input int tid, input int index);
+    logic [IN_DATA_W-1:0] data;
+    for (int w = 0; w < IN_DATA_W / 32; w++) begin
+      data[32*w+:32] = {16'(tid), 8'(index), 8'(w)} ^ $urandom();
+    end
+    return data;
+  endfunction
+
+  task automatic send_packet(input int tid, input int count, input bit record = 1'b1);
+    for (int index = 0; index < count; index++) begin
+      logic [IN_DATA_W-1:0] data;
+      data = beat_pattern(tid, index);
+      while (chance(20)) begin
+        s_llr_tvalid <= 1'b0;
+        @(posedge clk);
+      end
+      s_llr_tvalid <= 1'b1;
+      s_llr_tid    <= 16'(tid);
+      s_llr_tdata  <= data;
+      s_llr_tlast  <= index == count - 1;
+      do begin
+        @(posedge clk);
+      end while (!s_llr_tready);
+      if (record) begin
+        sent_beats.push_back(data);
+      end
+    end
+    s_llr_tvalid <= 1'b0;
+    s_llr_tlast  <= 1'b0;
+  endtask
+
+  function automatic int packet_beats(input fields_t f);
+    return (f.e + 31) / 32;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Token checks
+  // ---------------------------------------------------------------------------
+  task automatic expect_token(input fields_t f, input int ring_index, input status_code_e code);
+    job_t job;
+    int   waited;
+    waited = 0;
+    while (tokens.size() == 0 && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (tokens.size() == 0) begin
+      fail($sformatf("no token for job %0d", f.job_id));
+      return;
+    end
+    job = tokens.pop_front();
+    void'(token_cycle.pop_front());
+    tokens_checked++;
+    if (int'(job.desc.job_id) != f.job_id || job.status.code != code
+        || int'(job.ring_index) != ring_index || job.status.flags != '0) begin
+      fail($sformatf("token job %0d code %0d ring %0d, expected job %0d code %0d ring %0d",
+                     job.desc.job_id, job.status.code, job.ring_index, f.job_id, code,
+                     ring_index));
+      return;
+    end
+    if (job.desc != desc_unpack(desc_image(f))) begin
+      fail($sformatf("job %0d descriptor fields differ", f.job_id));
+    end
+    if (ref_valid(f)) begin
+      if (int'(job.k0) != ref_k0(f) || int'(job.zc_set) != zc_set_of(f.zc)
+          || int'(job.kprime) != ((f.bg == 0) ? 22 : 10) * f.zc - f.filler) begin
+        fail($sformatf("job %0d: k0 %0d set %0d kprime %0d, expected %0d %0d %0d", f.job_id,
+                       job.k0, job.zc_set, job.kprime, ref_k0(f), zc_set_of(f.zc),
+                       ((f.bg == 0) ? 22 : 10) * f.zc - f.filler));
+      end
+    end
+  endtask
+
+  task automatic expect_beats();
+    int waited;
+    waited = 0;
+    while (beats.size() < sent_beats.size() && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (beats.size() != sent_beats.size()) begin
+      fail($sformatf("%0d beats forwarded, expected %0d", beats.size(), sent_beats.size()));
+    end else begin
+      for (int i = 0; i < beats.size(); i++) begin
+        if (beats[i] != sent_beats[i] || beat_lasts[i] != (i == beats.size() - 1)) begin
+          fail($sformatf("forwarded beat %0d differs", i));
+          break;
+        end
+      end
+    end
+    beats.delete();
+    beat_lasts.delete();
+    sent_beats.delete();
+  endtask
+
+  task automatic expect_no_token(input int cycles);
+    wait_cycles(cycles);
+    if (tokens.size() != 0) begin
+      fail($sformatf("unexpected token for job %0d", tokens[0].desc.job_id));
+      tokens.delete();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Completion side
+  // ---------------------------------------------------------------------------
+  function automatic logic [CPL_W-1:0] ref_record(input job_t job);
+    logic [CPL_W-1:0] raw;
+    raw          = '0;
+    raw[15:0]    = job.desc.job_id;
+    raw[31:16]   = {job.status.flags, job.status.code};
+    raw[37:32]   = job.iters;
+    raw[45:40]   = job.iter_cap;
+    raw[53:48]   = job.rows;
+    raw[56]      = job.desc.bg;
+    raw[79:64]   = job.ring_index;
+    raw[191:128] = job.t_start;
+    raw[255:192] = job.t_finish;
+    return raw;
+  endfunction
+
+  function automatic job_t random_done_job(input int job_id);
+    job_t job;
+    job                  = '0;
+    job.desc.job_id      = 16'(job_id);
+    job.desc.bg          = 1'($urandom_range(1, 0));
+    job.status.code      = status_code_e'($urandom_range(5, 0));
+    job.status.flags     = FLAGS_W'($urandom());
+    job.iters            = ITER_W'($urandom_range(32, 0));
+    job.iter_cap         = ITER_W'($urandom_range(32, 0));
+    job.rows             = ROW_W'($urandom_range(46, 4));
+    job.ring_index       = RING_W'($urandom());
+    job.t_start          = {$urandom(), $urandom()};
+    job.t_finish         = {$urandom(), $urandom()};
+    return job;
+  endfunction
+
+  task automatic offer_done(input job_t job);
+    done_in.valid <= 1'b1;
+    done_in.job   <= job;
+    do begin
+      @(posedge clk);
+    end while (!done_in.ready);
+    done_in.valid <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reference CRC-32, bitwise over bytes
+  // ---------------------------------------------------------------------------
+  function automatic logic [31:0] ref_crc32(input logic [7:0] bytes[]);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    foreach (bytes[i]) begin
+      crc = crc ^ 32'(bytes[i]);
+      for (int b = 0; b < 8; b++) begin
+        crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+      end
+    end
+    return ~crc;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Test sections
+  // ---------------------------------------------------------------------------
+  task automatic test_registers();
+    logic [31:0] data;
+    $display("registers");
+    reg_expect(REG_ID, ID_VALUE);
+    reg_expect(REG_CONFIG, {16'(ZC_MAX), 16'(LANES)});
+    reg_expect(REG_CTRL, 32'h0);
+    reg_expect(REG_STATUS, 32'h31, 32'h307);
+    reg_expect(REG_INT_STATUS, 32'h0);
+    reg_expect(REG_DRING_SIZE, 32'd2);
+
+    // unmapped and read-only
+    reg_read(12'h018, data, 1'b1);
+    reg_read(12'h021, data, 1'b1);
+    reg_write(12'h0FC, 32'h1, 1'b1);
+    reg_write(REG_ID, 32'h1, 1'b1);
+    reg_write(REG_STATUS, 32'h1, 1'b1);
+    reg_write(REG_DRING_HEAD, 32'h1, 1'b1);
+    reg_write(REG_CRING_TAIL, 32'h1, 1'b1);
+    reg_write(REG_JOB_COUNT, 32'h1, 1'b1);
+    reg_write(REG_TIME_HI, 32'h1, 1'b1);
+
+    // byte strobes
+    reg_write(REG_NODATA_TIMEOUT, 32'hA1B2_C3D4);
+    reg_write(REG_NODATA_TIMEOUT, 32'h1122_3344, 1'b0, 4'b0101);
+    reg_expect(REG_NODATA_TIMEOUT, 32'hA122_C344);
+    reg_write(REG_NODATA_TIMEOUT, 32'h0);
+    reg_write(REG_INT_ENABLE, 32'hFFFF_FFFF, 1'b0, 4'b0010);
+    reg_expect(REG_INT_ENABLE, 32'h0);
+    reg_write(REG_INT_ENABLE, 32'hF);
+    reg_expect(REG_INT_ENABLE, 32'hF);
+
+    // ring geometry: aligned bases, size at least 2, pointers below the size
+    reg_write(REG_DRING_BASE_LO, 32'(DRING_BASE) | 32'h3F);
+    reg_expect(REG_DRING_BASE_LO, 32'(DRING_BASE));
+    reg_write(REG_DRING_BASE_HI, 32'(DRING_BASE >> 32));
+    reg_expect(REG_DRING_BASE_HI, 32'(DRING_BASE >> 32));
+    reg_write(REG_DRING_SIZE, 32'd1, 1'b1);
+    reg_write(REG_DRING_SIZE, 32'h1_0000, 1'b1);
+    reg_write(REG_DRING_SIZE, DRING_SIZE);
+    reg_write(REG_DRING_TAIL, DRING_SIZE, 1'b1);
+    reg_expect(REG_DRING_TAIL, 32'd0);
+    reg_write(REG_CRING_BASE_LO, 32'(CRING_BASE));
+    reg_write(REG_CRING_BASE_HI, 32'(CRING_BASE >> 32));
+    reg_write(REG_CRING_SIZE, CRING_SIZE);
+    reg_write(REG_CRING_HEAD, CRING_SIZE, 1'b1);
+    reg_expect(REG_CRING_SIZE, CRING_SIZE);
+
+    // geometry is locked while enabled
+    reg_write(REG_CTRL, 32'h1);
+    reg_write(REG_DRING_SIZE, 32'd16, 1'b1);
+    reg_write(REG_CRING_BASE_LO, 32'h0, 1'b1);
+    reg_expect(REG_DRING_SIZE, DRING_SIZE);
+    reg_expect(REG_CRING_BASE_LO, 32'(CRING_BASE));
+    reg_write(REG_CTRL, 32'h3, 1'b1);
+    reg_expect(REG_CTRL, 32'h1);
+    reg_write(REG_CTRL, 32'h0);
+
+    // time, high word latched by the low read
+    reg_read(REG_TIME_LO, data);
+    begin
+      logic [31:0] hi;
+      logic [63:0] sample;
+      sample = time_now;
+      wait_cycles(3);
+      reg_read(REG_TIME_HI, hi);
+      if (hi != sample[63:32]) begin
+        fail($sformatf("TIME_HI %08h, expected %08h", hi, sample[63:32]));
+      end
+    end
+  endtask
+
+  task automatic test_descriptors();
+    fields_t f;
+    int      first;
+    $display("descriptor fetch, checks and matching");
+    reg_write(REG_CTRL, 32'h1);
+    for (int round = 0; round < 10; round++) begin
+      int count;
+      count = $urandom_range(4, 1);
+      first = posted.size();
+      for (int i = 0; i < count; i++) begin
+        f = random_fields(100 + first + i);
+        if (chance(35)) begin
+          f = break_field(f, $urandom_range(RULES - 1, 0));
+        end
+        post_descriptor(f, i == count - 1);
+      end
+      for (int i = 0; i < count; i++) begin
+        f = posted[first + i];
+        send_packet(f.job_id, ref_valid(f) ? packet_beats(f) : $urandom_range(3, 1),
+                    ref_valid(f));
+        expect_token(f, (first + i) % DRING_SIZE, ref_valid(f) ? ST_DECODED : ST_INVALID);
+        expect_beats();
+      end
+    end
+    wait_head(dring_tail);
+
+    // every rule once
+    for (int rule = 0; rule < RULES; rule++) begin
+      f = break_field(random_fields(300 + rule), rule);
+      if (ref_valid(f)) begin
+        fail($sformatf("rule %0d breaks nothing", rule));
+      end
+      post_descriptor(f);
+      send_packet(f.job_id, 2, 1'b0);
+      expect_token(f, (posted.size() - 1) % DRING_SIZE, ST_INVALID);
+    end
+    if (beats.size() != 0) begin
+      fail("beats of invalid jobs were forwarded");
+      beats.delete();
+      beat_lasts.delete();
+    end
+  endtask
+
+  task automatic test_matching();
+    fields_t     a;
+    fields_t     b;
+    logic [31:0] data;
+    int          base;
+    int          held;
+    $display("packet matching");
+
+    // packet for a later job ends the head with no data
+    base = posted.size();
+    a = random_fields(500);
+    b = random_fields(501);
+    post_descriptor(a, 1'b0);
+    post_descriptor(b);
+    wait_head(dring_tail);
+    send_packet(b.job_id, packet_beats(b));
+    expect_token(a, base % DRING_SIZE, ST_NO_DATA);
+    expect_token(b, (base + 1) % DRING_SIZE, ST_DECODED);
+    expect_beats();
+
+    // stray packet drained when every posted descriptor is fetched
+    base = posted.size();
+    a = random_fields(502);
+    post_descriptor(a);
+    wait_head(dring_tail);
+    reg_write(REG_INT_STATUS, 32'hF);
+    reg_read(REG_STRAY_COUNT, data);
+    send_packet(999, 5, 1'b0);
+    reg_expect(REG_STRAY_COUNT, data + 1);
+    reg_expect(REG_INT_STATUS, 32'h8, 32'h8);
+    if (!irq) fail("stray interrupt not raised");
+    reg_write(REG_INT_STATUS, 32'h8);
+    reg_expect(REG_INT_STATUS, 32'h0, 32'h8);
+    expect_no_token(20);
+    send_packet(a.job_id, packet_beats(a));
+    expect_token(a, base % DRING_SIZE, ST_DECODED);
+    expect_beats();
+
+    // stray packet held while a posted descriptor is unfetched
+    base = posted.size();
+    a = random_fields(503);
+    b = random_fields(504);
+    post_descriptor(a);
+    wait_head(dring_tail);
+    reg_write(REG_CTRL, 32'h0);
+    post_descriptor(b);
+    fork
+      send_packet(b.job_id, packet_beats(b));
+      begin
+        held = 0;
+        repeat (100) begin
+          @(posedge clk);
+          if (s_llr_tvalid && s_llr_tready) held = -1000;
+          held++;
+        end
+        if (held < 0 || tokens.size() != 0) fail("stray packet not held");
+        reg_write(REG_CTRL, 32'h1);
+      end
+    join
+    expect_token(a, base % DRING_SIZE, ST_NO_DATA);
+    expect_token(b, (base + 1) % DRING_SIZE, ST_DECODED);
+    expect_beats();
+
+    // no-data timeout, counted only while a store is free
+    base = posted.size();
+    a = random_fields(505);
+    reg_write(REG_NODATA_TIMEOUT, 32'd60);
+    rr_take_jobs = 1'b0;
+    post_descriptor(a);
+    wait_head(dring_tail);
+    expect_no_token(200);
+    begin
+      int from;
+      from = cycle;
+      rr_take_jobs = 1'b1;
+      expect_token(a, base % DRING_SIZE, ST_NO_DATA);
+      if (cycle - from < 60 || cycle - from > 70) begin
+        fail($sformatf("no-data timeout after %0d cycles, expected 60", cycle - from));
+      end
+    end
+    reg_write(REG_NODATA_TIMEOUT, 32'd0);
+
+    // a matching packet waits for rate recovery
+    base = posted.size();
+    a = random_fields(506);
+    rr_take_jobs = 1'b0;
+    post_descriptor(a);
+    wait_head(dring_tail);
+    fork
+      send_packet(a.job_id, packet_beats(a));
+      begin
+        wait_cycles(80);
+        if (tokens.size() != 0 || beats.size() != 0) fail("packet accepted without a free store");
+        rr_take_jobs = 1'b1;
+      end
+    join
+    expect_token(a, base % DRING_SIZE, ST_DECODED);
+    expect_beats();
+    reg_expect(REG_STATUS, 32'h1, 32'h3);
+  endtask
+
+  task automatic test_completions();
+    job_t        jobs[$];
+    logic [31:0] count_before;
+    $display("completion ring");
+    cpl_writes = 0;
+    reg_read(REG_JOB_COUNT, count_before);
+    reg_write(REG_INT_STATUS, 32'hF);
+    for (int i = 0; i < 7; i++) begin
+      jobs.push_back(random_done_job(700 + i));
+    end
+
+    // three records fill a ring of four; the fourth waits for the host
+    fork
+      for (int i = 0; i < 7; i++) begin
+        offer_done(jobs[i]);
+      end
+      begin
+        wait_cycles(400);
+        reg_expect(REG_CRING_TAIL, 3);
+        if (cpl_writes != 3) fail($sformatf("%0d records written into a full ring", cpl_writes));
+        for (int i = 0; i < 3; i++) begin
+          if (mem[(CRING_BASE + 32 * i) >> 5] != ref_record(jobs[i])) begin
+            fail($sformatf("completion record %0d differs", i));
+          end
+        end
+        reg_expect(REG_INT_STATUS, 32'h1, 32'h1);
+        reg_write(REG_CRING_HEAD, 3);
+        wait_cycles(400);
+        reg_expect(REG_CRING_TAIL, 2);
+        reg_write(REG_CRING_HEAD, 2);
+        wait_cycles(400);
+        reg_expect(REG_CRING_TAIL, 3);
+      end
+    join
+    for (int i = 3; i < 7; i++) begin
+      if (mem[(CRING_BASE + 32 * (i % CRING_SIZE)) >> 5] != ref_record(jobs[i])) begin
+        fail($sformatf("completion record %0d differs", i));
+      end
+    end
+    reg_expect(REG_JOB_COUNT, count_before + 7);
+    reg_write(REG_CRING_HEAD, 3);
+  endtask
+
+  task automatic test_fetch_error();
+    fields_t f;
+    int      head;
+    $display("descriptor fetch error");
+    reg_write(REG_INT_STATUS, 32'hF);
+    head = dring_tail;
+    read_fault[(DRING_BASE + 64 * dring_tail + 32) >> 5] = 1'b1;
+    f = random_fields(800);
+    post_descriptor(f);
+    wait_cycles(300);
+    reg_expect(REG_STATUS, 32'h102, 32'h302);
+    reg_expect(REG_INT_STATUS, 32'h2, 32'h2);
+    if (!irq) fail("fatal interrupt not raised");
+    reg_expect(REG_DRING_HEAD, head);
+    read_fault.delete();
+
+    // nothing more is fetched until a ring reset
+    f = random_fields(801);
+    post_descriptor(f);
+    wait_cycles(300);
+    reg_expect(REG_DRING_HEAD, head);
+    reg_write(REG_CTRL, 32'h3, 1'b1);
+    reg_write(REG_CTRL, 32'h0);
+    reg_write(REG_CTRL, 32'h2);
+    reg_expect(REG_STATUS, 32'h1, 32'h303);
+    reg_expect(REG_DRING_HEAD, 0);
+    reg_expect(REG_DRING_TAIL, 0);
+    reg_expect(REG_CRING_TAIL, 0);
+    reg_expect(REG_CRING_HEAD, 0);
+    dring_tail = 0;
+    posted.delete();
+    reg_write(REG_INT_STATUS, 32'hF);
+
+    // fetching resumes from slot 0
+    reg_write(REG_CTRL, 32'h1);
+    f = random_fields(802);
+    post_descriptor(f);
+    send_packet(f.job_id, packet_beats(f));
+    expect_token(f, 0, ST_DECODED);
+    expect_beats();
+  endtask
+
+  task automatic test_completion_error();
+    job_t job;
+    $display("completion write error");
+    cpl_writes = 0;
+    write_fault[CRING_BASE >> 5] = 1'b1;
+    offer_done(random_done_job(900));
+    wait_cycles(200);
+    reg_expect(REG_STATUS, 32'h202, 32'h302);
+    reg_expect(REG_CRING_TAIL, 0);
+    write_fault.delete();
+
+    // later records are dropped, the pipeline still drains
+    offer_done(random_done_job(901));
+    offer_done(random_done_job(902));
+    wait_cycles(100);
+    if (cpl_writes != 1) fail($sformatf("%0d completion writes after the error", cpl_writes));
+    reg_write(REG_CTRL, 32'h0);
+    reg_write(REG_CTRL, 32'h2);
+    reg_expect(REG_STATUS, 32'h1, 32'h303);
+    reg_write(REG_INT_STATUS, 32'hF);
+  endtask
+
+  task automatic test_offset_load();
+    logic [7:0]  image[];
+    logic [31:0] crc;
+    $display("offset table load");
+    image = new[OFS_IMAGE_BYTES];
+    foreach (image[i]) image[i] = 8'($urandom());
+    for (int beat = 0; beat < OFS_IMAGE_BEATS; beat++) begin
+      logic [255:0] data;
+      for (int b = 0; b < 32; b++) data[8*b+:8] = image[32*beat+b];
+      mem[(OFS_BASE >> 5) + beat] = data;
+    end
+    crc = ref_crc32(image);
+
+    for (int pass = 0; pass < 3; pass++) begin
+      ofs_word_count = 0;
+      reg_write(REG_OFS_ADDR_LO, 32'(OFS_BASE));
+      reg_write(REG_OFS_ADDR_HI, 32'(OFS_BASE >> 32));
+      reg_write(REG_OFS_CRC, (pass == 1) ? crc ^ 32'h10 : crc);
+      if (pass == 2) read_fault[(OFS_BASE >> 5) + 100] = 1'b1;
+      reg_write(REG_OFS_CTRL, 32'h11);
+      reg_expect(REG_STATUS, 32'h4, 32'h4);
+      reg_write(REG_OFS_CTRL, 32'h1, 1'b1);
+      wait (ofs_done_count == pass + 1);
+      wait_cycles(2);
+      if (ofs_ok != (pass == 0)) fail($sformatf("offset load %0d ok %0d", pass, ofs_ok));
+      if (ofs_word_count != OFS_WORDS) fail($sformatf("%0d offset words", ofs_word_count));
+      for (int w = 0; w < OFS_WORDS && pass == 0; w++) begin
+        logic [63:0] expected;
+        for (int b = 0; b < 8; b++) expected[8*b+:8] = image[8*w+b];
+        if (ofs_words[w] != expected) begin
+          fail($sformatf("offset word %0d differs", w));
+          break;
+        end
+      end
+      reg_expect(REG_STATUS, 32'h0, 32'h4);
+      reg_expect(REG_INT_STATUS, 32'h4, 32'h4);
+      reg_write(REG_INT_STATUS, 32'h4);
+      read_fault.delete();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    errors         = 0;
+    tokens_checked = 0;
+    rst_n          = 1'b0;
+    psel           = 1'b0;
+    penable        = 1'b0;
+    pwrite         = 1'b0;
+    paddr          = '0;
+    pwdata         = '0;
+    pstrb          = '0;
+    s_llr_tvalid   = 1'b0;
+    s_llr_tdata    = '0;
+    s_llr_tid      = '0;
+    s_llr_tlast    = 1'b0;
+    pipe_busy      = 1'b0;
+    done_in.valid  = 1'b0;
+    done_in.job    = '0;
+    rr_take_jobs   = 1'b1;
+    beat_ready_pct = 70;
+    mem_ready_pct  = 70;
+    latency_max    = 40;
+    dring_tail     = 0;
+    cpl_writes     = 0;
+    ofs_word_count = 0;
+    ofs_done_count = 0;
+    wait_cycles(5);
+    if (pready || s_llr_tready || mem_axi.arvalid || mem_axi.awvalid || job_out.valid) begin
+      fail("port active in reset");
+    end
+    rst_n <= 1'b1;
+
+    test_registers();
+    test_descriptors();
+    test_matching();
+    test_completions();
+    test_fetch_error();
+    test_completion_error();
+    test_offset_load();
+
+    wait_cycles(20);
+    $display("%0d job tokens checked in %0d cycles", tokens_checked, cycle);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("%0d errors", errors);
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,35 @@
+// =============================================================================
+// sk_axi_arbiter_bind.sv : checker binding for the AXI arbiter
+// =============================================================================
+bind sk_axi_arbiter sk_axi_arbiter_chk u_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .arvalid     (mem_axi.arvalid),
+    .arready     (mem_axi.arready),
+    .arid        (mem_axi.arid),
+    .araddr      (mem_axi.araddr),
+    .arlen       (mem_axi.arlen),
+    .awvalid     (mem_axi.awvalid),
+    .awready     (mem_axi.awready),
+    .awid        (mem_axi.awid),
+    .awaddr      (mem_axi.awaddr),
+    .awlen       (mem_axi.awlen),
+    .wvalid      (mem_axi.wvalid),
+    .wready      (mem_axi.wready),
+    .wdata       (mem_axi.wdata),
+    .wlast       (mem_axi.wlast),
+    .rvalid      (mem_axi.rvalid),
+    .rready      (mem_axi.rready),
+    .rlast       (mem_axi.rlast),
+    .bvalid      (mem_axi.bvalid),
+    .bready      (mem_axi.bready),
+    .req_arvalid (ar_valid),
+    .req_arready (ar_ready),
+    .req_awvalid (aw_valid),
+    .req_awready (aw_ready),
+    .req_wvalid  (w_valid),
+    .req_wready  (w_ready),
+    .w_owner     (w_cur),
+    .reads_open  (reads_open),
+    .writes_open (writes_open)
+);

@@ -1,0 +1,350 @@
+// =============================================================================
+// sk_fe_regs.sv : APB register file of the job front end
+// =============================================================================
+module sk_fe_regs (
+    input  logic                          clk,
+    input  logic                          rst_n,
+
+    // APB4
+    input  logic                          psel,
+    input  logic                          penable,
+    input  logic                          pwrite,
+    input  logic [sk_pkg::APB_ADDR_W-1:0] paddr,
+    input  logic [sk_pkg::APB_DATA_W-1:0] pwdata,
+    input  logic [                   3:0] pstrb,
+    output logic                          pready,
+    output logic [sk_pkg::APB_DATA_W-1:0] prdata,
+    output logic                          pslverr,
+
+    // block state
+    input  logic                          block_idle,
+    input  logic                          rings_quiet,
+    input  logic                          ofs_busy,
+    input  logic [                   1:0] bank_valid,
+    input  logic [sk_pkg::TIME_W-1:0]     time_now,
+    input  logic [sk_pkg::RING_W-1:0]     dring_head,
+    input  logic [sk_pkg::RING_W-1:0]     cring_tail,
+
+    // events
+    input  logic                          desc_error,
+    input  logic                          cpl_error,
+    input  logic                          record_written,
+    input  logic                          stray_drained,
+    input  logic                          ofs_done,
+
+    // ring control
+    output logic                          enable,
+    output logic                          dring_clear,
+    output logic                          cring_clear,
+    output logic [sk_pkg::ADDR_W-1:0]     dring_base,
+    output logic [sk_pkg::RING_W-1:0]     dring_size,
+    output logic [sk_pkg::RING_W-1:0]     dring_tail,
+    output logic [sk_pkg::ADDR_W-1:0]     cring_base,
+    output logic [sk_pkg::RING_W-1:0]     cring_size,
+    output logic [sk_pkg::RING_W-1:0]     cring_head,
+    output logic [                  31:0] nodata_timeout,
+
+    // offset loader
+    output logic                          ofs_start,
+    output logic [sk_pkg::ADDR_W-1:0]     ofs_addr,
+    output logic [                  31:0] ofs_crc,
+    output logic                          ofs_bank,
+
+    output logic                          irq
+);
+  import sk_pkg::*;
+
+  localparam int DATA_W     = APB_DATA_W;
+  localparam int ADDR_HI_W  = ADDR_W - 32;
+  localparam int DRING_LSB  = 6;
+  localparam int CRING_LSB  = 5;
+  localparam int OFS_LSB    = 9;
+  localparam int RING_MIN   = 2;
+
+  // ---------------------------------------------------------------------------
+  // Access decode
+  // ---------------------------------------------------------------------------
+  logic              access;
+  logic              wr;
+  logic              rd;
+  logic [DATA_W-1:0] byte_mask;
+  logic              mapped;
+  logic              read_only;
+
+  assign pready = rst_n;
+  assign access = rst_n && psel && penable;
+  assign wr     = access && pwrite;
+  assign rd     = access && !pwrite;
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      byte_mask[8*b+:8] = {8{pstrb[b]}};
+    end
+  end
+
+  function automatic logic [DATA_W-1:0] merge(input logic [DATA_W-1:0] old_value);
+    return (old_value & ~byte_mask) | (pwdata & byte_mask);
+  endfunction
+
+  always_comb begin
+    mapped    = 1'b1;
+    read_only = 1'b0;
+    unique case (paddr)
+      REG_ID, REG_CONFIG, REG_STATUS, REG_DRING_HEAD, REG_CRING_TAIL, REG_STRAY_COUNT,
+          REG_JOB_COUNT, REG_TIME_LO, REG_TIME_HI: begin
+        read_only = 1'b1;
+      end
+      REG_CTRL, REG_INT_STATUS, REG_INT_ENABLE, REG_DRING_BASE_LO, REG_DRING_BASE_HI,
+          REG_DRING_SIZE, REG_DRING_TAIL, REG_CRING_BASE_LO, REG_CRING_BASE_HI,
+          REG_CRING_SIZE, REG_CRING_HEAD, REG_OFS_ADDR_LO, REG_OFS_ADDR_HI, REG_OFS_CRC,
+          REG_OFS_CTRL, REG_NODATA_TIMEOUT: begin
+        read_only = 1'b0;
+      end
+      default: begin
+        mapped = 1'b0;
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register state
+  // ---------------------------------------------------------------------------
+  logic [ INT_BITS-1:0] int_status;
+  logic [ INT_BITS-1:0] int_enable;
+  logic                 fatal_desc;
+  logic                 fatal_cpl;
+  logic [DATA_W-1:0]    stray_count;
+  logic [DATA_W-1:0]    job_count;
+  logic [DATA_W-1:0]    time_hi_latch;
+  logic                 ofs_bank_q;
+
+  // ---------------------------------------------------------------------------
+  // Write checks
+  // ---------------------------------------------------------------------------
+  logic [DATA_W-1:0] reg_value;
+  logic [DATA_W-1:0] wr_value;
+  logic              geometry_reg;
+  logic              geometry_open;
+  logic              ring_reset_req;
+  logic              ofs_start_req;
+  logic              value_error;
+  logic              write_error;
+
+  // Self-clearing bits read as zero, so the merged value carries the write.
+  assign wr_value       = merge(reg_value);
+  assign ring_reset_req = wr_value[CTRL_RING_RESET];
+  assign ofs_start_req  = wr_value[OFS_CTRL_START];
+  assign geometry_open  = !enable && block_idle;
+
+  always_comb begin
+    geometry_reg = 1'b0;
+    unique case (paddr)
+      REG_DRING_BASE_LO, REG_DRING_BASE_HI, REG_DRING_SIZE, REG_CRING_BASE_LO,
+          REG_CRING_BASE_HI, REG_CRING_SIZE: begin
+        geometry_reg = 1'b1;
+      end
+      default: begin
+        geometry_reg = 1'b0;
+      end
+    endcase
+  end
+
+  always_comb begin
+    value_error = 1'b0;
+    unique case (paddr)
+      REG_DRING_SIZE, REG_CRING_SIZE: begin
+        value_error = wr_value < RING_MIN || wr_value[DATA_W-1:RING_W] != '0;
+      end
+      REG_DRING_TAIL: begin
+        value_error = wr_value >= 32'(dring_size);
+      end
+      REG_CRING_HEAD: begin
+        value_error = wr_value >= 32'(cring_size);
+      end
+      REG_CTRL: begin
+        value_error = ring_reset_req && !(rings_quiet && !enable);
+      end
+      REG_OFS_CTRL: begin
+        value_error = ofs_start_req && ofs_busy;
+      end
+      default: begin
+        value_error = 1'b0;
+      end
+    endcase
+  end
+
+  assign write_error = !mapped || read_only || (geometry_reg && !geometry_open) || value_error;
+
+  logic wr_ok;
+  assign wr_ok   = wr && !write_error;
+  assign pslverr = access && (!mapped || (pwrite && write_error));
+
+  // ---------------------------------------------------------------------------
+  // Control and ring registers
+  // ---------------------------------------------------------------------------
+  logic ring_reset;
+
+  assign ring_reset  = wr_ok && paddr == REG_CTRL && ring_reset_req;
+  assign dring_clear = ring_reset || (wr_ok && paddr == REG_DRING_SIZE);
+  assign cring_clear = ring_reset || (wr_ok && paddr == REG_CRING_SIZE);
+
+  logic [ADDR_W-1:DRING_LSB] dring_base_q;
+  logic [ADDR_W-1:CRING_LSB] cring_base_q;
+  logic [ADDR_W-1:OFS_LSB]   ofs_addr_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable         <= 1'b0;
+      dring_base_q   <= '0;
+      dring_size     <= RING_W'(RING_MIN);
+      dring_tail     <= '0;
+      cring_base_q   <= '0;
+      cring_size     <= RING_W'(RING_MIN);
+      cring_head     <= '0;
+      nodata_timeout <= '0;
+      ofs_addr_q     <= '0;
+      ofs_crc        <= '0;
+      ofs_bank_q     <= 1'b0;
+      int_enable     <= '0;
+    end else begin
+      if (dring_clear) begin
+        dring_tail <= '0;
+      end
+      if (cring_clear) begin
+        cring_head <= '0;
+      end
+      if (wr_ok) begin
+        unique case (paddr)
+          REG_CTRL:           enable <= wr_value[CTRL_ENABLE];
+          REG_INT_ENABLE:     int_enable <= wr_value[INT_BITS-1:0];
+          REG_DRING_BASE_LO:  dring_base_q[31:DRING_LSB] <= wr_value[31:DRING_LSB];
+          REG_DRING_BASE_HI:  dring_base_q[ADDR_W-1:32] <= wr_value[ADDR_HI_W-1:0];
+          REG_DRING_SIZE:     dring_size <= wr_value[RING_W-1:0];
+          REG_DRING_TAIL:     dring_tail <= wr_value[RING_W-1:0];
+          REG_CRING_BASE_LO:  cring_base_q[31:CRING_LSB] <= wr_value[31:CRING_LSB];
+          REG_CRING_BASE_HI:  cring_base_q[ADDR_W-1:32] <= wr_value[ADDR_HI_W-1:0];
+          REG_CRING_SIZE:     cring_size <= wr_value[RING_W-1:0];
+          REG_CRING_HEAD:     cring_head <= wr_value[RING_W-1:0];
+          REG_OFS_ADDR_LO:    ofs_addr_q[31:OFS_LSB] <= wr_value[31:OFS_LSB];
+          REG_OFS_ADDR_HI:    ofs_addr_q[ADDR_W-1:32] <= wr_value[ADDR_HI_W-1:0];
+          REG_OFS_CRC:        ofs_crc <= wr_value;
+          REG_OFS_CTRL:       ofs_bank_q <= wr_value[OFS_CTRL_BANK];
+          REG_NODATA_TIMEOUT: nodata_timeout <= wr_value;
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // Low address bits are fixed at zero to keep every burst inside 4 KiB.
+  assign dring_base = {dring_base_q, DRING_LSB'(0)};
+  assign cring_base = {cring_base_q, CRING_LSB'(0)};
+  assign ofs_addr   = {ofs_addr_q, OFS_LSB'(0)};
+
+  // ---------------------------------------------------------------------------
+  // Offset load start
+  // ---------------------------------------------------------------------------
+  assign ofs_start = wr_ok && paddr == REG_OFS_CTRL && ofs_start_req;
+  assign ofs_bank  = ofs_start ? wr_value[OFS_CTRL_BANK] : ofs_bank_q;
+
+  // ---------------------------------------------------------------------------
+  // Status, interrupts and counters
+  // ---------------------------------------------------------------------------
+  logic [INT_BITS-1:0] int_set;
+  logic [INT_BITS-1:0] int_clear;
+
+  always_comb begin
+    int_set                 = '0;
+    int_set[INT_COMPLETION] = record_written;
+    int_set[INT_FATAL]      = desc_error || cpl_error;
+    int_set[INT_OFS_DONE]   = ofs_done;
+    int_set[INT_STRAY]      = stray_drained;
+  end
+
+  assign int_clear = (wr_ok && paddr == REG_INT_STATUS) ? INT_BITS'(pwdata & byte_mask) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      int_status    <= '0;
+      fatal_desc    <= 1'b0;
+      fatal_cpl     <= 1'b0;
+      stray_count   <= '0;
+      job_count     <= '0;
+      time_hi_latch <= '0;
+    end else begin
+      int_status <= (int_status & ~int_clear) | int_set;
+
+      if (ring_reset) begin
+        fatal_desc <= 1'b0;
+        fatal_cpl  <= 1'b0;
+      end else begin
+        fatal_desc <= fatal_desc || desc_error;
+        fatal_cpl  <= fatal_cpl || cpl_error;
+      end
+
+      if (stray_drained) begin
+        stray_count <= stray_count + 1'b1;
+      end
+      if (record_written) begin
+        job_count <= job_count + 1'b1;
+      end
+      if (rd && paddr == REG_TIME_LO) begin
+        time_hi_latch <= time_now[63:32];
+      end
+    end
+  end
+
+  assign irq = |(int_status & int_enable);
+
+  // ---------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------
+  logic [DATA_W-1:0] status_word;
+
+  always_comb begin
+    status_word                   = '0;
+    status_word[STAT_IDLE]        = block_idle;
+    status_word[STAT_FATAL]       = fatal_desc || fatal_cpl;
+    status_word[STAT_OFS_BUSY]    = ofs_busy;
+    status_word[STAT_BANK0_VALID] = bank_valid[0];
+    status_word[STAT_BANK1_VALID] = bank_valid[1];
+    status_word[STAT_FATAL_DESC]  = fatal_desc;
+    status_word[STAT_FATAL_CPL]   = fatal_cpl;
+  end
+
+  always_comb begin
+    reg_value = '0;
+    unique case (paddr)
+      REG_ID:             reg_value = ID_VALUE;
+      REG_CONFIG:         reg_value = {16'(ZC_MAX), 16'(LANES)};
+      REG_CTRL:           reg_value = 32'(enable);
+      REG_STATUS:         reg_value = status_word;
+      REG_INT_STATUS:     reg_value = 32'(int_status);
+      REG_INT_ENABLE:     reg_value = 32'(int_enable);
+      REG_DRING_BASE_LO:  reg_value = dring_base[31:0];
+      REG_DRING_BASE_HI:  reg_value = 32'(dring_base[ADDR_W-1:32]);
+      REG_DRING_SIZE:     reg_value = 32'(dring_size);
+      REG_DRING_TAIL:     reg_value = 32'(dring_tail);
+      REG_DRING_HEAD:     reg_value = 32'(dring_head);
+      REG_CRING_BASE_LO:  reg_value = cring_base[31:0];
+      REG_CRING_BASE_HI:  reg_value = 32'(cring_base[ADDR_W-1:32]);
+      REG_CRING_SIZE:     reg_value = 32'(cring_size);
+      REG_CRING_HEAD:     reg_value = 32'(cring_head);
+      REG_CRING_TAIL:     reg_value = 32'(cring_tail);
+      REG_OFS_ADDR_LO:    reg_value = ofs_addr[31:0];
+      REG_OFS_ADDR_HI:    reg_value = 32'(ofs_addr[ADDR_W-1:32]);
+      REG_OFS_CRC:        reg_value = ofs_crc;
+      REG_OFS_CTRL:       reg_value = 32'(ofs_bank_q) << OFS_CTRL_BANK;
+      REG_NODATA_TIMEOUT: reg_value = nodata_timeout;
+      REG_STRAY_COUNT:    reg_value = stray_count;
+      REG_JOB_COUNT:      reg_value = job_count;
+      REG_TIME_LO:        reg_value = time_now[31:0];
+      REG_TIME_HI:        reg_value = time_hi_latch;
+      default:            reg_value = '0;
+    endcase
+  end
+
+  assign prdata = rd ? reg_value : '0;
+
+endmodule

@@ -1,0 +1,226 @@
+// =============================================================================
+// sk_ofs_loader.sv : offset table image load with CRC-32 check
+// =============================================================================
+module sk_ofs_loader (
+    input  logic                         clk,
+    input  logic                         rst_n,
+
+    input  logic                         start,
+    input  logic [sk_pkg::ADDR_W-1:0]    image_addr,
+    input  logic                         image_bank,
+    input  logic [                 31:0] image_crc,
+
+    output logic                         busy,
+    output logic                         load_done,
+    sk_axi_if.mgr                        axi,
+    sk_ofs_load_if.loader                ofs
+);
+  import sk_pkg::*;
+
+  localparam int BURSTS         = (OFS_IMAGE_BEATS + BURST_MAX - 1) / BURST_MAX;
+  localparam int LAST_BURST_LEN = OFS_IMAGE_BEATS - (BURSTS - 1) * BURST_MAX;
+  localparam int WORDS_PER_BEAT = AXI_DATA_W / OFS_WORD_W;
+  localparam int BURST_W        = $clog2(BURSTS + 1);
+  localparam int BEAT_W         = $clog2(OFS_IMAGE_BEATS + 1);
+  localparam int WORD_SEL_W     = $clog2(WORDS_PER_BEAT);
+  localparam int BURST_BYTES    = BURST_MAX * BEAT_BYTES;
+
+  localparam logic [31:0] CRC_POLY_REFLECTED = 32'hEDB8_8320;
+  localparam logic [31:0] CRC_INIT           = 32'hFFFF_FFFF;
+
+  typedef enum logic [1:0] {
+    S_IDLE,
+    S_REQUEST,
+    S_LOAD,
+    S_DONE
+  } state_e;
+
+  state_e state;
+
+  // ---------------------------------------------------------------------------
+  // Load parameters
+  // ---------------------------------------------------------------------------
+  logic [ADDR_W-1:0] base;
+  logic              bank;
+  logic [31:0]       expected;
+
+  always_ff @(posedge clk) begin
+    if (start && state == S_IDLE) begin
+      base     <= image_addr;
+      bank     <= image_bank;
+      expected <= image_crc;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read bursts
+  // ---------------------------------------------------------------------------
+  logic [BURST_W-1:0] bursts_issued;
+  logic               ar_active;
+  logic               last_burst;
+
+  assign last_burst = bursts_issued == BURST_W'(BURSTS - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_active     <= 1'b0;
+      bursts_issued <= '0;
+    end else if (state == S_IDLE) begin
+      ar_active     <= 1'b0;
+      bursts_issued <= '0;
+    end else if (ar_active) begin
+      if (axi.arready) begin
+        ar_active     <= 1'b0;
+        bursts_issued <= bursts_issued + 1'b1;
+      end
+    end else if (state == S_LOAD && bursts_issued != BURST_W'(BURSTS)) begin
+      ar_active <= 1'b1;
+    end
+  end
+
+  assign axi.arvalid = ar_active;
+  assign axi.arid    = AXI_ID_OFS;
+  assign axi.araddr  = base + ADDR_W'(bursts_issued) * ADDR_W'(BURST_BYTES);
+  assign axi.arlen   = last_burst ? AXI_LEN_W'(LAST_BURST_LEN - 1) : AXI_LEN_W'(BURST_MAX - 1);
+
+  // ---------------------------------------------------------------------------
+  // Beat to word serializer
+  // ---------------------------------------------------------------------------
+  logic [AXI_DATA_W-1:0]   beat;
+  logic                    beat_held;
+  logic [WORD_SEL_W-1:0]   word_sel;
+  logic [BEAT_W-1:0]       beats_taken;
+  logic                    read_error;
+  logic                    r_fire;
+  logic                    word_last;
+
+  assign word_last  = word_sel == WORD_SEL_W'(WORDS_PER_BEAT - 1);
+  assign axi.rready = !beat_held || word_last;
+  assign r_fire     = axi.rvalid && axi.rready;
+
+  always_ff @(posedge clk) begin
+    if (r_fire) begin
+      beat <= axi.rdata;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_held   <= 1'b0;
+      word_sel    <= '0;
+      beats_taken <= '0;
+      read_error  <= 1'b0;
+    end else if (state == S_IDLE) begin
+      beat_held   <= 1'b0;
+      word_sel    <= '0;
+      beats_taken <= '0;
+      read_error  <= 1'b0;
+    end else begin
+      if (beat_held) begin
+        word_sel <= word_sel + 1'b1;
+      end
+      if (r_fire) begin
+        beat_held   <= 1'b1;
+        beats_taken <= beats_taken + 1'b1;
+        read_error  <= read_error || axi.rresp != AXI_RESP_OKAY;
+      end else if (beat_held && word_last) begin
+        beat_held <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Word writes and CRC
+  // ---------------------------------------------------------------------------
+  logic [OFS_WORD_W-1:0] word;
+  logic [OFS_ADDR_W-1:0] word_addr;
+  logic [          31:0] crc;
+
+  function automatic logic [31:0] crc_word(input logic [31:0] crc_in,
+                                           input logic [OFS_WORD_W-1:0] data);
+    logic [31:0] value;
+    value = crc_in;
+    for (int i = 0; i < OFS_WORD_W; i++) begin
+      value = (value >> 1) ^ ((value[0] ^ data[i]) ? CRC_POLY_REFLECTED : 32'h0);
+    end
+    return value;
+  endfunction
+
+  assign word = beat[word_sel*OFS_WORD_W+:OFS_WORD_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word_addr <= '0;
+      crc       <= CRC_INIT;
+    end else if (state == S_IDLE) begin
+      word_addr <= '0;
+      crc       <= CRC_INIT;
+    end else if (beat_held) begin
+      word_addr <= word_addr + 1'b1;
+      crc       <= crc_word(crc, word);
+    end
+  end
+
+  assign ofs.wr_valid = beat_held;
+  assign ofs.wr_addr  = word_addr;
+  assign ofs.wr_data  = word;
+
+  // ---------------------------------------------------------------------------
+  // Control
+  // ---------------------------------------------------------------------------
+  logic image_complete;
+
+  assign image_complete = beats_taken == BEAT_W'(OFS_IMAGE_BEATS) && !beat_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= S_IDLE;
+    end else begin
+      unique case (state)
+        S_IDLE: begin
+          if (start) begin
+            state <= S_REQUEST;
+          end
+        end
+        S_REQUEST: begin
+          if (ofs.grant) begin
+            state <= S_LOAD;
+          end
+        end
+        S_LOAD: begin
+          if (image_complete) begin
+            state <= S_DONE;
+          end
+        end
+        S_DONE: begin
+          state <= S_IDLE;
+        end
+        default: begin
+          state <= S_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign ofs.req      = state == S_REQUEST;
+  assign ofs.req_bank = bank;
+  assign ofs.done     = state == S_DONE;
+  assign ofs.ok       = !read_error && ~crc == expected;
+
+  assign busy      = state != S_IDLE;
+  assign load_done = state == S_DONE;
+
+  // ---------------------------------------------------------------------------
+  // Unused write channels
+  // ---------------------------------------------------------------------------
+  assign axi.awvalid = 1'b0;
+  assign axi.awid    = AXI_ID_OFS;
+  assign axi.awaddr  = '0;
+  assign axi.awlen   = '0;
+  assign axi.wvalid  = 1'b0;
+  assign axi.wdata   = '0;
+  assign axi.wstrb   = '0;
+  assign axi.wlast   = 1'b0;
+  assign axi.bready  = 1'b1;
+
+endmodule
