@@ -1,0 +1,716 @@
+// =============================================================================
+// tb_harq_dma.sv : HARQ combiner and soft-buffer DMA unit testbench
+// =============================================================================
+module tb_harq_dma;
+  import sk_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+  localparam int WATCHDOG = 3_000_000;
+  localparam int BUFFERS = 4;
+  localparam int LAT_MIN = 60;
+  localparam int LAT_MAX = 200;
+
+  typedef struct {
+    job_t job;
+    int   rd_error_burst;
+    bit   rd_error_first;
+    int   wr_error_burst;
+    int   pos_sum[];
+    bit   pos_hit[];
+  } case_t;
+
+  logic clk;
+  logic rst_n;
+
+  sk_job_if job_in (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_job_if job_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_cbuf_if cbuf (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_app_load_if app (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_axi_if axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  sk_harq_dma dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .job_in (job_in.dst),
+      .job_out(job_out.src),
+      .cbuf   (cbuf.load),
+      .app    (app.loader),
+      .axi    (axi.mgr)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  int errors = 0;
+  int cycle = 0;
+  always @(posedge clk) cycle++;
+
+  task automatic fail(input string text);
+    if (errors < 30) $error("%s (cycle %0d)", text, cycle);
+    errors++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DRAM model: one ID, in-order responses, writes land at their response
+  // ---------------------------------------------------------------------------
+  logic  [255:0] mem              [longint];
+  int            ar_of_job = 0;
+  int            aw_of_job = 0;
+  case_t         current;
+  bit            have_current = 0;
+
+  typedef struct {
+    longint beat;
+    int     len;
+    int     ready_at;
+    bit     error;
+    bit     error_first;
+  } burst_t;
+
+  burst_t         rd_queue           [$];
+  burst_t         wr_queue           [$];
+  burst_t         b_queue            [$];
+  logic   [255:0] b_data             [$]       [$];
+  logic   [255:0] w_collect          [$];
+  int             pending_write_beats[longint];
+  int             max_reads_open = 0;
+  int             reads_open = 0;
+
+  function automatic logic [255:0] mem_read(input longint beat);
+    if (!mem.exists(beat))
+      mem[beat] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    return mem[beat];
+  endfunction
+
+  function automatic int latency();
+    return $urandom_range(LAT_MAX, LAT_MIN);
+  endfunction
+
+  always @(posedge clk) begin
+    axi.arready <= ($urandom_range(3) != 0);
+    axi.awready <= ($urandom_range(3) != 0);
+    axi.wready  <= ($urandom_range(4) != 0);
+  end
+
+  // address channels
+  always @(posedge clk) begin
+    if (rst_n && axi.arvalid && axi.arready) begin
+      burst_t burst;
+      burst.beat        = longint'(axi.araddr) >> 5;
+      burst.len         = int'(axi.arlen) + 1;
+      burst.ready_at    = cycle + latency();
+      burst.error       = have_current && (ar_of_job == current.rd_error_burst);
+      burst.error_first = current.rd_error_first;
+      if (rd_queue.size() != 0 && burst.ready_at < rd_queue[$].ready_at)
+        burst.ready_at = rd_queue[$].ready_at;
+      if (axi.arid != AXI_ID_SOFT) fail("read with a wrong ID");
+      if (axi.araddr[8:0] + 32 * burst.len > 512 && axi.araddr[8:0] != 0)
+        fail("read burst crosses a 512-byte boundary");
+      if (((axi.araddr & 40'h1ff) + 40'(32 * burst.len)) > 40'h200)
+        fail("read burst crosses 512 bytes");
+      for (int b = 0; b < burst.len; b++) begin
+        if (pending_write_beats.exists(burst.beat + b)) begin
+          fail($sformatf("read of beat %0h overtakes an outstanding write", burst.beat + b));
+        end
+      end
+      ar_of_job++;
+      reads_open++;
+      if (reads_open > max_reads_open) max_reads_open = reads_open;
+      rd_queue.push_back(burst);
+    end
+    if (rst_n && axi.awvalid && axi.awready) begin
+      burst_t burst;
+      burst.beat     = longint'(axi.awaddr) >> 5;
+      burst.len      = int'(axi.awlen) + 1;
+      burst.error    = have_current && (aw_of_job == current.wr_error_burst);
+      burst.ready_at = 0;
+      if (axi.awid != AXI_ID_SOFT) fail("write with a wrong ID");
+      if (((axi.awaddr & 40'h1ff) + 40'(32 * burst.len)) > 40'h200)
+        fail("write burst crosses 512 bytes");
+      for (int b = 0; b < burst.len; b++) begin
+        if (pending_write_beats.exists(burst.beat + b)) pending_write_beats[burst.beat+b]++;
+        else pending_write_beats[burst.beat+b] = 1;
+      end
+      aw_of_job++;
+      wr_queue.push_back(burst);
+    end
+  end
+
+  // read data
+  int r_index = 0;
+  initial begin
+    axi.rvalid = 1'b0;
+    axi.rlast  = 1'b0;
+    axi.rdata  = '0;
+    axi.rresp  = '0;
+    axi.rid    = AXI_ID_SOFT;
+    forever begin
+      @(posedge clk);
+      if (axi.rvalid && axi.rready) begin
+        axi.rvalid <= 1'b0;
+        if (axi.rlast) begin
+          void'(rd_queue.pop_front());
+          reads_open--;
+          r_index = 0;
+        end else begin
+          r_index++;
+        end
+      end else if (!axi.rvalid && rd_queue.size() != 0 && rd_queue[0].ready_at <= cycle) begin
+        burst_t burst;
+        burst = rd_queue[0];
+        axi.rvalid <= 1'b1;
+        axi.rdata <= mem_read(burst.beat + r_index);
+        axi.rlast <= (r_index == burst.len - 1);
+        axi.rresp  <= (burst.error && (burst.error_first ? r_index == 0 : r_index == burst.len - 1))
+                    ? 2'b10 : 2'b00;
+      end
+    end
+  end
+
+  // write data and responses
+  always @(posedge clk) begin
+    if (rst_n && axi.wvalid && axi.wready) begin
+      if (wr_queue.size() == 0) begin
+        fail("W beat before its address");
+      end else begin
+        w_collect.push_back(axi.wdata);
+        if (axi.wstrb != '1) fail("partial write strobe");
+        if (axi.wlast != (w_collect.size() == wr_queue[0].len)) fail("WLAST does not match AWLEN");
+        if (axi.wlast) begin
+          burst_t burst;
+          burst = wr_queue.pop_front();
+          burst.ready_at = cycle + latency();
+          if (b_queue.size() != 0 && burst.ready_at < b_queue[$].ready_at)
+            burst.ready_at = b_queue[$].ready_at;
+          b_queue.push_back(burst);
+          b_data.push_back(w_collect);
+          w_collect.delete();
+        end
+      end
+    end
+  end
+
+  initial begin
+    axi.bvalid = 1'b0;
+    axi.bresp  = '0;
+    axi.bid    = AXI_ID_SOFT;
+    forever begin
+      @(posedge clk);
+      if (axi.bvalid && axi.bready) begin
+        burst_t         burst;
+        logic   [255:0] data  [$];
+        axi.bvalid <= 1'b0;
+        burst = b_queue.pop_front();
+        data  = b_data.pop_front();
+        for (int b = 0; b < burst.len; b++) begin
+          mem[burst.beat+b] = data[b];
+          pending_write_beats[burst.beat+b]--;
+          if (pending_write_beats[burst.beat+b] == 0) pending_write_beats.delete(burst.beat + b);
+        end
+      end else if (!axi.bvalid && b_queue.size() != 0 && b_queue[0].ready_at <= cycle) begin
+        axi.bvalid <= 1'b1;
+        axi.bresp  <= b_queue[0].error ? 2'b10 : 2'b00;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Circular-buffer model
+  // ---------------------------------------------------------------------------
+  int rsp_tags[$];
+  bit released = 0;
+
+  always @(posedge clk) begin
+    cbuf.req_ready <= ($urandom_range(4) != 0);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cbuf.req_valid && cbuf.req_ready) begin
+      if (cbuf.req_store != current.job.store) fail("request names the wrong store");
+      rsp_tags.push_back(int'(cbuf.req_beat));
+    end
+    if (rst_n && cbuf.release_valid) begin
+      if (cbuf.release_store != current.job.store || released) fail("unexpected store release");
+      released = 1;
+    end
+  end
+
+  initial begin
+    cbuf.rsp_valid = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (cbuf.rsp_valid && cbuf.rsp_ready) begin
+        cbuf.rsp_valid <= 1'b0;
+        void'(rsp_tags.pop_front());
+      end else if (!cbuf.rsp_valid && rsp_tags.size() != 0 && $urandom_range(3) != 0) begin
+        int beat;
+        beat = rsp_tags[0];
+        for (int l = 0; l < 32; l++) begin
+          int p;
+          p = beat * 32 + l;
+          cbuf.rsp_sum[l] <= (p < current.job.desc.ncb) ? SUM_W'(current.pos_sum[p]) : '0;
+          cbuf.rsp_hit[l] <= (p < current.job.desc.ncb) ? current.pos_hit[p] : 1'b0;
+        end
+        cbuf.rsp_valid <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // APP bank model
+  // ---------------------------------------------------------------------------
+  app_t bank_mem[2][NCOL_MAX][LANES];
+  bit col_written[2][NCOL_MAX];
+  bit bank_busy[2];
+
+  assign app.free = {!bank_busy[1], !bank_busy[0]} & {2{rst_n}};
+
+  always @(posedge clk) begin
+    if (rst_n && app.claim) begin
+      if (bank_busy[app.claim_bank]) fail("claim of a busy bank");
+      bank_busy[app.claim_bank] = 1;
+      foreach (col_written[app.claim_bank][c]) col_written[app.claim_bank][c] = 0;
+    end
+    if (rst_n && app.valid) begin
+      if (!bank_busy[app.bank]) fail("column write into an unclaimed bank");
+      for (int l = 0; l < LANES; l++) bank_mem[app.bank][app.col][l] = app.data[l];
+      col_written[app.bank][app.col] = 1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    status_t      status;
+    int           rows;
+    bit           touched;
+    logic [255:0] header;
+    logic [7:0]   bytes[];
+    app_t         columns[NCOL_MAX][LANES];
+  } expect_t;
+
+  function automatic int sat31(input int value);
+    if (value > 31) return 31;
+    if (value < -31) return -31;
+    return value;
+  endfunction
+
+  function automatic int ref_k0(input int bg, input int rv, input int ncb, input int zc);
+    int num [4];
+    int den;
+    if (bg == 0) begin
+      num = '{0, 17, 33, 56};
+      den = 66 * zc;
+    end else begin
+      num = '{0, 13, 25, 43};
+      den = 50 * zc;
+    end
+    return ((num[rv] * ncb) / den) * zc;
+  endfunction
+
+  function automatic void ref_new(inout case_t c);
+    int e_len, ncb, fill_lo, fill_hi, k, j;
+    e_len     = c.job.desc.e;
+    ncb       = c.job.desc.ncb;
+    fill_lo   = c.job.kprime - 2 * c.job.desc.zc;
+    fill_hi   = fill_lo + c.job.desc.filler;
+    c.pos_sum = new[ncb];
+    c.pos_hit = new[ncb];
+    foreach (c.pos_sum[p]) begin
+      c.pos_sum[p] = 0;
+      c.pos_hit[p] = 0;
+    end
+    k = 0;
+    j = 0;
+    while (k < e_len) begin
+      int p;
+      p = (c.job.k0 + j) % ncb;
+      if (!(p >= fill_lo && p < fill_hi)) begin
+        c.pos_sum[p] += $urandom_range(62) - 31;
+        c.pos_hit[p] = 1;
+        k++;
+      end
+      j++;
+    end
+  endfunction
+
+  function automatic logic [255:0] ref_header(input job_t job, input bit pending,
+                                              input bit write_error, input bit zero_old,
+                                              input logic [67:0] coverage);
+    logic [255:0] raw;
+    raw          = '0;
+    raw[15:0]    = 16'h5342;
+    raw[16]      = job.desc.bg;
+    raw[17]      = pending;
+    raw[18]      = write_error;
+    raw[19]      = zero_old;
+    raw[40:32]   = job.desc.zc;
+    raw[63:48]   = job.desc.ncb;
+    raw[79:64]   = job.desc.filler;
+    raw[111:96]  = job.desc.job_id;
+    raw[195:128] = coverage;
+    return raw;
+  endfunction
+
+  function automatic expect_t reference(input case_t c);
+    expect_t         x;
+    job_t            job;
+    longint          base;
+    logic    [255:0] old_header;
+    bit              usable;
+    bit              zero;
+    bit              reject;
+    bit              rd_error;
+    int              data_beats;
+    int              bursts;
+    int              write_bursts;
+    int              ncol;
+    int              kb;
+    int              highest;
+    logic    [ 67:0] coverage;
+    job        = c.job;
+    base       = longint'(job.desc.sb_addr) >> 5;
+    x.status   = job.status;
+    x.rows     = 0;
+    x.touched  = 0;
+    data_beats = (job.desc.ncb + 31) / 32;
+    bursts     = (data_beats + 1 + 15) / 16;
+    ncol       = job.desc.bg ? 52 : 68;
+    kb         = job.desc.bg ? 10 : 22;
+    if (job.status.code != ST_DECODED) begin
+      if (job.desc.new_data && (job.status.code == ST_NO_DATA || job.status.code == ST_LENGTH_ERROR))
+      begin
+        x.touched = 1;
+        x.header  = ref_header(job, 1, 0, 1, '0);
+        x.bytes   = new[0];
+        if (c.wr_error_burst == 0) x.status.flags[FL_WRITE_ERROR] = 1;
+      end
+      return x;
+    end
+    old_header = mem_read(base);
+    usable = old_header[15:0] == 16'h5342 && !old_header[17] && !old_header[18]
+          && old_header[16] == job.desc.bg && old_header[40:32] == job.desc.zc
+          && old_header[63:48] == job.desc.ncb && old_header[79:64] == job.desc.filler;
+    zero = 0;
+    reject = 0;
+    rd_error = 0;
+    if (job.desc.new_data) begin
+      zero = 1;
+    end else if (c.rd_error_burst == 0 && c.rd_error_first) begin
+      zero     = 1;
+      rd_error = 1;
+    end else if (!usable) begin
+      zero   = 1;
+      reject = 1;
+    end else if (c.rd_error_burst >= 0 && c.rd_error_burst < bursts) begin
+      zero     = 1;
+      rd_error = 1;
+    end
+    x.status.flags[FL_ZERO_OLD] = reject || rd_error;
+    x.status.flags[FL_READ_ERROR] = rd_error;
+    x.status.flags[FL_HDR_REJECT] = reject;
+
+    // combined bytes
+    x.touched = 1;
+    x.bytes = new[data_beats * 32];
+    foreach (x.bytes[p]) begin
+      int old_value;
+      int fill_lo;
+      fill_lo   = job.kprime - 2 * job.desc.zc;
+      old_value = zero ? 0 : $signed(mem_read(base + 1 + p / 32) [(p%32)*8+:8]);
+      if (p >= job.desc.ncb) x.bytes[p] = 0;
+      else if (p >= fill_lo && p < fill_lo + job.desc.filler) x.bytes[p] = 8'd31;
+      else x.bytes[p] = 8'(sat31(old_value + c.pos_sum[p]));
+    end
+
+    // coverage and rows
+    coverage = zero ? '0 : old_header[195:128];
+    for (int p = 0; p < job.desc.ncb; p++) begin
+      if (c.pos_hit[p]) coverage[p/job.desc.zc+2] = 1;
+    end
+    highest = 0;
+    for (int col = 0; col < 68; col++) if (coverage[col]) highest = col;
+    x.rows = (highest - kb + 1 < 4) ? 4 : highest - kb + 1;
+
+    // write errors: the pending header is burst 0, the final header comes last
+    write_bursts = (data_beats + 1 + 15) / 16;
+    if (c.wr_error_burst >= 0 && c.wr_error_burst <= write_bursts + 1)
+      x.status.flags[FL_WRITE_ERROR] = 1;
+    x.header = ref_header(
+        job,
+        0,
+        c.wr_error_burst >= 1 && c.wr_error_burst <= write_bursts,
+        zero || job.desc.new_data,
+        coverage
+    );
+
+    // APP columns
+    for (int col = 0; col < NCOL_MAX; col++) begin
+      for (int l = 0; l < LANES; l++) begin
+        int p;
+        p = (col - 2) * job.desc.zc + l;
+        x.columns[col][l] = 0;
+        if (col >= 2 && col < ncol && l < job.desc.zc && p < job.desc.ncb)
+          x.columns[col][l] = app_t'($signed(x.bytes[p]));
+      end
+    end
+    return x;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Job list
+  // ---------------------------------------------------------------------------
+  case_t   cases          [      $];
+  expect_t expected;
+  int      geometry_zc    [BUFFERS];
+  int      geometry_bg    [BUFFERS];
+  int      geometry_ncb   [BUFFERS];
+  int      geometry_filler[BUFFERS];
+
+  function automatic case_t make_case(input int id, input int buffer, input bit new_data,
+                                      input status_code_e code, input int rd_error_burst,
+                                      input bit rd_error_first, input int wr_error_burst,
+                                      input bit mismatch);
+    case_t c;
+    int zc, bg, kb, ncb, filler, length, e_len, rv;
+    c.job  = '0;
+    zc     = geometry_zc[buffer];
+    bg     = geometry_bg[buffer];
+    ncb    = geometry_ncb[buffer];
+    filler = geometry_filler[buffer];
+    if (mismatch) ncb = ncb - 1;
+    kb     = bg ? 10 : 22;
+    length = ncb - filler;
+    rv     = $urandom_range(3);
+    case ($urandom_range(
+        2
+    ))
+      0: e_len = $urandom_range(length, 1);
+      1: e_len = $urandom_range(E_MAX, length);
+      default: e_len = $urandom_range(E_MAX, 2 * length);
+    endcase
+    if (e_len > E_MAX) e_len = E_MAX;
+    c.job.desc.job_id   = 16'(id);
+    c.job.desc.bg       = 1'(bg);
+    c.job.desc.zc       = ZC_W'(zc);
+    c.job.desc.filler   = 16'(filler);
+    c.job.desc.ncb      = NCB_W'(ncb);
+    c.job.desc.e        = E_W'(e_len);
+    c.job.desc.qm       = 4'd2;
+    c.job.desc.rv       = 2'(rv);
+    c.job.desc.new_data = new_data;
+    c.job.desc.sb_addr  = ADDR_W'(40'h10_0000 + buffer * 40'h2000);
+    c.job.k0            = POS_W'(ref_k0(bg, rv, ncb, zc));
+    c.job.kprime        = KP_W'(kb * zc - filler);
+    c.job.store         = 1'(id % 2);
+    c.job.status.code   = code;
+    c.rd_error_burst    = rd_error_burst;
+    c.rd_error_first    = rd_error_first;
+    c.wr_error_burst    = wr_error_burst;
+    ref_new(c);
+    return c;
+  endfunction
+
+  task automatic build_cases();
+    int zc_list[8] = '{2, 5, 8, 13, 16, 24, 30, 32};
+    int id;
+    id = 0;
+    for (int b = 0; b < BUFFERS; b++) begin
+      int kb, n_bits;
+      geometry_zc[b] = zc_list[$urandom_range(7)];
+      geometry_bg[b] = $urandom_range(1);
+      kb = geometry_bg[b] ? 10 : 22;
+      n_bits = (geometry_bg[b] ? 50 : 66) * geometry_zc[b];
+      geometry_filler[b] = ($urandom_range(2) == 0) ? 0 : $urandom_range((kb - 2) * geometry_zc[b]);
+      geometry_ncb[b] = ($urandom_range(1)) ? n_bits :
+          $urandom_range(n_bits, (kb - 2) * geometry_zc[b] + 2);
+    end
+    geometry_zc[0] = 32;
+    geometry_bg[0] = 0;
+    geometry_ncb[0] = 66 * 32;
+    geometry_filler[0] = 40;
+
+    // first transmissions, then plain retransmissions
+    for (int b = 0; b < BUFFERS; b++)
+      cases.push_back(make_case(id++, b, 1, ST_DECODED, -1, 0, -1, 0));
+    for (int r = 0; r < 6; r++) begin
+      int b;
+      b = $urandom_range(BUFFERS - 1);
+      cases.push_back(make_case(id++, b, 0, ST_DECODED, -1, 0, -1, 0));
+    end
+
+    // a read error on every burst position, with good headers in between
+    for (int q = 0; q < 5; q++) begin
+      cases.push_back(make_case(id++, 0, 0, ST_DECODED, q, 0, -1, 0));
+      cases.push_back(make_case(id++, 0, 0, ST_DECODED, -1, 0, -1, 0));
+    end
+    cases.push_back(make_case(id++, 0, 0, ST_DECODED, 0, 1, -1, 0));
+    cases.push_back(make_case(id++, 0, 0, ST_DECODED, -1, 0, -1, 0));
+
+    // header reject by geometry, then a flush and its reject
+    cases.push_back(make_case(id++, 1, 0, ST_DECODED, -1, 0, -1, 1));
+    cases.push_back(make_case(id++, 1, 1, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(id++, 2, 1, ST_NO_DATA, -1, 0, -1, 0));
+    cases.push_back(make_case(id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(id++, 3, 1, ST_LENGTH_ERROR, -1, 0, -1, 0));
+    cases.push_back(make_case(id++, 3, 0, ST_LENGTH_ERROR, -1, 0, -1, 0));
+    cases.push_back(make_case(id++, 3, 0, ST_INVALID, -1, 0, -1, 0));
+    cases.push_back(make_case(id++, 3, 1, ST_DECODED, -1, 0, -1, 0));
+
+    // a data write error, then the retransmission behind it
+    cases.push_back(make_case(id++, 0, 0, ST_DECODED, -1, 0, 2, 0));
+    cases.push_back(make_case(id++, 0, 0, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(id++, 0, 1, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(id++, 0, 0, ST_DECODED, -1, 0, 0, 0));
+    cases.push_back(make_case(id++, 0, 0, ST_DECODED, -1, 0, -1, 0));
+
+    // back-to-back retransmissions on one buffer
+    for (int r = 0; r < 8; r++) begin
+      cases.push_back(make_case(id++, $urandom_range(1), 0, ST_DECODED, -1, 0, -1, 0));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Drive and check
+  // ---------------------------------------------------------------------------
+  int jobs_done = 0;
+  int load_cycles[$];
+  int load_start;
+
+  initial begin : run
+    rst_n         = 1'b0;
+    job_in.valid  = 1'b0;
+    job_out.ready = 1'b0;
+    bank_busy     = '{0, 0};
+    build_cases();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    foreach (cases[index]) begin
+      repeat ($urandom_range(5)) @(posedge clk);
+      job_in.valid <= 1'b1;
+      job_in.job   <= cases[index].job;
+      @(posedge clk);
+      while (!job_in.ready) @(posedge clk);
+      job_in.valid <= 1'b0;
+      current      = cases[index];
+      have_current = 1;
+      ar_of_job    = 0;
+      aw_of_job    = 0;
+      released     = 0;
+      load_start   = cycle;
+      expected     = reference(cases[index]);
+      while (!(job_out.valid && job_out.ready) && cycle < WATCHDOG) @(posedge clk);
+      if (cycle >= WATCHDOG) break;
+      check_job(cases[index], job_out.job);
+      jobs_done++;
+    end
+    repeat (20) @(posedge clk);
+    $display("jobs %0d of %0d, most reads open %0d, cycles %0d", jobs_done, cases.size(),
+             max_reads_open, cycle);
+    if (cycle >= WATCHDOG) begin
+      $display("watchdog expired");
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+  always @(posedge clk) job_out.ready <= ($urandom_range(2) != 0);
+
+  task automatic check_job(input case_t c, input job_t got);
+    longint base;
+    base = longint'(c.job.desc.sb_addr) >> 5;
+    if (got.desc.job_id != c.job.desc.job_id) fail("job out of order");
+    if (got.status != expected.status) begin
+      fail($sformatf(
+           "job %0d status %h, expected %h", c.job.desc.job_id, got.status, expected.status));
+    end
+    if (c.job.status.code == ST_DECODED) begin
+      load_cycles.push_back(cycle - load_start);
+      if (got.rows != ROW_W'(expected.rows)) begin
+        fail($sformatf("job %0d rows %0d, expected %0d", c.job.desc.job_id, got.rows, expected.rows
+             ));
+      end
+      if (!released) fail($sformatf("job %0d did not release its store", c.job.desc.job_id));
+      for (int col = 0; col < (c.job.desc.bg ? 52 : 68); col++) begin
+        if (!col_written[got.app_bank][col])
+          fail($sformatf("job %0d column %0d not loaded", c.job.desc.job_id, col));
+        for (int l = 0; l < LANES; l++) begin
+          if (bank_mem[got.app_bank][col][l] != expected.columns[col][l]) begin
+            fail($sformatf(
+                 "job %0d APP column %0d lane %0d: %0d, expected %0d",
+                 c.job.desc.job_id,
+                 col,
+                 l,
+                 bank_mem[got.app_bank][col][l],
+                 expected.columns[col][l]
+                 ));
+          end
+        end
+      end
+      fork
+        begin
+          automatic logic bank = got.app_bank;
+          repeat ($urandom_range(300, 20)) @(posedge clk);
+          bank_busy[bank] = 0;
+        end
+      join_none
+    end
+    if (expected.touched) begin
+      if (mem_read(base) != expected.header) begin
+        fail($sformatf(
+             "job %0d header %h, expected %h", c.job.desc.job_id, mem_read(base), expected.header));
+      end
+      foreach (expected.bytes[p]) begin
+        if (mem_read(base + 1 + p / 32) [(p%32)*8+:8] != expected.bytes[p]) begin
+          fail($sformatf(
+               "job %0d buffer byte %0d: %0d, expected %0d",
+               c.job.desc.job_id,
+               p,
+               $signed(
+                   mem_read(base + 1 + p / 32) [(p%32)*8+:8]
+               ),
+               $signed(
+                   expected.bytes[p]
+               )
+               ));
+        end
+      end
+    end
+  endtask
+
+  final begin
+    int total;
+    int longest;
+    total   = 0;
+    longest = 0;
+    foreach (load_cycles[i]) begin
+      total += load_cycles[i];
+      if (load_cycles[i] > longest) longest = load_cycles[i];
+    end
+    if (load_cycles.size() != 0)
+      $display("load cycles: mean %0d, longest %0d", total / load_cycles.size(), longest);
+  end
+
+endmodule

@@ -1,0 +1,644 @@
+// =============================================================================
+// sk_harq_dma.sv : HARQ combine, soft-buffer DMA and APP bank load
+// =============================================================================
+module sk_harq_dma
+  import sk_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+          sk_job_if.dst         job_in,
+          sk_job_if.src         job_out,
+          sk_cbuf_if.load       cbuf,
+          sk_app_load_if.loader app,
+          sk_axi_if.mgr         axi
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam int LANE_N = LLR_PER_BEAT;
+  localparam int BURSTS_MAX = 8;
+  localparam int BUF_DEPTH = BURSTS_MAX * BURST_MAX;
+  localparam int BUF_ADDR_W = $clog2(BUF_DEPTH);
+  localparam int SB_BEAT_W = POS_W - 4;
+  localparam int BEAT_W = POS_W - 5;
+  localparam int W_DEPTH = 8;
+  localparam int GEAR_DEPTH = 4;
+  localparam int PARAM_STEPS = 4;
+  localparam int REQ_WINDOW = 12;
+  localparam int DROP_W = 5;
+  localparam int COLS_BG1 = 68;
+  localparam int COLS_BG2 = 52;
+  localparam int KB_BG1 = 22;
+  localparam int KB_BG2 = 10;
+
+  typedef logic [LANE_N-1:0] lanes_t;
+
+  function automatic lanes_t below(input logic [BEAT_W-1:0] beat, input logic [POS_W-1:0] limit);
+    lanes_t mask;
+    if (beat < limit[POS_W-1:5]) begin
+      mask = '1;
+    end else if (beat == limit[POS_W-1:5]) begin
+      mask = (lanes_t'(1) << limit[4:0]) - lanes_t'(1);
+    end else begin
+      mask = '0;
+    end
+    return mask;
+  endfunction
+
+  typedef enum logic [4:0] {
+    DMA_IDLE,
+    DMA_PARAM,
+    DMA_CLAIM,
+    DMA_HDR_WAIT,
+    DMA_HDR_CHECK,
+    DMA_COV_WAIT,
+    DMA_PEND,
+    DMA_WALK,
+    DMA_RESTART_WAIT,
+    DMA_RESTART,
+    DMA_WALK_END,
+    DMA_FINAL,
+    DMA_FINAL_B,
+    DMA_RELEASE,
+    DMA_FLUSH,
+    DMA_OUT
+  } dma_state_e;
+
+  dma_state_e                 state;
+  job_t                       job_q;
+  logic                       loaded_q;
+  logic       [          2:0] param_count;
+
+  // ---------------------------------------------------------------------------
+  // Job geometry
+  // ---------------------------------------------------------------------------
+  logic       [   BEAT_W-1:0] data_beats;
+  logic       [SB_BEAT_W-1:0] buffer_beats;
+  logic       [    POS_W-1:0] fill_lo;
+  logic       [    POS_W-1:0] fill_hi;
+  logic       [    POS_W-1:0] first_pos;
+  logic       [    POS_W-1:0] c0;
+  logic       [    POS_W-1:0] length;
+  logic       [    COL_W-1:0] columns;
+  logic       [    COL_W-1:0] kb;
+
+  always_ff @(posedge clk) begin
+    data_beats   <= BEAT_W'((job_q.desc.ncb + NCB_W'(LANE_N - 1)) >> 5);
+    buffer_beats <= SB_BEAT_W'(data_beats) + SB_BEAT_W'(1);
+    fill_lo      <= POS_W'(job_q.kprime) - POS_W'({job_q.desc.zc, 1'b0});
+    fill_hi      <= fill_lo + job_q.desc.filler;
+    length       <= job_q.desc.ncb - job_q.desc.filler;
+    first_pos    <= (job_q.k0 >= fill_lo && job_q.k0 < fill_hi) ? fill_hi : job_q.k0;
+    c0           <= (first_pos < fill_lo) ? first_pos : first_pos - job_q.desc.filler;
+    columns      <= job_q.desc.bg ? COL_W'(COLS_BG2) : COL_W'(COLS_BG1);
+    kb           <= job_q.desc.bg ? COL_W'(KB_BG2) : COL_W'(KB_BG1);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Submodule wiring
+  // ---------------------------------------------------------------------------
+  logic                  rd_start;
+  logic                  rd_abort;
+  logic [ SB_BEAT_W-1:0] rd_consumed;
+  logic [ SB_BEAT_W-1:0] rd_arrived;
+  logic                  rd_error;
+  logic                  rd_idle;
+  logic [           3:0] rd_outstanding;
+  logic                  buf_re;
+  logic [BUF_ADDR_W-1:0] buf_raddr;
+  logic [AXI_DATA_W-1:0] buf_rdata;
+
+  logic                  aw_push;
+  logic [AXI_ADDR_W-1:0] aw_push_addr;
+  logic [ AXI_LEN_W-1:0] aw_push_len;
+  logic [           2:0] aw_count;
+  logic                  w_push;
+  logic [AXI_DATA_W-1:0] w_push_data;
+  logic                  w_push_last;
+  logic [           3:0] w_count;
+  logic                  wr_resp;
+  logic                  wr_resp_error;
+  logic                  wr_idle;
+
+  logic                  cov_start;
+  logic                  cov_done;
+  logic [  NCOL_MAX-1:0] cov_new;
+
+  logic                  gear_start;
+  logic                  gear_restart;
+  logic                  gear_finish;
+  logic                  gear_push;
+  app_t [    LANE_N-1:0] gear_data;
+  logic [           2:0] gear_count;
+  logic                  gear_idle;
+  logic                  gear_done;
+
+  sk_harq_rd #(
+      .BURSTS_MAX(BURSTS_MAX)
+  ) u_rd (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (rd_start),
+      .base       (job_q.desc.sb_addr),
+      .beats      (buffer_beats),
+      .abort      (rd_abort),
+      .consumed   (rd_consumed),
+      .arrived    (rd_arrived),
+      .error      (rd_error),
+      .idle       (rd_idle),
+      .outstanding(rd_outstanding),
+      .buf_re     (buf_re),
+      .buf_raddr  (buf_raddr),
+      .buf_rdata  (buf_rdata),
+      .arvalid    (axi.arvalid),
+      .arready    (axi.arready),
+      .arid       (axi.arid),
+      .araddr     (axi.araddr),
+      .arlen      (axi.arlen),
+      .rvalid     (axi.rvalid),
+      .rready     (axi.rready),
+      .rdata      (axi.rdata),
+      .rresp      (axi.rresp),
+      .rlast      (axi.rlast)
+  );
+
+  sk_harq_wr #(
+      .W_DEPTH (W_DEPTH),
+      .AW_DEPTH(4)
+  ) u_wr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .aw_push     (aw_push),
+      .aw_push_addr(aw_push_addr),
+      .aw_push_len (aw_push_len),
+      .aw_count    (aw_count),
+      .w_push      (w_push),
+      .w_push_data (w_push_data),
+      .w_push_last (w_push_last),
+      .w_count     (w_count),
+      .resp_valid  (wr_resp),
+      .resp_error  (wr_resp_error),
+      .idle        (wr_idle),
+      .awvalid     (axi.awvalid),
+      .awready     (axi.awready),
+      .awid        (axi.awid),
+      .awaddr      (axi.awaddr),
+      .awlen       (axi.awlen),
+      .wvalid      (axi.wvalid),
+      .wready      (axi.wready),
+      .wdata       (axi.wdata),
+      .wstrb       (axi.wstrb),
+      .wlast       (axi.wlast),
+      .bvalid      (axi.bvalid),
+      .bready      (axi.bready),
+      .bid         (axi.bid),
+      .bresp       (axi.bresp)
+  );
+
+  sk_harq_cov u_cov (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (cov_start),
+      .zc      (job_q.desc.zc),
+      .columns (columns),
+      .e       (job_q.desc.e),
+      .fill_lo (fill_lo),
+      .filler  (job_q.desc.filler),
+      .c0      (c0),
+      .length  (length),
+      .done    (cov_done),
+      .coverage(cov_new)
+  );
+
+  sk_harq_app #(
+      .IN_DEPTH(GEAR_DEPTH)
+  ) u_app (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (gear_start),
+      .restart  (gear_restart),
+      .finish   (gear_finish),
+      .zc       (job_q.desc.zc),
+      .columns  (columns),
+      .bank     (job_q.app_bank),
+      .in_push  (gear_push),
+      .in_data  (gear_data),
+      .in_count (gear_count),
+      .idle     (gear_idle),
+      .done     (gear_done),
+      .col_valid(app.valid),
+      .col_bank (app.bank),
+      .col_index(app.col),
+      .col_data (app.data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Job state
+  // ---------------------------------------------------------------------------
+  logic                old_zero;
+  logic                hdr_reject;
+  logic                read_error;
+  logic                write_error_any;
+  logic                write_error_data;
+  logic                final_pushed;
+  logic                b_seen;
+  logic [NCOL_MAX-1:0] old_cov;
+  logic [NCOL_MAX-1:0] cov_final;
+  logic [   ROW_W-1:0] rows;
+  hdr_t                old_hdr;
+  logic                hdr_usable;
+
+  assign old_hdr = hdr_unpack(buf_rdata);
+  assign hdr_usable = hdr_magic_ok(
+      buf_rdata
+  ) && !old_hdr.pending && !old_hdr.write_error && (old_hdr.bg == job_q.desc.bg) &&
+      (old_hdr.zc == job_q.desc.zc) && (old_hdr.ncb == job_q.desc.ncb) &&
+      (old_hdr.filler == job_q.desc.filler);
+
+  assign cov_final = (old_zero ? '0 : old_cov) | cov_new;
+
+  // active rows from the highest covered column
+  always_ff @(posedge clk) begin
+    logic [COL_W-1:0] highest;
+    logic [COL_W-1:0] count;
+    highest = '0;
+    for (int col = 0; col < NCOL_MAX; col++) begin
+      if (cov_final[col]) begin
+        highest = COL_W'(col);
+      end
+    end
+    count = highest - kb + COL_W'(1);
+    if (highest < kb + COL_W'(ROWS_MIN - 1)) begin
+      rows <= ROW_W'(ROWS_MIN);
+    end else begin
+      rows <= ROW_W'(count);
+    end
+  end
+
+  function automatic logic [AXI_DATA_W-1:0] make_header(
+      input logic pending, input logic write_error, input logic [NCOL_MAX-1:0] coverage);
+    hdr_t header;
+    header.bg          = job_q.desc.bg;
+    header.pending     = pending;
+    header.write_error = write_error;
+    header.zero_old    = old_zero;
+    header.zc          = job_q.desc.zc;
+    header.ncb         = job_q.desc.ncb;
+    header.filler      = job_q.desc.filler;
+    header.writer      = job_q.desc.job_id;
+    header.coverage    = coverage;
+    return hdr_pack(header);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Walk: stage 0 issues a data beat, stage 1 combines it
+  // ---------------------------------------------------------------------------
+  logic [   BEAT_W-1:0] walk_beat;
+  logic [SB_BEAT_W-1:0] walk_sb_beat;
+  logic [SB_BEAT_W-1:0] burst_last;
+  logic                 burst_first;
+  logic                 restart_due;
+  logic                 old_ready;
+  logic                 room;
+  logic                 walk_fire;
+  logic [   BEAT_W-1:0] req_beat;
+  logic [   DROP_W-1:0] req_open;
+  logic [   DROP_W-1:0] drop;
+  logic                 rsp_live;
+  logic                 req_enable;
+
+  assign walk_sb_beat = SB_BEAT_W'(walk_beat) + SB_BEAT_W'(1);
+  assign burst_first = (walk_beat == '0) || (walk_sb_beat[3:0] == 4'd0);
+  assign burst_last   = ((walk_sb_beat | SB_BEAT_W'(BURST_MAX - 1)) < buffer_beats)
+                      ? (walk_sb_beat | SB_BEAT_W'(BURST_MAX - 1)) : buffer_beats - SB_BEAT_W'(1);
+  assign restart_due = rd_error && !old_zero;
+  assign old_ready = old_zero || (walk_sb_beat < rd_arrived);
+  assign rsp_live = cbuf.rsp_valid && (drop == '0);
+
+  logic w1_valid;
+  assign room = (32'(w_count) + 32'(w1_valid) < W_DEPTH) && (32'(gear_count) + 32'(w1_valid) < GEAR_DEPTH)
+             && (!burst_first || aw_count < 3'd4);
+
+  assign walk_fire = (state == DMA_WALK) && (walk_beat < data_beats) && rsp_live && old_ready
+                  && room && !(burst_first && restart_due);
+
+  // circular-buffer beat requests run ahead of the walk
+  assign req_enable      = (state == DMA_COV_WAIT) || (state == DMA_PEND) || (state == DMA_WALK)
+                        || (state == DMA_HDR_WAIT) || (state == DMA_HDR_CHECK);
+  assign cbuf.req_valid  = rst_n && req_enable && (req_beat < data_beats) && (req_open < DROP_W'(REQ_WINDOW));
+  assign cbuf.req_store = job_q.store;
+  assign cbuf.req_beat = req_beat;
+  assign cbuf.rsp_ready = rst_n && (walk_fire || (drop != '0));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_beat <= '0;
+      req_open <= '0;
+      drop     <= '0;
+    end else if (state == DMA_CLAIM) begin
+      req_beat <= '0;
+      req_open <= '0;
+      drop     <= '0;
+    end else if (state == DMA_RESTART) begin
+      // responses already asked for are dropped before the walk starts over
+      req_beat <= '0;
+      req_open <= '0;
+      drop     <= req_open;
+    end else begin
+      if (cbuf.req_valid && cbuf.req_ready) begin
+        req_beat <= req_beat + BEAT_W'(1);
+      end
+      req_open <= req_open + DROP_W'(cbuf.req_valid && cbuf.req_ready) - DROP_W'(walk_fire);
+      if (drop != '0 && cbuf.rsp_valid) begin
+        drop <= drop - DROP_W'(1);
+      end
+    end
+  end
+
+  assign buf_re    = (walk_fire && !old_zero) || (state == DMA_HDR_WAIT && !old_zero && rd_arrived != '0);
+  assign buf_raddr = (state == DMA_HDR_WAIT) ? '0 : BUF_ADDR_W'(walk_sb_beat);
+
+  // stage 1
+  logic                w1_zero;
+  logic                w1_last;
+  sum_t   [LANE_N-1:0] w1_sum;
+  lanes_t              w1_in_range;
+  lanes_t              w1_filler;
+  app_t   [LANE_N-1:0] combined;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w1_valid <= 1'b0;
+    end else begin
+      w1_valid <= walk_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_fire) begin
+      w1_zero     <= old_zero;
+      w1_last     <= (walk_sb_beat == burst_last);
+      w1_sum      <= cbuf.rsp_sum;
+      w1_in_range <= below(walk_beat, job_q.desc.ncb);
+      w1_filler   <= below(walk_beat, fill_hi) & ~below(walk_beat, fill_lo);
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANE_N; lane++) begin
+      logic signed [SUM_W:0] new_part;
+      logic signed [SUM_W:0] old_part;
+      logic signed [SUM_W:0] total;
+      new_part = (SUM_W + 1)'(w1_sum[lane]);
+      old_part = w1_zero ? '0 : (SUM_W + 1)'($signed(buf_rdata[lane*8+:8]));
+      total    = new_part + old_part;
+      if (!w1_in_range[lane]) begin
+        combined[lane] = '0;
+      end else if (w1_filler[lane]) begin
+        combined[lane] = app_t'(CH_MAX);
+      end else if (total > (SUM_W + 1)'(CH_MAX)) begin
+        combined[lane] = app_t'(CH_MAX);
+      end else if (total < -(SUM_W + 1)'(CH_MAX)) begin
+        combined[lane] = app_t'(-CH_MAX);
+      end else begin
+        combined[lane] = app_t'(total);
+      end
+    end
+  end
+
+  assign gear_push = w1_valid;
+  assign gear_data = combined;
+
+  // ---------------------------------------------------------------------------
+  // Write path: headers and data beats
+  // ---------------------------------------------------------------------------
+  logic header_push;
+  logic header_pending;
+
+  assign header_push = (state == DMA_PEND || state == DMA_FLUSH || (state == DMA_FINAL && rd_idle && wr_idle))
+                    && (aw_count < 3'd4) && (32'(w_count) < W_DEPTH) && !w1_valid;
+  assign header_pending = (state != DMA_FINAL);
+
+  always_comb begin
+    aw_push      = 1'b0;
+    aw_push_addr = job_q.desc.sb_addr;
+    aw_push_len  = '0;
+    if (header_push) begin
+      aw_push = 1'b1;
+    end else if (walk_fire && burst_first) begin
+      aw_push      = 1'b1;
+      aw_push_addr = job_q.desc.sb_addr + AXI_ADDR_W'({walk_sb_beat, 5'd0});
+      aw_push_len  = AXI_LEN_W'(burst_last - walk_sb_beat);
+    end
+  end
+
+  always_comb begin
+    w_push      = header_push || w1_valid;
+    w_push_last = header_push || w1_last;
+    if (header_push) begin
+      w_push_data = make_header(
+        header_pending,
+        header_pending ? 1'b0 : write_error_data,
+        (state == DMA_FLUSH) ? '0 : cov_final
+      );
+    end else begin
+      w_push_data = combined;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Control
+  // ---------------------------------------------------------------------------
+  logic job_loaded;
+  logic flush_wanted;
+
+  assign job_loaded = (job_in.job.status.code == ST_DECODED);
+  assign flush_wanted = job_in.job.desc.new_data
+                     && (job_in.job.status.code == ST_NO_DATA || job_in.job.status.code == ST_LENGTH_ERROR);
+
+  assign job_in.ready = rst_n && (state == DMA_IDLE);
+
+  assign app.claim = (state == DMA_CLAIM) && (app.free != 2'b00) && rd_idle;
+  assign app.claim_bank = !app.free[0];
+
+  assign rd_start = app.claim && !job_q.desc.new_data;
+  assign cov_start = app.claim;
+  assign gear_start = (state == DMA_PEND) && header_push;
+  assign gear_restart = (state == DMA_RESTART);
+  assign gear_finish = (state == DMA_WALK_END);
+  assign rd_abort     = (state == DMA_HDR_CHECK && !hdr_usable)
+                     || (state == DMA_HDR_WAIT && rd_arrived != '0 && rd_error)
+                     || (state == DMA_RESTART);
+
+  assign cbuf.release_valid = (state == DMA_RELEASE);
+  assign cbuf.release_store = job_q.store;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state            <= DMA_IDLE;
+      loaded_q         <= 1'b0;
+      param_count      <= '0;
+      walk_beat        <= '0;
+      rd_consumed      <= '0;
+      old_zero         <= 1'b0;
+      hdr_reject       <= 1'b0;
+      read_error       <= 1'b0;
+      write_error_any  <= 1'b0;
+      write_error_data <= 1'b0;
+      final_pushed     <= 1'b0;
+      b_seen           <= 1'b0;
+      old_cov          <= '0;
+    end else begin
+      // write responses, in issue order: pending header, data bursts, final header
+      if (wr_resp) begin
+        b_seen <= 1'b1;
+        if (wr_resp_error) begin
+          write_error_any <= 1'b1;
+          if (b_seen && !final_pushed) begin
+            write_error_data <= 1'b1;
+          end
+        end
+      end
+
+      case (state)
+        DMA_IDLE: begin
+          if (job_in.valid) begin
+            loaded_q         <= job_loaded;
+            param_count      <= '0;
+            walk_beat        <= '0;
+            rd_consumed      <= '0;
+            old_zero         <= job_in.job.desc.new_data;
+            hdr_reject       <= 1'b0;
+            read_error       <= 1'b0;
+            write_error_any  <= 1'b0;
+            write_error_data <= 1'b0;
+            final_pushed     <= 1'b0;
+            b_seen           <= 1'b0;
+            old_cov          <= '0;
+            if (job_loaded || flush_wanted) begin
+              state <= DMA_PARAM;
+            end else begin
+              state <= DMA_OUT;
+            end
+          end
+        end
+        DMA_PARAM: begin
+          param_count <= param_count + 3'd1;
+          if (param_count == 3'(PARAM_STEPS - 1)) begin
+            state <= loaded_q ? DMA_CLAIM : DMA_FLUSH;
+          end
+        end
+        DMA_CLAIM: begin
+          if (app.claim) begin
+            state <= DMA_HDR_WAIT;
+          end
+        end
+        DMA_HDR_WAIT: begin
+          if (old_zero) begin
+            state <= DMA_COV_WAIT;
+          end else if (rd_arrived != '0) begin
+            if (rd_error) begin
+              old_zero   <= 1'b1;
+              read_error <= 1'b1;
+              state      <= DMA_COV_WAIT;
+            end else begin
+              state <= DMA_HDR_CHECK;
+            end
+          end
+        end
+        DMA_HDR_CHECK: begin
+          rd_consumed <= SB_BEAT_W'(1);
+          if (hdr_usable) begin
+            old_cov <= old_hdr.coverage;
+          end else begin
+            old_zero   <= 1'b1;
+            hdr_reject <= 1'b1;
+          end
+          state <= DMA_COV_WAIT;
+        end
+        DMA_COV_WAIT: begin
+          if (cov_done) begin
+            state <= DMA_PEND;
+          end
+        end
+        DMA_PEND: begin
+          if (header_push) begin
+            state <= DMA_WALK;
+          end
+        end
+        DMA_WALK: begin
+          if (walk_fire) begin
+            walk_beat   <= walk_beat + BEAT_W'(1);
+            rd_consumed <= walk_sb_beat + SB_BEAT_W'(1);
+          end else if (!w1_valid && (walk_beat == data_beats || (burst_first && restart_due))) begin
+            state <= restart_due ? DMA_RESTART_WAIT : DMA_WALK_END;
+          end
+        end
+        DMA_RESTART_WAIT: begin
+          // the walk starts over once the APP gearbox has drained its beats
+          if (gear_idle) begin
+            state <= DMA_RESTART;
+          end
+        end
+        DMA_RESTART: begin
+          old_zero   <= 1'b1;
+          read_error <= 1'b1;
+          walk_beat  <= '0;
+          state      <= DMA_WALK;
+        end
+        DMA_WALK_END: begin
+          if (gear_done) begin
+            state <= DMA_FINAL;
+          end
+        end
+        DMA_FINAL: begin
+          if (header_push) begin
+            final_pushed <= 1'b1;
+            state        <= DMA_FINAL_B;
+          end
+        end
+        DMA_FLUSH: begin
+          if (header_push) begin
+            state <= DMA_FINAL_B;
+          end
+        end
+        DMA_FINAL_B: begin
+          if (wr_idle) begin
+            state <= loaded_q ? DMA_RELEASE : DMA_OUT;
+          end
+        end
+        DMA_RELEASE: begin
+          state <= DMA_OUT;
+        end
+        DMA_OUT: begin
+          if (job_out.ready) begin
+            state <= DMA_IDLE;
+          end
+        end
+        default: state <= DMA_IDLE;
+      endcase
+    end
+  end
+
+  // job fields
+  always_ff @(posedge clk) begin
+    if (state == DMA_IDLE && job_in.valid) begin
+      job_q <= job_in.job;
+    end else if (app.claim) begin
+      job_q.app_bank <= app.claim_bank;
+    end else if (state == DMA_RELEASE || (state == DMA_FINAL_B && wr_idle && !loaded_q)) begin
+      if (loaded_q) begin
+        job_q.rows <= rows;
+      end
+      job_q.status.flags[FL_ZERO_OLD]    <= hdr_reject || read_error;
+      job_q.status.flags[FL_READ_ERROR]  <= read_error;
+      job_q.status.flags[FL_WRITE_ERROR] <= write_error_any;
+      job_q.status.flags[FL_HDR_REJECT]  <= hdr_reject;
+    end
+  end
+
+  assign job_out.valid = rst_n && (state == DMA_OUT);
+  assign job_out.job   = job_q;
+
+endmodule
