@@ -49,7 +49,10 @@ module sk_harq_app
 
   app_t       [  LANE_N-1:0] head;
   logic                      in_empty;
+  // full is checked inside the FIFO by its bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                      in_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                      pop;
 
   sk_input_fifo #(

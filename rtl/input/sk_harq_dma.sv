@@ -104,7 +104,6 @@ module sk_harq_dma
   logic [ SB_BEAT_W-1:0] rd_arrived;
   logic                  rd_error;
   logic                  rd_idle;
-  logic [           3:0] rd_outstanding;
   logic                  buf_re;
   logic [BUF_ADDR_W-1:0] buf_raddr;
   logic [AXI_DATA_W-1:0] buf_rdata;
@@ -137,30 +136,29 @@ module sk_harq_dma
   sk_harq_rd #(
       .BURSTS_MAX(BURSTS_MAX)
   ) u_rd (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (rd_start),
-      .base       (job_q.desc.sb_addr),
-      .beats      (buffer_beats),
-      .abort      (rd_abort),
-      .consumed   (rd_consumed),
-      .arrived    (rd_arrived),
-      .error      (rd_error),
-      .idle       (rd_idle),
-      .outstanding(rd_outstanding),
-      .buf_re     (buf_re),
-      .buf_raddr  (buf_raddr),
-      .buf_rdata  (buf_rdata),
-      .arvalid    (axi.arvalid),
-      .arready    (axi.arready),
-      .arid       (axi.arid),
-      .araddr     (axi.araddr),
-      .arlen      (axi.arlen),
-      .rvalid     (axi.rvalid),
-      .rready     (axi.rready),
-      .rdata      (axi.rdata),
-      .rresp      (axi.rresp),
-      .rlast      (axi.rlast)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (rd_start),
+      .base     (job_q.desc.sb_addr),
+      .beats    (buffer_beats),
+      .abort    (rd_abort),
+      .consumed (rd_consumed),
+      .arrived  (rd_arrived),
+      .error    (rd_error),
+      .idle     (rd_idle),
+      .buf_re   (buf_re),
+      .buf_raddr(buf_raddr),
+      .buf_rdata(buf_rdata),
+      .arvalid  (axi.arvalid),
+      .arready  (axi.arready),
+      .arid     (axi.arid),
+      .araddr   (axi.araddr),
+      .arlen    (axi.arlen),
+      .rvalid   (axi.rvalid),
+      .rready   (axi.rready),
+      .rdata    (axi.rdata),
+      .rresp    (axi.rresp),
+      .rlast    (axi.rlast)
   );
 
   sk_harq_wr #(
@@ -246,7 +244,10 @@ module sk_harq_dma
   logic [NCOL_MAX-1:0] old_cov;
   logic [NCOL_MAX-1:0] cov_final;
   logic [   ROW_W-1:0] rows;
+  // writer and zero_old of the old header are informational only
+  /* verilator lint_off UNUSEDSIGNAL */
   hdr_t                old_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                hdr_usable;
 
   assign old_hdr = hdr_unpack(buf_rdata);
@@ -261,18 +262,16 @@ module sk_harq_dma
   // active rows from the highest covered column
   always_ff @(posedge clk) begin
     logic [COL_W-1:0] highest;
-    logic [COL_W-1:0] count;
     highest = '0;
     for (int col = 0; col < NCOL_MAX; col++) begin
       if (cov_final[col]) begin
         highest = COL_W'(col);
       end
     end
-    count = highest - kb + COL_W'(1);
     if (highest < kb + COL_W'(ROWS_MIN - 1)) begin
       rows <= ROW_W'(ROWS_MIN);
     end else begin
-      rows <= ROW_W'(count);
+      rows <= ROW_W'(highest - kb + COL_W'(1));
     end
   end
 

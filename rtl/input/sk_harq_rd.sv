@@ -22,7 +22,6 @@ module sk_harq_rd
     output logic [SB_BEAT_W-1:0] arrived,
     output logic                 error,
     output logic                 idle,
-    output logic [    OUT_W-1:0] outstanding,
 
     // buffer read port of the walk
     input  logic                  buf_re,
@@ -44,6 +43,7 @@ module sk_harq_rd
 
   localparam int BURST_SEL_W = SB_BEAT_W - 4;
 
+  logic [      OUT_W-1:0] outstanding;
   logic                   active;
   logic                   discard;
   logic [BURST_SEL_W-1:0] next_burst;

@@ -41,7 +41,10 @@ module sk_harq_wr
     output logic                  wlast,
     input  logic                  bvalid,
     output logic                  bready,
+    // responses reach this requester already routed by ID
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [  AXI_ID_W-1:0] bid,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [           1:0] bresp
 );
 
@@ -49,9 +52,15 @@ module sk_harq_wr
   localparam int W_W = AXI_DATA_W + 1;
 
   logic             aw_empty;
+  // full is checked inside the FIFO by its bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic             aw_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic             w_empty;
+  // full is checked inside the FIFO by its bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic             w_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic             aw_fire;
   logic             w_fire;
   logic             b_fire;

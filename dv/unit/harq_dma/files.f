@@ -9,9 +9,11 @@ rtl/ram/sk_ram_1r1w.sv
 rtl/ram/sk_ram_1r1w_macro.sv
 -f rtl/ram/models.f
 rtl/input/sk_input_fifo.sv
+rtl/input/sk_input_fifo_chk.sv
 rtl/input/sk_harq_rd.sv
 rtl/input/sk_harq_wr.sv
 rtl/input/sk_harq_cov.sv
 rtl/input/sk_harq_app.sv
 rtl/input/sk_harq_dma.sv
 dv/unit/harq_dma/tb_harq_dma.sv
+rtl/input/sk_harq_dma_chk.sv

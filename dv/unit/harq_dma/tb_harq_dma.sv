@@ -60,6 +60,9 @@ module tb_harq_dma;
 
   int errors = 0;
   int cycle = 0;
+  int lat_min = 60;
+  int lat_max = 200;
+  bit throughput = 0;
   always @(posedge clk) cycle++;
 
   task automatic fail(input string text);
@@ -100,13 +103,13 @@ module tb_harq_dma;
   endfunction
 
   function automatic int latency();
-    return $urandom_range(LAT_MAX, LAT_MIN);
+    return $urandom_range(lat_max, lat_min);
   endfunction
 
   always @(posedge clk) begin
-    axi.arready <= ($urandom_range(3) != 0);
-    axi.awready <= ($urandom_range(3) != 0);
-    axi.wready  <= ($urandom_range(4) != 0);
+    axi.arready <= throughput || ($urandom_range(3) != 0);
+    axi.awready <= throughput || ($urandom_range(3) != 0);
+    axi.wready  <= throughput || ($urandom_range(4) != 0);
   end
 
   // address channels
@@ -164,7 +167,6 @@ module tb_harq_dma;
     forever begin
       @(posedge clk);
       if (axi.rvalid && axi.rready) begin
-        axi.rvalid <= 1'b0;
         if (axi.rlast) begin
           void'(rd_queue.pop_front());
           reads_open--;
@@ -172,7 +174,8 @@ module tb_harq_dma;
         end else begin
           r_index++;
         end
-      end else if (!axi.rvalid && rd_queue.size() != 0 && rd_queue[0].ready_at <= cycle) begin
+      end
+      if (rd_queue.size() != 0 && rd_queue[0].ready_at <= cycle) begin
         burst_t burst;
         burst = rd_queue[0];
         axi.rvalid <= 1'b1;
@@ -180,6 +183,8 @@ module tb_harq_dma;
         axi.rlast <= (r_index == burst.len - 1);
         axi.rresp  <= (burst.error && (burst.error_first ? r_index == 0 : r_index == burst.len - 1))
                     ? 2'b10 : 2'b00;
+      end else begin
+        axi.rvalid <= 1'b0;
       end
     end
   end
@@ -238,7 +243,7 @@ module tb_harq_dma;
   bit released = 0;
 
   always @(posedge clk) begin
-    cbuf.req_ready <= ($urandom_range(4) != 0);
+    cbuf.req_ready <= throughput || ($urandom_range(4) != 0);
   end
 
   always @(posedge clk) begin
@@ -256,10 +261,10 @@ module tb_harq_dma;
     cbuf.rsp_valid = 1'b0;
     forever begin
       @(posedge clk);
-      if (cbuf.rsp_valid && cbuf.rsp_ready) begin
-        cbuf.rsp_valid <= 1'b0;
-        void'(rsp_tags.pop_front());
-      end else if (!cbuf.rsp_valid && rsp_tags.size() != 0 && $urandom_range(3) != 0) begin
+      if (cbuf.rsp_valid && cbuf.rsp_ready) void'(rsp_tags.pop_front());
+      if (rsp_tags.size() != 0 && (throughput || $urandom_range(
+              3
+          ) != 0 || cbuf.rsp_valid && !cbuf.rsp_ready)) begin
         int beat;
         beat = rsp_tags[0];
         for (int l = 0; l < 32; l++) begin
@@ -269,6 +274,8 @@ module tb_harq_dma;
           cbuf.rsp_hit[l] <= (p < current.job.desc.ncb) ? current.pos_hit[p] : 1'b0;
         end
         cbuf.rsp_valid <= 1'b1;
+      end else begin
+        cbuf.rsp_valid <= 1'b0;
       end
     end
   end
@@ -286,7 +293,7 @@ module tb_harq_dma;
     if (rst_n && app.claim) begin
       if (bank_busy[app.claim_bank]) fail("claim of a busy bank");
       bank_busy[app.claim_bank] = 1;
-      foreach (col_written[app.claim_bank][c]) col_written[app.claim_bank][c] = 0;
+      for (int c = 0; c < NCOL_MAX; c++) col_written[app.claim_bank][c] = 0;
     end
     if (rst_n && app.valid) begin
       if (!bank_busy[app.bank]) fail("column write into an unclaimed bank");
@@ -484,6 +491,7 @@ module tb_harq_dma;
   int      geometry_bg    [BUFFERS];
   int      geometry_ncb   [BUFFERS];
   int      geometry_filler[BUFFERS];
+  int      fixed_e = 0;
 
   function automatic case_t make_case(input int id, input int buffer, input bit new_data,
                                       input status_code_e code, input int rd_error_burst,
@@ -508,6 +516,7 @@ module tb_harq_dma;
       default: e_len = $urandom_range(E_MAX, 2 * length);
     endcase
     if (e_len > E_MAX) e_len = E_MAX;
+    if (fixed_e != 0) e_len = fixed_e;
     c.job.desc.job_id   = 16'(id);
     c.job.desc.bg       = 1'(bg);
     c.job.desc.zc       = ZC_W'(zc);
@@ -528,6 +537,17 @@ module tb_harq_dma;
     ref_new(c);
     return c;
   endfunction
+
+  // back-to-back full-size jobs for the load-time budget
+  task automatic build_throughput_cases();
+    geometry_zc[0]     = 384;
+    geometry_bg[0]     = 0;
+    geometry_ncb[0]    = 66 * 384;
+    geometry_filler[0] = 0;
+    fixed_e            = 25_344;
+    cases.push_back(make_case(0, 0, 1, ST_DECODED, -1, 0, -1, 0));
+    for (int id = 1; id < 6; id++) cases.push_back(make_case(id, 0, 0, ST_DECODED, -1, 0, -1, 0));
+  endtask
 
   task automatic build_cases();
     int zc_list[8] = '{2, 5, 8, 13, 16, 24, 30, 32};
@@ -601,7 +621,11 @@ module tb_harq_dma;
     job_in.valid  = 1'b0;
     job_out.ready = 1'b0;
     bank_busy     = '{0, 0};
-    build_cases();
+    throughput    = $test$plusargs("throughput");
+    void'($value$plusargs("lat_min=%d", lat_min));
+    void'($value$plusargs("lat_max=%d", lat_max));
+    if (throughput && ZC_MAX >= 384) build_throughput_cases();
+    else build_cases();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);

@@ -8,6 +8,7 @@ rtl/ram/sk_ram_1p.sv
 rtl/ram/sk_ram_1p_macro.sv
 -f rtl/ram/models.f
 rtl/input/sk_input_fifo.sv
+rtl/input/sk_input_fifo_chk.sv
 rtl/input/sk_rr_corner.sv
 rtl/input/sk_rr_gather.sv
 rtl/input/sk_rate_recovery.sv

@@ -1,0 +1,31 @@
+// =============================================================================
+// sk_input_fifo_chk.sv : input datapath FIFO overflow and underflow checks
+// =============================================================================
+module sk_input_fifo_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic push,
+    input logic pop,
+    input logic empty,
+    input logic full
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n); a_no_overflow :
+  assert property (push && full |-> pop);
+
+  a_no_underflow :
+  assert property (pop |-> !empty);
+
+endmodule
+
+bind sk_input_fifo sk_input_fifo_chk u_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (push),
+    .pop  (pop),
+    .empty(empty),
+    .full (full)
+);
