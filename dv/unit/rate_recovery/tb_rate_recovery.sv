@@ -59,6 +59,10 @@ module tb_rate_recovery;
   always #5 clk = !clk;
 
   int errors = 0;
+  bit throughput = 0;
+  int ingest_start[int];
+  int ingest_cycles[$];
+  int gather_cycles[$];
   int checked_beats = 0;
   int repeat_jobs = 0;
   int cycle = 0;
@@ -160,6 +164,16 @@ module tb_rate_recovery;
       default: e_len = $urandom_range(64, 1) * qm;
     endcase
     if (e_len > E_MAX) e_len = (E_MAX / qm) * qm;
+    if (throughput && ZC_MAX >= 384) begin
+      zc     = 384;
+      bg     = 0;
+      k_bits = 22 * zc;
+      filler = 0;
+      ncb    = 66 * zc;
+      qm     = (index % 2) ? 8 : 2;
+      e_len  = 25_344;
+      length = ncb;
+    end
     if (e_len > 2 * length) repeat_jobs++;
     scale                = ($urandom_range(3) == 0) ? 16 : $urandom_range(255);
     c.job.desc.job_id    = 16'(index);
@@ -182,8 +196,9 @@ module tb_rate_recovery;
       1: c.job.status.code = ST_NO_DATA;
       default: c.job.status.code = ST_DECODED;
     endcase
+    if (throughput) c.job.status.code = ST_DECODED;
     c.mode = LEN_OK;
-    if (c.job.status.code == ST_DECODED) begin
+    if (c.job.status.code == ST_DECODED && !throughput) begin
       case ($urandom_range(
           11
       ))
@@ -213,7 +228,7 @@ module tb_rate_recovery;
       last_at = count - 1;
     end
     for (int t = 0; t <= last_at; t++) begin
-      while ($urandom_range(3) == 0) @(posedge clk);
+      while (!throughput && $urandom_range(3) == 0) @(posedge clk);
       beat.valid <= 1'b1;
       beat.last  <= (t == last_at);
       for (int b = 0; b < 32; b++) begin
@@ -233,12 +248,13 @@ module tb_rate_recovery;
     wait (rst_n);
     @(posedge clk);
     for (int index = 0; index < JOBS; index++) begin
-      repeat ($urandom_range(4)) @(posedge clk);
+      if (!throughput) repeat ($urandom_range(4)) @(posedge clk);
       job_in.valid <= 1'b1;
       job_in.job   <= cases[index].job;
       @(posedge clk);
       while (!job_in.ready) @(posedge clk);
       job_in.valid <= 1'b0;
+      ingest_start[index] = cycle;
       if (cases[index].job.status.code == ST_DECODED) send_beats(cases[index]);
     end
   end
@@ -251,7 +267,7 @@ module tb_rate_recovery;
   int    load_index[$];
 
   always @(posedge clk) begin
-    job_out.ready <= ($urandom_range(3) != 0);
+    job_out.ready <= throughput || ($urandom_range(3) != 0);
   end
 
   always @(posedge clk) begin
@@ -266,6 +282,7 @@ module tb_rate_recovery;
                jobs_out, job_out.job.desc.job_id, job_out.job.status.code, want);
         errors++;
       end
+      if (ingest_start.exists(jobs_out)) ingest_cycles.push_back(cycle - ingest_start[jobs_out]);
       if (want == ST_DECODED) begin
         load_queue.push_back(job_out.job);
         load_index.push_back(jobs_out);
@@ -275,6 +292,7 @@ module tb_rate_recovery;
   end
 
   int rsp_expect[$];
+  int gather_start;
 
   initial begin : load
     cbuf.req_valid     = 1'b0;
@@ -290,10 +308,11 @@ module tb_rate_recovery;
       while (load_queue.size() == 0) @(posedge clk);
       job   = load_queue.pop_front();
       index = load_index.pop_front();
-      repeat ($urandom_range(40)) @(posedge clk);
+      if (!throughput) repeat ($urandom_range(40)) @(posedge clk);
+      gather_start = cycle;
       nbeat = (cases[index].job.desc.ncb + 31) / 32;
       for (int b = 0; b < nbeat; b++) begin
-        if ($urandom_range(4) == 0) repeat ($urandom_range(3)) @(posedge clk);
+        if (!throughput && $urandom_range(4) == 0) repeat ($urandom_range(3)) @(posedge clk);
         cbuf.req_valid <= 1'b1;
         cbuf.req_store <= job.store;
         cbuf.req_beat  <= 11'(b);
@@ -303,7 +322,8 @@ module tb_rate_recovery;
         cbuf.req_valid <= 1'b0;
       end
       while (rsp_expect.size() != 0) @(posedge clk);
-      repeat ($urandom_range(30)) @(posedge clk);
+      gather_cycles.push_back(cycle - gather_start);
+      if (!throughput) repeat ($urandom_range(30)) @(posedge clk);
       cbuf.release_valid <= 1'b1;
       cbuf.release_store <= job.store;
       @(posedge clk);
@@ -312,7 +332,7 @@ module tb_rate_recovery;
   end
 
   always @(posedge clk) begin
-    cbuf.rsp_ready <= ($urandom_range(4) != 0);
+    cbuf.rsp_ready <= throughput || ($urandom_range(4) != 0);
   end
 
   always @(posedge clk) begin
@@ -349,6 +369,7 @@ module tb_rate_recovery;
   // Run
   // ---------------------------------------------------------------------------
   initial begin : run
+    throughput = $test$plusargs("throughput");
     for (int index = 0; index < JOBS; index++) cases[index] = make_case(index);
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -359,6 +380,12 @@ module tb_rate_recovery;
     repeat (50) @(posedge clk);
     $display("jobs %0d, beats checked %0d, jobs with E > 2L %0d, cycles %0d", jobs_out,
              checked_beats, repeat_jobs, cycle);
+    if (throughput) begin
+      foreach (ingest_cycles[i])
+      if (i < 4) $display("job %0d ingest cycles %0d", i, ingest_cycles[i]);
+      foreach (gather_cycles[i])
+      if (i < 4) $display("job %0d gather cycles %0d", i, gather_cycles[i]);
+    end
     if (cycle >= WATCHDOG) begin
       $display("watchdog expired");
       errors++;
