@@ -18,9 +18,13 @@ SIM_ERROR_PATTERN := ^(ERROR|FATAL):
 # -----------------------------------------------------------------------------
 # Simulation
 # -----------------------------------------------------------------------------
-# $(call sim_run,TOP,SEED,SOURCES): compile and run in one step, exit 1 on
-# $error, $fatal or a failed assertion
-sim_run = poppy sim $(3) --top $(1) --seed $(2) +seed=$(2)
+# $(call sim_run,TOP,SEED,SOURCES,DUT_MODULES): compile and run in one step,
+# exit 1 on $error, $fatal or a failed assertion. Every instance of the DUT
+# modules, with all below it, runs in two states and starts from register and
+# memory values drawn from the seed, so a design that relies on initial values
+# fails on some seed. The testbench itself stays in four states.
+sim_run = poppy sim $(3) --top $(1) --seed $(2) +seed=$(2) \
+	$(if $(strip $(4)),--two-state=random:$(2) $(addprefix --two-state-module ,$(4)))
 
 # -----------------------------------------------------------------------------
 # Synthesis lint (elab)
