@@ -60,12 +60,16 @@ lint-slang:
 # Unit tests and script checks
 # -----------------------------------------------------------------------------
 # A test is a folder dv/unit/NAME with files.f (paths from the repository
-# root), top module tb_NAME, optional *.c DPI sources and optional seeds.txt.
-# It passes when the simulator exits 0 and the log holds "TEST PASSED" and no
-# "TEST FAILED" or error report. Script checks come from dv/checks.mk.
+# root), top module tb_NAME, dut.txt naming the modules under test, optional
+# *.c DPI sources and optional seeds.txt. Every instance of a module in
+# dut.txt starts from register and memory values drawn from the seed, so a
+# test without dut.txt fails. A run passes when the simulator exits 0 and the
+# log holds "TEST PASSED" and no "TEST FAILED" or error report. Script checks
+# come from dv/checks.mk.
 UNITS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 
 seeds_of = $(or $(shell sed -e 's/\#.*//' dv/unit/$(1)/seeds.txt 2> /dev/null),1)
+duts_of  = $(strip $(shell sed -e 's/\#.*//' dv/unit/$(1)/dut.txt 2> /dev/null))
 unit_sources = -f $(RAM_MODELS_LIST) -f dv/unit/$(1)/files.f $(wildcard dv/unit/$(1)/*.c)
 
 TEST_RESULTS  := $(foreach unit,$(UNITS),$(foreach seed,$(call seeds_of,$(unit)), \
@@ -83,8 +87,11 @@ verdict = if [[ $$(cat $(2)) == 0 ]] && grep -q '^TEST PASSED' $(1) \
 
 $(BUILD_DIR)/test/%/result: FORCE
 	@mkdir -p $(@D)
-	@$(call sim_run,tb_$(*D),$(patsubst seed%,%,$(*F)),$(call unit_sources,$(*D))) \
-	  > $(@D)/sim.log 2>&1; echo $$? > $(@D)/exit
+	@$(if $(call duts_of,$(*D)), \
+	  $(call sim_run,tb_$(*D),$(patsubst seed%,%,$(*F)),$(call unit_sources,$(*D)),$(call duts_of,$(*D))) \
+	    > $(@D)/sim.log 2>&1; echo $$? > $(@D)/exit, \
+	  echo "TEST FAILED: dv/unit/$(*D)/dut.txt names no module to start from random state" \
+	    > $(@D)/sim.log; echo 1 > $(@D)/exit)
 	@$(call verdict,$(@D)/sim.log,$(@D)/exit,$(LOG_FAIL_PATTERN)) > $@
 
 $(BUILD_DIR)/check/%/result: FORCE
