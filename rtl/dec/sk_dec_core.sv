@@ -40,6 +40,7 @@ module sk_dec_core
   logic [ROW_W-1:0]  job_rows;
   logic [ITER_W-1:0] job_cap;
   logic [REL_W-1:0]  job_period;
+  logic              sched_busy;
 
   logic              dec_acquire;
   logic              dec_release;
@@ -139,6 +140,7 @@ module sk_dec_core
       .job_rows     (job_rows),
       .job_cap      (job_cap),
       .job_period   (job_period),
+      .sched_busy   (sched_busy),
       .row_done     (row_done),
       .row_parity_ok(row_parity_ok),
       .row_no_flip  (row_no_flip)
@@ -155,6 +157,7 @@ module sk_dec_core
       .job_rows        (job_rows),
       .job_cap         (job_cap),
       .job_period      (job_period),
+      .busy_out        (sched_busy),
       .app_rd_en       (app_rd_en),
       .app_rd_col      (app_rd_col),
       .rot_valid       (rot_valid),

@@ -42,6 +42,7 @@ module sk_dec_ctrl
     output logic [    ROW_W-1:0] job_rows,
     output logic [   ITER_W-1:0] job_cap,
     output logic [  REL_W-1:0] job_period,
+    input  logic                sched_busy,
 
     // row flags
     input logic              row_done,
@@ -50,7 +51,8 @@ module sk_dec_ctrl
 );
   import sk_sched_pkg::*;
 
-  // Cycles after the finish cycle for the last hard decisions to land
+  // Cycles after the finish cycle for the last hard decisions to land; the
+  // scheduler may need longer to close a row it had started
   localparam int DRAIN_CYCLES = 4;
   localparam int DRAIN_W      = $clog2(DRAIN_CYCLES + 1);
 
@@ -82,7 +84,7 @@ module sk_dec_ctrl
   logic       finish;
 
   assign take       = (state == S_IDLE) && job_in.valid;
-  assign job_in.ready = (state == S_IDLE);
+  assign job_in.ready = rst_n && (state == S_IDLE);
 
   assign pass       = (job.status.code != ST_DECODED);
   assign holds_bank = (job.status.code == ST_DEADLINE) || (job.status.code == ST_BANK_INVALID);
@@ -218,8 +220,9 @@ module sk_dec_ctrl
           end
         end
         S_DRAIN: begin
-          drain <= drain + 1'b1;
-          if (drain == DRAIN_W'(DRAIN_CYCLES - 1)) begin
+          if (drain != DRAIN_W'(DRAIN_CYCLES)) begin
+            drain <= drain + 1'b1;
+          end else if (!sched_busy) begin
             state <= S_OUT;
           end
         end
@@ -273,7 +276,7 @@ module sk_dec_ctrl
     end
   end
 
-  assign job_out.valid = (state == S_OUT);
+  assign job_out.valid = rst_n && (state == S_OUT);
   assign job_out.job   = job;
 
   // ===========================================================================

@@ -21,6 +21,7 @@ module sk_layer_sched
     input logic [    ROW_W-1:0] job_rows,
     input logic [   ITER_W-1:0] job_cap,
     input logic [  REL_W-1:0] job_period,
+    output logic                busy_out,
 
     // APP bank
     output logic             app_rd_en,
@@ -164,10 +165,11 @@ module sk_layer_sched
     end else if (start) begin
       running <= 1'b1;
       rel     <= REL_W'(1);
-    end else if (stop) begin
-      running <= 1'b0;
-    end else if (running) begin
+    end else begin
       rel <= rel + 1'b1;
+      if (stop) begin
+        running <= 1'b0;
+      end
     end
   end
 
@@ -230,9 +232,6 @@ module sk_layer_sched
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      init      <= 1'b0;
-      ptr_valid <= 1'b0;
-    end else if (stop) begin
       init      <= 1'b0;
       ptr_valid <= 1'b0;
     end else begin
@@ -315,7 +314,7 @@ module sk_layer_sched
       look_valid <= 1'b0;
       coef_valid <= 1'b0;
       head_valid <= 1'b0;
-    end else if (stop || start) begin
+    end else if (start || init) begin
       look_valid <= 1'b0;
       coef_valid <= 1'b0;
       head_valid <= 1'b0;
@@ -343,13 +342,31 @@ module sk_layer_sched
   logic [NCOL_MAX-1:0][ZC_W-1:0]  rotation;
   logic                           iter_ok;
   logic                           window_ok;
+  logic                           issue_run;
+  logic                           issue_drain;
+  logic                           row_open;
   logic [REL_W-1:0]             iter_start;
   logic [REL_W-1:0]             window_free;
 
   assign iter_ok   = !head.iter_first || (rel >= iter_start);
   assign window_ok = !head.last || (rel >= window_free);
-  assign issue     = running && head_valid && !busy[head.col] && (head.iter <= job_cap)
+  assign issue_run = running && head_valid && !busy[head.col] && (head.iter <= job_cap)
                      && iter_ok && window_ok;
+
+  // After a stop the row that was being read is read to its end and its
+  // writes are streamed with the commits masked, so the check nodes always
+  // see whole rows. These reads ignore the scoreboard, whose bits are clear,
+  // but keep the write window rule.
+  assign issue_drain = !running && row_open && head_valid && window_ok;
+  assign issue       = issue_run || issue_drain;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      row_open <= 1'b0;
+    end else if (issue) begin
+      row_open <= !head.last;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -358,7 +375,7 @@ module sk_layer_sched
       busy <= '0;
     end else begin
       for (int c = 0; c < NCOL_MAX; c++) begin
-        if (issue && head.col == COL_W'(c)) begin
+        if (issue_run && head.col == COL_W'(c)) begin
           busy[c] <= 1'b1;
         end else if (commit_valid && commit_col == COL_W'(c)) begin
           busy[c] <= 1'b0;
@@ -406,7 +423,7 @@ module sk_layer_sched
   seq_entry_t             seq_file [2**SEQ_W];
   logic signed [ZC_W:0]   rot_diff;
 
-  assign app_rd_en  = issue;
+  assign app_rd_en  = issue_run;
   assign app_rd_col = head.col;
   assign first_seq  = head.first ? seq : row_seq;
 
@@ -478,8 +495,6 @@ module sk_layer_sched
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tag_valid <= '0;
-    end else if (stop) begin
-      tag_valid <= '0;
     end else begin
       tag_valid <= {tag_valid[READ_DELAY-2:0], issue};
     end
@@ -537,8 +552,6 @@ module sk_layer_sched
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rec_valid <= 1'b0;
-    end else if (stop) begin
-      rec_valid <= 1'b0;
     end else begin
       rec_valid <= issue && head.last;
     end
@@ -560,8 +573,6 @@ module sk_layer_sched
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sq_active <= 1'b0;
-    end else if (stop) begin
       sq_active <= 1'b0;
     end else if (rec_valid) begin
       sq_active <= 1'b1;
@@ -619,8 +630,6 @@ module sk_layer_sched
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wt_valid <= '0;
-    end else if (stop) begin
-      wt_valid <= '0;
     end else begin
       wt_valid <= {wt_valid[WRITE_STAGES-2:0], sq_active};
     end
@@ -637,7 +646,7 @@ module sk_layer_sched
     end
   end
 
-  assign ofs_rd_en   = wt_valid[0];
+  assign ofs_rd_en   = wt_valid[0] && running;
   assign ofs_rd_iter = wt[0].iter;
   assign ofs_rd_edge = wt_entry.edge_id;
 
@@ -649,15 +658,20 @@ module sk_layer_sched
   assign wr_seq   = wt[2].seq;
   assign wr_ofs   = ofs_rd_data;
 
-  assign side_wr_en   = wt_valid[2];
+  assign side_wr_en   = wt_valid[2] && running;
   assign side_wr_edge = wt[2].edge_id;
   assign side_wr_ofs  = ofs_rd_data;
 
-  // stage 5 is cycle w; the stop cycle commits nothing
-  assign commit_valid     = wt_valid[5] && !stop;
+  // stage 5 is cycle w; from the stop cycle on nothing commits
+  assign commit_valid     = wt_valid[5] && running && !stop;
   assign commit_col       = wt[5].col;
   assign commit_shift     = wt[5].shift;
   assign commit_row       = wt[5].row;
   assign commit_iter      = wt[5].iter;
+
+  // ===========================================================================
+  // Activity
+  // ===========================================================================
+  assign busy_out = running || row_open || rec_valid || sq_active || (|tag_valid) || (|wt_valid);
 
 endmodule

@@ -1,0 +1,38 @@
+// =============================================================================
+// sk_dec_core_chk.sv : alignment of schedule, check nodes and termination
+// =============================================================================
+module sk_dec_core_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic write_valid,
+    input logic app_valid,
+    input logic rd_valid,
+    input logic rot_valid_out,
+    input logic decide,
+    input logic iter_last_commit,
+    input logic row_done,
+    input logic write_last
+);
+
+  a_app_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid == app_valid)
+  else $error("decoder core: check-node output not aligned with the write schedule");
+
+  a_row_done_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) row_done == (write_valid && write_last))
+  else $error("decoder core: row flags not on the row's last write");
+
+  a_rotation_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rot_valid_out)
+  else $error("decoder core: read stream without rotated APP data");
+
+  // the termination decision falls on the last write of its iteration
+  a_decide_on_last_write :
+  assert property (@(posedge clk) disable iff (!rst_n) decide |-> iter_last_commit)
+  else $error("decoder core: iteration decision without the iteration's last write");
+
+  a_last_write_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) iter_last_commit |-> decide)
+  else $error("decoder core: iteration's last write outside its decision cycle");
+
+endmodule

@@ -1,0 +1,101 @@
+// =============================================================================
+// sk_layer_sched_chk.sv : scoreboard, write window and sequencer checks
+// =============================================================================
+module sk_layer_sched_chk
+  import sk_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic             start,
+    input logic             stop,
+    input logic             issue,
+    input logic             issue_any,
+    input logic [COL_W-1:0] issue_col,
+    input logic             issue_last,
+    input logic [   15:0]   rel,
+    input logic             commit_valid,
+    input logic [COL_W-1:0] commit_col,
+    input logic             write_valid,
+    input logic             write_first,
+    input logic             write_last,
+    input logic             rec_valid,
+    input logic             sq_active,
+    input logic             sq_end,
+    input logic             rd_valid,
+    input logic             rd_last,
+    input logic             cnu_c2v_wr_valid
+);
+
+  // ---------------------------------------------------------------------------
+  // Shadow scoreboard
+  // ---------------------------------------------------------------------------
+  // Counts reads without a commit per column, apart from the design's busy
+  // bits. A read may only issue on a column with none outstanding.
+  logic [NCOL_MAX-1:0][5:0] outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || stop) begin
+      outstanding <= '0;
+    end else begin
+      for (int c = 0; c < NCOL_MAX; c++) begin
+        outstanding[c] <= outstanding[c]
+                          + 6'(issue && issue_col == COL_W'(c))
+                          - 6'(commit_valid && commit_col == COL_W'(c));
+      end
+    end
+  end
+
+  a_no_read_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> outstanding[issue_col] == '0)
+  else $error("layer schedule: column %0d read while its update is in the pipeline", issue_col);
+
+  a_commit_was_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid |-> outstanding[commit_col] != '0)
+  else $error("layer schedule: column %0d written without a read", commit_col);
+
+  a_first_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> rel >= 16'(sk_sched_pkg::T_START))
+  else $error("layer schedule: read before the first iteration start");
+
+  // ---------------------------------------------------------------------------
+  // Write windows
+  // ---------------------------------------------------------------------------
+  logic in_window;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_window <= 1'b0;
+    end else if (write_valid) begin
+      in_window <= !write_last;
+    end
+  end
+
+  a_window_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_any && issue_last |-> ##8 (write_valid && write_first))
+  else $error("layer schedule: row writes do not start 8 cycles after the last read");
+
+  a_window_no_overlap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid && write_first |-> !in_window)
+  else $error("layer schedule: write windows of two rows overlap");
+
+  a_window_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) in_window |-> write_valid)
+  else $error("layer schedule: gap inside a row's write window");
+
+  a_sequencer_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> !sq_active || sq_end)
+  else $error("layer schedule: row record while the write sequencer is busy");
+
+  // ---------------------------------------------------------------------------
+  // Compressed C2V timing
+  // ---------------------------------------------------------------------------
+  a_c2v_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && rd_last |-> ##2 cnu_c2v_wr_valid)
+  else $error("layer schedule: compressed C2V write not two cycles after the row's last read");
+
+endmodule
