@@ -148,7 +148,7 @@ module tb_cnu;
 
   // Row update of one lane from the APP values read, the C2V applied on the
   // last visit and the new offsets. Returns the new word, writes new APP and C2V.
-  function automatic c2v_word_t lane_row(input int row, input int lane, input int app_read[DEG_MAX],
+  function automatic c2v_word_t lane_row(input int row, input int lane, input int reads[DEG_MAX],
                                          input bit first_iter, input int ofs_new[DEG_MAX],
                                          output int app_out[DEG_MAX], output int c2v_out[DEG_MAX]);
     int v2c[DEG_MAX];
@@ -162,7 +162,7 @@ module tb_cnu;
     word  = '0;
     for (int k = 0; k < deg; k++) begin
       int m;
-      v2c[k] = app_read[k] - (first_iter ? 0 : c2v_mem[row][k][lane]);
+      v2c[k] = reads[k] - (first_iter ? 0 : c2v_mem[row][k][lane]);
       if (v2c[k] == 158) cov_v2c_max++;
       if (v2c[k] == -158) cov_v2c_min++;
       m      = (abs_val(v2c[k]) > 31) ? 31 : abs_val(v2c[k]);
@@ -489,7 +489,7 @@ module tb_cnu;
   task automatic init_app(int range, bit extremes);
     for (int c = 0; c < COLS; c++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (extremes) app_mem[c][lane] = $urandom_range(0, 1) ? range : -range;
+        if (extremes) app_mem[c][lane] = $urandom_range(0, 1) != 0 ? range : -range;
         else app_mem[c][lane] = $signed($urandom_range(0, 2 * range)) - range;
       end
     end

@@ -177,15 +177,15 @@ module tb_dec_mem;
       load.claim_bank = 1'(bank);
       ref_state[bank] = REF_LOADING;
       if (decoding_bank >= 0) decode_step();
-      for (int col = 0; col < NCOL_MAX; col++) begin
+      load_col_next = 0;
+      while (load_col_next < NCOL_MAX) begin
         bank_cycle();
         if ($urandom_range(0, 3) != 0) begin
           load.valid = 1'b1;
           load.bank = 1'(bank);
-          load.col = COL_W'(col);
-          ref_bank[bank][col] = load.data;
-        end else begin
-          col--;
+          load.col = COL_W'(load_col_next);
+          ref_bank[bank][load_col_next] = load.data;
+          load_col_next++;
         end
         if (decoding_bank >= 0) decode_step();
       end
@@ -225,12 +225,12 @@ module tb_dec_mem;
 
   // A read and a write of one column in one cycle return the old word.
   task automatic decode_step_access();
-    if ($urandom_range(0, 1)) begin
+    if ($urandom_range(0, 1) != 0) begin
       dec_rd_en         = 1'b1;
       expect_read       = ref_bank[decoding_bank][dec_rd_col];
       expect_read_valid = 1'b1;
     end
-    if ($urandom_range(0, 1)) begin
+    if ($urandom_range(0, 1) != 0) begin
       dec_wr_en = 1'b1;
       ref_bank[decoding_bank][dec_wr_col] = dec_wr_data;
     end
@@ -266,7 +266,7 @@ module tb_dec_mem;
       c2v_wr_row  = ROW_W'($urandom_range(0, NROW_MAX - 1));
       c2v_wr_word = random_words();
       // reads often target a recent write, to hit the buffer
-      if (c2v_rd_en && $urandom_range(0, 1)) c2v_rd_row = last_c2v_row;
+      if (c2v_rd_en && $urandom_range(0, 1) != 0) c2v_rd_row = last_c2v_row;
       if (c2v_rd_en) begin
         c2v_expect       = ref_c2v[c2v_rd_row];
         c2v_expect_known = ref_c2v_written[c2v_rd_row];
@@ -303,7 +303,7 @@ module tb_dec_mem;
         if (ofs_rd_ofs !== expect_ofs) fail("offset side store: read offset differs");
       end
       ofs_rd_edge = EDGE_W'($urandom_range(0, EDGES_BG1 - 1));
-      ofs_wr_en = $urandom_range(0, 1);
+      ofs_wr_en = 1'($urandom_range(0, 1));
       ofs_wr_edge = $urandom_range(0, 3) == 0 ? ofs_rd_edge :
           EDGE_W'($urandom_range(0, EDGES_BG1 - 1));
       ofs_wr_ofs = ofs_t'($urandom);
