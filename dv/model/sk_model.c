@@ -192,7 +192,7 @@ static int parse_literals(const char *start, const char *end, param_t *param)
     int      capacity = 64;
     int      braced = 0;
     const char *p = start;
-    param->values = malloc(sizeof(int64_t) * capacity);
+    param->values = (int64_t *)malloc(sizeof(int64_t) * capacity);
     param->count = 0;
     while (p < end) {
         int     have = 0;
@@ -241,7 +241,7 @@ static int parse_literals(const char *start, const char *end, param_t *param)
             if (have) {
                 if (param->count == capacity) {
                     capacity *= 2;
-                    param->values = realloc(param->values, sizeof(int64_t) * capacity);
+                    param->values = (int64_t *)realloc(param->values, sizeof(int64_t) * capacity);
                 }
                 param->values[param->count++] = value;
             }
@@ -272,7 +272,7 @@ static int read_package(const char *path)
     fseek(f, 0, SEEK_END);
     size = ftell(f);
     fseek(f, 0, SEEK_SET);
-    text = malloc(size + 1);
+    text = (char *)malloc(size + 1);
     if (fread(text, 1, size, f) != (size_t)size) {
         fclose(f);
         free(text);
@@ -651,7 +651,7 @@ static sbuf_t *sb_find(uint64_t addr, int create)
     }
     if (!create || free_slot < 0)
         return NULL;
-    sbufs[free_slot] = calloc(1, sizeof(sbuf_t));
+    sbufs[free_slot] = (sbuf_t *)calloc(1, sizeof(sbuf_t));
     sbufs[free_slot]->addr = addr;
     return sbufs[free_slot];
 }
@@ -715,7 +715,7 @@ int sk_model_job_open(int job_id, int bg, int zc, int qm, int e, int rv, int ncb
         fail("no free job slot");
         return -1;
     }
-    j = calloc(1, sizeof(job_t));
+    j = (job_t *)calloc(1, sizeof(job_t));
     jobs[h] = j;
     j->used = 1;
     j->job_id = job_id & 0xFFFF;
@@ -735,7 +735,7 @@ int sk_model_job_open(int job_id, int bg, int zc, int qm, int e, int rv, int ncb
     j->max_iter = max_iter;
     j->ofs_bank = ofs_bank & 1;
     j->deadline = deadline;
-    j->llr = calloc(e > 0 ? e : 1, 1);
+    j->llr = (int8_t *)calloc(e > 0 ? e : 1, 1);
     j->packet = SK_PKT_OK;
     return h;
 }
@@ -845,10 +845,10 @@ static void rate_recover(job_t *j)
 {
     int h_len = j->e / j->qm;
     int pos = 0;
-    j->pos = calloc(j->e, sizeof(int));
-    j->value = calloc(j->e, sizeof(int));
-    j->new_sum = calloc(j->ncb, sizeof(int32_t));
-    j->covered = calloc(j->ncb, 1);
+    j->pos = (int *)calloc(j->e, sizeof(int));
+    j->value = (int *)calloc(j->e, sizeof(int));
+    j->new_sum = (int32_t *)calloc(j->ncb, sizeof(int32_t));
+    j->covered = (uint8_t *)calloc(j->ncb, 1);
 
     for (int s = 0; s < j->e; s++) {
         int scaled = ((int)j->llr[s] * j->llr_scale + 8) >> 4;
@@ -933,7 +933,7 @@ static void combine(job_t *j)
         for (int c = 0; c < COL_MAX; c++)
             old_cov[c] = (get32(old_hdr + 16 + 4 * (c >> 5)) >> (c & 31)) & 1;
 
-    j->combined = calloc(j->ncb, 1);
+    j->combined = (int8_t *)calloc(j->ncb, 1);
     for (int p = 0; p < j->ncb; p++) {
         if (p >= j->pf0 && p < j->pf1) {
             j->combined[p] = CH_MAX;
@@ -958,7 +958,7 @@ static void combine(job_t *j)
         j->rows = graph[j->bg].rows;
 
     j->sb_bytes = 32 * (1 + (j->ncb + 31) / 32);
-    j->sb_image = calloc(j->sb_bytes, 1);
+    j->sb_image = (uint8_t *)calloc(j->sb_bytes, 1);
     write_header(j->sb_image, j, 0, j->write_error ? 1 : 0, zero_old, j->coverage);
     for (int p = 0; p < j->ncb; p++)
         j->sb_image[32 + p] = (uint8_t)j->combined[p];
@@ -981,7 +981,7 @@ static void combine(job_t *j)
         }
     }
 
-    j->app_load = calloc(COL_MAX * ZC_LIMIT, 1);
+    j->app_load = (int8_t *)calloc(COL_MAX * ZC_LIMIT, 1);
     for (int c = 2; c < j->ncol; c++) {
         for (int l = 0; l < j->zc; l++) {
             int p = (c - 2) * j->zc + l;
@@ -999,7 +999,7 @@ static void flush_buffer(job_t *j)
     uint8_t none[COL_MAX];
     memset(none, 0, sizeof none);
     j->sb_bytes = 32;
-    j->sb_image = calloc(32, 1);
+    j->sb_image = (uint8_t *)calloc(32, 1);
     write_header(j->sb_image, j, 1, 0, 0, none);
     j->sb_mode = SK_SB_FLUSHED;
     if (b)
@@ -1015,8 +1015,8 @@ static void decode(job_t *j)
     int     zc = j->zc;
     int     iters = j->max_iter;
     int     writes_per_iter = 0;
-    int8_t *app = malloc(COL_MAX * ZC_LIMIT);
-    int8_t *c2v = calloc((size_t)EDGE_MAX * zc, 1);
+    int8_t *app = (int8_t *)malloc(COL_MAX * ZC_LIMIT);
+    int8_t *c2v = (int8_t *)calloc((size_t)EDGE_MAX * zc, 1);
     int     v2c[DEG_MAX];
     int     read_sign[DEG_MAX];
     int     n = 0;
@@ -1027,12 +1027,12 @@ static void decode(job_t *j)
             writes_per_iter += g->deg[g->order[i]];
     j->wr_per_iter = writes_per_iter;
     j->wr_count = writes_per_iter * iters;
-    j->wr_iter = malloc(sizeof(int) * j->wr_count);
-    j->wr_row = malloc(sizeof(int) * j->wr_count);
-    j->wr_col = malloc(sizeof(int) * j->wr_count);
-    j->wr_cycle = malloc(sizeof(int) * j->wr_count);
-    j->wr_data = malloc((size_t)j->wr_count * zc);
-    j->hard = calloc((size_t)(iters + 1) * j->k, 1);
+    j->wr_iter = (int *)malloc(sizeof(int) * j->wr_count);
+    j->wr_row = (int *)malloc(sizeof(int) * j->wr_count);
+    j->wr_col = (int *)malloc(sizeof(int) * j->wr_count);
+    j->wr_cycle = (int *)malloc(sizeof(int) * j->wr_count);
+    j->wr_data = (int8_t *)malloc((size_t)j->wr_count * zc);
+    j->hard = (uint8_t *)calloc((size_t)(iters + 1) * j->k, 1);
     schedule_cycles(j->bg, j->rows, g->period[j->rows], iters, j->wr_cycle, NULL);
 
     for (int k = 1; k <= iters; k++) {

@@ -1,0 +1,95 @@
+// =============================================================================
+// sk_model_dpi.sv : DPI-C imports of the bit-true model
+// =============================================================================
+package sk_model_dpi;
+
+  // ---------------------------------------------------------------------------
+  // Set-up and tables
+  // ---------------------------------------------------------------------------
+  import "DPI-C" function int sk_model_init(input string sched_pkg_path, input int lanes,
+                                            input int zc_max, input int e_max);
+  import "DPI-C" function string sk_model_error();
+  import "DPI-C" function void sk_model_reset();
+  import "DPI-C" function int sk_model_t_start();
+  import "DPI-C" function int sk_model_period(input int bg, input int rows);
+  import "DPI-C" function int sk_model_tail(input int bg, input int rows);
+  import "DPI-C" function int sk_model_decode_time(input int bg, input int rows, input int iters);
+  import "DPI-C" function int sk_model_timing_check(input int bg, input int rows, input int iters);
+  import "DPI-C" function int sk_model_zc_set(input int zc);
+
+  // ---------------------------------------------------------------------------
+  // Offset banks
+  // ---------------------------------------------------------------------------
+  import "DPI-C" function void sk_model_ofs_clear();
+  import "DPI-C" function void sk_model_ofs_byte(input int index, input int value);
+  import "DPI-C" function int unsigned sk_model_ofs_crc();
+  import "DPI-C" function int sk_model_ofs_commit(input int bank, input int unsigned expected_crc);
+  import "DPI-C" function void sk_model_ofs_invalidate(input int bank);
+  import "DPI-C" function int sk_model_ofs_valid(input int bank);
+
+  // ---------------------------------------------------------------------------
+  // Soft buffers
+  // ---------------------------------------------------------------------------
+  import "DPI-C" function void sk_model_sb_set(input longint unsigned addr, input int offset,
+                                               input int value);
+  import "DPI-C" function int sk_model_sb_get(input longint unsigned addr, input int offset);
+  import "DPI-C" function void sk_model_sb_forget(input longint unsigned addr);
+
+  // ---------------------------------------------------------------------------
+  // Jobs
+  // ---------------------------------------------------------------------------
+  import "DPI-C" function int sk_model_job_open(
+      input int job_id, input int bg, input int zc, input int qm, input int e, input int rv,
+      input int ncb, input int filler, input int crc_type, input int llr_scale,
+      input longint unsigned sb_addr, input int new_data, input int et_enable,
+      input int min_iter, input int max_iter, input int ofs_bank,
+      input longint unsigned deadline);
+  import "DPI-C" function void sk_model_job_llr(input int h, input int index, input int value);
+  import "DPI-C" function void sk_model_job_packet(input int h, input int outcome);
+  import "DPI-C" function void sk_model_job_inject(input int h, input int read_error,
+                                                   input int write_error);
+  import "DPI-C" function int sk_model_job_prepare(input int h);
+  import "DPI-C" function int sk_model_job_finish(input int h, input longint unsigned tau,
+                                                  input int iter_limit);
+  import "DPI-C" function void sk_model_job_close(input int h);
+
+  import "DPI-C" function int sk_model_job_valid(input int h);
+  import "DPI-C" function int sk_model_job_status(input int h);
+  import "DPI-C" function int sk_model_job_iters(input int h);
+  import "DPI-C" function int sk_model_job_cap(input int h);
+  import "DPI-C" function int sk_model_job_rows(input int h);
+  import "DPI-C" function int sk_model_job_kprime(input int h);
+  import "DPI-C" function int sk_model_job_cycles(input int h);
+  import "DPI-C" function int sk_model_job_decoded(input int h);
+  import "DPI-C" function int sk_model_job_et_iter(input int h);
+  import "DPI-C" function int sk_model_job_out_beats(input int h);
+  import "DPI-C" function longint unsigned sk_model_job_out_beat(input int h, input int beat);
+
+  import "DPI-C" function int sk_model_job_writes(input int h);
+  import "DPI-C" function int sk_model_job_writes_upto(input int h, input int iters);
+  import "DPI-C" function int sk_model_job_write_iter(input int h, input int n);
+  import "DPI-C" function int sk_model_job_write_row(input int h, input int n);
+  import "DPI-C" function int sk_model_job_write_col(input int h, input int n);
+  import "DPI-C" function int sk_model_job_write_cycle(input int h, input int n);
+  import "DPI-C" function int sk_model_job_write_lane(input int h, input int n, input int lane);
+
+  import "DPI-C" function int sk_model_job_sb_mode(input int h);
+  import "DPI-C" function int sk_model_job_sb_bytes(input int h);
+  import "DPI-C" function int sk_model_job_sb_byte(input int h, input int index);
+
+  // ---------------------------------------------------------------------------
+  // Codes shared with the model
+  // ---------------------------------------------------------------------------
+  localparam int PKT_OK = 0;
+  localparam int PKT_NONE = 1;
+  localparam int PKT_LENGTH = 2;
+
+  localparam int WERR_NONE = 0;
+  localparam int WERR_DATA = 1;
+  localparam int WERR_HEADER = 2;
+
+  localparam int SB_UNTOUCHED = 0;
+  localparam int SB_WRITTEN = 1;
+  localparam int SB_FLUSHED = 2;
+
+endpackage

@@ -1,0 +1,1171 @@
+// =============================================================================
+// tb_pkg.sv : top-level testbench models, monitors and scoreboard
+// =============================================================================
+package sk_tb_pkg;
+
+  import sk_pkg::*;
+  import sk_model_dpi::*;
+
+  // ===========================================================================
+  // Reporting
+  // ===========================================================================
+  int unsigned error_count = 0;
+  int unsigned check_count = 0;
+  int unsigned error_print_limit = 40;
+
+  function automatic void tb_error(string text);
+    error_count++;
+    if (error_count <= error_print_limit) $display("[%0t] ERROR: %s", $time, text);
+  endfunction
+
+  function automatic void tb_check(bit ok, string text);
+    check_count++;
+    if (!ok) tb_error(text);
+  endfunction
+
+  function automatic void tb_note(string text);
+    $display("[%0t] %s", $time, text);
+  endfunction
+
+  // ===========================================================================
+  // Random numbers
+  // The testbench draws from its own generator, so one seed gives the same
+  // stimulus in every simulator.
+  // ===========================================================================
+  class tb_rng;
+    longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = seed ^ 64'h9E37_79B9_7F4A_7C15;
+      if (state == 0) state = 1;
+    endfunction
+
+    function longint unsigned next();
+      state = state ^ (state >> 12);
+      state = state ^ (state << 25);
+      state = state ^ (state >> 27);
+      return state * 64'h2545_F491_4F6C_DD1D;
+    endfunction
+
+    function int range(int lo, int hi);
+      longint unsigned span;
+      if (hi <= lo) return lo;
+      span = longint'(hi - lo + 1);
+      return lo + int'(next() % span);
+    endfunction
+
+    function bit chance(int percent);
+      return range(0, 99) < percent;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Frame timer and time history
+  // ===========================================================================
+  class tb_timer;
+    virtual sk_tb_sys_if sys;
+    longint          seg_cycle[$];
+    longint unsigned seg_value[$];
+    longint          load_req_cycle[$];
+    longint unsigned load_req_value[$];
+
+    function new(virtual sk_tb_sys_if sys);
+      this.sys = sys;
+    endfunction
+
+    // time is 0 in the first cycle after reset
+    function void restart(longint first_cycle);
+      seg_cycle.delete();
+      seg_value.delete();
+      seg_cycle.push_back(first_cycle);
+      seg_value.push_back(0);
+      load_req_cycle.delete();
+      load_req_value.delete();
+    endfunction
+
+    function longint unsigned time_at(longint c);
+      for (int i = seg_cycle.size() - 1; i >= 0; i--)
+        if (seg_cycle[i] <= c) return seg_value[i] + longint'(c - seg_cycle[i]);
+      return 0;
+    endfunction
+
+    function bit loaded_between(longint after_cycle, longint upto_cycle);
+      for (int i = 1; i < seg_cycle.size(); i++)
+        if (seg_cycle[i] > after_cycle && seg_cycle[i] <= upto_cycle) return 1;
+      return 0;
+    endfunction
+
+    // latest cycle at or before upto_cycle that shows the given time
+    function longint cycle_of(longint unsigned t, longint upto_cycle);
+      for (int i = seg_cycle.size() - 1; i >= 0; i--) begin
+        longint c;
+        if (t < seg_value[i]) continue;
+        c = seg_cycle[i] + longint'(t - seg_value[i]);
+        if (c <= upto_cycle && (i == seg_cycle.size() - 1 || c < seg_cycle[i+1])) return c;
+      end
+      return -1;
+    endfunction
+
+    function void request_load(longint at_cycle, longint unsigned value);
+      load_req_cycle.push_back(at_cycle);
+      load_req_value.push_back(value);
+    endfunction
+
+    // drives time_load in cycle c, so time(c + 1) = value
+    task run();
+      forever begin
+        @(negedge sys.clk);
+        sys.time_load  = 1'b0;
+        sys.time_value = '0;
+        if (load_req_cycle.size() > 0 && load_req_cycle[0] <= sys.cycle && sys.rst_n) begin
+          sys.time_load  = 1'b1;
+          sys.time_value = load_req_value[0];
+          seg_cycle.push_back(sys.cycle + 1);
+          seg_value.push_back(load_req_value[0]);
+          void'(load_req_cycle.pop_front());
+          void'(load_req_value.pop_front());
+        end
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Job: descriptor, stimulus and expected outcome
+  // ===========================================================================
+  class tb_job;
+    int              job_id;
+    int              bg;
+    int              zc;
+    int              qm;
+    int              e;
+    int              rv;
+    int              ncb;
+    int              filler;
+    int              crc_type;
+    int              llr_scale;
+    longint unsigned sb_addr;
+    bit              new_data;
+    bit              et_enable;
+    int              min_iter;
+    int              max_iter;
+    int              ofs_bank;
+    longint unsigned deadline;
+
+    byte             llr[$];
+    bit              send_packet = 1;
+    int              packet_outcome = PKT_OK;
+    int              beat_delta = 0;
+    int              tid;
+    int              read_error = 0;
+    int              write_error = WERR_NONE;
+    bit              expect_record = 1;
+    string           name = "";
+
+    int              handle = -1;
+    int              ring_index;
+    int              writes_seen = 0;
+    longint          write_cycle[$];
+    bit              recorded = 0;
+    bit              sb_checked = 0;
+    int              final_status;
+
+    function new(int job_id, int bg, int zc);
+      this.job_id    = job_id;
+      this.tid       = job_id;
+      this.bg        = bg;
+      this.zc        = zc;
+      this.qm        = 2;
+      this.rv        = 0;
+      this.ncb       = (bg == 1 ? 66 : 50) * zc;
+      this.filler    = 0;
+      this.crc_type  = 0;
+      this.llr_scale = 16;
+      this.sb_addr   = 40'h10_0000;
+      this.new_data  = 1;
+      this.et_enable = 0;
+      this.min_iter  = 1;
+      this.max_iter  = 8;
+      this.ofs_bank  = 0;
+      this.deadline  = 64'hFFFF_FFFF_FFFF_FFFF;
+      this.e         = 0;
+    endfunction
+
+    function int k_full();
+      return (bg == 1 ? 22 : 10) * zc;
+    endfunction
+
+    function int beats();
+      return (e + 31) / 32;
+    endfunction
+
+    // Descriptor image, Interface Specification section 6.2
+    function logic [511:0] pack();
+      logic [511:0] raw;
+      raw = '0;
+      raw[15:0]    = job_id[15:0];
+      raw[16]      = (bg == 2);
+      raw[17]      = new_data;
+      raw[18]      = et_enable;
+      raw[21:20]   = crc_type[1:0];
+      raw[27:24]   = qm[3:0];
+      raw[29:28]   = rv[1:0];
+      raw[31]      = ofs_bank[0];
+      raw[40:32]   = zc[8:0];
+      raw[63:48]   = filler[15:0];
+      raw[79:64]   = e[15:0];
+      raw[111:96]  = ncb[15:0];
+      raw[133:128] = min_iter[5:0];
+      raw[141:136] = max_iter[5:0];
+      raw[151:144] = llr_scale[7:0];
+      raw[231:192] = sb_addr[39:0];
+      raw[319:256] = deadline;
+      return raw;
+    endfunction
+
+    // hands the job to the model and runs it up to the decode
+    function void prepare();
+      handle = sk_model_job_open(job_id, bg == 1 ? 0 : 1, zc, qm, e, rv, ncb, filler, crc_type,
+                                 llr_scale, sb_addr, new_data, et_enable, min_iter, max_iter,
+                                 ofs_bank, deadline);
+      for (int i = 0; i < e && i < llr.size(); i++) sk_model_job_llr(handle, i, int'(llr[i]));
+      sk_model_job_packet(handle, packet_outcome);
+      sk_model_job_inject(handle, read_error, write_error);
+      void'(sk_model_job_prepare(handle));
+    endfunction
+
+    function string describe();
+      return $sformatf("job %0d (%s BG%0d Zc %0d Qm %0d E %0d rv %0d Ncb %0d F %0d)", job_id,
+                       name, bg, zc, qm, e, rv, ncb, filler);
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // DRAM model behind the AXI4 manager port
+  // ===========================================================================
+  typedef struct {
+    int              id;
+    longint unsigned addr;
+    int              len;
+    longint          due;
+    int              beat;
+    bit              err;
+  } tb_txn_t;
+
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    bit              is_write;
+    int              count;
+  } tb_err_rule_t;
+
+  typedef struct {
+    longint unsigned addr;
+    int              len;
+    int              id;
+    bit              err;
+  } tb_wr_event_t;
+
+  class tb_dram;
+    virtual sk_tb_axi_if vif;
+    virtual sk_tb_sys_if sys;
+    tb_rng               rng;
+    logic [255:0]        mem[longint unsigned];
+    int                  lat_min = 60;
+    int                  lat_max = 200;
+    int                  ready_pct = 75;
+    int                  gap_pct = 10;
+    tb_txn_t             rd_q[$];
+    tb_txn_t             aw_q[$];
+    tb_txn_t             b_q[$];
+    tb_err_rule_t        rules[$];
+    int                  txn_err_id = -1;
+    bit                  txn_err_write;
+    int                  txn_err_nth;
+    int                  rd_count[16];
+    int                  wr_count[16];
+    tb_wr_event_t        events[$];
+    int                  r_sel = -1;
+    int                  b_sel = -1;
+    int                  reads_accepted = 0;
+    int                  writes_accepted = 0;
+
+    function new(virtual sk_tb_axi_if vif, virtual sk_tb_sys_if sys, tb_rng rng);
+      this.vif = vif;
+      this.sys = sys;
+      this.rng = rng;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Backdoor access
+    // -------------------------------------------------------------------------
+    function logic [255:0] read_beat(longint unsigned addr);
+      longint unsigned key = addr >> 5;
+      return mem.exists(key) ? mem[key] : '0;
+    endfunction
+
+    function void write_byte(longint unsigned addr, byte value);
+      logic [255:0] beat = read_beat(addr);
+      beat[8*(addr%32)+:8] = value;
+      mem[addr >> 5] = beat;
+    endfunction
+
+    function byte read_byte(longint unsigned addr);
+      logic [255:0] beat = read_beat(addr);
+      return beat[8*(addr%32)+:8];
+    endfunction
+
+    function void write_bytes(longint unsigned addr, logic [511:0] raw, int count);
+      for (int i = 0; i < count; i++) write_byte(addr + i, raw[8*i+:8]);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Error injection
+    // -------------------------------------------------------------------------
+    function void error_at(longint unsigned lo, longint unsigned hi, bit is_write, int count);
+      tb_err_rule_t r;
+      r.lo = lo;
+      r.hi = hi;
+      r.is_write = is_write;
+      r.count = count;
+      rules.push_back(r);
+    endfunction
+
+    function void error_on_txn(int id, bit is_write, int nth);
+      txn_err_id = id;
+      txn_err_write = is_write;
+      txn_err_nth = nth;
+    endfunction
+
+    function bit hit_rule(longint unsigned lo, longint unsigned hi, bit is_write);
+      foreach (rules[i]) begin
+        if (rules[i].count > 0 && rules[i].is_write == is_write && lo <= rules[i].hi &&
+            hi >= rules[i].lo) begin
+          rules[i].count--;
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // in-flight state is dropped, memory contents stay
+    function void reset();
+      rd_q.delete();
+      aw_q.delete();
+      b_q.delete();
+      r_sel = -1;
+      b_sel = -1;
+      for (int i = 0; i < 16; i++) begin
+        rd_count[i] = 0;
+        wr_count[i] = 0;
+      end
+    endfunction
+
+    function int latency();
+      return rng.range(lat_min, lat_max);
+    endfunction
+
+    function void check_addr(string channel, int id, longint unsigned addr, int len,
+                             logic [2:0] size, logic [1:0] burst, logic [3:0] cache,
+                             logic [2:0] prot);
+      tb_check(size == AXI_SIZE_32B, $sformatf("%s size %0d", channel, size));
+      tb_check(burst == AXI_BURST_INCR, $sformatf("%s burst %0d", channel, burst));
+      tb_check(cache == 4'b0011 && prot == 3'b000, $sformatf("%s cache/prot %h/%h", channel, cache,
+                                                             prot));
+      tb_check(addr[4:0] == 0, $sformatf("%s address %h not beat aligned", channel, addr));
+      tb_check(len < 16, $sformatf("%s length %0d beats", channel, len + 1));
+      tb_check((addr % 4096) + 32 * (len + 1) <= 4096,
+               $sformatf("%s burst at %h crosses 4 KiB", channel, addr));
+      tb_check(id < 4, $sformatf("%s id %0d unused by the block", channel, id));
+    endfunction
+
+    // oldest transaction of its ID whose latency has passed
+    function int pick(ref tb_txn_t q[$]);
+      int candidates[$];
+      bit seen[16];
+      for (int i = 0; i < 16; i++) seen[i] = 0;
+      foreach (q[i]) begin
+        if (!seen[q[i].id]) begin
+          seen[q[i].id] = 1;
+          if (q[i].due <= sys.cycle) candidates.push_back(i);
+        end
+      end
+      if (candidates.size() == 0) return -1;
+      return candidates[rng.range(0, candidates.size() - 1)];
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Channel engine: sample at the rising edge, drive at the falling edge
+    // -------------------------------------------------------------------------
+    task run();
+      vif.awready = 0;
+      vif.wready  = 0;
+      vif.bvalid  = 0;
+      vif.bid     = 0;
+      vif.bresp   = 0;
+      vif.arready = 0;
+      vif.rvalid  = 0;
+      vif.rid     = 0;
+      vif.rdata   = '0;
+      vif.rresp   = 0;
+      vif.rlast   = 0;
+      forever begin
+        @(posedge vif.clk);
+        if (sys.rst_n) sample();
+        @(negedge vif.clk);
+        drive();
+      end
+    endtask
+
+    function void sample();
+      if (vif.arvalid && vif.arready) begin
+        tb_txn_t t;
+        check_addr("AR", vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst, vif.arcache,
+                   vif.arprot);
+        t.id = vif.arid;
+        t.addr = vif.araddr;
+        t.len = vif.arlen;
+        t.due = sys.cycle + latency();
+        t.beat = 0;
+        rd_count[t.id]++;
+        t.err = (txn_err_id == t.id && !txn_err_write && txn_err_nth == rd_count[t.id]);
+        rd_q.push_back(t);
+        reads_accepted++;
+      end
+      if (vif.awvalid && vif.awready) begin
+        tb_txn_t t;
+        check_addr("AW", vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst, vif.awcache,
+                   vif.awprot);
+        t.id = vif.awid;
+        t.addr = vif.awaddr;
+        t.len = vif.awlen;
+        t.beat = 0;
+        wr_count[t.id]++;
+        t.err = (txn_err_id == t.id && txn_err_write && txn_err_nth == wr_count[t.id]);
+        aw_q.push_back(t);
+        writes_accepted++;
+      end
+      if (vif.wvalid && vif.wready) begin
+        if (aw_q.size() == 0) begin
+          tb_error("W beat without a write address");
+        end else begin
+          longint unsigned a = aw_q[0].addr + 32 * aw_q[0].beat;
+          tb_check(vif.wstrb == '1, $sformatf("W strobes %h at %h", vif.wstrb, a));
+          tb_check(vif.wlast == (aw_q[0].beat == aw_q[0].len),
+                   $sformatf("WLAST %0b on beat %0d of %0d at %h", vif.wlast, aw_q[0].beat,
+                             aw_q[0].len + 1, a));
+          if (hit_rule(a, a + 31, 1)) aw_q[0].err = 1;
+          if (!aw_q[0].err) mem[a >> 5] = vif.wdata;
+          aw_q[0].beat++;
+          if (aw_q[0].beat > aw_q[0].len) begin
+            tb_txn_t t = aw_q.pop_front();
+            t.due = sys.cycle + latency();
+            b_q.push_back(t);
+          end
+        end
+      end
+      if (vif.rvalid && vif.rready) begin
+        rd_q[r_sel].beat++;
+        if (rd_q[r_sel].beat > rd_q[r_sel].len) rd_q.delete(r_sel);
+        r_sel = -1;
+      end
+      if (vif.bvalid && vif.bready) begin
+        tb_wr_event_t ev;
+        ev.addr = b_q[b_sel].addr;
+        ev.len = b_q[b_sel].len;
+        ev.id = b_q[b_sel].id;
+        ev.err = b_q[b_sel].err;
+        events.push_back(ev);
+        b_q.delete(b_sel);
+        b_sel = -1;
+      end
+    endfunction
+
+    function void drive();
+      if (!sys.rst_n) begin
+        vif.arready = 0;
+        vif.awready = 0;
+        vif.wready  = 0;
+        vif.rvalid  = 0;
+        vif.bvalid  = 0;
+        return;
+      end
+      vif.arready = rng.chance(ready_pct);
+      vif.awready = rng.chance(ready_pct);
+      vif.wready  = aw_q.size() > 0 && rng.chance(ready_pct);
+
+      // read data, interleaved across IDs beat by beat
+      if (r_sel < 0 && !rng.chance(gap_pct)) r_sel = pick(rd_q);
+      if (r_sel >= 0) begin
+        longint unsigned a = rd_q[r_sel].addr + 32 * rd_q[r_sel].beat;
+        bit err = rd_q[r_sel].err;
+        if (!vif.rvalid) err = err | hit_rule(a, a + 31, 0);
+        vif.rvalid = 1;
+        vif.rid    = rd_q[r_sel].id[3:0];
+        vif.rdata  = read_beat(a);
+        vif.rresp  = err ? 2'b10 : 2'b00;
+        vif.rlast  = rd_q[r_sel].beat == rd_q[r_sel].len;
+      end else begin
+        vif.rvalid = 0;
+        vif.rdata  = '0;
+        vif.rlast  = 0;
+        vif.rresp  = 0;
+      end
+
+      // write responses
+      if (b_sel < 0 && !rng.chance(gap_pct)) b_sel = pick(b_q);
+      if (b_sel >= 0) begin
+        vif.bvalid = 1;
+        vif.bid    = b_q[b_sel].id[3:0];
+        vif.bresp  = b_q[b_sel].err ? 2'b10 : 2'b00;
+      end else begin
+        vif.bvalid = 0;
+        vif.bresp  = 0;
+      end
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Demapper stream source
+  // ===========================================================================
+  class tb_packet;
+    int           tid;
+    logic [255:0] data[$];
+    bit           last[$];
+  endclass
+
+  class tb_llr_source;
+    virtual sk_tb_llr_if vif;
+    virtual sk_tb_sys_if sys;
+    tb_rng               rng;
+    tb_packet            queue[$];
+    int                  gap_pct = 20;
+    int                  sent = 0;
+    bit                  flush_req = 0;
+
+    function new(virtual sk_tb_llr_if vif, virtual sk_tb_sys_if sys, tb_rng rng);
+      this.vif = vif;
+      this.sys = sys;
+      this.rng = rng;
+    endfunction
+
+    // beats of E values, random bytes past E, TLAST moved for length errors
+    function tb_packet build(tb_job j);
+      tb_packet p = new();
+      int n = j.beats() + j.beat_delta;
+      p.tid = j.tid;
+      for (int b = 0; b < n; b++) begin
+        logic [255:0] beat;
+        for (int i = 0; i < 32; i++) begin
+          int k = 32 * b + i;
+          beat[8*i+:8] = (k < j.e && k < j.llr.size()) ? j.llr[k] : 8'(rng.range(0, 255));
+        end
+        p.data.push_back(beat);
+        p.last.push_back(b == n - 1);
+      end
+      return p;
+    endfunction
+
+    function void send(tb_job j);
+      queue.push_back(build(j));
+    endfunction
+
+    function void send_raw(tb_packet p);
+      queue.push_back(p);
+    endfunction
+
+    function void flush();
+      queue.delete();
+      flush_req = 1;
+    endfunction
+
+    task run();
+      vif.tvalid = 0;
+      vif.tdata  = '0;
+      vif.tid    = 0;
+      vif.tlast  = 0;
+      forever begin
+        tb_packet p;
+        @(negedge vif.clk);
+        flush_req = 0;
+        vif.tvalid = 0;
+        if (queue.size() == 0 || !sys.rst_n) continue;
+        p = queue[0];
+        for (int b = 0; b < p.data.size(); b++) begin
+          while (rng.chance(gap_pct)) begin
+            vif.tvalid = 0;
+            @(negedge vif.clk);
+          end
+          vif.tvalid = 1;
+          vif.tdata  = p.data[b];
+          vif.tid    = p.tid[15:0];
+          vif.tlast  = p.last[b];
+          do @(posedge vif.clk); while (!(vif.tready && sys.rst_n) && !flush_req);
+          @(negedge vif.clk);
+          vif.tvalid = 0;
+          if (flush_req) break;
+        end
+        if (!flush_req && queue.size() > 0) begin
+          void'(queue.pop_front());
+          sent++;
+        end
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Output stream sink
+  // ===========================================================================
+  class tb_out_packet;
+    int              job_id;
+    longint unsigned data[$];
+    int              status;
+  endclass
+
+  class tb_hd_sink;
+    virtual sk_tb_hd_if  vif;
+    virtual sk_tb_sys_if sys;
+    tb_rng               rng;
+    int                  ready_pct = 70;
+    tb_out_packet        current;
+    tb_out_packet        done[$];
+
+    function new(virtual sk_tb_hd_if vif, virtual sk_tb_sys_if sys, tb_rng rng);
+      this.vif = vif;
+      this.sys = sys;
+      this.rng = rng;
+    endfunction
+
+    function void flush();
+      current = null;
+    endfunction
+
+    task run();
+      vif.tready = 0;
+      forever begin
+        @(posedge vif.clk);
+        if (sys.rst_n && vif.tvalid && vif.tready) begin
+          if (current == null) begin
+            current = new();
+            current.job_id = vif.tuser[15:0];
+          end
+          tb_check(vif.tuser[15:0] == current.job_id[15:0],
+                   $sformatf("output TUSER job id %0d within packet of job %0d", vif.tuser[15:0],
+                             current.job_id));
+          current.data.push_back(vif.tdata);
+          if (vif.tlast) begin
+            current.status = vif.tuser[31:16];
+            done.push_back(current);
+            current = null;
+          end else begin
+            tb_check(vif.tuser[31:16] == 0, "output TUSER status nonzero before TLAST");
+          end
+        end
+        @(negedge vif.clk);
+        vif.tready = sys.rst_n && rng.chance(ready_pct);
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Scoreboard
+  // ===========================================================================
+  class tb_scoreboard;
+    virtual sk_tb_sys_if sys;
+    tb_timer             timer;
+    tb_dram              dram;
+    tb_job               pending[$];
+    tb_job               finished[$];
+    tb_job               awaiting_packet[$];
+    tb_job               decode_job;
+    tb_out_packet        packets[$];
+    int                  records = 0;
+    int                  app_writes = 0;
+    int                  stray_writes = 0;
+    bit                  check_write_cycles = 1;
+
+    function new(virtual sk_tb_sys_if sys, tb_timer timer, tb_dram dram);
+      this.sys = sys;
+      this.timer = timer;
+      this.dram = dram;
+    endfunction
+
+    function void add(tb_job j);
+      pending.push_back(j);
+    endfunction
+
+    function void drop_all();
+      foreach (pending[i]) begin
+        if (pending[i].handle >= 0) sk_model_job_close(pending[i].handle);
+        sk_model_sb_forget(pending[i].sb_addr);
+      end
+      pending.delete();
+      awaiting_packet.delete();
+      packets.delete();
+      decode_job = null;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // APP writes: un-rotate and compare with the model's write of that index
+    // -------------------------------------------------------------------------
+    function void app_write(int job_id, int iter, int row, int col, int rot,
+                            logic [LANES*APP_W-1:0] data, longint cycle);
+      tb_job j = decode_job;
+      int n;
+      app_writes++;
+      if (j == null || j.job_id != job_id || j.writes_seen >= sk_model_job_writes(j.handle)) begin
+        j = null;
+        foreach (pending[i]) begin
+          if (pending[i].job_id == job_id && pending[i].writes_seen == 0 &&
+              sk_model_job_writes(pending[i].handle) > 0) begin
+            j = pending[i];
+            break;
+          end
+        end
+      end
+      if (j == null) begin
+        stray_writes++;
+        tb_error($sformatf("APP write of job %0d iteration %0d row %0d column %0d matches no job",
+                           job_id, iter, row, col));
+        return;
+      end
+      decode_job = j;
+      n = j.writes_seen;
+      j.writes_seen++;
+      j.write_cycle.push_back(cycle);
+      if (iter != sk_model_job_write_iter(j.handle, n) ||
+          row != sk_model_job_write_row(j.handle, n) ||
+          col != sk_model_job_write_col(j.handle, n)) begin
+        tb_error($sformatf("%s APP write %0d at cycle %0d: iteration/row/column %0d/%0d/%0d, expected %0d/%0d/%0d",
+                           j.describe(), n, cycle, iter, row, col,
+                           sk_model_job_write_iter(j.handle, n), sk_model_job_write_row(j.handle, n),
+                           sk_model_job_write_col(j.handle, n)));
+        return;
+      end
+      check_count++;
+      for (int i = 0; i < j.zc; i++) begin
+        int lane = (i + rot) % j.zc;
+        int seen = int'($signed(data[8*i+:8]));
+        int expected = sk_model_job_write_lane(j.handle, n, lane);
+        if (seen != expected) begin
+          tb_error($sformatf("%s APP write %0d (iteration %0d row %0d column %0d) at cycle %0d: lane %0d is %0d, expected %0d",
+                             j.describe(), n, iter, row, col, cycle, lane, seen, expected));
+          return;
+        end
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Soft-buffer write-backs, checked when the final header lands
+    // -------------------------------------------------------------------------
+    function void drain_write_events();
+      while (dram.events.size() > 0) begin
+        tb_wr_event_t ev = dram.events.pop_front();
+        if (ev.id != 2) continue;
+        foreach (pending[i]) begin
+          tb_job j = pending[i];
+          int mode;
+          if (j.sb_checked || j.handle < 0) continue;
+          mode = sk_model_job_sb_mode(j.handle);
+          if (mode == SB_UNTOUCHED) continue;
+          if (j.sb_addr < ev.addr || j.sb_addr > ev.addr + 32 * ev.len) continue;
+          if (ev.err) break;
+          check_buffer(j, mode);
+          break;
+        end
+      end
+    endfunction
+
+    function void check_buffer(tb_job j, int mode);
+      logic [255:0] hdr = dram.read_beat(j.sb_addr);
+      bit pending_bit = hdr[17];
+      int bytes = sk_model_job_sb_bytes(j.handle);
+      if (hdr[15:0] != HDR_MAGIC) return;
+      if (mode == SB_WRITTEN && pending_bit) return;
+      j.sb_checked = 1;
+      for (int i = 0; i < 32; i++) begin
+        if (hdr[8*i+:8] != 8'(sk_model_job_sb_byte(j.handle, i))) begin
+          tb_error($sformatf("%s soft-buffer header byte %0d is %h, expected %h (header %h)",
+                             j.describe(), i, hdr[8*i+:8], sk_model_job_sb_byte(j.handle, i), hdr));
+          return;
+        end
+      end
+      check_count++;
+      if (mode != SB_WRITTEN || j.write_error != WERR_NONE) return;
+      for (int i = 32; i < bytes; i++) begin
+        byte seen = dram.read_byte(j.sb_addr + i);
+        if (seen != 8'(sk_model_job_sb_byte(j.handle, i))) begin
+          tb_error($sformatf("%s soft-buffer position %0d is %0d, expected %0d", j.describe(),
+                             i - 32, seen, byte'(sk_model_job_sb_byte(j.handle, i))));
+          return;
+        end
+      end
+      check_count++;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Completion records
+    // -------------------------------------------------------------------------
+    function void record(logic [255:0] raw, int ring_entry);
+      tb_job j;
+      int status;
+      int iters, cap, rows;
+      longint unsigned t_start = raw[191:128];
+      longint unsigned t_finish = raw[255:192];
+      records++;
+      drain_write_events();
+      if (pending.size() == 0) begin
+        tb_error($sformatf("completion record for job %0d with no job outstanding", raw[15:0]));
+        return;
+      end
+      j = pending.pop_front();
+      while (!j.expect_record && pending.size() > 0) j = pending.pop_front();
+      j.recorded = 1;
+      finished.push_back(j);
+      if (raw[15:0] != j.job_id[15:0]) begin
+        tb_error($sformatf("record job id %0d, expected %s", raw[15:0], j.describe()));
+        return;
+      end
+
+      if (sk_model_job_writes(j.handle) > 0) begin
+        int limit = iteration_limit(j, t_start);
+        void'(sk_model_job_finish(j.handle, t_start, limit));
+      end else begin
+        void'(sk_model_job_finish(j.handle, t_start, 0));
+      end
+      status = sk_model_job_status(j.handle);
+      iters = sk_model_job_iters(j.handle);
+      cap = sk_model_job_cap(j.handle);
+      rows = sk_model_job_rows(j.handle);
+      if (sk_model_job_decoded(j.handle) && t_finish > j.deadline) status |= 1 << 11;
+      j.final_status = status;
+
+      tb_check(raw[31:16] == status[15:0],
+               $sformatf("%s status %h, expected %h", j.describe(), raw[31:16], status));
+      tb_check(raw[79:64] == j.ring_index[15:0],
+               $sformatf("%s ring index %0d, expected %0d", j.describe(), raw[79:64], j.ring_index));
+      tb_check(raw[56] == (j.bg == 2), $sformatf("%s record bg bit", j.describe()));
+      tb_check(raw[127:80] == 0 && raw[63:57] == 0 && raw[55:54] == 0 && raw[47:46] == 0 &&
+               raw[39:38] == 0, $sformatf("%s record reserved bits set: %h", j.describe(), raw));
+
+      case (status & 15)
+        ST_DECODED: begin
+          longint tsc = timer.cycle_of(t_start, sys.cycle);
+          tb_check(raw[37:32] == iters, $sformatf("%s iterations %0d, expected %0d", j.describe(),
+                                                   raw[37:32], iters));
+          tb_check(raw[45:40] == cap, $sformatf("%s cap %0d, expected %0d", j.describe(),
+                                                 raw[45:40], cap));
+          tb_check(raw[53:48] == rows, $sformatf("%s rows %0d, expected %0d", j.describe(),
+                                                  raw[53:48], rows));
+          tb_check(t_finish == timer.time_at(tsc + sk_model_job_cycles(j.handle)),
+                   $sformatf("%s finish time %0d, start %0d: decode took %0d cycles, expected T = %0d",
+                             j.describe(), t_finish, t_start, longint'(t_finish - t_start),
+                             sk_model_job_cycles(j.handle)));
+          tb_check(j.writes_seen == sk_model_job_writes(j.handle),
+                   $sformatf("%s %0d APP writes seen, expected %0d", j.describe(), j.writes_seen,
+                             sk_model_job_writes(j.handle)));
+          if (check_write_cycles && tsc >= 0) begin
+            for (int n = 0; n < j.write_cycle.size() && n < sk_model_job_writes(j.handle); n++) begin
+              if (j.write_cycle[n] - tsc != sk_model_job_write_cycle(j.handle, n)) begin
+                tb_error($sformatf("%s APP write %0d in cycle t_s + %0d, expected t_s + %0d",
+                                   j.describe(), n, j.write_cycle[n] - tsc,
+                                   sk_model_job_write_cycle(j.handle, n)));
+                break;
+              end
+            end
+          end
+          awaiting_packet.push_back(j);
+        end
+        ST_DEADLINE: begin
+          tb_check(raw[37:32] == 0 && raw[45:40] == cap && raw[53:48] == rows &&
+                   t_finish == t_start,
+                   $sformatf("%s DEADLINE_SKIP record fields %h, expected cap %0d rows %0d",
+                             j.describe(), raw[127:0], cap, rows));
+          tb_check(j.writes_seen == 0, $sformatf("%s skipped job wrote the APP", j.describe()));
+        end
+        ST_BANK_INVALID: begin
+          tb_check(raw[37:32] == 0 && raw[45:40] == 0 && raw[53:48] == rows &&
+                   t_finish == t_start,
+                   $sformatf("%s BANK_INVALID record fields %h, expected rows %0d", j.describe(),
+                             raw[127:0], rows));
+        end
+        default: begin
+          tb_check(raw[53:32] == 0 && t_start == 0 && t_finish == 0,
+                   $sformatf("%s record fields of an undecoded job %h", j.describe(), raw));
+        end
+      endcase
+
+      if (sk_model_job_sb_mode(j.handle) != SB_UNTOUCHED && j.write_error == WERR_NONE)
+        tb_check(j.sb_checked, $sformatf("%s soft buffer not seen written back before its record",
+                                         j.describe()));
+      match_packets();
+    endfunction
+
+    // the decode stops at a boundary that no longer fits after a time load
+    function int iteration_limit(tb_job j, longint unsigned t_start);
+      longint tsc = timer.cycle_of(t_start, sys.cycle);
+      int bgi = j.bg == 1 ? 0 : 1;
+      int rows = sk_model_job_rows(j.handle);
+      int period = sk_model_period(bgi, rows);
+      if (tsc < 0) return 0;
+      for (int k = 1; k < j.max_iter; k++) begin
+        longint boundary = tsc + sk_model_decode_time(bgi, rows, k) - 2;
+        if (!timer.loaded_between(tsc, boundary)) continue;
+        if (timer.time_at(boundary) + 2 + period > j.deadline) return k;
+      end
+      return 0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Output packets, in order of the decoded jobs
+    // -------------------------------------------------------------------------
+    function void match_packets();
+      while (awaiting_packet.size() > 0 && packets.size() > 0) begin
+        tb_job j = awaiting_packet.pop_front();
+        tb_out_packet p = packets.pop_front();
+        int beats = sk_model_job_out_beats(j.handle);
+        tb_check(p.job_id == j.job_id,
+                 $sformatf("output packet of job %0d, expected %s", p.job_id, j.describe()));
+        tb_check(p.status == j.final_status,
+                 $sformatf("%s output status %h, expected %h", j.describe(), p.status,
+                           j.final_status));
+        if (p.data.size() != beats) begin
+          tb_error($sformatf("%s output packet of %0d beats, expected %0d", j.describe(),
+                             p.data.size(), beats));
+          continue;
+        end
+        for (int b = 0; b < beats; b++) begin
+          longint unsigned expected = sk_model_job_out_beat(j.handle, b);
+          if (p.data[b] != expected) begin
+            tb_error($sformatf("%s output beat %0d is %h, expected %h", j.describe(), b,
+                               p.data[b], expected));
+            break;
+          end
+        end
+        check_count++;
+      end
+    endfunction
+
+    function void take_packets(ref tb_out_packet q[$]);
+      while (q.size() > 0) packets.push_back(q.pop_front());
+      match_packets();
+    endfunction
+
+    function int outstanding();
+      int n = 0;
+      foreach (pending[i]) if (pending[i].expect_record) n++;
+      return n;
+    endfunction
+
+    function void final_check();
+      drain_write_events();
+      tb_check(outstanding() == 0, $sformatf("%0d jobs without a completion record", outstanding()));
+      foreach (pending[i])
+        if (pending[i].expect_record) tb_note($sformatf("  no record: %s", pending[i].describe()));
+      tb_check(awaiting_packet.size() == 0,
+               $sformatf("%0d decoded jobs without an output packet", awaiting_packet.size()));
+      tb_check(packets.size() == 0, $sformatf("%0d output packets without a decoded job",
+                                              packets.size()));
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Host: APB driver, rings, offset tables and interrupt service
+  // ===========================================================================
+  class tb_host;
+    virtual sk_tb_apb_if apb;
+    virtual sk_tb_sys_if sys;
+    tb_dram              dram;
+    tb_scoreboard        sb;
+    tb_rng               rng;
+    bit                  apb_busy = 0;
+    longint unsigned     dring_base = 40'h00_0001_0000;
+    longint unsigned     cring_base = 40'h00_0002_0000;
+    int                  dring_size = 8;
+    int                  cring_size = 8;
+    int                  tail = 0;
+    int                  chead = 0;
+    bit                  service_on = 0;
+    int                  int_seen = 0;
+    logic [31:0]         int_causes = 0;
+
+    function new(virtual sk_tb_apb_if apb, virtual sk_tb_sys_if sys, tb_dram dram,
+                 tb_scoreboard sb, tb_rng rng);
+      this.apb = apb;
+      this.sys = sys;
+      this.dram = dram;
+      this.sb = sb;
+      this.rng = rng;
+    endfunction
+
+    function void idle_bus();
+      apb.psel = 0;
+      apb.penable = 0;
+      apb.pwrite = 0;
+      apb.paddr = 0;
+      apb.pwdata = 0;
+      apb.pstrb = 0;
+      apb.pprot = 0;
+      apb_busy = 0;
+    endfunction
+
+    task access(bit write, logic [11:0] addr, logic [31:0] wdata, logic [3:0] strb,
+                output logic [31:0] rdata, output bit slverr);
+      int wait_cycles = 0;
+      while (apb_busy) @(posedge apb.clk);
+      apb_busy = 1;
+      @(negedge apb.clk);
+      apb.psel = 1;
+      apb.penable = 0;
+      apb.pwrite = write;
+      apb.paddr = addr;
+      apb.pwdata = wdata;
+      apb.pstrb = write ? strb : 4'b0000;
+      apb.pprot = 3'(rng.range(0, 7));
+      @(negedge apb.clk);
+      apb.penable = 1;
+      do begin
+        @(posedge apb.clk);
+        wait_cycles++;
+      end while (!(apb.pready && sys.rst_n) && wait_cycles < 1000);
+      rdata = apb.prdata;
+      slverr = apb.pslverr;
+      @(negedge apb.clk);
+      apb.psel = 0;
+      apb.penable = 0;
+      apb_busy = 0;
+      if (wait_cycles >= 1000) tb_error($sformatf("APB access to %h never completed", addr));
+    endtask
+
+    task write(logic [11:0] addr, logic [31:0] data);
+      logic [31:0] rdata;
+      bit err;
+      access(1, addr, data, 4'hF, rdata, err);
+      tb_check(!err, $sformatf("APB write %h = %h gave PSLVERR", addr, data));
+    endtask
+
+    task read(logic [11:0] addr, output logic [31:0] data);
+      bit err;
+      access(0, addr, 0, 0, data, err);
+      tb_check(!err, $sformatf("APB read %h gave PSLVERR", addr));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Set-up
+    // -------------------------------------------------------------------------
+    task init(int nodata_timeout = 0);
+      logic [31:0] value;
+      tail = 0;
+      chead = 0;
+      read(REG_ID, value);
+      tb_check(value == ID_VALUE, $sformatf("ID register %h", value));
+      write(REG_DRING_BASE_LO, dring_base[31:0]);
+      write(REG_DRING_BASE_HI, 32'(dring_base[39:32]));
+      write(REG_DRING_SIZE, dring_size);
+      write(REG_CRING_BASE_LO, cring_base[31:0]);
+      write(REG_CRING_BASE_HI, 32'(cring_base[39:32]));
+      write(REG_CRING_SIZE, cring_size);
+      write(REG_NODATA_TIMEOUT, nodata_timeout);
+      write(REG_INT_ENABLE, 32'hF);
+      write(REG_CTRL, 32'h1);
+    endtask
+
+    // image into DRAM, load started over APB, model bank updated at the end
+    task load_offsets(int bank, byte image[], longint unsigned addr, bit corrupt_crc = 0,
+                      bit wait_done = 1);
+      int unsigned crc;
+      sk_model_ofs_clear();
+      for (int i = 0; i < image.size(); i++) begin
+        dram.write_byte(addr + i, image[i]);
+        sk_model_ofs_byte(i, int'(image[i]) & 255);
+      end
+      crc = sk_model_ofs_crc();
+      if (corrupt_crc) crc = crc ^ 32'h1;
+      write(REG_OFS_ADDR_LO, addr[31:0]);
+      write(REG_OFS_ADDR_HI, 32'(addr[39:32]));
+      write(REG_OFS_CRC, crc);
+      write(REG_OFS_CTRL, (bank << OFS_CTRL_BANK) | 1);
+      if (wait_done) begin
+        wait_offsets();
+        void'(sk_model_ofs_commit(bank, crc));
+        check_bank(bank, !corrupt_crc);
+      end
+    endtask
+
+    task wait_offsets();
+      logic [31:0] value;
+      int polls = 0;
+      do begin
+        repeat (50) @(posedge apb.clk);
+        read(REG_STATUS, value);
+        polls++;
+      end while (value[STAT_OFS_BUSY] && polls < 400);
+      tb_check(!value[STAT_OFS_BUSY], "offset load never finished");
+    endtask
+
+    task check_bank(int bank, bit valid);
+      logic [31:0] value;
+      read(REG_STATUS, value);
+      tb_check(value[STAT_BANK0_VALID + bank] == valid,
+               $sformatf("STATUS bank%0d_valid %0b, expected %0b", bank,
+                         value[STAT_BANK0_VALID + bank], valid));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Descriptors
+    // -------------------------------------------------------------------------
+    task submit(tb_job j, bit ring_doorbell = 1);
+      logic [31:0] head;
+      int polls = 0;
+      do begin
+        read(REG_DRING_HEAD, head);
+        if ((tail + 1) % dring_size == head) repeat (100) @(posedge apb.clk);
+        polls++;
+      end while ((tail + 1) % dring_size == head && polls < 2000);
+      j.ring_index = tail;
+      dram.write_bytes(dring_base + 64 * tail, j.pack(), 64);
+      if (j.handle < 0) j.prepare();
+      sb.add(j);
+      tail = (tail + 1) % dring_size;
+      if (ring_doorbell) write(REG_DRING_TAIL, tail);
+    endtask
+
+    task doorbell();
+      write(REG_DRING_TAIL, tail);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Interrupt service and completion ring
+    // -------------------------------------------------------------------------
+    task drain_completions();
+      logic [31:0] ctail;
+      read(REG_CRING_TAIL, ctail);
+      while (chead != ctail) begin
+        sb.record(dram.read_beat(cring_base + 32 * chead), chead);
+        chead = (chead + 1) % cring_size;
+        write(REG_CRING_HEAD, chead);
+      end
+    endtask
+
+    task service();
+      logic [31:0] causes;
+      service_on = 1;
+      forever begin
+        int waited = 0;
+        while (!sys.irq && waited < 3000) begin
+          @(posedge apb.clk);
+          waited++;
+        end
+        if (!sys.rst_n || !service_on) begin
+          @(posedge apb.clk);
+          continue;
+        end
+        if (sys.irq) int_seen++;
+        read(REG_INT_STATUS, causes);
+        int_causes |= causes;
+        if (causes != 0) write(REG_INT_STATUS, causes);
+        drain_completions();
+      end
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,176 @@
+// =============================================================================
+// tb_top.sv : top-level testbench of the decoder subsystem
+// =============================================================================
+module tb_top;
+
+  import sk_pkg::*;
+  import sk_model_dpi::*;
+  import sk_tb_pkg::*;
+  import sk_tb_tests::*;
+
+  // ===========================================================================
+  // Clock, reset and cycle count
+  // ===========================================================================
+  logic clk = 1'b0;
+
+  always #5 clk = ~clk;
+
+  sk_tb_sys_if sys (.clk(clk));
+  sk_tb_apb_if apb (.clk(clk));
+  sk_tb_axi_if axi (.clk(clk));
+  sk_tb_llr_if llr (.clk(clk));
+  sk_tb_hd_if  hd (.clk(clk));
+
+  initial sys.cycle = 0;
+
+  always @(posedge clk) sys.cycle <= sys.cycle + 1;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+  sk_ldpc_top dut (
+      .clk           (clk),
+      .rst_n         (sys.rst_n),
+      .apb_psel      (apb.psel),
+      .apb_penable   (apb.penable),
+      .apb_pwrite    (apb.pwrite),
+      .apb_paddr     (apb.paddr),
+      .apb_pwdata    (apb.pwdata),
+      .apb_pstrb     (apb.pstrb),
+      .apb_pprot     (apb.pprot),
+      .apb_pready    (apb.pready),
+      .apb_prdata    (apb.prdata),
+      .apb_pslverr   (apb.pslverr),
+      .m_axi_awvalid (axi.awvalid),
+      .m_axi_awready (axi.awready),
+      .m_axi_awid    (axi.awid),
+      .m_axi_awaddr  (axi.awaddr),
+      .m_axi_awlen   (axi.awlen),
+      .m_axi_awsize  (axi.awsize),
+      .m_axi_awburst (axi.awburst),
+      .m_axi_awcache (axi.awcache),
+      .m_axi_awprot  (axi.awprot),
+      .m_axi_wvalid  (axi.wvalid),
+      .m_axi_wready  (axi.wready),
+      .m_axi_wdata   (axi.wdata),
+      .m_axi_wstrb   (axi.wstrb),
+      .m_axi_wlast   (axi.wlast),
+      .m_axi_bvalid  (axi.bvalid),
+      .m_axi_bready  (axi.bready),
+      .m_axi_bid     (axi.bid),
+      .m_axi_bresp   (axi.bresp),
+      .m_axi_arvalid (axi.arvalid),
+      .m_axi_arready (axi.arready),
+      .m_axi_arid    (axi.arid),
+      .m_axi_araddr  (axi.araddr),
+      .m_axi_arlen   (axi.arlen),
+      .m_axi_arsize  (axi.arsize),
+      .m_axi_arburst (axi.arburst),
+      .m_axi_arcache (axi.arcache),
+      .m_axi_arprot  (axi.arprot),
+      .m_axi_rvalid  (axi.rvalid),
+      .m_axi_rready  (axi.rready),
+      .m_axi_rid     (axi.rid),
+      .m_axi_rdata   (axi.rdata),
+      .m_axi_rresp   (axi.rresp),
+      .m_axi_rlast   (axi.rlast),
+      .s_llr_tvalid  (llr.tvalid),
+      .s_llr_tready  (llr.tready),
+      .s_llr_tdata   (llr.tdata),
+      .s_llr_tid     (llr.tid),
+      .s_llr_tlast   (llr.tlast),
+      .time_value    (sys.time_value),
+      .time_load     (sys.time_load),
+      .m_hd_tvalid   (hd.tvalid),
+      .m_hd_tready   (hd.tready),
+      .m_hd_tdata    (hd.tdata),
+      .m_hd_tlast    (hd.tlast),
+      .m_hd_tuser    (hd.tuser),
+      .irq           (sys.irq)
+  );
+
+  // ===========================================================================
+  // Test vectors
+  // ===========================================================================
+  logic [31:0] vector_mem[VEC_WORDS];
+
+  task automatic load_vectors(tb_env env, string root);
+    for (int v = 0; v < VEC_COUNT; v++) begin
+      for (int i = 0; i < VEC_WORDS; i++) vector_mem[i] = 32'hx;
+      $readmemh($sformatf("%s/dv/tests/cases/vec_%02d.hex", root, v), vector_mem);
+      for (int i = 0; i < VEC_WORDS; i++) begin
+        if ($isunknown(vector_mem[i])) break;
+        env.vec[v].push_back(vector_mem[i]);
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // APP-write monitor on the observation points
+  // ===========================================================================
+  tb_env env;
+
+  always @(posedge clk) begin
+    if (sys.rst_n === 1'b1 && dut.mon_app_wr_valid === 1'b1 && env != null)
+      env.sb.app_write(int'(dut.mon_app_wr_job), int'(dut.mon_app_wr_iter),
+                       int'(dut.mon_app_wr_row), int'(dut.mon_app_wr_col),
+                       int'(dut.mon_app_wr_rot), dut.mon_app_wr_data, sys.cycle);
+  end
+
+  // ===========================================================================
+  // Test selection and watchdog
+  // ===========================================================================
+  initial begin
+    string           test;
+    string           root;
+    longint unsigned seed;
+    longint          max_cycles;
+
+    if (!$value$plusargs("test=%s", test)) test = "smoke_bg2";
+    if (!$value$plusargs("root=%s", root)) root = ".";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 600000;
+
+    sys.rst_n = 1'b0;
+    sys.time_load = 1'b0;
+    sys.time_value = '0;
+    apb.psel = 1'b0;
+    apb.penable = 1'b0;
+    apb.pwrite = 1'b0;
+    apb.paddr = '0;
+    apb.pwdata = '0;
+    apb.pstrb = '0;
+    apb.pprot = '0;
+
+    if (sk_model_init($sformatf("%s/rtl/gen/sk_sched_pkg.sv", root), LANES, ZC_MAX, E_MAX) != 0) begin
+      $display("model: %s", sk_model_error());
+      $display("TEST FAILED");
+      $fatal(1, "model tables not loaded");
+    end
+
+    env = new(sys, apb, axi, llr, hd, seed);
+    load_vectors(env, root);
+    $display("test %s seed %0d build LANES %0d ZC_MAX %0d E_MAX %0d", test, seed, LANES, ZC_MAX,
+             E_MAX);
+
+    fork
+      begin
+        env.start();
+        env.apply_reset(10);
+        env.run_test(test);
+      end
+      begin
+        wait (sys.cycle >= max_cycles);
+        tb_error($sformatf("watchdog: test %s still running after %0d cycles", test, max_cycles));
+      end
+    join_any
+
+    if (error_count == 0 && check_count > 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end
+    $display("TEST FAILED (%0d errors)", error_count);
+    $fatal(1, "test %s failed", test);
+  end
+
+endmodule
