@@ -73,6 +73,8 @@ module tb_dec_core;
 
   logic [7:0] case_ch[CASES][CASE_LEN];
   logic [0:0] case_cw[CASES][CASE_LEN];
+  logic [7:0] file_ch[CASE_LEN];
+  logic [0:0] file_cw[CASE_LEN];
 
   function automatic int lifting_set(input int zc);
     int odd;
@@ -676,10 +678,14 @@ module tb_dec_core;
     swap_grant         = 0;
 
     for (int id = 0; id < CASES; id++) begin
-      $readmemh({CASE_DIR, case_name[id], ".ch.hex"}, case_ch[id], 0,
-                BG_COLS[case_bg[id]] * case_zc[id] - 1);
-      $readmemh({CASE_DIR, case_name[id], ".cw.hex"}, case_cw[id], 0,
-                BG_COLS[case_bg[id]] * case_zc[id] - 1);
+      int length;
+      length = BG_COLS[case_bg[id]] * case_zc[id];
+      $readmemh({CASE_DIR, case_name[id], ".ch.hex"}, file_ch, 0, length - 1);
+      $readmemh({CASE_DIR, case_name[id], ".cw.hex"}, file_cw, 0, length - 1);
+      for (int n = 0; n < length; n++) begin
+        case_ch[id][n] = file_ch[n];
+        case_cw[id][n] = file_cw[n];
+      end
     end
 
     repeat (5) @(posedge clk);
