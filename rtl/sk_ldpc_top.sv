@@ -84,57 +84,243 @@ module sk_ldpc_top
 );
 
   // ===========================================================================
-  // APP-write observation points
+  // Unit links
   // ===========================================================================
+  sk_axi_if desc_axi (.clk(clk), .rst_n(rst_n));
+  sk_axi_if ofs_axi (.clk(clk), .rst_n(rst_n));
+  sk_axi_if soft_axi (.clk(clk), .rst_n(rst_n));
+  sk_axi_if cpl_axi (.clk(clk), .rst_n(rst_n));
+  sk_axi_if mem_axi (.clk(clk), .rst_n(rst_n));
+
+  sk_job_if      ingest_job (.clk(clk), .rst_n(rst_n));
+  sk_beat_if     ingest_beat (.clk(clk), .rst_n(rst_n));
+  sk_job_if      load_job (.clk(clk), .rst_n(rst_n));
+  sk_cbuf_if     cbuf (.clk(clk), .rst_n(rst_n));
+  sk_job_if      decode_job (.clk(clk), .rst_n(rst_n));
+  sk_app_load_if app_load (.clk(clk), .rst_n(rst_n));
+  sk_ofs_load_if ofs_load (.clk(clk), .rst_n(rst_n));
+  sk_cap_if      cap_link (.clk(clk), .rst_n(rst_n));
+  sk_hd_if       hd (.clk(clk), .rst_n(rst_n));
+  sk_job_if      output_job (.clk(clk), .rst_n(rst_n));
+  sk_job_if      done_job (.clk(clk), .rst_n(rst_n));
+
+  logic [TIME_W-1:0] time_now;
+  logic [TIME_W-1:0] time_next;
+  logic              time_loaded;
+  logic              axi_outstanding;
+  logic              pipe_busy;
+  logic [2:0]        jobs_in_flight;
+  logic              out_busy;
+
+  // APP-write observation points
   logic                    mon_app_wr_valid;
   logic [JOB_ID_W-1:0]     mon_app_wr_job;
   logic [ITER_W-1:0]       mon_app_wr_iter;
   logic [ROW_W-1:0]        mon_app_wr_row;
   logic [COL_W-1:0]        mon_app_wr_col;
   logic [ZC_W-1:0]         mon_app_wr_rot;
+  app_t [LANES-1:0]        mon_app_wr_lanes;
   logic [LANES*APP_W-1:0]  mon_app_wr_data;
+  job_t                    mon_decode_job;
 
   // ===========================================================================
-  // Units are wired in as they land
+  // Jobs between the front end's handoff and its completion writer
   // ===========================================================================
-  assign apb_pready       = rst_n;
-  assign apb_prdata       = '0;
-  assign apb_pslverr      = 1'b0;
-  assign m_axi_awvalid    = 1'b0;
-  assign m_axi_awid       = '0;
-  assign m_axi_awaddr     = '0;
-  assign m_axi_awlen      = '0;
-  assign m_axi_awsize     = AXI_SIZE_32B;
-  assign m_axi_awburst    = AXI_BURST_INCR;
-  assign m_axi_awcache    = 4'b0011;
-  assign m_axi_awprot     = 3'b000;
-  assign m_axi_wvalid     = 1'b0;
-  assign m_axi_wdata      = '0;
-  assign m_axi_wstrb      = '0;
-  assign m_axi_wlast      = 1'b0;
-  assign m_axi_bready     = 1'b0;
-  assign m_axi_arvalid    = 1'b0;
-  assign m_axi_arid       = '0;
-  assign m_axi_araddr     = '0;
-  assign m_axi_arlen      = '0;
-  assign m_axi_arsize     = AXI_SIZE_32B;
-  assign m_axi_arburst    = AXI_BURST_INCR;
-  assign m_axi_arcache    = 4'b0011;
-  assign m_axi_arprot     = 3'b000;
-  assign m_axi_rready     = 1'b0;
-  assign s_llr_tready     = 1'b0;
-  assign m_hd_tvalid      = 1'b0;
-  assign m_hd_tdata       = '0;
-  assign m_hd_tlast       = 1'b0;
-  assign m_hd_tuser       = '0;
-  assign irq              = 1'b0;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jobs_in_flight <= '0;
+    end else begin
+      case ({ingest_job.valid && ingest_job.ready, done_job.valid && done_job.ready})
+        2'b10:   jobs_in_flight <= jobs_in_flight + 3'd1;
+        2'b01:   jobs_in_flight <= jobs_in_flight - 3'd1;
+        default: jobs_in_flight <= jobs_in_flight;
+      endcase
+    end
+  end
 
-  assign mon_app_wr_valid = 1'b0;
-  assign mon_app_wr_job   = '0;
-  assign mon_app_wr_iter  = '0;
-  assign mon_app_wr_row   = '0;
-  assign mon_app_wr_col   = '0;
-  assign mon_app_wr_rot   = '0;
-  assign mon_app_wr_data  = '0;
+  assign pipe_busy = (jobs_in_flight != '0) || out_busy;
+
+  // ===========================================================================
+  // Time base and deadline scheduler
+  // ===========================================================================
+  sk_time_base u_time_base (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .time_value (time_value),
+      .time_load  (time_load),
+      .time_now   (time_now),
+      .time_next  (time_next),
+      .time_loaded(time_loaded)
+  );
+
+  sk_deadline_sched u_deadline (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .time_now (time_now),
+      .time_next(time_next),
+      .time_load(time_loaded),
+      .cap_if   (cap_link)
+  );
+
+  // ===========================================================================
+  // Job front end
+  // ===========================================================================
+  sk_front_end u_front_end (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .psel           (apb_psel),
+      .penable        (apb_penable),
+      .pwrite         (apb_pwrite),
+      .paddr          (apb_paddr),
+      .pwdata         (apb_pwdata),
+      .pstrb          (apb_pstrb),
+      .pprot          (apb_pprot),
+      .pready         (apb_pready),
+      .prdata         (apb_prdata),
+      .pslverr        (apb_pslverr),
+      .s_llr_tvalid   (s_llr_tvalid),
+      .s_llr_tready   (s_llr_tready),
+      .s_llr_tdata    (s_llr_tdata),
+      .s_llr_tid      (s_llr_tid),
+      .s_llr_tlast    (s_llr_tlast),
+      .time_now       (time_now),
+      .pipe_busy      (pipe_busy),
+      .axi_outstanding(axi_outstanding),
+      .desc_axi       (desc_axi),
+      .ofs_axi        (ofs_axi),
+      .cpl_axi        (cpl_axi),
+      .job_out        (ingest_job),
+      .beat_out       (ingest_beat),
+      .done_in        (done_job),
+      .ofs_load       (ofs_load),
+      .irq            (irq)
+  );
+
+  // ===========================================================================
+  // Rate recovery, HARQ combine and APP load
+  // ===========================================================================
+  sk_rate_recovery u_rate_recovery (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .job_in (ingest_job),
+      .beat_in(ingest_beat),
+      .job_out(load_job),
+      .cbuf   (cbuf)
+  );
+
+  sk_harq_dma u_harq_dma (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .job_in  (load_job),
+      .job_out (decode_job),
+      .cbuf    (cbuf),
+      .axi     (soft_axi),
+      .app     (app_load)
+  );
+
+  // ===========================================================================
+  // Decoder core
+  // ===========================================================================
+  sk_dec_core u_dec_core (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .job_in      (decode_job),
+      .job_out     (output_job),
+      .app_load    (app_load),
+      .ofs_load    (ofs_load),
+      .cap_link    (cap_link),
+      .hd          (hd),
+      .mon_wr_valid(mon_app_wr_valid),
+      .mon_wr_col  (mon_app_wr_col),
+      .mon_wr_rot  (mon_app_wr_rot),
+      .mon_wr_row  (mon_app_wr_row),
+      .mon_wr_iter (mon_app_wr_iter),
+      .mon_wr_data (mon_app_wr_lanes)
+  );
+
+  // ===========================================================================
+  // Termination output
+  // ===========================================================================
+  sk_out_stage u_out_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .hd         (hd),
+      .job_in     (output_job),
+      .job_out    (done_job),
+      .m_hd_tvalid(m_hd_tvalid),
+      .m_hd_tready(m_hd_tready),
+      .m_hd_tdata (m_hd_tdata),
+      .m_hd_tlast (m_hd_tlast),
+      .m_hd_tuser (m_hd_tuser),
+      .busy       (out_busy)
+  );
+
+  // ===========================================================================
+  // AXI4 manager port
+  // ===========================================================================
+  sk_axi_arbiter u_axi_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .desc_axi   (desc_axi),
+      .ofs_axi    (ofs_axi),
+      .soft_axi   (soft_axi),
+      .cpl_axi    (cpl_axi),
+      .mem_axi    (mem_axi),
+      .outstanding(axi_outstanding)
+  );
+
+  assign m_axi_awvalid     = mem_axi.awvalid;
+  assign mem_axi.awready   = m_axi_awready;
+  assign m_axi_awid        = mem_axi.awid;
+  assign m_axi_awaddr      = mem_axi.awaddr;
+  assign m_axi_awlen       = mem_axi.awlen;
+  assign m_axi_awsize      = AXI_SIZE_32B;
+  assign m_axi_awburst     = AXI_BURST_INCR;
+  assign m_axi_awcache     = 4'b0011;
+  assign m_axi_awprot      = 3'b000;
+
+  assign m_axi_wvalid      = mem_axi.wvalid;
+  assign mem_axi.wready    = m_axi_wready;
+  assign m_axi_wdata       = mem_axi.wdata;
+  assign m_axi_wstrb       = mem_axi.wstrb;
+  assign m_axi_wlast       = mem_axi.wlast;
+
+  assign mem_axi.bvalid    = m_axi_bvalid;
+  assign m_axi_bready      = mem_axi.bready;
+  assign mem_axi.bid       = m_axi_bid;
+  assign mem_axi.bresp     = m_axi_bresp;
+
+  assign m_axi_arvalid     = mem_axi.arvalid;
+  assign mem_axi.arready   = m_axi_arready;
+  assign m_axi_arid        = mem_axi.arid;
+  assign m_axi_araddr      = mem_axi.araddr;
+  assign m_axi_arlen       = mem_axi.arlen;
+  assign m_axi_arsize      = AXI_SIZE_32B;
+  assign m_axi_arburst     = AXI_BURST_INCR;
+  assign m_axi_arcache     = 4'b0011;
+  assign m_axi_arprot      = 3'b000;
+
+  assign mem_axi.rvalid    = m_axi_rvalid;
+  assign m_axi_rready      = mem_axi.rready;
+  assign mem_axi.rid       = m_axi_rid;
+  assign mem_axi.rdata     = m_axi_rdata;
+  assign mem_axi.rresp     = m_axi_rresp;
+  assign mem_axi.rlast     = m_axi_rlast;
+
+  // ===========================================================================
+  // APP-write observation points
+  // ===========================================================================
+
+  // the job accepted last by the decoder is the one whose writes follow
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mon_decode_job <= '0;
+    end else if (decode_job.valid && decode_job.ready) begin
+      mon_decode_job <= decode_job.job;
+    end
+  end
+
+  assign mon_app_wr_job  = mon_decode_job.desc.job_id;
+  assign mon_app_wr_data = mon_app_wr_lanes;
 
 endmodule
