@@ -493,6 +493,10 @@ int sk_model_zc_set(int zc)
 }
 
 int sk_model_shift(int bg, int set, int edge) { return graph[bg].shift[set][edge]; }
+int sk_model_row_order(int bg, int index) { return graph[bg].order[index]; }
+int sk_model_row_deg(int bg, int row) { return graph[bg].deg[row]; }
+int sk_model_read_edge(int bg, int row, int position) { return graph[bg].read_edge[row][position]; }
+int sk_model_graph_rows(int bg) { return graph[bg].rows; }
 int sk_model_graph_edges(int bg) { return graph[bg].edges; }
 int sk_model_edge_row(int bg, int edge) { return graph[bg].edge_row[edge]; }
 int sk_model_edge_col(int bg, int edge) { return graph[bg].edge_col[edge]; }

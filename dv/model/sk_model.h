@@ -62,6 +62,10 @@ int  sk_model_timing_check(int bg, int rows, int iters);
 int  sk_model_zc_set(int zc);
 int  sk_model_shift(int bg, int set, int edge);
 int  sk_model_graph_edges(int bg);
+int  sk_model_graph_rows(int bg);
+int  sk_model_row_order(int bg, int index);
+int  sk_model_row_deg(int bg, int row);
+int  sk_model_read_edge(int bg, int row, int position);
 int  sk_model_edge_row(int bg, int edge);
 int  sk_model_edge_col(int bg, int edge);
 
