@@ -27,6 +27,7 @@ TOP_FOUND := $(shell grep -rlE --include='*.sv' '^\s*module\s+$(TOP)\b' rtl)
 
 include tools/flow.mk
 -include dv/checks.mk
+-include dv/top/top.mk
 
 .PHONY: all lint lint-verilator lint-slang test test-verilator elab model synth pnr \
 	coverage formal mutants clean FORCE
@@ -120,10 +121,11 @@ define summarize
 	[[ $$failed == 0 ]]
 endef
 
-test: $(TEST_RESULTS) $(CHECK_RESULTS)
+test: $(TEST_RESULTS) $(CHECK_RESULTS) $(TOP_RESULTS)
 	@[[ -n "$(UNITS)$(CHECKS)" ]] || { echo "test: no tests found"; exit 1; }
 	@command -v $(SIM_TOOL) > /dev/null || { echo "test: the simulator is not installed"; exit 1; }
-	$(call summarize,$(addprefix $(BUILD_DIR)/test/,$(UNITS)) $(addprefix $(BUILD_DIR)/check/,$(CHECKS)),test)
+	$(call summarize,$(addprefix $(BUILD_DIR)/test/,$(UNITS)) $(addprefix $(BUILD_DIR)/check/,$(CHECKS)) \
+	  $(addprefix $(BUILD_DIR)/top/,$(TOP_RUN_LINES)),test)
 
 # The same testbenches built by Verilator, one build per unit
 $(BUILD_DIR)/vtest/%/obj/tb: FORCE

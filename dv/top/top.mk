@@ -1,0 +1,18 @@
+# =============================================================================
+# dv/top/top.mk : top-level test runs for make test
+# =============================================================================
+# dv/top/tests.txt holds one run a line: test name, seed and, optionally, the
+# word product to run it on the 384-lane build.
+TOP_RUN_LINES := $(shell sed -e 's/\#.*//' dv/top/tests.txt 2> /dev/null \
+	| awk 'NF {print $$1 "-" $$2 ($$3 == "product" ? "-product" : "")}')
+TOP_RESULTS   := $(foreach run,$(TOP_RUN_LINES),$(BUILD_DIR)/top/$(run)/result)
+
+top_words   = $(subst -, ,$(1))
+top_sources = -f dv/top/$(if $(filter product,$(call top_words,$(1))),files_product.f,files.f) \
+	dv/model/sk_model.c +test=$(word 1,$(call top_words,$(1)))
+
+$(BUILD_DIR)/top/%/result: FORCE
+	@mkdir -p $(@D)
+	@$(call sim_run,tb_top,$(word 2,$(call top_words,$*)),$(call top_sources,$*),sk_ldpc_top) \
+	  > $(@D)/sim.log 2>&1; echo $$? > $(@D)/exit
+	@$(call verdict,$(@D)/sim.log,$(@D)/exit,$(LOG_FAIL_PATTERN)) > $@
