@@ -18,12 +18,12 @@ module sk_dec_core
     sk_hd_if.decoder     hd,
 
     // APP write monitor
-    output logic                    mon_wr_valid,
-    output logic [       COL_W-1:0] mon_wr_col,
-    output logic [        ZC_W-1:0] mon_wr_rot,
-    output logic [       ROW_W-1:0] mon_wr_row,
-    output logic [      ITER_W-1:0] mon_wr_iter,
-    output app_t [       LANES-1:0] mon_wr_data
+    output logic              mon_wr_valid,
+    output logic [ COL_W-1:0] mon_wr_col,
+    output logic [  ZC_W-1:0] mon_wr_rot,
+    output logic [ ROW_W-1:0] mon_wr_row,
+    output logic [ITER_W-1:0] mon_wr_iter,
+    output app_t [ LANES-1:0] mon_wr_data
 );
 
   localparam int SEQ_W = 6;
@@ -32,85 +32,85 @@ module sk_dec_core
   // ===========================================================================
   // Nets
   // ===========================================================================
-  logic              sched_start;
-  logic              sched_stop;
-  logic              job_bg;
-  logic [SET_W-1:0]  job_set;
-  logic [ZC_W-1:0]   job_zc;
-  logic [ROW_W-1:0]  job_rows;
-  logic [ITER_W-1:0] job_cap;
-  logic [REL_W-1:0]  job_period;
-  logic              sched_busy;
+  logic                   sched_start;
+  logic                   sched_stop;
+  logic                   job_bg;
+  logic      [ SET_W-1:0] job_set;
+  logic      [  ZC_W-1:0] job_zc;
+  logic      [ ROW_W-1:0] job_rows;
+  logic      [ITER_W-1:0] job_cap;
+  logic      [ REL_W-1:0] job_period;
+  logic                   sched_busy;
 
-  logic              dec_acquire;
-  logic              dec_release;
-  logic              dec_bank;
-  logic [1:0]        ofs_valid;
-  logic [1:0]        ofs_pending;
-  logic              lock_valid;
-  logic              lock_bank;
+  logic                   dec_acquire;
+  logic                   dec_release;
+  logic                   dec_bank;
+  logic      [       1:0] ofs_valid;
+  logic      [       1:0] ofs_pending;
+  logic                   lock_valid;
+  logic                   lock_bank;
 
-  logic              app_rd_en;
-  logic [COL_W-1:0]  app_rd_col;
-  app_t [LANES-1:0]  app_rd_data;
-  logic              rot_valid;
-  logic [ZC_W-1:0]   rot_shift;
-  app_t [LANES-1:0]  rot_data;
+  logic                   app_rd_en;
+  logic      [ COL_W-1:0] app_rd_col;
+  app_t      [ LANES-1:0] app_rd_data;
+  logic                   rot_valid;
+  logic      [  ZC_W-1:0] rot_shift;
+  app_t      [ LANES-1:0] rot_data;
 
-  logic              rd_valid;
-  logic              rd_first;
-  logic              rd_last;
-  logic [IDX_W-1:0]  rd_pos;
-  logic [SEQ_W-1:0]  rd_seq;
-  logic              rd_first_iter;
+  logic                   rd_valid;
+  logic                   rd_first;
+  logic                   rd_last;
+  logic      [ IDX_W-1:0] rd_pos;
+  logic      [ SEQ_W-1:0] rd_seq;
+  logic                   rd_first_iter;
 
-  logic              c2v_rd_en;
-  logic [ROW_W-1:0]  c2v_rd_row;
-  c2v_word_t [LANES-1:0] c2v_rd_word;
-  logic              cnu_c2v_wr_valid;
-  c2v_word_t [LANES-1:0] cnu_c2v_wr_word;
-  logic              c2v_wr_en;
-  logic [ROW_W-1:0]  c2v_wr_row;
+  logic                   c2v_rd_en;
+  logic      [ ROW_W-1:0] c2v_rd_row;
+  c2v_word_t [ LANES-1:0] c2v_rd_word;
+  logic                   cnu_c2v_wr_valid;
+  c2v_word_t [ LANES-1:0] cnu_c2v_wr_word;
+  logic                   c2v_wr_en;
+  logic      [ ROW_W-1:0] c2v_wr_row;
 
-  logic [EDGE_W-1:0] side_rd_edge;
-  ofs_t              side_rd_ofs;
-  logic              side_wr_en;
-  logic [EDGE_W-1:0] side_wr_edge;
-  ofs_t              side_wr_ofs;
+  logic      [EDGE_W-1:0] side_rd_edge;
+  ofs_t                   side_rd_ofs;
+  logic                   side_wr_en;
+  logic      [EDGE_W-1:0] side_wr_edge;
+  ofs_t                   side_wr_ofs;
 
-  logic              ofs_rd_en;
-  logic [ITER_W-1:0] ofs_rd_iter;
-  logic [EDGE_W-1:0] ofs_rd_edge;
-  ofs_t              ofs_rd_data;
+  logic                   ofs_rd_en;
+  logic      [ITER_W-1:0] ofs_rd_iter;
+  logic      [EDGE_W-1:0] ofs_rd_edge;
+  ofs_t                   ofs_rd_data;
 
-  logic              wr_valid;
-  logic              wr_first;
-  logic              wr_last;
-  logic [IDX_W-1:0]  wr_pos;
-  logic [SEQ_W-1:0]  wr_seq;
-  ofs_t              wr_ofs;
+  logic                   wr_valid;
+  logic                   wr_first;
+  logic                   wr_last;
+  logic      [ IDX_W-1:0] wr_pos;
+  logic      [ SEQ_W-1:0] wr_seq;
+  ofs_t                   wr_ofs;
 
-  logic              commit_valid;
-  logic [COL_W-1:0]  commit_col;
-  logic [ZC_W-1:0]   commit_shift;
-  logic [ROW_W-1:0]  commit_row;
-  logic [ITER_W-1:0] commit_iter;
+  logic                   commit_valid;
+  logic      [ COL_W-1:0] commit_col;
+  logic      [  ZC_W-1:0] commit_shift;
+  logic      [ ROW_W-1:0] commit_row;
+  logic      [ITER_W-1:0] commit_iter;
 
   // The write valid and the flip flag of the check nodes repeat what the
   // schedule already knows, and only the bound checker reads them.
   // verilator lint_off UNUSEDSIGNAL
-  logic              app_valid;
-  logic              app_sign_flip_any;
-  logic              rot_valid_out;
+  logic                   app_valid;
+  logic                   app_sign_flip_any;
+  logic                   rot_valid_out;
   // verilator lint_on UNUSEDSIGNAL
-  app_t [LANES-1:0]  app_new;
-  logic              row_done;
-  logic              row_parity_ok;
-  logic              row_no_flip;
+  app_t      [ LANES-1:0] app_new;
+  logic                   row_done;
+  logic                   row_parity_ok;
+  logic                   row_no_flip;
 
-  logic              hd_wr_valid;
-  logic [COL_W-1:0]  hd_wr_col;
-  logic [LANES-1:0]  hd_wr_bits;
+  logic                   hd_wr_valid;
+  logic      [ COL_W-1:0] hd_wr_col;
+  logic      [ LANES-1:0] hd_wr_bits;
 
   // ===========================================================================
   // Control
@@ -304,7 +304,7 @@ module sk_dec_core
 
   logic             hd_in_valid;
   logic [LANES-1:0] hd_in_bits;
-  logic [COL_W-1:0] hd_col [HD_DELAY];
+  logic [COL_W-1:0] hd_col      [HD_DELAY];
 
   assign hd_in_valid = commit_valid && (commit_col < sk_sched_pkg::KB[job_bg]);
 
@@ -341,10 +341,10 @@ module sk_dec_core
   // Monitor
   // ===========================================================================
   assign mon_wr_valid = commit_valid;
-  assign mon_wr_col   = commit_col;
-  assign mon_wr_rot   = commit_shift;
-  assign mon_wr_row   = commit_row;
-  assign mon_wr_iter  = commit_iter;
-  assign mon_wr_data  = app_new;
+  assign mon_wr_col = commit_col;
+  assign mon_wr_rot = commit_shift;
+  assign mon_wr_row = commit_row;
+  assign mon_wr_iter = commit_iter;
+  assign mon_wr_data = app_new;
 
 endmodule

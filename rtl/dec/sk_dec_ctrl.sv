@@ -17,10 +17,10 @@ module sk_dec_ctrl
     sk_cap_if.decoder cap_link,
 
     // hard-decision buffers
-    sk_hd_if.decoder  hd,
-    input logic             hd_wr_valid,
-    input logic [COL_W-1:0] hd_wr_col,
-    input logic [LANES-1:0] hd_wr_bits,
+          sk_hd_if.decoder             hd,
+    input logic                        hd_wr_valid,
+    input logic            [COL_W-1:0] hd_wr_col,
+    input logic            [LANES-1:0] hd_wr_bits,
 
     // APP bank ownership
     output logic dec_acquire,
@@ -34,27 +34,27 @@ module sk_dec_ctrl
     output logic       lock_bank,
 
     // layer scheduler
-    output logic                 sched_start,
-    output logic                 sched_stop,
-    output logic                 job_bg,
-    output logic [    SET_W-1:0] job_set,
-    output logic [     ZC_W-1:0] job_zc,
-    output logic [    ROW_W-1:0] job_rows,
-    output logic [   ITER_W-1:0] job_cap,
-    output logic [  REL_W-1:0] job_period,
-    input  logic                sched_busy,
+    output logic              sched_start,
+    output logic              sched_stop,
+    output logic              job_bg,
+    output logic [ SET_W-1:0] job_set,
+    output logic [  ZC_W-1:0] job_zc,
+    output logic [ ROW_W-1:0] job_rows,
+    output logic [ITER_W-1:0] job_cap,
+    output logic [ REL_W-1:0] job_period,
+    input  logic              sched_busy,
 
     // row flags
-    input logic              row_done,
-    input logic              row_parity_ok,
-    input logic              row_no_flip
+    input logic row_done,
+    input logic row_parity_ok,
+    input logic row_no_flip
 );
   import sk_sched_pkg::*;
 
   // Cycles after the finish cycle for the last hard decisions to land; the
   // scheduler may need longer to close a row it had started
   localparam int DRAIN_CYCLES = 4;
-  localparam int DRAIN_W      = $clog2(DRAIN_CYCLES + 1);
+  localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -71,32 +71,32 @@ module sk_dec_ctrl
   // ===========================================================================
   // Job intake
   // ===========================================================================
-  logic       take;
-  logic       pass;
-  logic       drop;
-  logic       holds_bank;
-  logic       bank_wait;
-  logic       bank_bad;
-  logic       hd_any;
-  logic       hd_pick;
-  logic       start;
-  logic       skip;
-  logic       finish;
+  logic   take;
+  logic   pass;
+  logic   drop;
+  logic   holds_bank;
+  logic   bank_wait;
+  logic   bank_bad;
+  logic   hd_any;
+  logic   hd_pick;
+  logic   start;
+  logic   skip;
+  logic   finish;
 
-  assign take       = (state == S_IDLE) && job_in.valid;
+  assign take = (state == S_IDLE) && job_in.valid;
   assign job_in.ready = rst_n && (state == S_IDLE);
 
-  assign pass       = (job.status.code != ST_DECODED);
+  assign pass = (job.status.code != ST_DECODED);
   assign holds_bank = (job.status.code == ST_DEADLINE) || (job.status.code == ST_BANK_INVALID);
-  assign bank_wait  = ofs_pending[job.desc.ofs_bank];
-  assign bank_bad   = !ofs_valid[job.desc.ofs_bank];
-  assign hd_any     = |hd.free;
-  assign hd_pick    = !hd.free[0];
+  assign bank_wait = ofs_pending[job.desc.ofs_bank];
+  assign bank_bad = !ofs_valid[job.desc.ofs_bank];
+  assign hd_any = |hd.free;
+  assign hd_pick = !hd.free[0];
 
   assign start = (state == S_CHECK) && !pass && !bank_wait && !bank_bad && hd_any;
 
   // a job that is not decoded gives its loaded bank back without a decode
-  assign drop  = (state == S_CHECK) && ((pass && holds_bank) || (!pass && !bank_wait && bank_bad));
+  assign drop = (state == S_CHECK) && ((pass && holds_bank) || (!pass && !bank_wait && bank_bad));
 
   // ===========================================================================
   // Decode timing
@@ -104,18 +104,18 @@ module sk_dec_ctrl
   logic [  REL_W-1:0] rel;
   logic [  REL_W-1:0] period;
   logic [  REL_W-1:0] iter_end;
-  logic [   ITER_W-1:0] iter;
-  logic [   ITER_W-1:0] iter_cap;
-  logic                 cap_known;
-  logic                 acc_ok;
-  logic                 iter_pass;
-  logic                 proceed;
-  logic                 boundary;
-  logic                 decide;
-  logic                 et_stop;
-  logic                 stop_now;
-  logic                 stopping;
-  logic [  DRAIN_W-1:0] drain;
+  logic [ ITER_W-1:0] iter;
+  logic [ ITER_W-1:0] iter_cap;
+  logic               cap_known;
+  logic               acc_ok;
+  logic               iter_pass;
+  logic               proceed;
+  logic               boundary;
+  logic               decide;
+  logic               et_stop;
+  logic               stop_now;
+  logic               stopping;
+  logic [DRAIN_W-1:0] drain;
 
   always_ff @(posedge clk) begin
     if (state == S_CHECK) begin
@@ -124,22 +124,23 @@ module sk_dec_ctrl
   end
 
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (!rst_n) begin
+      rel <= '0;
+    end else if (start) begin
       rel <= REL_W'(1);
     end else begin
       rel <= rel + 1'b1;
     end
   end
 
-  assign skip     = (state == S_RUN) && cap_link.cap_valid && cap_link.skip;
+  assign skip = (state == S_RUN) && cap_link.cap_valid && cap_link.skip;
   assign boundary = (state == S_RUN) && cap_known && !stopping && (iter < iter_cap)
                     && (rel == iter_end - REL_W'(2));
-  assign decide   = (state == S_RUN) && cap_known && !stopping
-                    && (rel == iter_end - REL_W'(1));
+  assign decide = (state == S_RUN) && cap_known && !stopping && (rel == iter_end - REL_W'(1));
   assign iter_pass = acc_ok && (!row_done || (row_parity_ok && row_no_flip));
-  assign et_stop  = job.desc.et_enable && (iter >= job.desc.min_iter) && iter_pass;
+  assign et_stop = job.desc.et_enable && (iter >= job.desc.min_iter) && iter_pass;
   assign stop_now = (iter >= iter_cap) || et_stop || !proceed;
-  assign finish   = (state == S_RUN) && stopping && (rel == iter_end);
+  assign finish = (state == S_RUN) && stopping && (rel == iter_end);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -171,8 +172,12 @@ module sk_dec_ctrl
   end
 
   always_ff @(posedge clk) begin
-    if (start) begin
-      iter     <= ITER_W'(1);
+    if (!rst_n) begin
+      iter     <= '0;
+      iter_cap <= '0;
+      iter_end <= '0;
+    end else if (start) begin
+      iter <= ITER_W'(1);
       iter_cap <= '0;
       iter_end <= REL_W'(T_START) + REL_W'(P_TABLE[job.desc.bg][job.rows])
                   + REL_W'(T_TAIL_TABLE[job.desc.bg][job.rows]);
@@ -298,14 +303,14 @@ module sk_dec_ctrl
     end
   end
 
-  assign lock_bank = job.desc.ofs_bank;
+  assign lock_bank         = job.desc.ofs_bank;
 
-  assign hd.claim     = (state == S_RUN) && cap_link.cap_valid && !cap_link.skip;
-  assign hd.claim_buf = job.hd_buf;
-  assign hd.valid     = hd_wr_valid;
-  assign hd.buf_sel   = job.hd_buf;
-  assign hd.col       = hd_wr_col;
-  assign hd.bits      = hd_wr_bits;
+  assign hd.claim          = (state == S_RUN) && cap_link.cap_valid && !cap_link.skip;
+  assign hd.claim_buf      = job.hd_buf;
+  assign hd.valid          = hd_wr_valid;
+  assign hd.buf_sel        = job.hd_buf;
+  assign hd.col            = hd_wr_col;
+  assign hd.bits           = hd_wr_bits;
 
   // ===========================================================================
   // Deadline scheduler
@@ -323,13 +328,13 @@ module sk_dec_ctrl
   // ===========================================================================
   // Layer scheduler
   // ===========================================================================
-  assign sched_start = start;
-  assign sched_stop  = skip || finish;
-  assign job_bg      = job.desc.bg;
-  assign job_set     = job.zc_set;
-  assign job_zc      = job.desc.zc;
-  assign job_rows    = job.rows;
-  assign job_cap     = iter_cap;
-  assign job_period  = period;
+  assign sched_start       = start;
+  assign sched_stop        = skip || finish;
+  assign job_bg            = job.desc.bg;
+  assign job_set           = job.zc_set;
+  assign job_zc            = job.desc.zc;
+  assign job_rows          = job.rows;
+  assign job_cap           = iter_cap;
+  assign job_period        = period;
 
 endmodule

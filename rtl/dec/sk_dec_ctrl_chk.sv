@@ -16,11 +16,11 @@ module sk_dec_ctrl_chk
     input logic              finish,
     input logic              running,
     input logic              bg,
-    input logic [ROW_W-1:0]  rows,
+    input logic [ ROW_W-1:0] rows,
     input logic [ITER_W-1:0] iter,
     input logic [ITER_W-1:0] iter_cap,
     input logic              cap_known,
-    input logic [15:0]       rel,
+    input logic [      15:0] rel,
     input logic              dec_acquire,
     input logic              dec_release
 );
@@ -31,12 +31,16 @@ module sk_dec_ctrl_chk
   // ---------------------------------------------------------------------------
   a_in_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && !in_ready |=> in_valid && $stable(in_job))
+      in_valid && !in_ready |=> in_valid && $stable(
+      in_job
+  ))
   else $error("decode control: input job changed or dropped before it was taken");
 
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && $stable(out_job))
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_job
+  ))
   else $error("decode control: output job changed or dropped before it was taken");
 
   a_reset_quiet :
@@ -55,14 +59,26 @@ module sk_dec_ctrl_chk
   endfunction
 
   a_finish_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      finish |-> int'(rel) == decode_time(bg, rows, iter))
-  else $error("decode control: finish at %0d, T(%0d, %0d, %0d) = %0d", rel, bg, rows, iter,
-              decode_time(bg, rows, iter));
+  assert property (@(posedge clk) disable iff (!rst_n) finish |-> int'(rel) == decode_time(
+      bg, rows, iter
+  ))
+  else
+    $error(
+        "decode control: finish at %0d, T(%0d, %0d, %0d) = %0d",
+        rel,
+        bg,
+        rows,
+        iter,
+        decode_time(
+            bg, rows, iter
+        )
+    );
 
   a_no_stall :
   assert property (@(posedge clk) disable iff (!rst_n)
-      running && cap_known |-> int'(rel) <= decode_time(bg, rows, iter_cap))
+      running && cap_known |-> int'(rel) <= decode_time(
+      bg, rows, iter_cap
+  ))
   else $error("decode control: decode runs past T at its cap");
 
   a_cap_in_time :

@@ -4,24 +4,24 @@
 module sk_layer_sched
   import sk_pkg::*;
 #(
-    localparam int SEQ_W   = 6,
-    localparam int REL_W   = 16,
-    localparam int POW_W   = 4,
-    localparam int ODD_W   = 4
+    localparam int SEQ_W = 6,
+    localparam int REL_W = 16,
+    localparam int POW_W = 4,
+    localparam int ODD_W = 4
 ) (
     input logic clk,
     input logic rst_n,
 
     // decode control
-    input logic                 start,
-    input logic                 stop,
-    input logic                 job_bg,
-    input logic [    SET_W-1:0] job_set,
-    input logic [     ZC_W-1:0] job_zc,
-    input logic [    ROW_W-1:0] job_rows,
-    input logic [   ITER_W-1:0] job_cap,
-    input logic [  REL_W-1:0] job_period,
-    output logic                busy_out,
+    input  logic              start,
+    input  logic              stop,
+    input  logic              job_bg,
+    input  logic [ SET_W-1:0] job_set,
+    input  logic [  ZC_W-1:0] job_zc,
+    input  logic [ ROW_W-1:0] job_rows,
+    input  logic [ITER_W-1:0] job_cap,
+    input  logic [ REL_W-1:0] job_period,
+    output logic              busy_out,
 
     // APP bank
     output logic             app_rd_en,
@@ -80,34 +80,34 @@ module sk_layer_sched
   // ===========================================================================
   // Schedule tables
   // ===========================================================================
-  function automatic logic [ROW_W-1:0] order_row(input logic bg, input logic [Q_W-1:0] q);
-    return ROW_W'(ROW_ORDER[bg][q]);
+  function automatic logic [ROW_W-1:0] order_row(input logic graph, input logic [Q_W-1:0] q);
+    return ROW_W'(ROW_ORDER[graph][q]);
   endfunction
 
-  function automatic logic [DEG_W-1:0] order_deg(input logic bg, input logic [Q_W-1:0] q);
-    return DEG_W'(ROW_DEG[bg][ROW_ORDER[bg][q]]);
+  function automatic logic [DEG_W-1:0] order_deg(input logic graph, input logic [Q_W-1:0] q);
+    return DEG_W'(ROW_DEG[graph][ROW_ORDER[graph][q]]);
   endfunction
 
-  function automatic logic [SLOT_W-1:0] order_base(input logic bg, input logic [Q_W-1:0] q);
-    return SLOT_W'(ROW_SLOT[bg][ROW_ORDER[bg][q]]);
+  function automatic logic [SLOT_W-1:0] order_base(input logic graph, input logic [Q_W-1:0] q);
+    return SLOT_W'(ROW_SLOT[graph][ROW_ORDER[graph][q]]);
   endfunction
 
-  function automatic logic [COL_W-1:0] slot_col(input logic bg, input logic [SLOT_W-1:0] slot);
-    return COL_W'(SLOT_COL[bg][slot]);
+  function automatic logic [COL_W-1:0] slot_col(input logic graph, input logic [SLOT_W-1:0] slot);
+    return COL_W'(SLOT_COL[graph][slot]);
   endfunction
 
-  function automatic logic [EDGE_W-1:0] slot_edge(input logic bg, input logic [SLOT_W-1:0] slot);
-    return EDGE_W'(SLOT_EDGE[bg][slot]);
+  function automatic logic [EDGE_W-1:0] slot_edge(input logic graph, input logic [SLOT_W-1:0] slot);
+    return EDGE_W'(SLOT_EDGE[graph][slot]);
   endfunction
 
-  function automatic logic [IDX_W-1:0] slot_write_pos(input logic bg,
+  function automatic logic [IDX_W-1:0] slot_write_pos(input logic graph,
                                                       input logic [SLOT_W-1:0] slot);
-    return IDX_W'(SLOT_WRITE_POS[bg][slot]);
+    return IDX_W'(SLOT_WRITE_POS[graph][slot]);
   endfunction
 
-  function automatic logic [ZC_W-1:0] edge_coef(input logic bg, input logic [SET_W-1:0] set,
-                                                input logic [EDGE_W-1:0] edge_id);
-    return ZC_W'(EDGE_SHIFT[bg][set][edge_id]);
+  function automatic logic [ZC_W-1:0] edge_coef(
+      input logic graph, input logic [SET_W-1:0] lifting_set, input logic [EDGE_W-1:0] edge_id);
+    return ZC_W'(EDGE_SHIFT[graph][lifting_set][edge_id]);
   endfunction
 
   // ===========================================================================
@@ -119,35 +119,34 @@ module sk_layer_sched
   // lifting table has a = 2, with the same remainder.
   localparam int REM_W = ZC_W + ODD_W;
 
-  function automatic logic [ZC_W-1:0] coef_mod(input logic [ZC_W-1:0] coef,
-                                               input logic [POW_W-1:0] pow,
-                                               input logic [ODD_W-1:0] odd);
-    logic [ZC_W-1:0]  low_mask;
+  function automatic logic [ZC_W-1:0] coef_mod(
+      input logic [ZC_W-1:0] value, input logic [POW_W-1:0] pow, input logic [ODD_W-1:0] odd);
+    logic [ ZC_W-1:0] low_mask;
     logic [REM_W-1:0] rem;
     logic [REM_W-1:0] step;
     low_mask = ~({ZC_W{1'b1}} << pow);
-    rem      = REM_W'(coef >> pow);
+    rem      = REM_W'(value >> pow);
     for (int k = ZC_W - 1; k >= 0; k--) begin
       step = REM_W'(odd) << k;
       if (rem >= step) begin
         rem = rem - step;
       end
     end
-    return (ZC_W'(rem) << pow) | (coef & low_mask);
+    return (ZC_W'(rem) << pow) | (value & low_mask);
   endfunction
 
   // ===========================================================================
   // Job registers
   // ===========================================================================
-  logic                 running;
-  logic                 bg;
-  logic [    SET_W-1:0] set;
-  logic [     ZC_W-1:0] zc;
-  logic [    POW_W-1:0] zc_pow;
-  logic [    ODD_W-1:0] zc_odd;
-  logic [ NROW_MAX-1:0] active;
-  logic [  REL_W-1:0] rel;
-  logic [    POW_W-1:0] start_pow;
+  logic                running;
+  logic                bg;
+  logic [   SET_W-1:0] set;
+  logic [    ZC_W-1:0] zc;
+  logic [   POW_W-1:0] zc_pow;
+  logic [   ODD_W-1:0] zc_odd;
+  logic [NROW_MAX-1:0] active;
+  logic [   REL_W-1:0] rel;
+  logic [   POW_W-1:0] start_pow;
 
   always_comb begin
     start_pow = '0;
@@ -189,21 +188,21 @@ module sk_layer_sched
   // ===========================================================================
   // Schedule pointer
   // ===========================================================================
-  logic                   init;
-  logic                   advance;
-  logic                   ptr_valid;
-  logic [        Q_W-1:0] ptr_q;
-  logic [      DEG_W-1:0] ptr_pos;
-  logic [      DEG_W-1:0] ptr_deg;
-  logic [     SLOT_W-1:0] ptr_base;
-  logic [     ITER_W-1:0] ptr_iter;
-  logic                   ptr_iter_first;
-  logic [        Q_W-1:0] next_q;
-  logic                   next_wrap;
-  logic [        Q_W-1:0] first_q;
-  logic [        Q_W-1:0] scan_q;
-  logic                   scan_found;
-  logic                   ptr_row_end;
+  logic              init;
+  logic              advance;
+  logic              ptr_valid;
+  logic [   Q_W-1:0] ptr_q;
+  logic [ DEG_W-1:0] ptr_pos;
+  logic [ DEG_W-1:0] ptr_deg;
+  logic [SLOT_W-1:0] ptr_base;
+  logic [ITER_W-1:0] ptr_iter;
+  logic              ptr_iter_first;
+  logic [   Q_W-1:0] next_q;
+  logic              next_wrap;
+  logic [   Q_W-1:0] first_q;
+  logic [   Q_W-1:0] scan_q;
+  logic              scan_found;
+  logic              ptr_row_end;
 
   // next active schedule position after ptr_q, or the first one on a wrap
   always_comb begin
@@ -282,16 +281,16 @@ module sk_layer_sched
     logic              iter_last;
   } read_slot_t;
 
-  logic       look_valid;
-  read_slot_t look;
-  logic       coef_valid;
-  read_slot_t coef_slot;
-  logic [ZC_W-1:0] coef;
-  logic       head_valid;
-  read_slot_t head;
-  logic [ZC_W-1:0] head_shift;
-  logic       issue;
-  read_slot_t ptr_slot;
+  logic                  look_valid;
+  read_slot_t            look;
+  logic                  coef_valid;
+  read_slot_t            coef_slot;
+  logic       [ZC_W-1:0] coef;
+  logic                  head_valid;
+  read_slot_t            head;
+  logic       [ZC_W-1:0] head_shift;
+  logic                  issue;
+  read_slot_t            ptr_slot;
 
   always_comb begin
     ptr_slot.col        = slot_col(bg, ptr_base + SLOT_W'(ptr_pos));
@@ -338,17 +337,17 @@ module sk_layer_sched
   // ===========================================================================
   // Scoreboard and rotation registers
   // ===========================================================================
-  logic [NCOL_MAX-1:0]            busy;
-  logic [NCOL_MAX-1:0][ZC_W-1:0]  rotation;
-  logic                           iter_ok;
-  logic                           window_ok;
-  logic                           issue_run;
-  logic                           issue_drain;
-  logic                           row_open;
-  logic [REL_W-1:0]             iter_start;
-  logic [REL_W-1:0]             window_free;
+  logic [NCOL_MAX-1:0]           busy;
+  logic [NCOL_MAX-1:0][ZC_W-1:0] rotation;
+  logic                          iter_ok;
+  logic                          window_ok;
+  logic                          issue_run;
+  logic                          issue_drain;
+  logic                          row_open;
+  logic [   REL_W-1:0]           iter_start;
+  logic [   REL_W-1:0]           window_free;
 
-  assign iter_ok   = !head.iter_first || (rel >= iter_start);
+  assign iter_ok = !head.iter_first || (rel >= iter_start);
   assign window_ok = !head.last || (rel >= window_free);
   assign issue_run = running && head_valid && !busy[head.col] && (head.iter <= job_cap)
                      && iter_ok && window_ok;
@@ -358,7 +357,7 @@ module sk_layer_sched
   // see whole rows. These reads ignore the scoreboard, whose bits are clear,
   // but keep the write window rule.
   assign issue_drain = !running && row_open && head_valid && window_ok;
-  assign issue       = issue_run || issue_drain;
+  assign issue = issue_run || issue_drain;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
@@ -395,7 +394,7 @@ module sk_layer_sched
   end
 
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (!rst_n || start) begin
       iter_start  <= REL_W'(T_START);
       window_free <= '0;
     end else if (issue) begin
@@ -417,11 +416,11 @@ module sk_layer_sched
     logic [ZC_W-1:0]   shift;
   } seq_entry_t;
 
-  logic [      SEQ_W-1:0] seq;
-  logic [      SEQ_W-1:0] row_seq;
-  logic [      SEQ_W-1:0] first_seq;
-  seq_entry_t             seq_file [2**SEQ_W];
-  logic signed [ZC_W:0]   rot_diff;
+  logic        [SEQ_W-1:0] seq;
+  logic        [SEQ_W-1:0] row_seq;
+  logic        [SEQ_W-1:0] first_seq;
+  seq_entry_t              seq_file  [2**SEQ_W];
+  logic signed [   ZC_W:0] rot_diff;
 
   assign app_rd_en  = issue_run;
   assign app_rd_col = head.col;
@@ -508,9 +507,9 @@ module sk_layer_sched
   end
 
   // old offset and old C2V are fetched one cycle ahead of the stream
-  assign side_rd_edge = tag[1].edge_id;
-  assign c2v_rd_en    = tag_valid[1] && tag[1].first && !tag[1].first_iter;
-  assign c2v_rd_row   = tag[1].row;
+  assign side_rd_edge  = tag[1].edge_id;
+  assign c2v_rd_en     = tag_valid[1] && tag[1].first && !tag[1].first_iter;
+  assign c2v_rd_row    = tag[1].row;
 
   assign rd_valid      = tag_valid[2];
   assign rd_first      = tag[2].first;
@@ -541,13 +540,13 @@ module sk_layer_sched
     logic              iter_last;
   } row_rec_t;
 
-  logic             rec_valid;
-  row_rec_t         rec;
-  logic             sq_active;
-  row_rec_t         sq;
-  logic [DEG_W-1:0] sq_i;
-  logic             sq_end;
-  logic [IDX_W-1:0] sq_pos;
+  logic                 rec_valid;
+  row_rec_t             rec;
+  logic                 sq_active;
+  row_rec_t             sq;
+  logic     [DEG_W-1:0] sq_i;
+  logic                 sq_end;
+  logic     [IDX_W-1:0] sq_pos;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -609,7 +608,7 @@ module sk_layer_sched
   localparam int WRITE_STAGES = 6;
 
   logic       [WRITE_STAGES-1:0] wt_valid;
-  write_tag_t                    wt          [WRITE_STAGES];
+  write_tag_t                    wt       [WRITE_STAGES];
   write_tag_t                    sq_tag;
   seq_entry_t                    wt_entry;
 
@@ -636,8 +635,8 @@ module sk_layer_sched
   end
 
   always_ff @(posedge clk) begin
-    wt[0] <= sq_tag;
-    wt[1] <= wt[0];
+    wt[0]         <= sq_tag;
+    wt[1]         <= wt[0];
     wt[1].col     <= wt_entry.col;
     wt[1].edge_id <= wt_entry.edge_id;
     wt[1].shift   <= wt_entry.shift;
@@ -646,28 +645,28 @@ module sk_layer_sched
     end
   end
 
-  assign ofs_rd_en   = wt_valid[0] && running;
+  assign ofs_rd_en = wt_valid[0] && running;
   assign ofs_rd_iter = wt[0].iter;
   assign ofs_rd_edge = wt_entry.edge_id;
 
   // stage 2 is cycle w - 3
   assign wr_valid = wt_valid[2];
   assign wr_first = wt[2].first;
-  assign wr_last  = wt[2].last;
-  assign wr_pos   = wt[2].pos;
-  assign wr_seq   = wt[2].seq;
-  assign wr_ofs   = ofs_rd_data;
+  assign wr_last = wt[2].last;
+  assign wr_pos = wt[2].pos;
+  assign wr_seq = wt[2].seq;
+  assign wr_ofs = ofs_rd_data;
 
-  assign side_wr_en   = wt_valid[2] && running;
+  assign side_wr_en = wt_valid[2] && running;
   assign side_wr_edge = wt[2].edge_id;
-  assign side_wr_ofs  = ofs_rd_data;
+  assign side_wr_ofs = ofs_rd_data;
 
   // stage 5 is cycle w; from the stop cycle on nothing commits
-  assign commit_valid     = wt_valid[5] && running && !stop;
-  assign commit_col       = wt[5].col;
-  assign commit_shift     = wt[5].shift;
-  assign commit_row       = wt[5].row;
-  assign commit_iter      = wt[5].iter;
+  assign commit_valid = wt_valid[5] && running && !stop;
+  assign commit_col = wt[5].col;
+  assign commit_shift = wt[5].shift;
+  assign commit_row = wt[5].row;
+  assign commit_iter = wt[5].iter;
 
   // ===========================================================================
   // Activity

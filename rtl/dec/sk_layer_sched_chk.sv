@@ -12,7 +12,7 @@ module sk_layer_sched_chk
     input logic             issue_any,
     input logic [COL_W-1:0] issue_col,
     input logic             issue_last,
-    input logic [   15:0]   rel,
+    input logic [     15:0] rel,
     input logic             commit_valid,
     input logic [COL_W-1:0] commit_col,
     input logic             write_valid,
@@ -55,8 +55,7 @@ module sk_layer_sched_chk
   else $error("layer schedule: column %0d written without a read", commit_col);
 
   a_first_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      issue |-> rel >= 16'(sk_sched_pkg::T_START))
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> rel >= 16'(sk_sched_pkg::T_START))
   else $error("layer schedule: read before the first iteration start");
 
   // ---------------------------------------------------------------------------
@@ -78,8 +77,7 @@ module sk_layer_sched_chk
   else $error("layer schedule: row writes do not start 8 cycles after the last read");
 
   a_window_no_overlap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid && write_first |-> !in_window)
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid && write_first |-> !in_window)
   else $error("layer schedule: write windows of two rows overlap");
 
   a_window_no_gap :
@@ -94,8 +92,7 @@ module sk_layer_sched_chk
   // Compressed C2V timing
   // ---------------------------------------------------------------------------
   a_c2v_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid && rd_last |-> ##2 cnu_c2v_wr_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_last |-> ##2 cnu_c2v_wr_valid)
   else $error("layer schedule: compressed C2V write not two cycles after the row's last read");
 
 endmodule

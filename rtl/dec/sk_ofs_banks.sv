@@ -77,7 +77,7 @@ module sk_ofs_banks
 
   assign dec_valid = bank_valid;
 
-  assign load.bank_valid   = bank_valid;
+  assign load.bank_valid = bank_valid;
   assign load.bank_loading = bank_loading;
 
   // ===========================================================================
@@ -94,9 +94,8 @@ module sk_ofs_banks
   logic [  NIBBLE_W-1:0] base_sel;
   logic [  NIBBLE_W-1:0] nibble_addr;
 
-  assign iter_clip   = (rd_iter > ITER_W'(OFS_ITERS)) ? ITER_W_OFS'(OFS_ITERS)
-                                                      : ITER_W_OFS'(rd_iter);
-  assign graph_base  = rd_graph ? NIBBLE_W'(OFS_BG2_BASE) : '0;
+  assign iter_clip = (rd_iter > ITER_W'(OFS_ITERS)) ? ITER_W_OFS'(OFS_ITERS) : ITER_W_OFS'(rd_iter);
+  assign graph_base = rd_graph ? NIBBLE_W'(OFS_BG2_BASE) : '0;
   assign graph_edges = rd_graph ? NIBBLE_W'(EDGES_BG2) : NIBBLE_W'(EDGES_BG1);
 
   always_comb begin
@@ -161,8 +160,8 @@ module sk_ofs_banks
   // ===========================================================================
   // Nibble select
   // ===========================================================================
-  logic [SEL_W-1:0] word_sel;
-  logic             word_bank;
+  logic [     SEL_W-1:0] word_sel;
+  logic                  word_bank;
   logic [OFS_WORD_W-1:0] word;
 
   always_ff @(posedge clk) begin

@@ -33,8 +33,7 @@ module sk_ofs_banks_chk
   else $error("offset banks: load granted into the locked bank");
 
   a_read_locked :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_en |-> lock_valid && rd_bank == lock_bank)
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> lock_valid && rd_bank == lock_bank)
   else $error("offset banks: decode read of a bank it does not hold");
 
   a_read_iteration :

@@ -7,11 +7,11 @@ module tb_dec_core;
   import sk_pkg::*;
   import sk_sched_pkg::*;
 
-  localparam int WATCHDOG   = 300000;
-  localparam int CASES      = 7;
-  localparam int CASE_LEN   = NCOL_MAX * ZC_MAX;
-  localparam int NIBBLES    = OFS_WORDS * OFS_PER_WORD;
-  localparam int P_TARGET   = 363;
+  localparam int WATCHDOG = 300000;
+  localparam int CASES = 7;
+  localparam int CASE_LEN = NCOL_MAX * ZC_MAX;
+  localparam int NIBBLES = OFS_WORDS * OFS_PER_WORD;
+  localparam int P_TARGET = 363;
   localparam string CASE_DIR = "dv/tests/cases/dec_core/";
 
   logic clk;
@@ -32,19 +32,37 @@ module tb_dec_core;
   // ===========================================================================
   // Interfaces and design
   // ===========================================================================
-  sk_job_if      job_in (.clk(clk), .rst_n(rst_n));
-  sk_job_if      job_out (.clk(clk), .rst_n(rst_n));
-  sk_app_load_if app_load (.clk(clk), .rst_n(rst_n));
-  sk_ofs_load_if ofs_load (.clk(clk), .rst_n(rst_n));
-  sk_cap_if      cap_if (.clk(clk), .rst_n(rst_n));
-  sk_hd_if       hd_if (.clk(clk), .rst_n(rst_n));
+  sk_job_if job_in (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_job_if job_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_app_load_if app_load (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_ofs_load_if ofs_load (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_cap_if cap_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_hd_if hd_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
-  logic                 mon_wr_valid;
-  logic [   COL_W-1:0]  mon_wr_col;
-  logic [    ZC_W-1:0]  mon_wr_rot;
-  logic [   ROW_W-1:0]  mon_wr_row;
-  logic [  ITER_W-1:0]  mon_wr_iter;
-  app_t [   LANES-1:0]  mon_wr_data;
+  logic              mon_wr_valid;
+  logic [ COL_W-1:0] mon_wr_col;
+  logic [  ZC_W-1:0] mon_wr_rot;
+  logic [ ROW_W-1:0] mon_wr_row;
+  logic [ITER_W-1:0] mon_wr_iter;
+  app_t [ LANES-1:0] mon_wr_data;
 
   sk_dec_core u_dut (
       .clk         (clk),
@@ -66,10 +84,17 @@ module tb_dec_core;
   // ===========================================================================
   // Case data
   // ===========================================================================
-  string case_name[CASES] = '{"bg1_z7", "bg2_z5", "bg1_z32", "bg2_z32", "bg1_z24", "bg2_z26",
-                              "bg2_z2"};
-  int    case_bg[CASES] = '{0, 1, 0, 1, 0, 1, 1};
-  int    case_zc[CASES] = '{7, 5, 32, 32, 24, 26, 2};
+  string case_name[CASES] = '{
+      "bg1_z7",
+      "bg2_z5",
+      "bg1_z32",
+      "bg2_z32",
+      "bg1_z24",
+      "bg2_z26",
+      "bg2_z2"
+  };
+  int case_bg[CASES] = '{0, 1, 0, 1, 0, 1, 1};
+  int case_zc[CASES] = '{7, 5, 32, 32, 24, 26, 2};
 
   logic [7:0] case_ch[CASES][CASE_LEN];
   logic [0:0] case_cw[CASES][CASE_LEN];
@@ -111,52 +136,52 @@ module tb_dec_core;
   function automatic int offset_of(input int bank, input int bg, input int iter, input int edge_id);
     int it;
     it = (iter > OFS_ITERS) ? OFS_ITERS : iter;
-    return image[bank][graph_base(bg)+(it-1)*((bg == 0) ? EDGES_BG1 : EDGES_BG2)+edge_id];
+    return image[bank][graph_base(bg)+(it-1)*((bg==0)?EDGES_BG1 : EDGES_BG2)+edge_id];
   endfunction
 
   // ===========================================================================
   // Job specifications and expected writes
   // ===========================================================================
   typedef struct {
-    int           iter;
-    int           row;
-    int           col;
-    int           rot;
-    bit           iter_last;
-    int           data[ZC_MAX];
+    int iter;
+    int row;
+    int col;
+    int rot;
+    bit iter_last;
+    int data[ZC_MAX];
   } exp_write_t;
 
   class job_spec;
-    int         id;
-    int         case_id;
-    int         bg;
-    int         zc;
-    int         rows;
-    int         et;
-    int         min_iter;
-    int         max_iter;
-    int         cap;
-    int         ofs_bank;
-    int         skip;
-    int         stop_at;
+    int           id;
+    int           case_id;
+    int           bg;
+    int           zc;
+    int           rows;
+    int           et;
+    int           min_iter;
+    int           max_iter;
+    int           cap;
+    int           ofs_bank;
+    int           skip;
+    int           stop_at;
     status_code_e arrival;
-    bit         with_bank;
-    bit         expect_cw;
-    int         app_bank;
+    bit           with_bank;
+    bit           expect_cw;
+    int           app_bank;
 
     // expected results
-    int         exp_iters;
-    bit         exp_early;
-    bit         exp_not_confirmed;
+    int           exp_iters;
+    bit           exp_early;
+    bit           exp_not_confirmed;
     status_code_e exp_code;
-    bit         exp_hd[KB_MAX][ZC_MAX];
-    exp_write_t writes[$];
+    bit           exp_hd            [    KB_MAX] [ZC_MAX];
+    exp_write_t   writes            [         $];
 
     // measured
-    longint     start_cycle;
-    longint     finish_cycle;
-    longint     iter_end[ITER_MAX+1];
-    int         writes_seen;
+    longint       start_cycle;
+    longint       finish_cycle;
+    longint       iter_end          [ITER_MAX+1];
+    int           writes_seen;
 
     function new(int id, int case_id);
       this.id        = id;
@@ -184,7 +209,7 @@ module tb_dec_core;
   // Written from the numeric formats and the decode timing rules: rows in
   // schedule order restricted to the active rows, edges in read order for
   // the minima and in write order for the expected APP writes.
-  int app_ref[NCOL_MAX][ZC_MAX];
+  int app_ref[ NCOL_MAX][ZC_MAX];
   int c2v_ref[EDGES_BG1][ZC_MAX];
 
   function automatic int sat(input int value, input int limit);
@@ -318,10 +343,10 @@ module tb_dec_core;
   // ===========================================================================
   // Job queues
   // ===========================================================================
-  job_spec started_q[$];
-  job_spec out_q[$];
+  job_spec started_q      [$];
+  job_spec out_q          [$];
   job_spec active;
-  job_spec done_list[$];
+  job_spec done_list      [$];
 
   // ===========================================================================
   // Deadline scheduler responder
@@ -370,7 +395,7 @@ module tb_dec_core;
   // the finish time is the time value in the finish cycle
   assign cap_if.t_finish = TIME_W'(cycle);
   assign cap_if.late     = 1'b0;
-  assign cap_if.proceed = (active_stop_at != int'(cap_if.iter));
+  assign cap_if.proceed  = (active_stop_at != int'(cap_if.iter));
 
   // ===========================================================================
   // APP write comparison
@@ -383,7 +408,7 @@ module tb_dec_core;
       end else begin
         exp_write_t x;
         bit         bad;
-        x   = active.writes.pop_front();
+        x = active.writes.pop_front();
         bad = (int'(mon_wr_col) != x.col) || (int'(mon_wr_row) != x.row)
               || (int'(mon_wr_iter) != x.iter) || (int'(mon_wr_rot) != x.rot);
         for (int lane = 0; lane < LANES; lane++) begin
@@ -393,9 +418,10 @@ module tb_dec_core;
         end
         if (bad) begin
           if (errors < 10) begin
-            $display("job %0d: APP write mismatch at cycle %0d: seen iter %0d row %0d col %0d rot %0d, expected iter %0d row %0d col %0d rot %0d",
-                     active.id, cycle, mon_wr_iter, mon_wr_row, mon_wr_col, mon_wr_rot, x.iter,
-                     x.row, x.col, x.rot);
+            $display(
+                "job %0d: APP write mismatch at cycle %0d: seen iter %0d row %0d col %0d rot %0d, expected iter %0d row %0d col %0d rot %0d",
+                active.id, cycle, mon_wr_iter, mon_wr_row, mon_wr_col, mon_wr_rot, x.iter, x.row,
+                x.col, x.rot);
             for (int lane = 0; lane < active.zc; lane++) begin
               $display("  lane %0d: seen %0d expected %0d", lane, $signed(mon_wr_data[lane]),
                        x.data[(lane+int'(mon_wr_rot))%active.zc]);
@@ -412,8 +438,8 @@ module tb_dec_core;
   // ===========================================================================
   // Hard-decision buffers
   // ===========================================================================
-  logic [1:0]       hd_reserved;
-  logic [LANES-1:0] hd_mem[2][KB_MAX];
+  logic [      1:0] hd_reserved;
+  logic [LANES-1:0] hd_mem         [2][KB_MAX];
   logic             hd_release;
   logic             hd_release_buf;
 
@@ -515,8 +541,7 @@ module tb_dec_core;
         end
         if (s.expect_cw && s.exp_hd[c][i] != case_cw[s.case_id][c*s.zc+i]) begin
           if (errors < 10) begin
-            $display("job %0d: decoded bit col %0d lane %0d differs from the codeword", s.id, c,
-                     i);
+            $display("job %0d: decoded bit col %0d lane %0d differs from the codeword", s.id, c, i);
           end
           errors++;
         end
@@ -577,7 +602,7 @@ module tb_dec_core;
     ofs_load.wr_valid <= 1'b0;
     ofs_load.done     <= 1'b1;
     ofs_load.ok       <= ok;
-    image[bank]        = staged;
+    image[bank] = staged;
     @(posedge clk);
     ofs_load.done <= 1'b0;
   endtask
@@ -589,8 +614,8 @@ module tb_dec_core;
   task automatic load_app(job_spec s);
     int bank;
     while (app_load.free == 2'b00) @(posedge clk);
-    bank = app_load.free[0] ? 0 : 1;
-    s.app_bank          = bank;
+    bank       = app_load.free[0] ? 0 : 1;
+    s.app_bank = bank;
     app_load.claim      <= 1'b1;
     app_load.claim_bank <= bank[0];
     @(posedge clk);
@@ -600,8 +625,8 @@ module tb_dec_core;
       app_load.bank  <= bank[0];
       app_load.col   <= COL_W'(c);
       for (int lane = 0; lane < LANES; lane++) begin
-        app_load.data[lane] <= (c < BG_COLS[s.bg] && lane < s.zc) ? app_t'(channel(s.case_id, c, lane))
-                                                                   : '0;
+        app_load.data[lane] <= (c < BG_COLS[s.bg] && lane < s.zc) ?
+            app_t'(channel(s.case_id, c, lane)) : '0;
       end
       @(posedge clk);
     end
@@ -636,8 +661,8 @@ module tb_dec_core;
   // Test sequence
   // ===========================================================================
   job_spec jobs[$];
-  longint  swap_grant;
-  longint  dummy_grant;
+  longint swap_grant;
+  longint dummy_grant;
 
   function automatic job_spec new_job(input int case_id);
     job_spec s;
@@ -650,32 +675,32 @@ module tb_dec_core;
     job_spec s;
     job_spec swap_job;
 
-    errors             = 0;
-    cycle              = 0;
-    rst_n              = 1'b0;
-    job_in.valid       = 1'b0;
-    job_in.job         = '0;
-    app_load.claim     = 1'b0;
+    errors              = 0;
+    cycle               = 0;
+    rst_n               = 1'b0;
+    job_in.valid        = 1'b0;
+    job_in.job          = '0;
+    app_load.claim      = 1'b0;
     app_load.claim_bank = 1'b0;
-    app_load.valid     = 1'b0;
-    app_load.bank      = 1'b0;
-    app_load.col       = '0;
-    app_load.data      = '0;
-    ofs_load.req       = 1'b0;
-    ofs_load.req_bank  = 1'b0;
-    ofs_load.wr_valid  = 1'b0;
-    ofs_load.wr_addr   = '0;
-    ofs_load.wr_data   = '0;
-    ofs_load.done      = 1'b0;
-    ofs_load.ok        = 1'b0;
-    cap_if.cap         = '0;
-    cap_if.skip        = 1'b0;
-    cap_if.t_start     = '0;
-    active             = null;
-    active_stop_at     = 0;
-    last_finish        = 0;
-    min_gap            = WATCHDOG;
-    swap_grant         = 0;
+    app_load.valid      = 1'b0;
+    app_load.bank       = 1'b0;
+    app_load.col        = '0;
+    app_load.data       = '0;
+    ofs_load.req        = 1'b0;
+    ofs_load.req_bank   = 1'b0;
+    ofs_load.wr_valid   = 1'b0;
+    ofs_load.wr_addr    = '0;
+    ofs_load.wr_data    = '0;
+    ofs_load.done       = 1'b0;
+    ofs_load.ok         = 1'b0;
+    cap_if.cap          = '0;
+    cap_if.skip         = 1'b0;
+    cap_if.t_start      = '0;
+    active              = null;
+    active_stop_at      = 0;
+    last_finish         = 0;
+    min_gap             = WATCHDOG;
+    swap_grant          = 0;
 
     for (int id = 0; id < CASES; id++) begin
       int length;
@@ -700,58 +725,87 @@ module tb_dec_core;
 
     // low noise, early termination
     s = new_job(0);
-    s.et = 1; s.max_iter = 10; s.cap = 10; s.expect_cw = 1'b1;
+    s.et = 1;
+    s.max_iter = 10;
+    s.cap = 10;
+    s.expect_cw = 1'b1;
     send_job(s);
 
     // random table, fixed iterations
     s = new_job(1);
-    s.ofs_bank = 1; s.max_iter = 4; s.cap = 4;
+    s.ofs_bank = 1;
+    s.max_iter = 4;
+    s.cap = 4;
     send_job(s);
 
     // full BG1 at the largest lifting size, for the period
     s = new_job(2);
-    s.max_iter = 3; s.cap = 3; s.expect_cw = 1'b1;
+    s.max_iter = 3;
+    s.cap = 3;
+    s.expect_cw = 1'b1;
     send_job(s);
 
     s = new_job(3);
-    s.rows = 20; s.et = 1; s.min_iter = 2; s.max_iter = 10; s.cap = 10; s.ofs_bank = 1;
+    s.rows = 20;
+    s.et = 1;
+    s.min_iter = 2;
+    s.max_iter = 10;
+    s.cap = 10;
+    s.ofs_bank = 1;
     send_job(s);
 
     s = new_job(4);
-    s.rows = 4; s.et = 1; s.max_iter = 6; s.cap = 6; s.expect_cw = 1'b1;
+    s.rows = 4;
+    s.et = 1;
+    s.max_iter = 6;
+    s.cap = 6;
+    s.expect_cw = 1'b1;
     send_job(s);
 
     // high noise, capped below the maximum
     s = new_job(5);
-    s.et = 1; s.max_iter = 8; s.cap = 5;
+    s.et = 1;
+    s.max_iter = 8;
+    s.cap = 5;
     send_job(s);
 
     // smallest lifting size
     s = new_job(6);
-    s.et = 1; s.max_iter = 30; s.cap = 30; s.ofs_bank = 1;
+    s.et = 1;
+    s.max_iter = 30;
+    s.cap = 30;
+    s.ofs_bank = 1;
     send_job(s);
 
     // deadline skip at start
     s = new_job(0);
-    s.skip = 1; s.exp_code = ST_DEADLINE;
+    s.skip = 1;
+    s.exp_code = ST_DEADLINE;
     send_job(s);
 
     // boundary check stops after iteration 2
     s = new_job(3);
-    s.max_iter = 6; s.cap = 6; s.stop_at = 2;
+    s.max_iter = 6;
+    s.cap = 6;
+    s.stop_at = 2;
     send_job(s);
 
     // jobs passed through without a decode
     s = new_job(1);
-    s.arrival = ST_NO_DATA; s.exp_code = ST_NO_DATA; s.with_bank = 1'b0;
+    s.arrival = ST_NO_DATA;
+    s.exp_code = ST_NO_DATA;
+    s.with_bank = 1'b0;
     send_job(s);
     s = new_job(1);
-    s.arrival = ST_DEADLINE; s.exp_code = ST_DEADLINE;
+    s.arrival = ST_DEADLINE;
+    s.exp_code = ST_DEADLINE;
     send_job(s);
 
     // offset bank swap requested while a decode holds the bank
     swap_job = new_job(2);
-    swap_job.rows = 30; swap_job.max_iter = 4; swap_job.cap = 4;
+    swap_job.rows = 30;
+    swap_job.max_iter = 4;
+    swap_job.cap = 4;
     send_job(swap_job);
     while (swap_job.start_cycle == 0) @(posedge clk);
     stage_table(7);
@@ -759,7 +813,9 @@ module tb_dec_core;
       load_offsets(0, 1'b1, swap_grant);
     join_none
     s = new_job(1);
-    s.rows = 10; s.max_iter = 3; s.cap = 3;
+    s.rows = 10;
+    s.max_iter = 3;
+    s.cap = 3;
     send_job(s);
 
     // invalid bank
@@ -769,12 +825,14 @@ module tb_dec_core;
     stage_table(3);
     load_offsets(1, 1'b0, dummy_grant);
     s = new_job(0);
-    s.ofs_bank = 1; s.exp_code = ST_BANK_INVALID;
+    s.ofs_bank = 1;
+    s.exp_code = ST_BANK_INVALID;
     send_job(s);
 
     // more than 20 iterations reuse the last table iteration
     s = new_job(0);
-    s.max_iter = 25; s.cap = 25;
+    s.max_iter = 25;
+    s.cap = 25;
     send_job(s);
 
     // drain
@@ -795,8 +853,10 @@ module tb_dec_core;
     report_period();
     $display("smallest gap from a decode finish to the next decode start: %0d cycles", min_gap);
     if (errors == 0 && done_list.size() == jobs.size()) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors, %0d of %0d jobs done", errors, done_list.size(),
-                  jobs.size());
+    else
+      $display(
+          "TEST FAILED: %0d errors, %0d of %0d jobs done", errors, done_list.size(), jobs.size()
+      );
     $finish;
   end
 
@@ -806,7 +866,7 @@ module tb_dec_core;
   // The iteration period is read from the spacing of the last writes of the
   // full BG1 job, and the read span from its second iteration's read issues.
   longint read_first[ITER_MAX+1];
-  longint read_last[ITER_MAX+1];
+  longint read_last [ITER_MAX+1];
 
   always @(posedge clk) begin
     if (rst_n && u_dut.u_sched.issue && active != null && active.id == 2) begin
@@ -818,9 +878,9 @@ module tb_dec_core;
   task automatic report_period();
     job_spec s;
     s = jobs[2];
-    $display("P(BG1, 46): measured %0d cycles (last-write spacing), iteration 2 reads span %0d cycles for %0d edges, target %0d",
-             s.iter_end[2] - s.iter_end[1], read_last[2] - read_first[2] + 1, EDGES_BG1,
-             P_TARGET);
+    $display(
+        "P(BG1, 46): measured %0d cycles (last-write spacing), iteration 2 reads span %0d cycles for %0d edges, target %0d",
+        s.iter_end[2] - s.iter_end[1], read_last[2] - read_first[2] + 1, EDGES_BG1, P_TARGET);
     if (s.iter_end[2] - s.iter_end[1] > P_TARGET) begin
       $error("P(BG1, 46) above the target");
       errors++;
