@@ -3,7 +3,8 @@
 # =============================================================================
 # Each check is a name in CHECKS and a command in CHECK_CMD_<name>, run from
 # the repository root. It passes when the command exits 0.
-CHECKS := schedule regs
+CHECKS := schedule regs dec_core_vectors
 
 CHECK_CMD_schedule := python3 scripts/check_schedule.py
 CHECK_CMD_regs := python3 scripts/check_regs.py
+CHECK_CMD_dec_core_vectors := python3 dv/tests/cases/dec_core/gen_dec_core.py --check
