@@ -679,11 +679,15 @@ Specification, section 3.7).
 10.4 Ordering between jobs
 --------------------------
 
-Every access of a job to its soft buffer (the header read, or the first write
-of a new-data job or a flush) waits until every write of earlier jobs to a
-buffer at the same address has its response. A read therefore never overtakes
-an outstanding write to the same buffer, and the next job on a buffer reads the
-final header of the previous one.
+The write-back of a job is outstanding from its first write until the
+response to its last write (the final header, or the pending header of a
+flush). Every access of a job to its soft buffer (the header read, or the
+first write of a new-data job or a flush) waits until no earlier job's
+write-back to a buffer at the same address is outstanding. A read therefore
+never overtakes an outstanding write to the same buffer, and the next job on a
+buffer reads the final header of the previous one. Note that it is not enough
+to wait for the writes in flight, because the final header is sent only after
+the data responses (section 16.1).
 
 10.5 Jobs without usable data
 -----------------------------
@@ -856,3 +860,84 @@ packet for the ingest head while both    held until a store is freed
 deinterleave stores are in use
 two queued jobs with the same job ID     the older one is matched first
 =======================================  ======================================================
+
+16. Protocol Model Results
+==========================
+
+Two Murphi models check the soft-buffer protocol and the decode pipeline at
+the smallest sizes where requests collide. Each runs in under a minute with
+``make model``. Every rule of this specification that a model needed is
+listed below with the counterexample found when the rule is left out. Each
+counterexample is also a test (Skerryn-LDPC Verification Plan, section 6).
+
+16.1 Soft-buffer protocol
+-------------------------
+
+The soft-buffer model runs three jobs on one buffer of two data beats with
+soft values of -1 to 1: two jobs of any kind (combining, new data or flush)
+and a combining job after them or after a reset. Read beats can fail, writes
+can fail with or without reaching memory, writes to different addresses reach
+memory and respond in any order, and writes to one address reach it in issue
+order. A reset drops every write not yet in memory. Responses that the DMA's
+state does not expect are errors. The model checks that no read is issued while
+an earlier job's write is outstanding, that every combined value is the
+saturated sum of the old value and the new sum, that whenever all writes have
+settled a usable header lies over exactly the data its writer wrote, and that
+no run deadlocks. It explores about 820,000 states.
+
+The rules it required are listed below.
+
+=========================================  ==================================================
+Rule                                       Counterexample without it
+=========================================  ==================================================
+a job waits for earlier write-backs to     a new-data job's data responses arrive, the next
+finish, not only for writes in flight      job issues its header read, and the final header
+(section 10.4)                             is sent after it
+data writes wait for the pending           a new-data job's first data write reaches memory
+header's response (section 10.3)           before its pending header, a reset follows, and
+                                           the old usable header lies over new data
+no data write after a failed pending       the pending header fails without reaching
+header (section 10.3)                      memory, the data writes land, and the old usable
+                                           header lies over new data until the final header
+=========================================  ==================================================
+
+The model leaves out bursts longer than one buffer, more than one buffer,
+the coverage bitmap, the zero_old bit and the length error, which behaves as a
+flush. It allows one reset per run, before the last job.
+
+16.2 Decode pipeline
+--------------------
+
+The pipeline model plays the read side, the scoreboard, the rotation
+registers, the write line and the termination decision of the Skerryn-LDPC
+Timing Specification cycle by cycle. It uses a graph of three rows and five
+columns (row degrees 3, 3 and 2, D = 9, Zc = 2) with every shift table, two
+or three active rows and a stop or continue decision at every iteration
+boundary up to three iterations. The reads of the next iteration start before
+the decision, so a stop cancels reads already issued. The model checks that no
+read sees a column with a write in the pipeline or a value other than the
+sequential one, that a rotation register always equals the rotation of its
+stored column, that no write of a cancelled iteration commits, and that every
+iteration ends on the cycle the timing formula gives. It explores about 36,000
+states.
+
+The rules it required are listed below.
+
+=========================================  ==================================================
+Rule                                       Counterexample without it
+=========================================  ==================================================
+a scoreboard bit clears at the write       a bit cleared one cycle early lets the next row
+commit, and a read of that column may      read a column whose write is still in the
+issue in the next cycle at the earliest    pipeline
+write windows of consecutive rows never    a row of degree 2 after a row of degree 3 puts
+overlap                                    two writes in one cycle
+rotation registers change on write         a register taken when the writes are scheduled
+commit only                                differs from the stored column's rotation
+the period P is the table value            one cycle less and the second iteration ends a
+                                           cycle late
+=========================================  ==================================================
+
+Rotation registers are set to 0 at decode start, because the APP bank is
+loaded unrotated. The scoreboard bits set by cancelled reads are cleared when
+the decode ends. The model leaves out data values, the C2V and offset stores
+and the deadline check, which acts on the pipeline like an early stop.
