@@ -1,0 +1,141 @@
+..
+   ============================================================================
+   design_review.rst : review findings on the plan and their fixes
+   ============================================================================
+
+==========================
+Skerryn-LDPC Design Review
+==========================
+
+1. Findings
+===========
+
+The plan was reviewed against the requirements before design work began. Each
+finding below was shown with a concrete failing case. Findings 1 to 10 come
+from the first review and 11 to 15 from the second, which worked through the
+fixed plan. Finding 16 was found while writing the specification. Tests marked
+planned do not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Job A starts its load from the single deinterleave store while job B's
+       packet streams in and overwrites it, so A decodes B's LLRs.
+     - high
+     - Two deinterleave stores. A job holds its store until its load ends.
+     - top-level tests back_to_back and random_jobs, compared on every APP
+       write
+   * - 2
+     - With output TREADY low, two finished jobs hold both hard-decision
+       buffers and a third decode overwrites one before it is sent.
+     - high
+     - A free hard-decision buffer is claimed at decode start, and the output
+       stage holds one job.
+     - top-level test random_jobs (sink backpressure), top-level test
+       hd_backpressure (planned)
+   * - 3
+     - With a per-edge table, rebuilding the old C2V and forming the new one
+       need two offsets per cycle from a one-port bank.
+     - high
+     - An offset side store keeps the offsets each row applied, read on the
+       row's next visit.
+     - top-level test random_jobs (random per-edge table), unit test dec_core
+   * - 4
+     - A read-to-write loop of 10 cycles pushes a BG1 iteration past the
+       363-cycle budget, because columns 0 and 1 are read by most rows.
+     - high
+     - APP columns stay in the last writer's rotation, so only the forward
+       rotation is in the loop. D is at most 9.
+     - check schedule (period tables), top-level test back_to_back (cycles per
+       iteration and completion spacing), model layer_pipe
+   * - 5
+     - A V2C stored saturated at ±127 turns APP +127 with old and new C2V of
+       -31 into 96.
+     - medium
+     - V2C is kept at 9 bits, and only the APP write saturates.
+     - unit test cnu (saturation limits)
+   * - 6
+     - Three repeated values of -20 saturated before combining with old +31
+       give 0 instead of -29.
+     - medium
+     - New values of a position are summed at 21 bits and saturated once with
+       the old value.
+     - top-level test repetition, unit test rate_recovery, model soft_buffer
+   * - 7
+     - A dropped packet makes every later job drain the next job's packet, and
+       the last job waits forever.
+     - high
+     - A packet for a later queued job ends the jobs before it with NO_DATA
+       and is kept. An unmatched packet is drained.
+     - top-level tests err_later_packet and err_stray
+   * - 8
+     - A read error on a late burst leaves early bursts combined with real old
+       data under an unflagged header, and a write error is followed by a
+       combine with undefined data.
+     - high
+     - Pending and final headers. A read error restarts the walk from a zero
+       old buffer. A pending, flagged or mismatched header is rejected.
+     - top-level tests err_sb_read and err_sb_write, model soft_buffer
+   * - 9
+     - A time load during iteration 3 makes all 8 capped iterations end after
+       the deadline although 6 would have met it.
+     - medium
+     - After a time load, every later boundary checks that one more iteration
+       still fits.
+     - top-level test time_load
+   * - 10
+     - A reset after an AW but before its W beats leaves stale responses for
+       the next transactions.
+     - medium
+     - The interconnect and memory are reset with the block. A clean stop
+       clears CTRL.enable and waits for STATUS.idle.
+     - top-level test reset_mid, top-level test clean_stop (planned)
+   * - 11
+     - A packet arriving before its descriptor is fetched is drained as stray.
+     - high
+     - TREADY stays low while a posted descriptor is still unfetched.
+     - top-level test packet_before_fetch (planned)
+   * - 12
+     - A new-data job that gets no packet leaves the previous codeblock's
+       values valid for the next retransmission.
+     - high
+     - The job writes a pending header to its buffer (flush).
+     - top-level test flush_then_retx (planned), model soft_buffer
+   * - 13
+     - A job whose packet comes after its deadline loses its LLRs instead of
+       being combined and written back.
+     - high
+     - A separate no-data timeout ends a job at ingest. A passed deadline
+       only skips the decode.
+     - top-level tests deadline_past and err_nodata
+   * - 14
+     - One read error disables HARQ combining on the buffer until the next
+       new-data job.
+     - medium
+     - A zero-old walk whose writes succeed writes a usable header with the
+       informational zero_old bit.
+     - top-level test err_sb_read (the following retransmission combines)
+   * - 15
+     - The termination test was called an exact syndrome check, but a
+       codeword reached through a sign change in the last iteration fails
+       it.
+     - medium
+     - The rule is specified as sufficient. NOT_CONFIRMED flags a failed test
+       and the CRC decides success.
+     - unit test dec_core case et_not_confirmed (planned), bit-true model
+       compare in random_jobs
+   * - 16
+     - Four queued jobs await data and the packet for the fifth, still
+       unfetched descriptor is held. TVALID is high, so the no-data timeout
+       never runs and the port hangs.
+     - high
+     - Open. The proposed fix lets the timeout counter also run while the
+       presented packet matches no queued job.
+     - top-level test stray_full_queue (planned)
