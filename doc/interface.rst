@@ -33,7 +33,7 @@ E_MAX         32,768      4,096      largest rate-matched length E
 
 The numeric formats, rate recovery and decoder update are specified in the
 Skerryn-LDPC Numerics Specification. The decode time in cycles and its tables
-are specified in the Skerryn-LDPC Timing Specification.
+are specified in the timing document ("Decode timing").
 
 2. Ports
 ========
@@ -482,7 +482,7 @@ other           0      0         0     0                     0
 
 Here t_s is the cycle in which the decode control takes the job, k the number
 of iterations run, cap the iteration cap of section 11 and T the decode time
-after k iterations of the Skerryn-LDPC Timing Specification.
+after k iterations, as given in the timing document ("Decode timing").
 
 If a record write returns an error response, STATUS.fatal_cpl and
 INT_STATUS.fatal are set and CRING_TAIL stays. Later jobs run to the end and
@@ -713,7 +713,7 @@ If the time counter is loaded after t_s, the decode continues past the
 boundary after iteration k < cap only if time(t_s + T(bg, R, k) - 2) + 2 +
 P(bg, R) <= deadline. A decoded job whose t_finish exceeds its deadline gets
 the LATE flag, which can happen only after a time load. T and P are given in
-the Skerryn-LDPC Timing Specification.
+the timing document ("Decode timing").
 
 12. Output Stream
 =================
@@ -909,9 +909,9 @@ flush. It allows one reset per run, before the last job.
 --------------------
 
 The pipeline model plays the read side, the scoreboard, the rotation
-registers, the write line and the termination decision of the Skerryn-LDPC
-Timing Specification cycle by cycle. It uses a graph of three rows and five
-columns (row degrees 3, 3 and 2, D = 9, Zc = 2) with every shift table, two
+registers, the write line and the termination decision of the timing
+document ("Decode timing") cycle by cycle. It uses a graph of three rows and
+five columns (row degrees 3, 3 and 2, D = 9, Zc = 2) with every shift table, two
 or three active rows and a stop or continue decision at every iteration
 boundary up to three iterations. The reads of the next iteration start before
 the decision, so a stop cancels reads already issued. The model checks that no

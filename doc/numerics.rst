@@ -167,8 +167,8 @@ covered. R is at most 46 for BG1 and 42 for BG2.
 
 An iteration visits the base-graph rows below R in the schedule's row order,
 and each row reads its edges in the schedule's read order. The row order, read
-order and write order are constant tables generated for each base graph (the
-Skerryn-LDPC Timing Specification lists how they are produced). Because the
+order and write order are constant tables generated for each base graph, as
+described in the timing document ("Decode timing"). Because the
 hazard control stalls every read of a column whose update is still in the
 pipeline, the result equals the sequential one: each row sees the APP values
 written by every earlier row.
