@@ -1168,8 +1168,6 @@ static int crc_check(const job_t *j, int iters)
     case 3: poly = 0x1021; length = 16; break;
     default: return 1;
     }
-    if (j->kprime < length)
-        return 0;
     for (int i = 0; i < j->kprime; i++) {
         int top = (reg >> (length - 1)) & 1;
         reg = ((reg << 1) | bits[i]) & ((1u << length) - 1);

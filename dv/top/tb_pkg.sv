@@ -168,6 +168,7 @@ package sk_tb_pkg;
     bit              recorded = 0;
     bit              sb_checked = 0;
     int              final_status;
+    longint          submit_cycle;
 
     function new(int job_id, int bg, int zc);
       this.job_id    = job_id;
@@ -682,11 +683,14 @@ package sk_tb_pkg;
     int                  app_writes = 0;
     int                  stray_writes = 0;
     bit                  check_write_cycles = 1;
+    logic [31:0]         header_mask = 0;
 
     function new(virtual sk_tb_sys_if sys, tb_timer timer, tb_dram dram);
       this.sys = sys;
       this.timer = timer;
       this.dram = dram;
+      // diagnostic only: header dw0 bits left out of the compare
+      void'($value$plusargs("header_mask=%h", header_mask));
     endfunction
 
     function void add(tb_job j);
@@ -783,8 +787,9 @@ package sk_tb_pkg;
       if (mode == SB_WRITTEN && pending_bit) return;
       j.sb_checked = 1;
       for (int i = 0; i < 32; i++) begin
-        if (hdr[8*i+:8] != 8'(sk_model_job_sb_byte(j.handle, i))) begin
-          tb_error($sformatf("%s soft-buffer header byte %0d is %h, expected %h (header %h)",
+        logic [7:0] mask = i < 4 ? ~header_mask[8*i+:8] : 8'hFF;
+        if ((hdr[8*i+:8] & mask) != (8'(sk_model_job_sb_byte(j.handle, i)) & mask)) begin
+          tb_error($sformatf("%s soft-buffer header byte %0d is %02h, expected %02h (header %h)",
                              j.describe(), i, hdr[8*i+:8], sk_model_job_sb_byte(j.handle, i), hdr));
           return;
         end
@@ -838,6 +843,9 @@ package sk_tb_pkg;
       rows = sk_model_job_rows(j.handle);
       if (sk_model_job_decoded(j.handle) && t_finish > j.deadline) status |= 1 << 11;
       j.final_status = status;
+      tb_note($sformatf("record %s: status %h (expected %h), iterations %0d cap %0d rows %0d, t_start %0d t_finish %0d",
+                        j.describe(), raw[31:16], status[15:0], raw[37:32], raw[45:40], raw[53:48],
+                        t_start, t_finish));
 
       tb_check(raw[31:16] == status[15:0],
                $sformatf("%s status %h, expected %h", j.describe(), raw[31:16], status));
@@ -846,6 +854,14 @@ package sk_tb_pkg;
       tb_check(raw[56] == (j.bg == 2), $sformatf("%s record bg bit", j.describe()));
       tb_check(raw[127:80] == 0 && raw[63:57] == 0 && raw[55:54] == 0 && raw[47:46] == 0 &&
                raw[39:38] == 0, $sformatf("%s record reserved bits set: %h", j.describe(), raw));
+
+      // a decode start lies between the submission and the record
+      if ((status & 15) inside {ST_DECODED, ST_DEADLINE, ST_BANK_INVALID} &&
+          !timer.loaded_between(j.submit_cycle, sys.cycle))
+        tb_check(t_start >= timer.time_at(j.submit_cycle) && t_start <= timer.time_at(sys.cycle),
+                 $sformatf("%s t_start %0d outside the job's lifetime (times %0d to %0d)",
+                           j.describe(), t_start, timer.time_at(j.submit_cycle),
+                           timer.time_at(sys.cycle)));
 
       case (status & 15)
         ST_DECODED: begin
@@ -1122,6 +1138,7 @@ package sk_tb_pkg;
         polls++;
       end while ((tail + 1) % dring_size == head && polls < 2000);
       j.ring_index = tail;
+      j.submit_cycle = sys.cycle;
       dram.write_bytes(dring_base + 64 * tail, j.pack(), 64);
       if (j.handle < 0) j.prepare();
       sb.add(j);

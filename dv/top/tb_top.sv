@@ -168,9 +168,10 @@ module tb_top;
     if (error_count == 0 && check_count > 0) begin
       $display("TEST PASSED");
       $finish;
+    end else begin
+      $display("TEST FAILED (%0d errors)", error_count);
+      $fatal(1, "test %s failed", test);
     end
-    $display("TEST FAILED (%0d errors)", error_count);
-    $fatal(1, "test %s failed", test);
   end
 
 endmodule
