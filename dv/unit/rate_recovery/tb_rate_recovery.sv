@@ -215,6 +215,38 @@ module tb_rate_recovery;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Handshakes: drivers change and sample only after the falling edge, so the
+  // transfer at the rising edge never races the design's own update. The short
+  // delay lets a ready that depends on the new valid settle before it is read.
+  // ---------------------------------------------------------------------------
+  task automatic wait_beat();
+    #1;
+    while (!beat.ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic wait_job();
+    #1;
+    while (!job_in.ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic wait_request();
+    #1;
+    while (!cbuf.req_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Front-end driver
   // ---------------------------------------------------------------------------
   task automatic send_beats(input case_t c);
@@ -228,16 +260,20 @@ module tb_rate_recovery;
       last_at = count - 1;
     end
     for (int t = 0; t <= last_at; t++) begin
-      while (!throughput && $urandom_range(3) == 0) @(posedge clk);
-      beat.valid <= 1'b1;
-      beat.last  <= (t == last_at);
-      for (int b = 0; b < 32; b++) begin
-        beat.data[b*8+:8] <= (t * 32 + b < c.llr.size()) ? c.llr[t*32+b] : 8'($urandom);
+      while (!throughput && $urandom_range(
+          3
+      ) == 0) begin
+        beat.valid = 1'b0;
+        @(negedge clk);
       end
-      @(posedge clk);
-      while (!beat.ready) @(posedge clk);
-      beat.valid <= 1'b0;
+      beat.valid = 1'b1;
+      beat.last  = (t == last_at);
+      for (int b = 0; b < 32; b++) begin
+        beat.data[b*8+:8] = (t * 32 + b < c.llr.size()) ? c.llr[t*32+b] : 8'($urandom);
+      end
+      wait_beat();
     end
+    beat.valid = 1'b0;
   endtask
 
   initial begin : drive
@@ -246,14 +282,13 @@ module tb_rate_recovery;
     beat.last    = 1'b0;
     beat.data    = '0;
     wait (rst_n);
-    @(posedge clk);
+    @(negedge clk);
     for (int index = 0; index < JOBS; index++) begin
-      if (!throughput) repeat ($urandom_range(4)) @(posedge clk);
-      job_in.valid <= 1'b1;
-      job_in.job   <= cases[index].job;
-      @(posedge clk);
-      while (!job_in.ready) @(posedge clk);
-      job_in.valid <= 1'b0;
+      if (!throughput) repeat ($urandom_range(4)) @(negedge clk);
+      job_in.valid = 1'b1;
+      job_in.job   = cases[index].job;
+      wait_job();
+      job_in.valid = 1'b0;
       ingest_start[index] = cycle;
       if (cases[index].job.status.code == ST_DECODED) send_beats(cases[index]);
     end
@@ -301,33 +336,36 @@ module tb_rate_recovery;
     cbuf.release_valid = 1'b0;
     cbuf.release_store = 1'b0;
     wait (rst_n);
+    @(negedge clk);
     forever begin
       job_t job;
       int   index;
       int   nbeat;
-      while (load_queue.size() == 0) @(posedge clk);
+      while (load_queue.size() == 0) @(negedge clk);
       job   = load_queue.pop_front();
       index = load_index.pop_front();
-      if (!throughput) repeat ($urandom_range(40)) @(posedge clk);
+      if (!throughput) repeat ($urandom_range(40)) @(negedge clk);
       gather_start = cycle;
       nbeat = (cases[index].job.desc.ncb + 31) / 32;
       for (int b = 0; b < nbeat; b++) begin
-        if (!throughput && $urandom_range(4) == 0) repeat ($urandom_range(3)) @(posedge clk);
-        cbuf.req_valid <= 1'b1;
-        cbuf.req_store <= job.store;
-        cbuf.req_beat  <= 11'(b);
+        if (!throughput && $urandom_range(4) == 0) begin
+          cbuf.req_valid = 1'b0;
+          repeat ($urandom_range(3)) @(negedge clk);
+        end
+        cbuf.req_valid = 1'b1;
+        cbuf.req_store = job.store;
+        cbuf.req_beat  = 11'(b);
         rsp_expect.push_back(index * 4096 + b);
-        @(posedge clk);
-        while (!cbuf.req_ready) @(posedge clk);
-        cbuf.req_valid <= 1'b0;
+        wait_request();
       end
-      while (rsp_expect.size() != 0) @(posedge clk);
+      cbuf.req_valid = 1'b0;
+      while (rsp_expect.size() != 0) @(negedge clk);
       gather_cycles.push_back(cycle - gather_start);
-      if (!throughput) repeat ($urandom_range(30)) @(posedge clk);
-      cbuf.release_valid <= 1'b1;
-      cbuf.release_store <= job.store;
-      @(posedge clk);
-      cbuf.release_valid <= 1'b0;
+      if (!throughput) repeat ($urandom_range(30)) @(negedge clk);
+      cbuf.release_valid = 1'b1;
+      cbuf.release_store = job.store;
+      @(negedge clk);
+      cbuf.release_valid = 1'b0;
     end
   end
 
