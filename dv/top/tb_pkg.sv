@@ -310,7 +310,7 @@ package sk_tb_pkg;
       mem[addr >> 5] = beat;
     endfunction
 
-    function byte read_byte(longint unsigned addr);
+    function logic [7:0] read_byte(longint unsigned addr);
       logic [255:0] beat = read_beat(addr);
       return beat[8*(addr%32)+:8];
     endfunction
@@ -618,7 +618,7 @@ package sk_tb_pkg;
   // ===========================================================================
   class tb_out_packet;
     int              job_id;
-    longint unsigned data[$];
+    logic [63:0]     data[$];
     int              status;
   endclass
 
@@ -748,6 +748,11 @@ package sk_tb_pkg;
       check_count++;
       for (int i = 0; i < j.zc; i++) begin
         int lane = (i + rot) % j.zc;
+        if ($isunknown(data[8*i+:8])) begin
+          tb_error($sformatf("%s APP write %0d at cycle %0d: lane %0d unknown", j.describe(), n,
+                             cycle, i));
+          return;
+        end
         int seen = int'($signed(data[8*i+:8]));
         int expected = sk_model_job_write_lane(j.handle, n, lane);
         if (seen != expected) begin
@@ -788,7 +793,7 @@ package sk_tb_pkg;
       j.sb_checked = 1;
       for (int i = 0; i < 32; i++) begin
         logic [7:0] mask = i < 4 ? ~header_mask[8*i+:8] : 8'hFF;
-        if ((hdr[8*i+:8] & mask) != (8'(sk_model_job_sb_byte(j.handle, i)) & mask)) begin
+        if ((hdr[8*i+:8] & mask) !== (8'(sk_model_job_sb_byte(j.handle, i)) & mask)) begin
           tb_error($sformatf("%s soft-buffer header byte %0d is %02h, expected %02h (header %h)",
                              j.describe(), i, hdr[8*i+:8], sk_model_job_sb_byte(j.handle, i), hdr));
           return;
@@ -797,8 +802,8 @@ package sk_tb_pkg;
       check_count++;
       if (mode != SB_WRITTEN || j.write_error != WERR_NONE) return;
       for (int i = 32; i < bytes; i++) begin
-        byte seen = dram.read_byte(j.sb_addr + i);
-        if (seen != 8'(sk_model_job_sb_byte(j.handle, i))) begin
+        logic [7:0] seen = dram.read_byte(j.sb_addr + i);
+        if (seen !== 8'(sk_model_job_sb_byte(j.handle, i))) begin
           tb_error($sformatf("%s soft-buffer position %0d is %0d, expected %0d", j.describe(),
                              i - 32, seen, byte'(sk_model_job_sb_byte(j.handle, i))));
           return;
@@ -826,7 +831,7 @@ package sk_tb_pkg;
       while (!j.expect_record && pending.size() > 0) j = pending.pop_front();
       j.recorded = 1;
       finished.push_back(j);
-      if (raw[15:0] != j.job_id[15:0]) begin
+      if (raw[15:0] !== j.job_id[15:0]) begin
         tb_error($sformatf("record job id %0d, expected %s", raw[15:0], j.describe()));
         return;
       end
@@ -951,7 +956,7 @@ package sk_tb_pkg;
         end
         for (int b = 0; b < beats; b++) begin
           longint unsigned expected = sk_model_job_out_beat(j.handle, b);
-          if (p.data[b] != expected) begin
+          if (p.data[b] !== expected) begin
             tb_error($sformatf("%s output beat %0d is %h, expected %h", j.describe(), b,
                                p.data[b], expected));
             break;
