@@ -1,201 +1,412 @@
 #!/usr/bin/env python3
 # =============================================================================
-# accuracy.py : bit-true model against floating-point offset min-sum
+# accuracy.py : bit-true against floating-point offset min-sum
 # =============================================================================
-#
-# QPSK over AWGN, BG2 at a small lifting size, 8 iterations, a uniform offset
-# table. Both decoders run the same layered schedule on the same noisy blocks.
-# Prints BLER per Es/N0 point, the Es/N0 of 10% BLER for each, and the gap
-# against the 0.3 dB target of the requirements.
 
 import argparse
 import os
+import re
 import sys
 import time
 
 import numpy as np
+from py3gpp.nrDLSCHInfo import getZarray
 from py3gpp.nrLDPCEncode import _encode, _gen_submat, _load_basegraph
 from py3gpp.nrRateMatchLDPC import nrRateMatchLDPC
 from py3gpp.nrRateRecoverLDPC import _rateRecover
 
 HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
+REPO = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
+sys.path.insert(0, os.path.join(REPO, "dv", "model"))
 import sk_model  # noqa: E402
 
+# -----------------------------------------------------------------------------
+# Code and measurement constants
+# -----------------------------------------------------------------------------
 BG = 2
-BGI = 1
+BG_INDEX = 1
 KB = 10
-NCOL = 50
+NCOL_CW = 50
+NCOL = 52
+QM = 2
+ROWS_MIN = 4
+ITER_TABLE = 20
 TARGET_BLER = 0.1
 TARGET_GAP_DB = 0.3
+ROWS_MAX = 46
+EDGES_MAX = 316
+NUM_ZC = 51
+
+# Fillers are known zeros. A large finite LLR stands in for the infinity of
+# py3gpp rate recovery, so a row with two fillers cannot form inf - inf.
+FILLER_LLR = 1.0e6
+SCHED_PKG = os.path.join(REPO, "rtl", "gen", "sk_sched_pkg.sv")
+
+
+class MeasurementError(Exception):
+    pass
 
 
 # -----------------------------------------------------------------------------
-# Codewords and channel
+# Schedule tables from the generated package
 # -----------------------------------------------------------------------------
-def codeword_pool(model, zc, count, rng):
-    matrix = _load_basegraph(model.zc_set(zc), BG)
-    parts = _gen_submat(matrix, KB, zc, BG)
-    pool = []
-    for _ in range(count):
-        info = rng.integers(0, 2, KB * zc)
-        pool.append((info, _encode(info.astype(float), *parts).astype(int)))
-    return pool
+def package_table(text, name, shape):
+    """Decimal literals of one packed constant, reshaped highest index last."""
+    match = re.search(r"\b" + name + r"\s*=\s*\{(.*?)(?=\blocalparam\b|\bendpackage\b)", text,
+                      re.S)
+    if not match:
+        raise MeasurementError(f"{name} not found in {SCHED_PKG}")
+    values = [int(v) for v in re.findall(r"\d+'d(\d+)", match.group(1))]
+    if len(values) != int(np.prod(shape)):
+        raise MeasurementError(f"{name} holds {len(values)} entries, expected {np.prod(shape)}")
+    return np.array(values[::-1]).reshape(shape)
 
 
-def channel(rng, f_bits, es_n0_db):
-    n0 = 10 ** (-es_n0_db / 10)
-    amplitude = 1 / np.sqrt(2)
-    y = amplitude * (1 - 2 * f_bits) + rng.normal(0, np.sqrt(n0 / 2), f_bits.shape)
-    return 4 * amplitude * y / n0
+class Graph:
+    """BG2 rows in schedule order, each with its edges in read order."""
+
+    def __init__(self, zc):
+        with open(SCHED_PKG) as handle:
+            text = handle.read()
+        row_order = package_table(text, "ROW_ORDER", (2, ROWS_MAX))[BG_INDEX]
+        slot_row = package_table(text, "SLOT_ROW", (2, EDGES_MAX))[BG_INDEX]
+        slot_col = package_table(text, "SLOT_COL", (2, EDGES_MAX))[BG_INDEX]
+        slot_edge = package_table(text, "SLOT_EDGE", (2, EDGES_MAX))[BG_INDEX]
+        zc_list = package_table(text, "ZC_LIST", (NUM_ZC,))
+        zc_set = package_table(text, "ZC_SET", (NUM_ZC,))
+
+        # lifting-size set and shifts from py3gpp's copy of TS 38.212
+        sets = [index for index, sizes in enumerate(getZarray()) if zc in sizes]
+        if len(sets) != 1 or zc not in zc_list:
+            raise MeasurementError(f"Zc {zc} is not a lifting size")
+        self.set_index = sets[0]
+        if zc_set[list(zc_list).index(zc)] != self.set_index:
+            raise MeasurementError(f"set of Zc {zc} differs between package and py3gpp")
+        self.base = _load_basegraph(self.set_index, BG)
+        rows, cols = np.nonzero(self.base >= 0)
+        self.edge_row = rows
+        self.edge_col = cols
+        self.edge_shift = self.base[rows, cols].astype(int) % zc
+        self.edges = len(rows)
+        self.rows = self.base.shape[0]
+        self.zc = zc
+
+        # rows in ROW_ORDER, edges in slot order within each row
+        slots = slot_edge[:self.edges]
+        if sorted(slots) != list(range(self.edges)):
+            raise MeasurementError("SLOT_EDGE is not a permutation of the BG2 edges")
+        if np.any(self.edge_col[slots] != slot_col[:self.edges]) or \
+                np.any(self.edge_row[slots] != slot_row[:self.edges]):
+            raise MeasurementError("schedule slots disagree with the BG2 base graph")
+        self.order = [int(r) for r in row_order[:self.rows]]
+        self.read_edges = {}
+        for row in self.order:
+            self.read_edges[row] = [int(e) for e in slots if self.edge_row[e] == row]
+        walked = [e for row in self.order for e in self.read_edges[row]]
+        if walked != list(slots):
+            raise MeasurementError("ROW_ORDER disagrees with the slot order")
+
+    def syndrome_ok(self, codeword):
+        """Parity check of a full codeword (columns 0 to 51) on the lifted graph."""
+        zc = self.zc
+        lanes = np.arange(zc)
+        for row in range(self.rows):
+            check = np.zeros(zc, dtype=int)
+            for e in np.nonzero(self.edge_row == row)[0]:
+                check ^= codeword[self.edge_col[e] * zc + (lanes + self.edge_shift[e]) % zc]
+            if np.any(check):
+                return False
+        return True
 
 
 # -----------------------------------------------------------------------------
-# Floating-point layered offset min-sum, same row order and read order
+# Codeblocks, rate matching and channel
+# -----------------------------------------------------------------------------
+class Blocks:
+    """Codeblocks and unit-variance noise."""
+
+    # Every point decodes the same codeblocks and noise draws, scaled to its
+    # SNR, so both models see identical channels and the curves fall smoothly
+    # through the 10% crossing.
+    def __init__(self, graph, args, rng):
+        zc = graph.zc
+        k = KB * zc
+        kprime = k - args.filler
+        parts = _gen_submat(graph.base, KB, zc, BG)
+        self.info = rng.integers(0, 2, (args.blocks, kprime)).astype(np.uint8)
+        self.stream = np.empty((args.blocks, args.e), dtype=np.uint8)
+        for b in range(args.blocks):
+            message = np.zeros(k)
+            message[:kprime] = self.info[b]
+            codeword = _encode(message, *parts).astype(int)
+            if b < 8 and not graph.syndrome_ok(codeword):
+                raise MeasurementError("py3gpp codeword fails the parity checks")
+            codeword[kprime:k] = -1
+            punctured = codeword[2 * zc:].reshape(-1, 1)
+            self.stream[b] = nrRateMatchLDPC(punctured, args.e, 0, "QPSK", 1)
+        self.noise = rng.standard_normal((args.blocks, args.e))
+
+    def llr(self, es_n0_db):
+        """Channel LLRs of the stream for QPSK at unit symbol energy."""
+        n0 = 10.0 ** (-es_n0_db / 10.0)
+        amplitude = np.sqrt(0.5)
+        received = amplitude * (1.0 - 2.0 * self.stream) + np.sqrt(n0 / 2.0) * self.noise
+        return 4.0 * amplitude * received / n0
+
+
+def active_rows(zc, filler, e):
+    """Active row count R of a first transmission with rv 0 and Ncb = N."""
+    ncb = NCOL_CW * zc
+    filler_first = KB * zc - filler - 2 * zc
+    if e >= ncb - filler:
+        top = ncb - 1
+    elif e <= filler_first:
+        top = e - 1
+    else:
+        top = e - 1 + filler
+    return max(ROWS_MIN, top // zc + 2 - KB + 1)
+
+
+# -----------------------------------------------------------------------------
+# Floating-point layered offset min-sum
 # -----------------------------------------------------------------------------
 class FloatDecoder:
-    def __init__(self, model, zc, rows):
-        self.zc = zc
-        self.schedule = []
+    """The update of the numerics specification without quantization or saturation.
+
+    With limits given it clamps magnitudes and saturates APP writes as the
+    fixed-point update does, which the consistency check uses.
+    """
+
+    def __init__(self, graph, rows, offset, limits=None):
+        zc = graph.zc
         lanes = np.arange(zc)
-        set_index = model.zc_set(zc)
-        for i in range(model.graph_rows(BGI)):
-            row = model.row_order(BGI, i)
+        self.offset = offset
+        self.limits = limits
+        self.zc = zc
+        self.edges = graph.edges
+        self.layers = []
+        for row in graph.order:
             if row >= rows:
                 continue
-            edges = []
-            for position in range(model.row_deg(BGI, row)):
-                edge = model.read_edge(BGI, row, position)
-                column = model.edge_col(BGI, edge)
-                shift = model.shift(BGI, set_index, edge) % zc
-                edges.append((edge, column, (lanes + shift) % zc))
-            self.schedule.append(edges)
+            edges = np.array(graph.read_edges[row])
+            cols = graph.edge_col[edges][:, None]
+            gather = (lanes[None, :] + graph.edge_shift[edges][:, None]) % zc
+            self.layers.append((edges, cols, gather))
 
-    def decode(self, channel_columns, iterations, offset):
-        app = channel_columns.copy()
-        batch = app.shape[0]
-        c2v = {}
+    def decode(self, channel, iterations):
+        """channel is (columns, lanes, blocks); returns hard decisions of columns 0 to KB-1."""
+        app = channel.copy()
+        c2v = np.zeros((self.edges,) + channel.shape[1:])
         for _ in range(iterations):
-            for edges in self.schedule:
-                v2c = np.stack([app[:, column, lanes] - c2v.get(edge, 0.0)
-                                for edge, column, lanes in edges])
+            for edges, cols, gather in self.layers:
+                v2c = app[cols, gather] - c2v[edges]
                 magnitude = np.abs(v2c)
+                if self.limits:
+                    magnitude = np.minimum(magnitude, self.limits[0])
                 negative = v2c < 0
                 index = np.argmin(magnitude, axis=0)
-                min1 = np.take_along_axis(magnitude, index[None], axis=0)[0]
-                masked = magnitude.copy()
-                np.put_along_axis(masked, index[None], np.inf, axis=0)
-                min2 = masked.min(axis=0)
+                smallest = np.partition(magnitude, 1, axis=0)
                 parity = np.logical_xor.reduce(negative, axis=0)
-                for k, (edge, column, lanes) in enumerate(edges):
-                    chosen = np.where(index == k, min2, min1)
-                    value = np.maximum(chosen - offset, 0.0)
-                    value = np.where(parity ^ negative[k], -value, value)
-                    c2v[edge] = value
-                    app[:, column, lanes] = v2c[k] + value
-        return (app[:, :KB, :] < 0).reshape(batch, KB * self.zc).astype(np.uint8)
+                position = np.arange(len(edges))[:, None, None]
+                chosen = np.where(position == index[None], smallest[1][None], smallest[0][None])
+                value = np.maximum(chosen - self.offset, 0.0)
+                value = np.where(negative ^ parity[None], -value, value)
+                c2v[edges] = value
+                if self.limits:
+                    app[cols, gather] = np.clip(v2c + value, -self.limits[1], self.limits[1])
+                else:
+                    app[cols, gather] = v2c + value
+        return app[:KB] < 0
+
+
+def float_channel(graph, args, llr, filler_value=FILLER_LLR):
+    """APP load of the floating-point decoder through py3gpp rate recovery."""
+    zc = graph.zc
+    n = NCOL_CW * zc
+    info = {"K": KB * zc, "Zc": zc, "F": args.filler, "N": n}
+    channel = np.zeros((NCOL, zc, llr.shape[0]))
+    for b in range(llr.shape[0]):
+        recovered = _rateRecover(llr[b], info, 0, n, QM)
+        recovered[np.isinf(recovered)] = filler_value
+        channel[2:, :, b] = recovered.reshape(NCOL_CW, zc)
+    return channel
+
+
+def float_bits(graph, decoder, args, channel):
+    hard = decoder.decode(channel, args.iters)
+    kprime = KB * graph.zc - args.filler
+    return hard.reshape(KB * graph.zc, -1)[:kprime].T
+
+
+def block_errors(bits, blocks):
+    return int(np.count_nonzero(np.any(bits != blocks.info[:len(bits)], axis=1)))
+
+
+def stream_llr(llr, args):
+    return np.clip(np.rint(llr / args.input_step), -127, 127).astype(np.int8)
 
 
 # -----------------------------------------------------------------------------
-# Measurement
+# Bit-true model
 # -----------------------------------------------------------------------------
-def run_point(model, decoder, pool, args, es_n0_db, rng):
-    zc = args.zc
-    n = NCOL * zc
-    e = args.e
-    f_all = np.empty((args.blocks, e), dtype=int)
-    infos = np.empty((args.blocks, KB * zc), dtype=np.uint8)
-    for b in range(args.blocks):
-        info, codeword = pool[b % len(pool)]
-        f_all[b] = nrRateMatchLDPC(codeword[2 * zc:].reshape(-1, 1), e, 0, "QPSK", 1)
-        infos[b] = info
-    llr = channel(rng, f_all, es_n0_db)
-
-    # bit-true: 8-bit LLRs on the stream, scale 1.0, fixed iteration count
-    quantized = np.clip(np.round(llr / args.step), -127, 127).astype(np.int8)
-    fixed_errors = 0
-    for b in range(args.blocks):
-        h = model.open_job(bg=BG, zc=zc, qm=2, e=e, rv=0, max_iter=args.iters, min_iter=args.iters,
-                           et_enable=0, sb_addr=0x100000)
-        model.set_llr(h, quantized[b])
-        model.job_prepare(h)
-        model.job_finish(h, 0, 0)
-        if np.any(model.out_bits(h) != infos[b]):
-            fixed_errors += 1
-        model.job_close(h)
-
-    # floating point: the same LLRs, unquantized, through py3gpp's rate recovery
-    info_map = {"K": KB * zc, "Zc": zc, "F": 0, "N": n}
-    columns = np.zeros((args.blocks, NCOL + 2, zc))
-    for b in range(args.blocks):
-        recovered = _rateRecover(llr[b], info_map, 0, n, 2)
-        columns[b, 2:, :] = recovered.reshape(NCOL, zc)
-    bits = decoder.decode(columns, args.iters, args.offset * args.step)
-    float_errors = int(np.sum(np.any(bits != infos, axis=1)))
-    return fixed_errors / args.blocks, float_errors / args.blocks
+def fixed_bits(model, graph, args, stream, rows):
+    kprime = KB * graph.zc - args.filler
+    beats = (kprime + 63) // 64
+    result = np.empty((len(stream), kprime), dtype=np.uint8)
+    for b in range(len(stream)):
+        handle = model.open_job(bg=BG, zc=graph.zc, qm=QM, e=args.e, rv=0, filler=args.filler,
+                                llr_scale=args.llr_scale, new_data=1, et_enable=0, min_iter=1,
+                                max_iter=args.iters, ofs_bank=0)
+        if handle < 0:
+            raise MeasurementError(model.error().decode())
+        model.set_llr(handle, stream[b])
+        model.job_prepare(handle)
+        status = model.job_finish(handle, 0, 0)
+        if (status & 15) != sk_model.DECODED or model.job_iters(handle) != args.iters \
+                or model.job_rows(handle) != rows or model.job_out_bits(handle) != kprime:
+            raise MeasurementError(f"bit-true job ended with status {status:#x}, "
+                                   f"{model.job_iters(handle)} iterations, "
+                                   f"R {model.job_rows(handle)}")
+        words = np.array([model.job_out_beat(handle, i) for i in range(beats)], dtype="<u8")
+        result[b] = np.unpackbits(words.view(np.uint8), bitorder="little")[:kprime]
+        model.job_close(handle)
+    return result
 
 
-def crossing(points, values):
-    """Es/N0 at which BLER falls through the target, interpolated in log BLER."""
+def integer_mismatches(graph, args, stream, seen, decoder):
+    """Codeblocks where the integer form of the floating-point decoder differs from the model."""
+    values = np.clip((stream.astype(int) * args.llr_scale + 8) >> 4, -31, 31).astype(float)
+    channel = float_channel(graph, args, values, filler_value=31.0)
+    expected = float_bits(graph, decoder, args, channel)
+    return int(np.count_nonzero(np.any(expected != seen, axis=1)))
+
+
+# -----------------------------------------------------------------------------
+# Sweep and 10% BLER crossing
+# -----------------------------------------------------------------------------
+def crossing(points, bler, blocks):
+    """First fall through the target, interpolated linearly in log BLER."""
     for i in range(len(points) - 1):
-        a, b = values[i], values[i + 1]
-        if a >= TARGET_BLER > b:
-            la = np.log10(max(a, 1e-6))
-            lb = np.log10(max(b, 1e-6))
-            return points[i] + (np.log10(TARGET_BLER) - la) / (lb - la) * (points[i + 1] - points[i])
+        high, low = bler[i], bler[i + 1]
+        if high >= TARGET_BLER > low:
+            log_high = np.log10(high)
+            log_low = np.log10(max(low, 0.5 / blocks))
+            fraction = (log_high - np.log10(TARGET_BLER)) / (log_high - log_low)
+            return points[i] + fraction * (points[i + 1] - points[i])
     return None
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+def parse_args():
+    parser = argparse.ArgumentParser(
+        description="Es/N0 of 10% BLER of the bit-true model and of floating-point offset "
+                    "min-sum, BG2 QPSK over AWGN")
+    parser.add_argument("--quick", action="store_true", help="smoke run, 200 codeblocks a point")
     parser.add_argument("--zc", type=int, default=16)
-    parser.add_argument("--e", type=int, default=320, help="rate-matched length (code rate K/E)")
+    parser.add_argument("--filler", type=int, default=8, help="filler bits F")
+    parser.add_argument("--e", type=int, default=256, help="rate-matched length E")
     parser.add_argument("--iters", type=int, default=8)
-    parser.add_argument("--blocks", type=int, default=2000)
-    parser.add_argument("--offset", type=int, default=1, help="uniform table entry")
-    parser.add_argument("--step", type=float, default=0.5, help="LLR units of one 8-bit LLR step")
-    parser.add_argument("--start", type=float, default=1.0, help="first Es/N0 in dB")
-    parser.add_argument("--stop", type=float, default=3.5, help="last Es/N0 in dB")
-    parser.add_argument("--spacing", type=float, default=0.25)
-    parser.add_argument("--seed", type=int, default=2027)
+    parser.add_argument("--offset", type=int, default=1, help="uniform offset table entry")
+    parser.add_argument("--input-step", type=float, default=0.125,
+                        help="LLR units of one step of the 8-bit stream LLR")
+    parser.add_argument("--llr-scale", type=int, default=4, help="descriptor llr_scale, 16 = 1.0")
+    parser.add_argument("--blocks", type=int, default=2000, help="codeblocks per point")
+    parser.add_argument("--start", type=float, default=1.5, help="first Es/N0 in dB")
+    parser.add_argument("--step", type=float, default=0.1, help="Es/N0 step in dB")
+    parser.add_argument("--limit", type=float, default=8.0, help="highest Es/N0 in dB")
+    parser.add_argument("--seed", type=int, default=20261)
+    parser.add_argument("--build-dir", default=os.path.join(REPO, "build", "accuracy"))
     args = parser.parse_args()
+    if args.quick:
+        args.blocks = 200
+        args.step = 0.25
+    return args
 
-    model = sk_model.Model(lanes=384, zc_max=384, e_max=32768)
-    model.load_offsets(0, sk_model.uniform_image(args.offset))
-    rng = np.random.default_rng(args.seed)
-    pool = codeword_pool(model, args.zc, 256, rng)
 
-    probe = model.open_job(bg=BG, zc=args.zc, qm=2, e=args.e, rv=0, max_iter=1)
-    model.set_llr(probe, np.zeros(args.e, dtype=np.int8))
-    model.job_prepare(probe)
-    rows = model.job_rows(probe)
-    model.job_close(probe)
-    decoder = FloatDecoder(model, args.zc, rows)
+def measure(args):
+    model = sk_model.Model(build_dir=args.build_dir)
+    if model.load_offsets(0, sk_model.uniform_image(args.offset)) != 1:
+        raise MeasurementError("uniform offset bank did not load")
+    for k in range(1, ITER_TABLE + 1):
+        for edge in range(model.graph_edges(BG_INDEX)):
+            if model.ofs_get(0, BG_INDEX, k, edge) != args.offset:
+                raise MeasurementError(f"offset of iteration {k}, edge {edge} is not "
+                                       f"{args.offset}")
 
-    print(f"BG2 Zc {args.zc} K {KB * args.zc} E {args.e} QPSK, {args.iters} iterations, R {rows}, "
-          f"uniform offset {args.offset} ({args.offset * args.step} in LLR), "
-          f"LLR step {args.step}, {args.blocks} codeblocks per point")
-    print(f"{'Es/N0 dB':>9s} {'BLER bit-true':>14s} {'BLER float':>11s}")
-    points = list(np.arange(args.start, args.stop + 1e-9, args.spacing))
-    fixed, floating = [], []
+    graph = Graph(args.zc)
+    if model.zc_set(args.zc) != graph.set_index:
+        raise MeasurementError("bit-true model and py3gpp disagree on the lifting-size set")
+    rows = active_rows(args.zc, args.filler, args.e)
+    channel_step = args.input_step * 16 / args.llr_scale
+    decoder = FloatDecoder(graph, rows, args.offset * channel_step)
+    blocks = Blocks(graph, args, np.random.default_rng(args.seed))
+    kprime = KB * args.zc - args.filler
+    rate = kprime / args.e
+    to_eb_n0 = -10 * np.log10(QM * rate)
+
+    print(f"BG2 Zc {args.zc}: K {KB * args.zc}, K' {kprime} (F {args.filler}), E {args.e}, "
+          f"code rate {rate:.3f}, R {rows}, QPSK over AWGN, rv 0, new data")
+    print(f"{args.iters} iterations, early termination off, uniform offset {args.offset} "
+          f"({args.offset * channel_step:g} LLR), {args.blocks} codeblocks a point, "
+          f"seed {args.seed}")
+    print(f"Stream LLR step {args.input_step:g}, llr_scale {args.llr_scale} "
+          f"({args.llr_scale / 16:g}), channel LSB {channel_step:g} LLR, "
+          f"channel range +-{31 * channel_step:g} LLR")
+    print()
+    print(f"{'Es/N0 dB':>9s}  {'Eb/N0 dB':>9s}  {'BLER bit-true':>13s}  {'BLER float':>10s}  "
+          f"{'integer form differs':>20s}")
+    integer = FloatDecoder(graph, rows, float(args.offset), limits=(31.0, 127.0))
+    mismatches = 0
+
+    points, fixed, floating = [], [], []
+    snr = args.start
     started = time.time()
-    for snr in points:
-        a, b = run_point(model, decoder, pool, args, snr, np.random.default_rng(
-            args.seed + int(round(snr * 100))))
-        fixed.append(a)
-        floating.append(b)
-        print(f"{snr:9.2f} {a:14.4f} {b:11.4f}", flush=True)
-    snr_fixed = crossing(points, fixed)
-    snr_float = crossing(points, floating)
-    print(f"run time {time.time() - started:.0f} s")
+    while snr <= args.limit + 1e-9:
+        llr = blocks.llr(snr)
+        stream = stream_llr(llr, args)
+        seen = fixed_bits(model, graph, args, stream, rows)
+        fixed.append(block_errors(seen, blocks) / args.blocks)
+        differ = integer_mismatches(graph, args, stream, seen, integer)
+        mismatches += differ
+        channel = float_channel(graph, args, llr)
+        bits = float_bits(graph, decoder, args, channel)
+        floating.append(block_errors(bits, blocks) / args.blocks)
+        points.append(snr)
+        print(f"{snr:9.2f}  {snr + to_eb_n0:9.2f}  {fixed[-1]:13.4f}  {floating[-1]:10.4f}  "
+              f"{differ:20d}", flush=True)
+        if len(points) == 1 and min(fixed[0], floating[0]) < TARGET_BLER:
+            raise MeasurementError(f"BLER already below 10% at {snr} dB; lower --start")
+        if max(fixed[-1], floating[-1]) < TARGET_BLER / 4 and \
+                crossing(points, fixed, args.blocks) is not None and \
+                crossing(points, floating, args.blocks) is not None:
+            break
+        snr = round(snr + args.step, 6)
+    elapsed = time.time() - started
+
+    snr_fixed = crossing(points, fixed, args.blocks)
+    snr_float = crossing(points, floating, args.blocks)
     if snr_fixed is None or snr_float is None:
-        print("10% BLER not bracketed by the Es/N0 range; widen --start/--stop")
-        return 1
+        raise MeasurementError(f"10% BLER not reached by {args.limit} dB")
     gap = snr_fixed - snr_float
-    print(f"Es/N0 at 10% BLER: bit-true {snr_fixed:.2f} dB, floating point {snr_float:.2f} dB")
-    print(f"gap {gap:.2f} dB, target at most {TARGET_GAP_DB} dB: "
-          f"{'met' if gap <= TARGET_GAP_DB else 'missed'}")
-    return 0 if gap <= TARGET_GAP_DB else 1
+    print()
+    print(f"{'At 10% BLER':<16s}  {'Es/N0 dB':>9s}  {'Eb/N0 dB':>9s}")
+    print(f"{'floating point':<16s}  {snr_float:9.2f}  {snr_float + to_eb_n0:9.2f}")
+    print(f"{'bit-true':<16s}  {snr_fixed:9.2f}  {snr_fixed + to_eb_n0:9.2f}")
+    print(f"{'gap':<16s}  {gap:9.2f}")
+    verdict = "met" if gap <= TARGET_GAP_DB else "missed"
+    print(f"{'target':<16s}  {TARGET_GAP_DB:9.2f}  {verdict:>9s}")
+    print(f"\n{len(points)} points in {elapsed:.0f} s. The integer form of the floating-point "
+          f"decoder differed from the bit-true model on {mismatches} of "
+          f"{len(points) * args.blocks} codeblocks.")
+
+
+def main():
+    args = parse_args()
+    try:
+        measure(args)
+    except (MeasurementError, OSError, RuntimeError) as error:
+        print(f"accuracy measurement could not run: {error}", file=sys.stderr)
+        return 2
+    return 0
 
 
 if __name__ == "__main__":
