@@ -54,6 +54,7 @@ module sk_harq_dma
     DMA_HDR_CHECK,
     DMA_COV_WAIT,
     DMA_PEND,
+    DMA_PEND_B,
     DMA_WALK,
     DMA_RESTART_WAIT,
     DMA_RESTART,
@@ -239,6 +240,7 @@ module sk_harq_dma
   logic                read_error;
   logic                write_error_any;
   logic                write_error_data;
+  logic                data_off;
   logic                final_pushed;
   logic                b_seen;
   logic [NCOL_MAX-1:0] old_cov;
@@ -281,7 +283,7 @@ module sk_harq_dma
     header.bg          = job_q.desc.bg;
     header.pending     = pending;
     header.write_error = write_error;
-    header.zero_old    = old_zero;
+    header.zero_old    = old_zero && !pending && !job_q.desc.new_data;
     header.zc          = job_q.desc.zc;
     header.ncb         = job_q.desc.ncb;
     header.filler      = job_q.desc.filler;
@@ -323,7 +325,8 @@ module sk_harq_dma
                   && room && !(burst_first && restart_due);
 
   // circular-buffer beat requests run ahead of the walk
-  assign req_enable      = (state == DMA_COV_WAIT) || (state == DMA_PEND) || (state == DMA_WALK)
+  assign req_enable      = (state == DMA_COV_WAIT) || (state == DMA_PEND) || (state == DMA_PEND_B)
+                        || (state == DMA_WALK)
                         || (state == DMA_HDR_WAIT) || (state == DMA_HDR_CHECK);
   assign cbuf.req_valid  = rst_n && req_enable && (req_beat < data_beats) && (req_open < DROP_W'(REQ_WINDOW));
   assign cbuf.req_store = job_q.store;
@@ -425,7 +428,7 @@ module sk_harq_dma
     aw_push_len  = '0;
     if (header_push) begin
       aw_push = 1'b1;
-    end else if (walk_fire && burst_first) begin
+    end else if (walk_fire && burst_first && !data_off) begin
       aw_push      = 1'b1;
       aw_push_addr = job_q.desc.sb_addr + AXI_ADDR_W'({walk_sb_beat, 5'd0});
       aw_push_len  = AXI_LEN_W'(burst_last - walk_sb_beat);
@@ -433,12 +436,12 @@ module sk_harq_dma
   end
 
   always_comb begin
-    w_push      = header_push || w1_valid;
+    w_push      = header_push || (w1_valid && !data_off);
     w_push_last = header_push || w1_last;
     if (header_push) begin
       w_push_data = make_header(
         header_pending,
-        header_pending ? 1'b0 : write_error_data,
+        header_pending ? 1'b0 : (write_error_data || data_off),
         (state == DMA_FLUSH) ? '0 : cov_final
       );
     end else begin
@@ -485,6 +488,7 @@ module sk_harq_dma
       read_error       <= 1'b0;
       write_error_any  <= 1'b0;
       write_error_data <= 1'b0;
+      data_off         <= 1'b0;
       final_pushed     <= 1'b0;
       b_seen           <= 1'b0;
       old_cov          <= '0;
@@ -512,6 +516,7 @@ module sk_harq_dma
             read_error       <= 1'b0;
             write_error_any  <= 1'b0;
             write_error_data <= 1'b0;
+            data_off         <= 1'b0;
             final_pushed     <= 1'b0;
             b_seen           <= 1'b0;
             old_cov          <= '0;
@@ -561,9 +566,18 @@ module sk_harq_dma
             state <= DMA_PEND;
           end
         end
+        // Data writes wait for the pending header's response. After an error
+        // on it the walk still loads the APP bank, but writes no data, so the
+        // old data stays under a header that the next job rejects.
         DMA_PEND: begin
           if (header_push) begin
-            state <= DMA_WALK;
+            state <= DMA_PEND_B;
+          end
+        end
+        DMA_PEND_B: begin
+          if (wr_idle) begin
+            data_off <= write_error_any;
+            state    <= DMA_WALK;
           end
         end
         DMA_WALK: begin
