@@ -251,8 +251,11 @@ module sk_dec_ctrl
       job          <= job_in.job;
       job.hd_valid <= 1'b0;
     end else begin
+      // the scheduler's finish time is the current time in every cycle
       if ((state == S_CHECK) && !pass && !bank_wait && bank_bad) begin
         job.status.code <= ST_BANK_INVALID;
+        job.t_start     <= cap_link.t_finish;
+        job.t_finish    <= cap_link.t_finish;
       end
       if (start) begin
         job.hd_buf <= hd_pick;
