@@ -139,6 +139,9 @@ module tb_front_end;
     cycle = 0;
     wait (cycle == WATCHDOG);
     $display("watchdog expired at cycle %0d", cycle);
+    $display("tokens %0d beats %0d tvalid %0d tid %0d tready %0d head %0d tail %0d state %0d count %0d",
+             tokens.size(), beats.size(), s_llr_tvalid, s_llr_tid, s_llr_tready,
+             u_dut.dring_head, u_dut.dring_tail, u_dut.u_matcher.state, u_dut.u_matcher.count);
     $display("TEST FAILED");
     $finish;
   end
@@ -380,6 +383,7 @@ module tb_front_end;
     error = pslverr;
     psel    <= 1'b0;
     penable <= 1'b0;
+    @(posedge clk);
   endtask
 
   task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
@@ -619,8 +623,11 @@ module tb_front_end;
         sent_beats.push_back(data);
       end
     end
+    // One idle cycle between packets, so that no two writes of TVALID fall
+    // into one time step.
     s_llr_tvalid <= 1'b0;
     s_llr_tlast  <= 1'b0;
+    @(posedge clk);
   endtask
 
   function automatic int packet_beats(input fields_t f);
@@ -736,6 +743,7 @@ module tb_front_end;
       @(posedge clk);
     end while (!done_in.ready);
     done_in.valid <= 1'b0;
+    @(posedge clk);
   endtask
 
   // ---------------------------------------------------------------------------
