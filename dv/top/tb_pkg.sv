@@ -748,13 +748,13 @@ package sk_tb_pkg;
       check_count++;
       for (int i = 0; i < j.zc; i++) begin
         int lane = (i + rot) % j.zc;
+        int seen = int'($signed(data[8*i+:8]));
+        int expected = sk_model_job_write_lane(j.handle, n, lane);
         if ($isunknown(data[8*i+:8])) begin
           tb_error($sformatf("%s APP write %0d at cycle %0d: lane %0d unknown", j.describe(), n,
                              cycle, i));
           return;
         end
-        int seen = int'($signed(data[8*i+:8]));
-        int expected = sk_model_job_write_lane(j.handle, n, lane);
         if (seen != expected) begin
           tb_error($sformatf("%s APP write %0d (iteration %0d row %0d column %0d) at cycle %0d: lane %0d is %0d, expected %0d",
                              j.describe(), n, iter, row, col, cycle, lane, seen, expected));

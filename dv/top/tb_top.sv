@@ -118,6 +118,21 @@ module tb_top;
   end
 
   // ===========================================================================
+  // No port offers or accepts a transfer in reset
+  // ===========================================================================
+  logic reset_previous = 1'b1;
+
+  always @(posedge clk) begin
+    if (sys.rst_n === 1'b0 && reset_previous === 1'b0)
+      tb_check({apb.pready, axi.awvalid, axi.wvalid, axi.bready, axi.arvalid, axi.rready,
+                llr.tready, hd.tvalid, sys.irq} === '0,
+               $sformatf("ready, valid or irq high in reset: %b",
+                         {apb.pready, axi.awvalid, axi.wvalid, axi.bready, axi.arvalid, axi.rready,
+                          llr.tready, hd.tvalid, sys.irq}));
+    reset_previous <= sys.rst_n;
+  end
+
+  // ===========================================================================
   // Test selection and watchdog
   // ===========================================================================
   initial begin
