@@ -287,12 +287,14 @@ module tb_harq_dma;
   bit col_written[2][NCOL_MAX];
   bit bank_busy[2];
 
+  // The bank flags change with nonblocking writes, because the design samples
+  // app.free through claim_bank on the same edge.
   assign app.free = {!bank_busy[1], !bank_busy[0]} & {2{rst_n}};
 
   always @(posedge clk) begin
     if (rst_n && app.claim) begin
       if (bank_busy[app.claim_bank]) fail("claim of a busy bank");
-      bank_busy[app.claim_bank] = 1;
+      bank_busy[app.claim_bank] <= 1;
       for (int c = 0; c < NCOL_MAX; c++) col_written[app.claim_bank][c] = 0;
     end
     if (rst_n && app.valid) begin
@@ -406,7 +408,7 @@ module tb_harq_dma;
       if (job.desc.new_data && (job.status.code == ST_NO_DATA || job.status.code == ST_LENGTH_ERROR))
       begin
         x.touched = 1;
-        x.header  = ref_header(job, 1, 0, 1, '0);
+        x.header  = ref_header(job, 1, 0, 0, '0);
         x.bytes   = new[0];
         if (c.wr_error_burst == 0) x.status.flags[FL_WRITE_ERROR] = 1;
       end
@@ -464,8 +466,8 @@ module tb_harq_dma;
     x.header = ref_header(
         job,
         0,
-        c.wr_error_burst >= 1 && c.wr_error_burst <= write_bursts,
-        zero || job.desc.new_data,
+        c.wr_error_burst >= 0 && c.wr_error_burst <= write_bursts,
+        reject || rd_error,
         coverage
     );
 
@@ -478,6 +480,11 @@ module tb_harq_dma;
         if (col >= 2 && col < ncol && l < job.desc.zc && p < job.desc.ncb)
           x.columns[col][l] = app_t'($signed(x.bytes[p]));
       end
+    end
+
+    // an error on the pending header leaves the old data in place
+    if (c.wr_error_burst == 0) begin
+      foreach (x.bytes[p]) x.bytes[p] = mem_read(base + 1 + p / 32) [(p%32)*8+:8];
     end
     return x;
   endfunction
@@ -697,7 +704,7 @@ module tb_harq_dma;
         begin
           automatic logic bank = got.app_bank;
           repeat ($urandom_range(300, 20)) @(posedge clk);
-          bank_busy[bank] = 0;
+          bank_busy[bank] <= 0;
         end
       join_none
     end
