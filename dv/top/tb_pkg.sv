@@ -286,6 +286,7 @@ package sk_tb_pkg;
     int                  wr_count[16];
     tb_wr_event_t        events[$];
     int                  r_sel = -1;
+    bit                  r_err = 0;
     int                  b_sel = -1;
     int                  reads_accepted = 0;
     int                  writes_accepted = 0;
@@ -495,15 +496,20 @@ package sk_tb_pkg;
       vif.wready  = aw_q.size() > 0 && rng.chance(ready_pct);
 
       // read data, interleaved across IDs beat by beat
-      if (r_sel < 0 && !rng.chance(gap_pct)) r_sel = pick(rd_q);
+      // a beat is picked afresh after every handshake, so its error is drawn once
+      if (r_sel < 0 && !rng.chance(gap_pct)) begin
+        r_sel = pick(rd_q);
+        if (r_sel >= 0) begin
+          longint unsigned a = rd_q[r_sel].addr + 32 * rd_q[r_sel].beat;
+          r_err = rd_q[r_sel].err | hit_rule(a, a + 31, 0);
+        end
+      end
       if (r_sel >= 0) begin
         longint unsigned a = rd_q[r_sel].addr + 32 * rd_q[r_sel].beat;
-        bit err = rd_q[r_sel].err;
-        if (!vif.rvalid) err = err | hit_rule(a, a + 31, 0);
         vif.rvalid = 1;
         vif.rid    = rd_q[r_sel].id[3:0];
         vif.rdata  = read_beat(a);
-        vif.rresp  = err ? 2'b10 : 2'b00;
+        vif.rresp  = r_err ? 2'b10 : 2'b00;
         vif.rlast  = rd_q[r_sel].beat == rd_q[r_sel].len;
       end else begin
         vif.rvalid = 0;
