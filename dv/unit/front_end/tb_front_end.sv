@@ -103,22 +103,6 @@ module tb_front_end;
       .outstanding (axi_outstanding)
   );
 
-  // soft-buffer requester stays quiet in this test
-  assign soft_axi.arvalid = 1'b0;
-  assign soft_axi.arid    = AXI_ID_SOFT;
-  assign soft_axi.araddr  = '0;
-  assign soft_axi.arlen   = '0;
-  assign soft_axi.awvalid = 1'b0;
-  assign soft_axi.awid    = AXI_ID_SOFT;
-  assign soft_axi.awaddr  = '0;
-  assign soft_axi.awlen   = '0;
-  assign soft_axi.wvalid  = 1'b0;
-  assign soft_axi.wdata   = '0;
-  assign soft_axi.wstrb   = '0;
-  assign soft_axi.wlast   = 1'b0;
-  assign soft_axi.bready  = 1'b1;
-  assign soft_axi.rready  = 1'b1;
-
   // ---------------------------------------------------------------------------
   // Cycle count, time and watchdog
   // ---------------------------------------------------------------------------
@@ -295,6 +279,142 @@ module tb_front_end;
   end
 
   // ---------------------------------------------------------------------------
+  // Soft-buffer requester model: write bursts, then read-back of idle slots
+  // ---------------------------------------------------------------------------
+  localparam longint unsigned SOFT_BASE  = 40'h07_0000_0000;
+  localparam int              SOFT_SLOTS = 8;
+
+  typedef struct {
+    int slot;
+    int len;
+    int sent;
+  } soft_burst_t;
+
+  bit                    soft_enable;
+  bit                    soft_written [SOFT_SLOTS];
+  int                    soft_busy    [SOFT_SLOTS];
+  logic [AXI_DATA_W-1:0] soft_shadow  [SOFT_SLOTS][BURST_MAX];
+  soft_burst_t           soft_w_q[$];
+  int                    soft_b_q[$];
+  soft_burst_t           soft_r_q[$];
+  int                    soft_r_beat;
+  int                    soft_reads;
+  int                    soft_writes;
+
+  function automatic logic [AXI_DATA_W-1:0] soft_data(input int slot, input int beat);
+    return {8{$urandom()}} ^ AXI_DATA_W'({slot, beat});
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      soft_w_q.delete();
+      soft_b_q.delete();
+      soft_r_q.delete();
+      soft_r_beat = 0;
+      foreach (soft_busy[i]) soft_busy[i] = 0;
+      foreach (soft_written[i]) soft_written[i] = 1'b0;
+      soft_axi.awvalid <= 1'b0;
+      soft_axi.arvalid <= 1'b0;
+      soft_axi.wvalid  <= 1'b0;
+      soft_axi.bready  <= 1'b0;
+      soft_axi.rready  <= 1'b0;
+    end else begin
+      // responses, routed to this requester only
+      if (soft_axi.bvalid && soft_axi.bready) begin
+        if (soft_b_q.size() == 0 || soft_axi.bid != AXI_ID_SOFT) begin
+          fail("unexpected write response at the soft-buffer port");
+        end else begin
+          soft_busy[soft_b_q.pop_front()]--;
+          soft_writes++;
+        end
+      end
+      if (soft_axi.rvalid && soft_axi.rready) begin
+        if (soft_r_q.size() == 0 || soft_axi.rid != AXI_ID_SOFT) begin
+          fail("unexpected read data at the soft-buffer port");
+        end else begin
+          if (soft_axi.rdata != soft_shadow[soft_r_q[0].slot][soft_r_beat]
+              || soft_axi.rresp != AXI_RESP_OKAY
+              || soft_axi.rlast != (soft_r_beat == soft_r_q[0].len - 1)) begin
+            fail($sformatf("soft-buffer read slot %0d beat %0d differs", soft_r_q[0].slot,
+                           soft_r_beat));
+          end
+          soft_r_beat++;
+          if (soft_r_beat == soft_r_q[0].len) begin
+            soft_busy[soft_r_q[0].slot]--;
+            void'(soft_r_q.pop_front());
+            soft_r_beat = 0;
+            soft_reads++;
+          end
+        end
+      end
+
+      // write data of presented bursts, in order
+      if (soft_axi.wvalid && soft_axi.wready) begin
+        soft_shadow[soft_w_q[0].slot][soft_w_q[0].sent] = soft_axi.wdata;
+        soft_w_q[0].sent++;
+        if (soft_w_q[0].sent == soft_w_q[0].len) begin
+          void'(soft_w_q.pop_front());
+        end
+      end
+      if (soft_w_q.size() != 0 && (soft_axi.wvalid || chance(70))) begin
+        if (!soft_axi.wvalid || soft_axi.wready) begin
+          soft_axi.wdata <= soft_data(soft_w_q[0].slot, soft_w_q[0].sent);
+        end
+        soft_axi.wvalid <= 1'b1;
+        soft_axi.wstrb  <= '1;
+        soft_axi.wlast  <= soft_w_q[0].sent == soft_w_q[0].len - 1;
+      end else begin
+        soft_axi.wvalid <= 1'b0;
+      end
+
+      // new write address on an idle slot
+      if (soft_axi.awvalid && soft_axi.awready) begin
+        soft_axi.awvalid <= 1'b0;
+      end else if (!soft_axi.awvalid && soft_enable && chance(5)) begin
+        int          slot;
+        soft_burst_t burst;
+        slot = $urandom_range(SOFT_SLOTS - 1, 0);
+        if (soft_busy[slot] == 0) begin
+          burst.slot = slot;
+          burst.len  = $urandom_range(BURST_MAX, 1);
+          burst.sent = 0;
+          soft_busy[slot]++;
+          soft_written[slot] = 1'b1;
+          soft_w_q.push_back(burst);
+          soft_b_q.push_back(slot);
+          soft_axi.awvalid <= 1'b1;
+          soft_axi.awid    <= AXI_ID_SOFT;
+          soft_axi.awaddr  <= SOFT_BASE + 512 * slot;
+          soft_axi.awlen   <= AXI_LEN_W'(burst.len - 1);
+        end
+      end
+
+      // read back a slot with no write in flight
+      if (soft_axi.arvalid && soft_axi.arready) begin
+        soft_axi.arvalid <= 1'b0;
+      end else if (!soft_axi.arvalid && soft_enable && chance(5)) begin
+        int          slot;
+        soft_burst_t burst;
+        slot = $urandom_range(SOFT_SLOTS - 1, 0);
+        if (soft_busy[slot] == 0 && soft_written[slot]) begin
+          burst.slot = slot;
+          burst.len  = $urandom_range(BURST_MAX, 1);
+          burst.sent = 0;
+          soft_busy[slot]++;
+          soft_r_q.push_back(burst);
+          soft_axi.arvalid <= 1'b1;
+          soft_axi.arid    <= AXI_ID_SOFT;
+          soft_axi.araddr  <= SOFT_BASE + 512 * slot;
+          soft_axi.arlen   <= AXI_LEN_W'(burst.len - 1);
+        end
+      end
+
+      soft_axi.bready <= chance(80);
+      soft_axi.rready <= chance(80);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Rate recovery side: job tokens and beats
   // ---------------------------------------------------------------------------
   job_t                  tokens[$];
@@ -365,9 +485,12 @@ module tb_front_end;
   // ---------------------------------------------------------------------------
   // APB master
   // ---------------------------------------------------------------------------
+  semaphore apb_lock = new(1);
+
   task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] data,
                             input logic [3:0] strb, output logic [31:0] rdata,
                             output bit error);
+    apb_lock.get();
     psel    <= 1'b1;
     penable <= 1'b0;
     pwrite  <= write;
@@ -384,6 +507,7 @@ module tb_front_end;
     psel    <= 1'b0;
     penable <= 1'b0;
     @(posedge clk);
+    apb_lock.put();
   endtask
 
   task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
@@ -1083,6 +1207,7 @@ module tb_front_end;
     reg_write(REG_CTRL, 32'h0);
     reg_write(REG_CTRL, 32'h2);
     reg_expect(REG_STATUS, 32'h1, 32'h303);
+    reg_expect(REG_CRING_TAIL, 0);
     reg_write(REG_INT_STATUS, 32'hF);
   endtask
 
@@ -1127,6 +1252,125 @@ module tb_front_end;
     end
   endtask
 
+  task automatic test_concurrent_traffic();
+    logic [31:0] count_before;
+    fields_t f;
+    int      first;
+    $display("concurrent requesters");
+    reg_read(REG_JOB_COUNT, count_before);
+    soft_enable = 1'b1;
+    ofs_word_count = 0;
+    dring_tail     = 0;
+    posted.delete();
+    reg_write(REG_CTRL, 32'h1);
+    reg_write(REG_OFS_CRC, 32'h0);
+    reg_write(REG_OFS_CTRL, 32'h1);
+    fork
+      begin
+        for (int i = 0; i < 8; i++) begin
+          first = posted.size();
+          f = random_fields(1000 + i);
+          post_descriptor(f);
+          send_packet(f.job_id, packet_beats(f), 1'b1);
+          expect_token(f, first % DRING_SIZE, ST_DECODED);
+          expect_beats();
+        end
+      end
+      begin
+        for (int i = 0; i < 12; i++) begin
+          offer_done(random_done_job(1100 + i));
+        end
+      end
+      begin
+        // the host consumes records as they appear
+        logic [31:0] count;
+        logic [31:0] tail;
+        do begin
+          reg_read(REG_CRING_TAIL, tail);
+          reg_write(REG_CRING_HEAD, tail);
+          reg_read(REG_JOB_COUNT, count);
+        end while (count != count_before + 12);
+      end
+    join
+    wait (ofs_done_count == 4);
+    soft_enable = 1'b0;
+    wait_cycles(600);
+    if (soft_reads == 0 || soft_writes == 0) begin
+      fail($sformatf("soft-buffer model ran %0d reads and %0d writes", soft_reads, soft_writes));
+    end
+    reg_expect(REG_STATUS, 32'h1, 32'h7);
+  endtask
+
+  task automatic test_reset_in_traffic();
+    logic [31:0] data;
+    bit          error;
+    fields_t     f;
+    $display("reset in mid-traffic");
+    soft_enable = 1'b1;
+    reg_write(REG_OFS_CTRL, 32'h1);
+    ofs_word_count = 0;
+    f = random_fields(1200);
+    post_descriptor(f);
+    fork
+      begin
+        send_packet(f.job_id, packet_beats(f));
+      end
+      begin
+        offer_done(random_done_job(1201));
+      end
+      begin
+        wait_cycles($urandom_range(40, 10));
+      end
+    join_any
+    disable fork;
+
+    // the memory model and every requester are reset together
+    rst_n        <= 1'b0;
+    s_llr_tvalid <= 1'b0;
+    done_in.valid <= 1'b0;
+    psel         <= 1'b0;
+    penable      <= 1'b0;
+    soft_enable  = 1'b0;
+    wait_cycles(4);
+    tokens.delete();
+    token_cycle.delete();
+    beats.delete();
+    beat_lasts.delete();
+    sent_beats.delete();
+    posted.delete();
+    dring_tail = 0;
+    rst_n <= 1'b1;
+
+    // an access in the first cycle after reset
+    apb_access(1'b0, REG_ID, '0, 4'h0, data, error);
+    if (data != ID_VALUE || error) fail("first access after reset");
+    reg_expect(REG_CTRL, 32'h0);
+    reg_expect(REG_DRING_SIZE, 32'd2);
+    reg_expect(REG_DRING_HEAD, 32'd0);
+    reg_expect(REG_CRING_TAIL, 32'd0);
+    reg_expect(REG_STATUS, 32'h1, 32'h307);
+    reg_expect(REG_JOB_COUNT, 32'h0);
+
+    // rings set up again and one job through
+    reg_write(REG_DRING_BASE_LO, 32'(DRING_BASE));
+    reg_write(REG_DRING_BASE_HI, 32'(DRING_BASE >> 32));
+    reg_write(REG_DRING_SIZE, DRING_SIZE);
+    reg_write(REG_CRING_BASE_LO, 32'(CRING_BASE));
+    reg_write(REG_CRING_BASE_HI, 32'(CRING_BASE >> 32));
+    reg_write(REG_CRING_SIZE, CRING_SIZE);
+    reg_write(REG_CTRL, 32'h1);
+    f = random_fields(1202);
+    post_descriptor(f);
+    send_packet(f.job_id, packet_beats(f));
+    expect_token(f, 0, ST_DECODED);
+    expect_beats();
+    cpl_writes = 0;
+    offer_done(random_done_job(1203));
+    wait_cycles(200);
+    reg_expect(REG_CRING_TAIL, 32'd1);
+    reg_expect(REG_JOB_COUNT, 32'd1);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -1153,6 +1397,9 @@ module tb_front_end;
     latency_max    = 40;
     dring_tail     = 0;
     cpl_writes     = 0;
+    soft_enable    = 1'b0;
+    soft_reads     = 0;
+    soft_writes    = 0;
     ofs_word_count = 0;
     ofs_done_count = 0;
     wait_cycles(5);
@@ -1168,6 +1415,8 @@ module tb_front_end;
     test_fetch_error();
     test_completion_error();
     test_offset_load();
+    test_concurrent_traffic();
+    test_reset_in_traffic();
 
     wait_cycles(20);
     $display("%0d job tokens checked in %0d cycles", tokens_checked, cycle);
