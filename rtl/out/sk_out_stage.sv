@@ -122,13 +122,24 @@ module sk_out_stage
   // ===========================================================================
   // CRC over one beat, first bit in bit 0
   // ===========================================================================
-  function automatic logic [CRC_W-1:0] crc_beat(input logic [CRC_W-1:0] state_in,
-                                                input logic [OUT_DATA_W-1:0] data,
-                                                input logic [1:0] crc_type);
-    logic [CRC_W-1:0] value;
-    logic [CRC_W-1:0] poly;
-    logic             feedback;
-    logic [4:0]       top;
+  // The bit-serial update below is only evaluated at elaboration. It is linear
+  // in the state and the data, so each register bit of the next state is the
+  // parity of fixed taps, and one XOR tree per polynomial replaces a chain of
+  // 64 dependent steps that does not fit the clock.
+  typedef logic [CRC_W-1:0] crc_t;
+  typedef logic [OUT_DATA_W-1:0] beat_t;
+
+  typedef struct packed {
+    logic [CRC_W-1:0][CRC_W-1:0]      state_taps;
+    logic [CRC_W-1:0][OUT_DATA_W-1:0] data_taps;
+  } crc_taps_t;
+
+  function automatic crc_t crc_serial(input crc_t state_in, input beat_t data,
+                                      input logic [1:0] crc_type);
+    crc_t       value;
+    crc_t       poly;
+    logic       feedback;
+    logic [4:0] top;
     value = state_in;
     poly  = (crc_type == CRC_24A) ? POLY_24A : (crc_type == CRC_24B) ? POLY_24B : POLY_16;
     top   = (crc_type == CRC_16) ? 15 : 23;
@@ -143,6 +154,47 @@ module sk_out_stage
       end
     end
     return value;
+  endfunction
+
+  function automatic crc_taps_t crc_taps(input logic [1:0] crc_type);
+    crc_taps_t taps;
+    crc_t      response;
+    taps = '0;
+    for (int k = 0; k < CRC_W; k++) begin
+      response = crc_serial(crc_t'(1) << k, '0, crc_type);
+      for (int j = 0; j < CRC_W; j++) begin
+        taps.state_taps[j][k] = response[j];
+      end
+    end
+    for (int i = 0; i < OUT_DATA_W; i++) begin
+      response = crc_serial('0, beat_t'(1) << i, crc_type);
+      for (int j = 0; j < CRC_W; j++) begin
+        taps.data_taps[j][i] = response[j];
+      end
+    end
+    return taps;
+  endfunction
+
+  localparam crc_taps_t TAPS_24A = crc_taps(CRC_24A);
+  localparam crc_taps_t TAPS_24B = crc_taps(CRC_24B);
+  localparam crc_taps_t TAPS_16 = crc_taps(CRC_16);
+
+  function automatic crc_t crc_apply(input crc_taps_t taps, input crc_t state_in,
+                                     input beat_t data);
+    crc_t value;
+    for (int j = 0; j < CRC_W; j++) begin
+      value[j] = ^(state_in & taps.state_taps[j]) ^ ^(data & taps.data_taps[j]);
+    end
+    return value;
+  endfunction
+
+  function automatic crc_t crc_beat(input crc_t state_in, input beat_t data,
+                                    input logic [1:0] crc_type);
+    case (crc_type)
+      CRC_24A: return crc_apply(TAPS_24A, state_in, data);
+      CRC_24B: return crc_apply(TAPS_24B, state_in, data);
+      default: return crc_apply(TAPS_16, state_in, data);
+    endcase
   endfunction
 
   // ===========================================================================
