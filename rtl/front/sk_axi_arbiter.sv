@@ -6,77 +6,77 @@ module sk_axi_arbiter #(
 ) (
     input  logic         clk,
     input  logic         rst_n,
-    sk_axi_if.sub        desc_axi,
-    sk_axi_if.sub        ofs_axi,
-    sk_axi_if.sub        soft_axi,
-    sk_axi_if.sub        cpl_axi,
-    sk_axi_if.mgr        mem_axi,
+           sk_axi_if.sub desc_axi,
+           sk_axi_if.sub ofs_axi,
+           sk_axi_if.sub soft_axi,
+           sk_axi_if.sub cpl_axi,
+           sk_axi_if.mgr mem_axi,
     output logic         outstanding
 );
   import sk_pkg::*;
 
-  localparam int REQS     = 4;
-  localparam int SEL_W    = 2;
-  localparam int ORDER_W  = $clog2(W_ORDER_DEPTH);
-  localparam int COUNT_W  = 8;
+  localparam int REQS = 4;
+  localparam int SEL_W = 2;
+  localparam int ORDER_W = $clog2(W_ORDER_DEPTH);
+  localparam int COUNT_W = 8;
 
   typedef logic [SEL_W-1:0] sel_t;
 
   // ---------------------------------------------------------------------------
   // Requester channels as arrays, index = AXI ID
   // ---------------------------------------------------------------------------
-  logic [REQS-1:0]       ar_valid;
-  logic [REQS-1:0]       ar_ready;
-  logic [AXI_ADDR_W-1:0] ar_addr    [REQS];
-  logic [ AXI_LEN_W-1:0] ar_len     [REQS];
+  logic [      REQS-1:0] ar_valid;
+  logic [      REQS-1:0] ar_ready;
+  logic [AXI_ADDR_W-1:0] ar_addr  [REQS];
+  logic [ AXI_LEN_W-1:0] ar_len   [REQS];
 
-  logic [REQS-1:0]       aw_valid;
-  logic [REQS-1:0]       aw_ready;
-  logic [AXI_ADDR_W-1:0] aw_addr    [REQS];
-  logic [ AXI_LEN_W-1:0] aw_len     [REQS];
+  logic [      REQS-1:0] aw_valid;
+  logic [      REQS-1:0] aw_ready;
+  logic [AXI_ADDR_W-1:0] aw_addr  [REQS];
+  logic [ AXI_LEN_W-1:0] aw_len   [REQS];
 
-  logic [REQS-1:0]       w_valid;
-  logic [REQS-1:0]       w_ready;
-  logic [AXI_DATA_W-1:0] w_data     [REQS];
-  logic [AXI_STRB_W-1:0] w_strb     [REQS];
-  logic [REQS-1:0]       w_last;
+  logic [      REQS-1:0] w_valid;
+  logic [      REQS-1:0] w_ready;
+  logic [AXI_DATA_W-1:0] w_data   [REQS];
+  logic [AXI_STRB_W-1:0] w_strb   [REQS];
+  logic [      REQS-1:0] w_last;
 
-  logic [REQS-1:0]       b_ready;
-  logic [REQS-1:0]       r_ready;
+  logic [      REQS-1:0] b_ready;
+  logic [      REQS-1:0] r_ready;
 
   assign ar_valid = {cpl_axi.arvalid, soft_axi.arvalid, ofs_axi.arvalid, desc_axi.arvalid};
   assign aw_valid = {cpl_axi.awvalid, soft_axi.awvalid, ofs_axi.awvalid, desc_axi.awvalid};
-  assign w_valid  = {cpl_axi.wvalid, soft_axi.wvalid, ofs_axi.wvalid, desc_axi.wvalid};
-  assign w_last   = {cpl_axi.wlast, soft_axi.wlast, ofs_axi.wlast, desc_axi.wlast};
-  assign b_ready  = {cpl_axi.bready, soft_axi.bready, ofs_axi.bready, desc_axi.bready};
-  assign r_ready  = {cpl_axi.rready, soft_axi.rready, ofs_axi.rready, desc_axi.rready};
+  assign w_valid = {cpl_axi.wvalid, soft_axi.wvalid, ofs_axi.wvalid, desc_axi.wvalid};
+  assign w_last = {cpl_axi.wlast, soft_axi.wlast, ofs_axi.wlast, desc_axi.wlast};
+  assign b_ready = {cpl_axi.bready, soft_axi.bready, ofs_axi.bready, desc_axi.bready};
+  assign r_ready = {cpl_axi.rready, soft_axi.rready, ofs_axi.rready, desc_axi.rready};
 
   assign ar_addr[0] = desc_axi.araddr;
   assign ar_addr[1] = ofs_axi.araddr;
   assign ar_addr[2] = soft_axi.araddr;
   assign ar_addr[3] = cpl_axi.araddr;
-  assign ar_len[0]  = desc_axi.arlen;
-  assign ar_len[1]  = ofs_axi.arlen;
-  assign ar_len[2]  = soft_axi.arlen;
-  assign ar_len[3]  = cpl_axi.arlen;
+  assign ar_len[0] = desc_axi.arlen;
+  assign ar_len[1] = ofs_axi.arlen;
+  assign ar_len[2] = soft_axi.arlen;
+  assign ar_len[3] = cpl_axi.arlen;
 
   assign aw_addr[0] = desc_axi.awaddr;
   assign aw_addr[1] = ofs_axi.awaddr;
   assign aw_addr[2] = soft_axi.awaddr;
   assign aw_addr[3] = cpl_axi.awaddr;
-  assign aw_len[0]  = desc_axi.awlen;
-  assign aw_len[1]  = ofs_axi.awlen;
-  assign aw_len[2]  = soft_axi.awlen;
-  assign aw_len[3]  = cpl_axi.awlen;
+  assign aw_len[0] = desc_axi.awlen;
+  assign aw_len[1] = ofs_axi.awlen;
+  assign aw_len[2] = soft_axi.awlen;
+  assign aw_len[3] = cpl_axi.awlen;
 
-  assign w_data[0]  = desc_axi.wdata;
-  assign w_data[1]  = ofs_axi.wdata;
-  assign w_data[2]  = soft_axi.wdata;
-  assign w_data[3]  = cpl_axi.wdata;
-  assign w_strb[0]  = desc_axi.wstrb;
-  assign w_strb[1]  = ofs_axi.wstrb;
-  assign w_strb[2]  = soft_axi.wstrb;
-  assign w_strb[3]  = cpl_axi.wstrb;
+  assign w_data[0] = desc_axi.wdata;
+  assign w_data[1] = ofs_axi.wdata;
+  assign w_data[2] = soft_axi.wdata;
+  assign w_data[3] = cpl_axi.wdata;
+  assign w_strb[0] = desc_axi.wstrb;
+  assign w_strb[1] = ofs_axi.wstrb;
+  assign w_strb[2] = soft_axi.wstrb;
+  assign w_strb[3] = cpl_axi.wstrb;
 
   // ---------------------------------------------------------------------------
   // Round-robin pick, starting after the last grant
@@ -103,12 +103,12 @@ module sk_axi_arbiter #(
   sel_t ar_cur;
   logic ar_fire;
 
-  assign ar_cur           = ar_locked ? ar_sel : rr_pick(ar_valid, ar_last_grant);
-  assign mem_axi.arvalid  = rst_n && (ar_locked || (|ar_valid));
-  assign mem_axi.arid     = AXI_ID_W'(ar_cur);
-  assign mem_axi.araddr   = ar_addr[ar_cur];
-  assign mem_axi.arlen    = ar_len[ar_cur];
-  assign ar_fire          = mem_axi.arvalid && mem_axi.arready;
+  assign ar_cur          = ar_locked ? ar_sel : rr_pick(ar_valid, ar_last_grant);
+  assign mem_axi.arvalid = rst_n && (ar_locked || (|ar_valid));
+  assign mem_axi.arid    = AXI_ID_W'(ar_cur);
+  assign mem_axi.araddr  = ar_addr[ar_cur];
+  assign mem_axi.arlen   = ar_len[ar_cur];
+  assign ar_fire         = mem_axi.arvalid && mem_axi.arready;
 
   always_comb begin
     ar_ready = '0;
@@ -141,7 +141,7 @@ module sk_axi_arbiter #(
   logic               aw_fire;
   logic               aw_new;
 
-  sel_t               order_mem [W_ORDER_DEPTH];
+  sel_t               order_mem     [W_ORDER_DEPTH];
   logic [ORDER_W-1:0] order_wr;
   logic [ORDER_W-1:0] order_rd;
   logic [  ORDER_W:0] order_count;
@@ -152,16 +152,16 @@ module sk_axi_arbiter #(
   sel_t               w_cur;
   logic               w_fire;
 
-  assign order_full  = order_count == (ORDER_W + 1)'(W_ORDER_DEPTH);
-  assign order_empty = order_count == '0;
+  assign order_full      = order_count == (ORDER_W + 1)'(W_ORDER_DEPTH);
+  assign order_empty     = order_count == '0;
 
-  assign aw_cur           = aw_locked ? aw_sel : rr_pick(aw_valid, aw_last_grant);
-  assign aw_new           = !aw_locked && (|aw_valid) && !order_full;
-  assign mem_axi.awvalid  = rst_n && (aw_locked || aw_new);
-  assign mem_axi.awid     = AXI_ID_W'(aw_cur);
-  assign mem_axi.awaddr   = aw_addr[aw_cur];
-  assign mem_axi.awlen    = aw_len[aw_cur];
-  assign aw_fire          = mem_axi.awvalid && mem_axi.awready;
+  assign aw_cur          = aw_locked ? aw_sel : rr_pick(aw_valid, aw_last_grant);
+  assign aw_new          = !aw_locked && (|aw_valid) && !order_full;
+  assign mem_axi.awvalid = rst_n && (aw_locked || aw_new);
+  assign mem_axi.awid    = AXI_ID_W'(aw_cur);
+  assign mem_axi.awaddr  = aw_addr[aw_cur];
+  assign mem_axi.awlen   = aw_len[aw_cur];
+  assign aw_fire         = mem_axi.awvalid && mem_axi.awready;
 
   always_comb begin
     aw_ready = '0;
@@ -190,13 +190,13 @@ module sk_axi_arbiter #(
   // ---------------------------------------------------------------------------
   // Write data in address order
   // ---------------------------------------------------------------------------
-  assign w_cur           = order_mem[order_rd];
-  assign mem_axi.wvalid  = rst_n && !order_empty && w_valid[w_cur];
-  assign mem_axi.wdata   = w_data[w_cur];
-  assign mem_axi.wstrb   = w_strb[w_cur];
-  assign mem_axi.wlast   = w_last[w_cur];
-  assign w_fire          = mem_axi.wvalid && mem_axi.wready;
-  assign order_pop       = w_fire && mem_axi.wlast;
+  assign w_cur          = order_mem[order_rd];
+  assign mem_axi.wvalid = rst_n && !order_empty && w_valid[w_cur];
+  assign mem_axi.wdata  = w_data[w_cur];
+  assign mem_axi.wstrb  = w_strb[w_cur];
+  assign mem_axi.wlast  = w_last[w_cur];
+  assign w_fire         = mem_axi.wvalid && mem_axi.wready;
+  assign order_pop      = w_fire && mem_axi.wlast;
 
   always_comb begin
     w_ready = '0;
@@ -231,10 +231,10 @@ module sk_axi_arbiter #(
   sel_t r_route;
   sel_t b_route;
 
-  assign r_route         = mem_axi.rid[SEL_W-1:0];
-  assign b_route         = mem_axi.bid[SEL_W-1:0];
-  assign mem_axi.rready  = rst_n && r_ready[r_route];
-  assign mem_axi.bready  = rst_n && b_ready[b_route];
+  assign r_route          = mem_axi.rid[SEL_W-1:0];
+  assign b_route          = mem_axi.bid[SEL_W-1:0];
+  assign mem_axi.rready   = rst_n && r_ready[r_route];
+  assign mem_axi.bready   = rst_n && b_ready[b_route];
 
   // ---------------------------------------------------------------------------
   // Requester side

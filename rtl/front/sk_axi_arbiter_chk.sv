@@ -4,8 +4,8 @@
 module sk_axi_arbiter_chk
   import sk_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // manager side
     input logic                  arvalid,
@@ -29,15 +29,15 @@ module sk_axi_arbiter_chk
     input logic                  bready,
 
     // requester side
-    input logic [           3:0] req_arvalid,
-    input logic [           3:0] req_arready,
-    input logic [           3:0] req_awvalid,
-    input logic [           3:0] req_awready,
-    input logic [           3:0] req_wvalid,
-    input logic [           3:0] req_wready,
-    input logic [           1:0] w_owner,
-    input logic [           7:0] reads_open,
-    input logic [           7:0] writes_open
+    input logic [3:0] req_arvalid,
+    input logic [3:0] req_arready,
+    input logic [3:0] req_awvalid,
+    input logic [3:0] req_awready,
+    input logic [3:0] req_wvalid,
+    input logic [3:0] req_wready,
+    input logic [1:0] w_owner,
+    input logic [7:0] reads_open,
+    input logic [7:0] writes_open
 );
 
   default clocking cb @(posedge clk);
@@ -49,12 +49,22 @@ module sk_axi_arbiter_chk
   // Manager side stability
   // ---------------------------------------------------------------------------
   a_ar_stable :
-  assert property (arvalid && !arready |=> arvalid && $stable(arid) && $stable(araddr)
-                   && $stable(arlen));
+  assert property (arvalid && !arready |=> arvalid && $stable(
+      arid
+  ) && $stable(
+      araddr
+  ) && $stable(
+      arlen
+  ));
 
   a_aw_stable :
-  assert property (awvalid && !awready |=> awvalid && $stable(awid) && $stable(awaddr)
-                   && $stable(awlen));
+  assert property (awvalid && !awready |=> awvalid && $stable(
+      awid
+  ) && $stable(
+      awaddr
+  ) && $stable(
+      awlen
+  ));
 
   a_w_stable :
   assert property (wvalid && !wready |=> wvalid && $stable(wdata) && $stable(wlast));
@@ -76,8 +86,7 @@ module sk_axi_arbiter_chk
     assert property (req_awvalid[i] && !req_awready[i] |=> req_awvalid[i]);
 
     a_req_w_held :
-    assert property (req_wvalid[i] && !req_wready[i] && wvalid && w_owner == i
-                     |=> req_wvalid[i]);
+    assert property (req_wvalid[i] && !req_wready[i] && wvalid && w_owner == i |=> req_wvalid[i]);
 
     a_one_ar_grant :
     assert property (req_arready[i] |-> (req_arready & ~(4'b1 << i)) == '0);
@@ -87,8 +96,8 @@ module sk_axi_arbiter_chk
   // W data in address order
   // ---------------------------------------------------------------------------
   // Model queue of presented write addresses with their lengths.
-  logic [1:0] order_id  [$];
-  int         order_len [$];
+  logic [1:0] order_id [$];
+  int         order_len[$];
   int         w_beats;
   logic       aw_new;
 

@@ -2,12 +2,12 @@
 // sk_deadline_sched.sv : iteration cap and boundary checks against deadline
 // =============================================================================
 module sk_deadline_sched (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic [sk_pkg::TIME_W-1:0] time_now,
-    input  logic [sk_pkg::TIME_W-1:0] time_next,
-    input  logic                      time_load,
-    sk_cap_if.scheduler               cap_if
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic               [sk_pkg::TIME_W-1:0] time_now,
+    input logic               [sk_pkg::TIME_W-1:0] time_next,
+    input logic                                    time_load,
+          sk_cap_if.scheduler                      cap_if
 );
   import sk_pkg::*;
   import sk_sched_pkg::CYCLE_W;
@@ -15,9 +15,9 @@ module sk_deadline_sched (
   import sk_sched_pkg::T_TAIL_TABLE;
   import sk_sched_pkg::T_START;
 
-  localparam int WIDE_W   = TIME_W + 1;
-  localparam int MULT_W   = CYCLE_W + 5;
-  localparam int STAGES   = 3;
+  localparam int WIDE_W = TIME_W + 1;
+  localparam int MULT_W = CYCLE_W + 5;
+  localparam int STAGES = 3;
 
   // ---------------------------------------------------------------------------
   // Stage 0: sample at decode start
@@ -26,7 +26,7 @@ module sk_deadline_sched (
   logic [TIME_W-1:0] tau;
   logic [TIME_W-1:0] deadline;
   logic              bg;
-  logic [ROW_W-1:0]  rows;
+  logic [ ROW_W-1:0] rows;
   logic [ITER_W-1:0] min_iter;
   logic [ITER_W-1:0] max_iter;
 
@@ -53,7 +53,7 @@ module sk_deadline_sched (
   // Stage 1: fixed part of the decode time
   // ---------------------------------------------------------------------------
   logic [CYCLE_W-1:0] period;
-  logic [WIDE_W-1:0]  fixed_end;
+  logic [ WIDE_W-1:0] fixed_end;
 
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
@@ -68,14 +68,14 @@ module sk_deadline_sched (
   // The slack is kept to MULT_W bits with a flag above, since 32 periods
   // always fit below 2^MULT_W. A fixed end past 2^64 or past the deadline
   // leaves no iteration, so wrap-around never makes a late job fit.
-  logic [WIDE_W-1:0]  slack_wide;
-  logic [MULT_W-1:0]  slack;
-  logic               slack_big;
-  logic               none_fit;
-  logic [MULT_W-1:0]  multiple [ITER_MAX+1];
-  logic [WIDE_W-1:0]  limit_wide;
-  logic [TIME_W-1:0]  limit;
-  logic               limit_none;
+  logic [WIDE_W-1:0] slack_wide;
+  logic [MULT_W-1:0] slack;
+  logic              slack_big;
+  logic              none_fit;
+  logic [MULT_W-1:0] multiple   [ITER_MAX+1];
+  logic [WIDE_W-1:0] limit_wide;
+  logic [TIME_W-1:0] limit;
+  logic              limit_none;
 
   assign slack_wide = WIDE_W'(deadline) - fixed_end;
   assign limit_wide = WIDE_W'(deadline) - WIDE_W'(period) - WIDE_W'(2);

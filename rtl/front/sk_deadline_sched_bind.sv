@@ -2,10 +2,10 @@
 // sk_deadline_sched_bind.sv : checker binding for the deadline scheduler
 // =============================================================================
 bind sk_deadline_sched sk_deadline_sched_chk u_deadline_sched_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .start     (cap_if.start),
-    .cap_valid (cap_if.cap_valid),
-    .cap       (cap_if.cap),
-    .max_iter  (cap_if.max_iter)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .start    (cap_if.start),
+    .cap_valid(cap_if.cap_valid),
+    .cap      (cap_if.cap),
+    .max_iter (cap_if.max_iter)
 );

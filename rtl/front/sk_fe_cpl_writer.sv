@@ -2,26 +2,26 @@
 // sk_fe_cpl_writer.sv : completion ring writer over AXI
 // =============================================================================
 module sk_fe_cpl_writer (
-    input  logic                         clk,
-    input  logic                         rst_n,
+    input logic clk,
+    input logic rst_n,
 
-    input  logic                         clear,
-    input  logic [sk_pkg::ADDR_W-1:0]    cring_base,
-    input  logic [sk_pkg::RING_W-1:0]    cring_size,
-    input  logic [sk_pkg::RING_W-1:0]    cring_head,
-    output logic [sk_pkg::RING_W-1:0]    cring_tail,
+    input  logic                      clear,
+    input  logic [sk_pkg::ADDR_W-1:0] cring_base,
+    input  logic [sk_pkg::RING_W-1:0] cring_size,
+    input  logic [sk_pkg::RING_W-1:0] cring_head,
+    output logic [sk_pkg::RING_W-1:0] cring_tail,
 
-    sk_job_if.dst                        done_in,
+    sk_job_if.dst done_in,
 
-    output logic                         record_written,
-    output logic                         cpl_error,
-    output logic                         busy,
-    sk_axi_if.mgr                        axi
+    output logic         record_written,
+    output logic         cpl_error,
+    output logic         busy,
+           sk_axi_if.mgr axi
 );
   import sk_pkg::*;
 
   localparam int OPEN_MAX = 4;
-  localparam int OPEN_W   = 3;
+  localparam int OPEN_W = 3;
 
   // ---------------------------------------------------------------------------
   // Ring slots
@@ -40,7 +40,7 @@ module sk_fe_cpl_writer (
   logic              b_bad;
 
   assign write_next = (write_ptr == cring_size - 1'b1) ? '0 : write_ptr + 1'b1;
-  assign tail_next  = (cring_tail == cring_size - 1'b1) ? '0 : cring_tail + 1'b1;
+  assign tail_next = (cring_tail == cring_size - 1'b1) ? '0 : cring_tail + 1'b1;
 
   // Full is judged on the issue pointer, so slots with writes in flight count.
   assign ring_full = write_next == cring_head;
@@ -129,10 +129,10 @@ module sk_fe_cpl_writer (
   // ---------------------------------------------------------------------------
   // Unused read channels
   // ---------------------------------------------------------------------------
-  assign axi.arvalid = 1'b0;
-  assign axi.arid    = AXI_ID_CPL;
-  assign axi.araddr  = '0;
-  assign axi.arlen   = '0;
-  assign axi.rready  = 1'b1;
+  assign axi.arvalid    = 1'b0;
+  assign axi.arid       = AXI_ID_CPL;
+  assign axi.araddr     = '0;
+  assign axi.arlen      = '0;
+  assign axi.rready     = 1'b1;
 
 endmodule

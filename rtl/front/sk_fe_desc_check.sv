@@ -2,30 +2,30 @@
 // sk_fe_desc_check.sv : descriptor field checks and derived job fields
 // =============================================================================
 module sk_fe_desc_check (
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input logic clk,
+    input logic rst_n,
 
-    input  logic                          raw_valid,
-    output logic                          raw_ready,
-    input  logic [   sk_pkg::DESC_W-1:0]  raw_desc,
-    input  logic [   sk_pkg::RING_W-1:0]  ring_index,
+    input  logic                      raw_valid,
+    output logic                      raw_ready,
+    input  logic [sk_pkg::DESC_W-1:0] raw_desc,
+    input  logic [sk_pkg::RING_W-1:0] ring_index,
 
-    output logic                          job_valid,
-    output sk_pkg::job_t                  job,
-    output logic                          busy
+    output logic         job_valid,
+    output sk_pkg::job_t job,
+    output logic         busy
 );
   import sk_pkg::*;
   import sk_sched_pkg::NUM_ZC;
   import sk_sched_pkg::ZC_LIST;
   import sk_sched_pkg::ZC_SET;
 
-  localparam int QUOT_W    = 6;
-  localparam int PROD_W    = NCB_W + QUOT_W;
-  localparam int NCOL_BG1  = 66;
-  localparam int NCOL_BG2  = 50;
-  localparam int KB_BG1    = 22;
-  localparam int KB_BG2    = 10;
-  localparam int GEOM_W    = 16;
+  localparam int QUOT_W = 6;
+  localparam int PROD_W = NCB_W + QUOT_W;
+  localparam int NCOL_BG1 = 66;
+  localparam int NCOL_BG2 = 50;
+  localparam int KB_BG1 = 22;
+  localparam int KB_BG2 = 10;
+  localparam int GEOM_W = 16;
 
   typedef enum logic [1:0] {
     S_IDLE,
@@ -34,13 +34,13 @@ module sk_fe_desc_check (
     S_PUSH
   } state_e;
 
-  state_e state;
+  state_e              state;
 
   // ---------------------------------------------------------------------------
   // Capture
   // ---------------------------------------------------------------------------
-  desc_t             desc;
-  logic [RING_W-1:0] index_q;
+  desc_t               desc;
+  logic   [RING_W-1:0] index_q;
 
   assign raw_ready = state == S_IDLE;
   assign busy      = state != S_IDLE;
@@ -55,20 +55,20 @@ module sk_fe_desc_check (
   // ---------------------------------------------------------------------------
   // Field checks
   // ---------------------------------------------------------------------------
-  logic               zc_listed;
-  logic [SET_W-1:0]   zc_set;
-  logic [GEOM_W-1:0]  k_full;
-  logic [GEOM_W-1:0]  k_punct;
-  logic [GEOM_W-1:0]  n_full;
-  logic               qm_ok;
-  logic               e_ok;
-  logic               ncb_ok;
-  logic               filler_ok;
-  logic               iter_ok;
-  logic               addr_ok;
-  logic               zc_ok;
-  logic [4:0]         digit_sum;
-  logic [2:0]         mod3_sum;
+  logic              zc_listed;
+  logic [ SET_W-1:0] zc_set;
+  logic [GEOM_W-1:0] k_full;
+  logic [GEOM_W-1:0] k_punct;
+  logic [GEOM_W-1:0] n_full;
+  logic              qm_ok;
+  logic              e_ok;
+  logic              ncb_ok;
+  logic              filler_ok;
+  logic              iter_ok;
+  logic              addr_ok;
+  logic              zc_ok;
+  logic [       4:0] digit_sum;
+  logic [       2:0] mod3_sum;
 
   always_comb begin
     zc_listed = 1'b0;
@@ -115,7 +115,7 @@ module sk_fe_desc_check (
   end
 
   always_comb begin
-    unique case (desc.qm)
+    case (desc.qm)
       4'd1:    qm_ok = 1'b1;
       4'd2:    qm_ok = 1'b1;
       4'd4:    qm_ok = 1'b1;
@@ -127,7 +127,7 @@ module sk_fe_desc_check (
 
   always_comb begin
     e_ok = desc.e != '0 && 32'(desc.e) <= E_MAX;
-    unique case (desc.qm)
+    case (desc.qm)
       4'd2:    e_ok = e_ok && desc.e[0] == 1'b0;
       4'd4:    e_ok = e_ok && desc.e[1:0] == 2'b0;
       4'd6:    e_ok = e_ok && desc.e[0] == 1'b0 && mod3_sum == '0;
@@ -136,31 +136,33 @@ module sk_fe_desc_check (
     endcase
   end
 
-  assign zc_ok     = zc_listed && 32'(desc.zc) <= ZC_MAX;
-  assign ncb_ok    = desc.ncb > k_punct && desc.ncb <= n_full;
+  assign zc_ok = zc_listed && 32'(desc.zc) <= ZC_MAX;
+  assign ncb_ok = desc.ncb > k_punct && desc.ncb <= n_full;
   assign filler_ok = desc.filler < k_punct;
   assign iter_ok   = desc.min_iter != '0 && desc.min_iter <= desc.max_iter
       && 32'(desc.max_iter) <= ITER_MAX;
-  assign addr_ok   = desc.sb_addr[8:0] == '0;
+  assign addr_ok = desc.sb_addr[8:0] == '0;
 
   // ---------------------------------------------------------------------------
   // k0 quotient, one bit a cycle
   // ---------------------------------------------------------------------------
   // q = floor(c * Ncb / (ncol * Zc)) with q <= 56, found by restoring
   // comparison against q * ncol * Zc from the top bit down.
-  logic [QUOT_W-1:0]   rv_factor;
-  logic [PROD_W-1:0]   dividend;
-  logic [PROD_W-1:0]   divisor;
-  logic [PROD_W-1:0]   quot_times_divisor;
-  logic [PROD_W-1:0]   trial;
-  logic [POS_W-1:0]    k0_acc;
-  logic [2:0]          bit_index;
-  logic                desc_ok;
-  logic [SET_W-1:0]    zc_set_q;
-  logic [KP_W-1:0]     kprime_q;
+  logic [QUOT_W-1:0] rv_factor;
+  logic [PROD_W-1:0] dividend;
+  logic [PROD_W-1:0] divisor;
+  logic [PROD_W-1:0] quot_times_divisor;
+  logic [PROD_W-1:0] trial;
+  logic [ POS_W-1:0] k0_acc;
+  logic [       2:0] bit_index;
+  logic              desc_ok;
+  logic [ SET_W-1:0] zc_set_q;
+  logic [  KP_W-1:0] kprime_q;
 
   always_comb begin
-    unique case ({desc.bg, desc.rv})
+    case ({
+      desc.bg, desc.rv
+    })
       3'b0_01: rv_factor = 6'd17;
       3'b0_10: rv_factor = 6'd33;
       3'b0_11: rv_factor = 6'd56;
@@ -178,7 +180,7 @@ module sk_fe_desc_check (
       state     <= S_IDLE;
       bit_index <= '0;
     end else begin
-      unique case (state)
+      case (state)
         S_IDLE: begin
           if (raw_valid) begin
             state <= S_CHECK;
@@ -206,7 +208,7 @@ module sk_fe_desc_check (
   end
 
   always_ff @(posedge clk) begin
-    unique case (state)
+    case (state)
       S_CHECK: begin
         desc_ok            <= zc_ok && qm_ok && e_ok && ncb_ok && filler_ok && iter_ok && addr_ok;
         dividend           <= PROD_W'(rv_factor) * PROD_W'(desc.ncb);

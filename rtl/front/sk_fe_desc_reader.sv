@@ -2,42 +2,42 @@
 // sk_fe_desc_reader.sv : descriptor ring prefetch over AXI
 // =============================================================================
 module sk_fe_desc_reader (
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // ring registers
-    input  logic                          enable,
-    input  logic                          clear,
-    input  logic [   sk_pkg::ADDR_W-1:0]  dring_base,
-    input  logic [   sk_pkg::RING_W-1:0]  dring_size,
-    input  logic [   sk_pkg::RING_W-1:0]  dring_tail,
-    output logic [   sk_pkg::RING_W-1:0]  dring_head,
+    input  logic                      enable,
+    input  logic                      clear,
+    input  logic [sk_pkg::ADDR_W-1:0] dring_base,
+    input  logic [sk_pkg::RING_W-1:0] dring_size,
+    input  logic [sk_pkg::RING_W-1:0] dring_tail,
+    output logic [sk_pkg::RING_W-1:0] dring_head,
 
     // queue credit: entries held by the matcher and descriptor pushes
-    input  logic [                   2:0] queue_count,
-    input  logic                          queue_push,
+    input logic [2:0] queue_count,
+    input logic       queue_push,
 
     // raw descriptor to the checker
-    output logic                          raw_valid,
-    input  logic                          raw_ready,
-    output logic [   sk_pkg::DESC_W-1:0]  raw_desc,
+    output logic                      raw_valid,
+    input  logic                      raw_ready,
+    output logic [sk_pkg::DESC_W-1:0] raw_desc,
 
-    output logic                          desc_error,
-    output logic                          busy,
-    sk_axi_if.mgr                         axi
+    output logic         desc_error,
+    output logic         busy,
+           sk_axi_if.mgr axi
 );
   import sk_pkg::*;
 
   localparam int QUEUE_DEPTH = 4;
-  localparam int DESC_BEATS  = DESC_BYTES / BEAT_BYTES;
-  localparam int COUNT_W     = 3;
+  localparam int DESC_BEATS = DESC_BYTES / BEAT_BYTES;
+  localparam int COUNT_W = 3;
 
   // ---------------------------------------------------------------------------
   // Ring pointers
   // ---------------------------------------------------------------------------
-  logic [RING_W-1:0]  fetch_ptr;
-  logic [RING_W-1:0]  fetch_next;
-  logic [RING_W-1:0]  head_next;
+  logic [ RING_W-1:0] fetch_ptr;
+  logic [ RING_W-1:0] fetch_next;
+  logic [ RING_W-1:0] head_next;
   logic [COUNT_W-1:0] pending;
   logic               halted;
   logic               ar_fire;
@@ -47,11 +47,11 @@ module sk_fe_desc_reader (
   logic               fetch_go;
 
   assign fetch_next = (fetch_ptr == dring_size - 1'b1) ? '0 : fetch_ptr + 1'b1;
-  assign head_next  = (dring_head == dring_size - 1'b1) ? '0 : dring_head + 1'b1;
+  assign head_next = (dring_head == dring_size - 1'b1) ? '0 : dring_head + 1'b1;
 
   // Every queue slot is counted from its read address until it leaves the
   // matcher, so at most four descriptors are ever held.
-  assign ar_room  = (32'(pending) + 32'(queue_count)) < QUEUE_DEPTH;
+  assign ar_room = (32'(pending) + 32'(queue_count)) < QUEUE_DEPTH;
   assign fetch_go = enable && !halted && !clear && (fetch_ptr != dring_tail) && ar_room;
 
   // ---------------------------------------------------------------------------
@@ -61,7 +61,7 @@ module sk_fe_desc_reader (
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ar_active <= 1'b0;
+      ar_active  <= 1'b0;
       axi.araddr <= '0;
     end else if (ar_active) begin
       if (axi.arready) begin
@@ -91,10 +91,10 @@ module sk_fe_desc_reader (
   // ---------------------------------------------------------------------------
   // Read data assembly
   // ---------------------------------------------------------------------------
-  logic                   beat_index;
-  logic                   beat_error;
-  logic [AXI_DATA_W-1:0]  low_half;
-  logic                   r_bad;
+  logic                  beat_index;
+  logic                  beat_error;
+  logic [AXI_DATA_W-1:0] low_half;
+  logic                  r_bad;
 
   assign axi.rready = !raw_valid || halted;
   assign r_fire     = axi.rvalid && axi.rready;

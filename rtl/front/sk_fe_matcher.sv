@@ -2,38 +2,38 @@
 // sk_fe_matcher.sv : job queue and stream packet matching
 // =============================================================================
 module sk_fe_matcher (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // checked descriptors
-    input  logic                            push_valid,
-    input  sk_pkg::job_t                    push_job,
-    output logic [                     2:0] queue_count,
-    input  logic                            flush,
+    input  logic               push_valid,
+    input  sk_pkg::job_t       push_job,
+    output logic         [2:0] queue_count,
+    input  logic               flush,
 
     // ring state for the stray rule
-    input  logic                            ring_drained,
-    input  logic [                    31:0] nodata_timeout,
+    input logic        ring_drained,
+    input logic [31:0] nodata_timeout,
 
     // LLR stream
-    input  logic                            s_llr_tvalid,
-    output logic                            s_llr_tready,
-    input  logic [  sk_pkg::IN_DATA_W-1:0]  s_llr_tdata,
-    input  logic [    sk_pkg::IN_ID_W-1:0]  s_llr_tid,
-    input  logic                            s_llr_tlast,
+    input  logic                         s_llr_tvalid,
+    output logic                         s_llr_tready,
+    input  logic [sk_pkg::IN_DATA_W-1:0] s_llr_tdata,
+    input  logic [  sk_pkg::IN_ID_W-1:0] s_llr_tid,
+    input  logic                         s_llr_tlast,
 
     // to rate recovery
-    sk_job_if.src                           job_out,
-    sk_beat_if.src                          beat_out,
+    sk_job_if.src  job_out,
+    sk_beat_if.src beat_out,
 
-    output logic                            stray_drained,
-    output logic                            in_packet,
-    output logic                            busy
+    output logic stray_drained,
+    output logic in_packet,
+    output logic busy
 );
   import sk_pkg::*;
 
-  localparam int DEPTH   = 4;
-  localparam int PTR_W   = 2;
+  localparam int DEPTH = 4;
+  localparam int PTR_W = 2;
   localparam int COUNT_W = 3;
   localparam int TIMER_W = 32;
 
@@ -43,17 +43,17 @@ module sk_fe_matcher (
     S_DRAIN
   } state_e;
 
-  state_e state;
+  state_e               state;
 
   // ---------------------------------------------------------------------------
   // Job queue
   // ---------------------------------------------------------------------------
-  job_t               entry [DEPTH];
-  logic [PTR_W-1:0]   rd_ptr;
-  logic [PTR_W-1:0]   wr_ptr;
-  logic [COUNT_W-1:0] count;
-  logic               pop;
-  job_t               head;
+  job_t                 entry  [DEPTH];
+  logic   [  PTR_W-1:0] rd_ptr;
+  logic   [  PTR_W-1:0] wr_ptr;
+  logic   [COUNT_W-1:0] count;
+  logic                 pop;
+  job_t                 head;
 
   assign head        = entry[rd_ptr];
   assign queue_count = count;
@@ -185,7 +185,7 @@ module sk_fe_matcher (
     if (!rst_n) begin
       state <= S_IDLE;
     end else begin
-      unique case (state)
+      case (state)
         S_IDLE: begin
           if (offer_fire && start_forward) begin
             state <= S_FORWARD;
@@ -209,7 +209,7 @@ module sk_fe_matcher (
 
   // A stray packet's first beat is taken in the decision cycle.
   always_comb begin
-    unique case (state)
+    case (state)
       S_FORWARD: s_llr_tready = rst_n && beat_out.ready;
       S_DRAIN:   s_llr_tready = rst_n;
       default:   s_llr_tready = rst_n && stray_start;
@@ -220,8 +220,8 @@ module sk_fe_matcher (
   assign beat_out.data  = s_llr_tdata;
   assign beat_out.last  = s_llr_tlast;
 
-  assign stray_drained = stray_start;
-  assign in_packet     = state != S_IDLE;
-  assign busy          = queued || in_packet;
+  assign stray_drained  = stray_start;
+  assign in_packet      = state != S_IDLE;
+  assign busy           = queued || in_packet;
 
 endmodule

@@ -2,8 +2,8 @@
 // sk_fe_regs.sv : APB register file of the job front end
 // =============================================================================
 module sk_fe_regs (
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // APB4
     input  logic                          psel,
@@ -17,49 +17,49 @@ module sk_fe_regs (
     output logic                          pslverr,
 
     // block state
-    input  logic                          block_idle,
-    input  logic                          rings_quiet,
-    input  logic                          ofs_busy,
-    input  logic [                   1:0] bank_valid,
-    input  logic [sk_pkg::TIME_W-1:0]     time_now,
-    input  logic [sk_pkg::RING_W-1:0]     dring_head,
-    input  logic [sk_pkg::RING_W-1:0]     cring_tail,
+    input logic                      block_idle,
+    input logic                      rings_quiet,
+    input logic                      ofs_busy,
+    input logic [               1:0] bank_valid,
+    input logic [sk_pkg::TIME_W-1:0] time_now,
+    input logic [sk_pkg::RING_W-1:0] dring_head,
+    input logic [sk_pkg::RING_W-1:0] cring_tail,
 
     // events
-    input  logic                          desc_error,
-    input  logic                          cpl_error,
-    input  logic                          record_written,
-    input  logic                          stray_drained,
-    input  logic                          ofs_done,
+    input logic desc_error,
+    input logic cpl_error,
+    input logic record_written,
+    input logic stray_drained,
+    input logic ofs_done,
 
     // ring control
-    output logic                          enable,
-    output logic                          dring_clear,
-    output logic                          cring_clear,
-    output logic [sk_pkg::ADDR_W-1:0]     dring_base,
-    output logic [sk_pkg::RING_W-1:0]     dring_size,
-    output logic [sk_pkg::RING_W-1:0]     dring_tail,
-    output logic [sk_pkg::ADDR_W-1:0]     cring_base,
-    output logic [sk_pkg::RING_W-1:0]     cring_size,
-    output logic [sk_pkg::RING_W-1:0]     cring_head,
-    output logic [                  31:0] nodata_timeout,
+    output logic                      enable,
+    output logic                      dring_clear,
+    output logic                      cring_clear,
+    output logic [sk_pkg::ADDR_W-1:0] dring_base,
+    output logic [sk_pkg::RING_W-1:0] dring_size,
+    output logic [sk_pkg::RING_W-1:0] dring_tail,
+    output logic [sk_pkg::ADDR_W-1:0] cring_base,
+    output logic [sk_pkg::RING_W-1:0] cring_size,
+    output logic [sk_pkg::RING_W-1:0] cring_head,
+    output logic [              31:0] nodata_timeout,
 
     // offset loader
-    output logic                          ofs_start,
-    output logic [sk_pkg::ADDR_W-1:0]     ofs_addr,
-    output logic [                  31:0] ofs_crc,
-    output logic                          ofs_bank,
+    output logic                      ofs_start,
+    output logic [sk_pkg::ADDR_W-1:0] ofs_addr,
+    output logic [              31:0] ofs_crc,
+    output logic                      ofs_bank,
 
-    output logic                          irq
+    output logic irq
 );
   import sk_pkg::*;
 
-  localparam int DATA_W     = APB_DATA_W;
-  localparam int ADDR_HI_W  = ADDR_W - 32;
-  localparam int DRING_LSB  = 6;
-  localparam int CRING_LSB  = 5;
-  localparam int OFS_LSB    = 9;
-  localparam int RING_MIN   = 2;
+  localparam int DATA_W = APB_DATA_W;
+  localparam int ADDR_HI_W = ADDR_W - 32;
+  localparam int DRING_LSB = 6;
+  localparam int CRING_LSB = 5;
+  localparam int OFS_LSB = 9;
+  localparam int RING_MIN = 2;
 
   // ---------------------------------------------------------------------------
   // Access decode
@@ -89,7 +89,7 @@ module sk_fe_regs (
   always_comb begin
     mapped    = 1'b1;
     read_only = 1'b0;
-    unique case (paddr)
+    case (paddr)
       REG_ID, REG_CONFIG, REG_STATUS, REG_DRING_HEAD, REG_CRING_TAIL, REG_STRAY_COUNT,
           REG_JOB_COUNT, REG_TIME_LO, REG_TIME_HI: begin
         read_only = 1'b1;
@@ -109,26 +109,26 @@ module sk_fe_regs (
   // ---------------------------------------------------------------------------
   // Register state
   // ---------------------------------------------------------------------------
-  logic [ INT_BITS-1:0] int_status;
-  logic [ INT_BITS-1:0] int_enable;
-  logic                 fatal_desc;
-  logic                 fatal_cpl;
-  logic [DATA_W-1:0]    stray_count;
-  logic [DATA_W-1:0]    job_count;
-  logic [DATA_W-1:0]    time_hi_latch;
-  logic                 ofs_bank_q;
+  logic [INT_BITS-1:0] int_status;
+  logic [INT_BITS-1:0] int_enable;
+  logic                fatal_desc;
+  logic                fatal_cpl;
+  logic [  DATA_W-1:0] stray_count;
+  logic [  DATA_W-1:0] job_count;
+  logic [  DATA_W-1:0] time_hi_latch;
+  logic                ofs_bank_q;
 
   // ---------------------------------------------------------------------------
   // Write checks
   // ---------------------------------------------------------------------------
-  logic [DATA_W-1:0] reg_value;
-  logic [DATA_W-1:0] wr_value;
-  logic              geometry_reg;
-  logic              geometry_open;
-  logic              ring_reset_req;
-  logic              ofs_start_req;
-  logic              value_error;
-  logic              write_error;
+  logic [  DATA_W-1:0] reg_value;
+  logic [  DATA_W-1:0] wr_value;
+  logic                geometry_reg;
+  logic                geometry_open;
+  logic                ring_reset_req;
+  logic                ofs_start_req;
+  logic                value_error;
+  logic                write_error;
 
   // Self-clearing bits read as zero, so the merged value carries the write.
   assign wr_value       = merge(reg_value);
@@ -138,7 +138,7 @@ module sk_fe_regs (
 
   always_comb begin
     geometry_reg = 1'b0;
-    unique case (paddr)
+    case (paddr)
       REG_DRING_BASE_LO, REG_DRING_BASE_HI, REG_DRING_SIZE, REG_CRING_BASE_LO,
           REG_CRING_BASE_HI, REG_CRING_SIZE: begin
         geometry_reg = 1'b1;
@@ -151,7 +151,7 @@ module sk_fe_regs (
 
   always_comb begin
     value_error = 1'b0;
-    unique case (paddr)
+    case (paddr)
       REG_DRING_SIZE, REG_CRING_SIZE: begin
         value_error = wr_value < RING_MIN || wr_value[DATA_W-1:RING_W] != '0;
       end
@@ -190,7 +190,7 @@ module sk_fe_regs (
 
   logic [ADDR_W-1:DRING_LSB] dring_base_q;
   logic [ADDR_W-1:CRING_LSB] cring_base_q;
-  logic [ADDR_W-1:OFS_LSB]   ofs_addr_q;
+  logic [  ADDR_W-1:OFS_LSB] ofs_addr_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -214,7 +214,7 @@ module sk_fe_regs (
         cring_head <= '0;
       end
       if (wr_ok) begin
-        unique case (paddr)
+        case (paddr)
           REG_CTRL:           enable <= wr_value[CTRL_ENABLE];
           REG_INT_ENABLE:     int_enable <= wr_value[INT_BITS-1:0];
           REG_DRING_BASE_LO:  dring_base_q[31:DRING_LSB] <= wr_value[31:DRING_LSB];
@@ -245,8 +245,8 @@ module sk_fe_regs (
   // ---------------------------------------------------------------------------
   // Offset load start
   // ---------------------------------------------------------------------------
-  assign ofs_start = wr_ok && paddr == REG_OFS_CTRL && ofs_start_req;
-  assign ofs_bank  = ofs_start ? wr_value[OFS_CTRL_BANK] : ofs_bank_q;
+  assign ofs_start  = wr_ok && paddr == REG_OFS_CTRL && ofs_start_req;
+  assign ofs_bank   = ofs_start ? wr_value[OFS_CTRL_BANK] : ofs_bank_q;
 
   // ---------------------------------------------------------------------------
   // Status, interrupts and counters
@@ -315,7 +315,7 @@ module sk_fe_regs (
 
   always_comb begin
     reg_value = '0;
-    unique case (paddr)
+    case (paddr)
       REG_ID:             reg_value = ID_VALUE;
       REG_CONFIG:         reg_value = {16'(ZC_MAX), 16'(LANES)};
       REG_CTRL:           reg_value = 32'(enable);

@@ -2,8 +2,8 @@
 // sk_front_end.sv : job front end, registers, rings and stream matching
 // =============================================================================
 module sk_front_end (
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // APB4
     input  logic                          psel,
@@ -18,71 +18,71 @@ module sk_front_end (
     output logic                          pslverr,
 
     // LLR stream
-    input  logic                          s_llr_tvalid,
-    output logic                          s_llr_tready,
-    input  logic [ sk_pkg::IN_DATA_W-1:0] s_llr_tdata,
-    input  logic [   sk_pkg::IN_ID_W-1:0] s_llr_tid,
-    input  logic                          s_llr_tlast,
+    input  logic                         s_llr_tvalid,
+    output logic                         s_llr_tready,
+    input  logic [sk_pkg::IN_DATA_W-1:0] s_llr_tdata,
+    input  logic [  sk_pkg::IN_ID_W-1:0] s_llr_tid,
+    input  logic                         s_llr_tlast,
 
     // block state
-    input  logic [    sk_pkg::TIME_W-1:0] time_now,
-    input  logic                          pipe_busy,
-    input  logic                          axi_outstanding,
+    input logic [sk_pkg::TIME_W-1:0] time_now,
+    input logic                      pipe_busy,
+    input logic                      axi_outstanding,
 
     // AXI requesters
-    sk_axi_if.mgr                         desc_axi,
-    sk_axi_if.mgr                         ofs_axi,
-    sk_axi_if.mgr                         cpl_axi,
+    sk_axi_if.mgr desc_axi,
+    sk_axi_if.mgr ofs_axi,
+    sk_axi_if.mgr cpl_axi,
 
     // pipeline
-    sk_job_if.src                         job_out,
-    sk_beat_if.src                        beat_out,
-    sk_job_if.dst                         done_in,
-    sk_ofs_load_if.loader                 ofs_load,
+    sk_job_if.src         job_out,
+    sk_beat_if.src        beat_out,
+    sk_job_if.dst         done_in,
+    sk_ofs_load_if.loader ofs_load,
 
-    output logic                          irq
+    output logic irq
 );
   import sk_pkg::*;
 
-  logic               enable;
-  logic               dring_clear;
-  logic               cring_clear;
-  logic [ADDR_W-1:0]  dring_base;
-  logic [RING_W-1:0]  dring_size;
-  logic [RING_W-1:0]  dring_tail;
-  logic [RING_W-1:0]  dring_head;
-  logic [ADDR_W-1:0]  cring_base;
-  logic [RING_W-1:0]  cring_size;
-  logic [RING_W-1:0]  cring_head;
-  logic [RING_W-1:0]  cring_tail;
-  logic [31:0]        nodata_timeout;
-  logic               ofs_start;
-  logic [ADDR_W-1:0]  ofs_addr;
-  logic [31:0]        ofs_crc;
-  logic               ofs_bank;
-  logic               ofs_busy;
-  logic               ofs_done;
+  logic              enable;
+  logic              dring_clear;
+  logic              cring_clear;
+  logic [ADDR_W-1:0] dring_base;
+  logic [RING_W-1:0] dring_size;
+  logic [RING_W-1:0] dring_tail;
+  logic [RING_W-1:0] dring_head;
+  logic [ADDR_W-1:0] cring_base;
+  logic [RING_W-1:0] cring_size;
+  logic [RING_W-1:0] cring_head;
+  logic [RING_W-1:0] cring_tail;
+  logic [      31:0] nodata_timeout;
+  logic              ofs_start;
+  logic [ADDR_W-1:0] ofs_addr;
+  logic [      31:0] ofs_crc;
+  logic              ofs_bank;
+  logic              ofs_busy;
+  logic              ofs_done;
 
-  logic               desc_error;
-  logic               cpl_error;
-  logic               record_written;
-  logic               stray_drained;
+  logic              desc_error;
+  logic              cpl_error;
+  logic              record_written;
+  logic              stray_drained;
 
-  logic               raw_valid;
-  logic               raw_ready;
-  logic [DESC_W-1:0]  raw_desc;
-  logic               push_valid;
-  job_t               push_job;
-  logic [2:0]         queue_count;
+  logic              raw_valid;
+  logic              raw_ready;
+  logic [DESC_W-1:0] raw_desc;
+  logic              push_valid;
+  job_t              push_job;
+  logic [       2:0] queue_count;
 
-  logic               reader_busy;
-  logic               check_busy;
-  logic               matcher_busy;
-  logic               in_packet;
-  logic               writer_busy;
-  logic               block_idle;
-  logic               rings_quiet;
-  logic               ring_drained;
+  logic              reader_busy;
+  logic              check_busy;
+  logic              matcher_busy;
+  logic              in_packet;
+  logic              writer_busy;
+  logic              block_idle;
+  logic              rings_quiet;
+  logic              ring_drained;
 
   // ---------------------------------------------------------------------------
   // Idle and ring reset conditions
@@ -91,143 +91,143 @@ module sk_front_end (
   // drops them, which is how the host recovers from a lost packet stream.
   assign rings_quiet = !pipe_busy && !axi_outstanding && !reader_busy && !check_busy
       && !in_packet && !writer_busy;
-  assign block_idle  = rings_quiet && !matcher_busy;
+  assign block_idle = rings_quiet && !matcher_busy;
   assign ring_drained = dring_head == dring_tail;
 
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
   sk_fe_regs u_regs (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .psel           (psel),
-      .penable        (penable),
-      .pwrite         (pwrite),
-      .paddr          (paddr),
-      .pwdata         (pwdata),
-      .pstrb          (pstrb),
-      .pready         (pready),
-      .prdata         (prdata),
-      .pslverr        (pslverr),
-      .block_idle     (block_idle),
-      .rings_quiet    (rings_quiet),
-      .ofs_busy       (ofs_busy),
-      .bank_valid     (ofs_load.bank_valid),
-      .time_now       (time_now),
-      .dring_head     (dring_head),
-      .cring_tail     (cring_tail),
-      .desc_error     (desc_error),
-      .cpl_error      (cpl_error),
-      .record_written (record_written),
-      .stray_drained  (stray_drained),
-      .ofs_done       (ofs_done),
-      .enable         (enable),
-      .dring_clear    (dring_clear),
-      .cring_clear    (cring_clear),
-      .dring_base     (dring_base),
-      .dring_size     (dring_size),
-      .dring_tail     (dring_tail),
-      .cring_base     (cring_base),
-      .cring_size     (cring_size),
-      .cring_head     (cring_head),
-      .nodata_timeout (nodata_timeout),
-      .ofs_start      (ofs_start),
-      .ofs_addr       (ofs_addr),
-      .ofs_crc        (ofs_crc),
-      .ofs_bank       (ofs_bank),
-      .irq            (irq)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pready        (pready),
+      .prdata        (prdata),
+      .pslverr       (pslverr),
+      .block_idle    (block_idle),
+      .rings_quiet   (rings_quiet),
+      .ofs_busy      (ofs_busy),
+      .bank_valid    (ofs_load.bank_valid),
+      .time_now      (time_now),
+      .dring_head    (dring_head),
+      .cring_tail    (cring_tail),
+      .desc_error    (desc_error),
+      .cpl_error     (cpl_error),
+      .record_written(record_written),
+      .stray_drained (stray_drained),
+      .ofs_done      (ofs_done),
+      .enable        (enable),
+      .dring_clear   (dring_clear),
+      .cring_clear   (cring_clear),
+      .dring_base    (dring_base),
+      .dring_size    (dring_size),
+      .dring_tail    (dring_tail),
+      .cring_base    (cring_base),
+      .cring_size    (cring_size),
+      .cring_head    (cring_head),
+      .nodata_timeout(nodata_timeout),
+      .ofs_start     (ofs_start),
+      .ofs_addr      (ofs_addr),
+      .ofs_crc       (ofs_crc),
+      .ofs_bank      (ofs_bank),
+      .irq           (irq)
   );
 
   // ---------------------------------------------------------------------------
   // Descriptor ring
   // ---------------------------------------------------------------------------
   sk_fe_desc_reader u_desc_reader (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .enable      (enable),
-      .clear       (dring_clear),
-      .dring_base  (dring_base),
-      .dring_size  (dring_size),
-      .dring_tail  (dring_tail),
-      .dring_head  (dring_head),
-      .queue_count (queue_count),
-      .queue_push  (push_valid),
-      .raw_valid   (raw_valid),
-      .raw_ready   (raw_ready),
-      .raw_desc    (raw_desc),
-      .desc_error  (desc_error),
-      .busy        (reader_busy),
-      .axi         (desc_axi)
-  );
-
-  sk_fe_desc_check u_desc_check (
       .clk        (clk),
       .rst_n      (rst_n),
+      .enable     (enable),
+      .clear      (dring_clear),
+      .dring_base (dring_base),
+      .dring_size (dring_size),
+      .dring_tail (dring_tail),
+      .dring_head (dring_head),
+      .queue_count(queue_count),
+      .queue_push (push_valid),
       .raw_valid  (raw_valid),
       .raw_ready  (raw_ready),
       .raw_desc   (raw_desc),
-      .ring_index (dring_head),
-      .job_valid  (push_valid),
-      .job        (push_job),
-      .busy       (check_busy)
+      .desc_error (desc_error),
+      .busy       (reader_busy),
+      .axi        (desc_axi)
+  );
+
+  sk_fe_desc_check u_desc_check (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .raw_valid (raw_valid),
+      .raw_ready (raw_ready),
+      .raw_desc  (raw_desc),
+      .ring_index(dring_head),
+      .job_valid (push_valid),
+      .job       (push_job),
+      .busy      (check_busy)
   );
 
   // ---------------------------------------------------------------------------
   // Stream matching
   // ---------------------------------------------------------------------------
   sk_fe_matcher u_matcher (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .push_valid     (push_valid),
-      .push_job       (push_job),
-      .queue_count    (queue_count),
-      .flush          (dring_clear),
-      .ring_drained   (ring_drained),
-      .nodata_timeout (nodata_timeout),
-      .s_llr_tvalid   (s_llr_tvalid),
-      .s_llr_tready   (s_llr_tready),
-      .s_llr_tdata    (s_llr_tdata),
-      .s_llr_tid      (s_llr_tid),
-      .s_llr_tlast    (s_llr_tlast),
-      .job_out        (job_out),
-      .beat_out       (beat_out),
-      .stray_drained  (stray_drained),
-      .in_packet      (in_packet),
-      .busy           (matcher_busy)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push_valid    (push_valid),
+      .push_job      (push_job),
+      .queue_count   (queue_count),
+      .flush         (dring_clear),
+      .ring_drained  (ring_drained),
+      .nodata_timeout(nodata_timeout),
+      .s_llr_tvalid  (s_llr_tvalid),
+      .s_llr_tready  (s_llr_tready),
+      .s_llr_tdata   (s_llr_tdata),
+      .s_llr_tid     (s_llr_tid),
+      .s_llr_tlast   (s_llr_tlast),
+      .job_out       (job_out),
+      .beat_out      (beat_out),
+      .stray_drained (stray_drained),
+      .in_packet     (in_packet),
+      .busy          (matcher_busy)
   );
 
   // ---------------------------------------------------------------------------
   // Completion ring
   // ---------------------------------------------------------------------------
   sk_fe_cpl_writer u_cpl_writer (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .clear          (cring_clear),
-      .cring_base     (cring_base),
-      .cring_size     (cring_size),
-      .cring_head     (cring_head),
-      .cring_tail     (cring_tail),
-      .done_in        (done_in),
-      .record_written (record_written),
-      .cpl_error      (cpl_error),
-      .busy           (writer_busy),
-      .axi            (cpl_axi)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (cring_clear),
+      .cring_base    (cring_base),
+      .cring_size    (cring_size),
+      .cring_head    (cring_head),
+      .cring_tail    (cring_tail),
+      .done_in       (done_in),
+      .record_written(record_written),
+      .cpl_error     (cpl_error),
+      .busy          (writer_busy),
+      .axi           (cpl_axi)
   );
 
   // ---------------------------------------------------------------------------
   // Offset table loader
   // ---------------------------------------------------------------------------
   sk_ofs_loader u_ofs_loader (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (ofs_start),
-      .image_addr (ofs_addr),
-      .image_bank (ofs_bank),
-      .image_crc  (ofs_crc),
-      .busy       (ofs_busy),
-      .load_done  (ofs_done),
-      .axi        (ofs_axi),
-      .ofs        (ofs_load)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (ofs_start),
+      .image_addr(ofs_addr),
+      .image_bank(ofs_bank),
+      .image_crc (ofs_crc),
+      .busy      (ofs_busy),
+      .load_done (ofs_done),
+      .axi       (ofs_axi),
+      .ofs       (ofs_load)
   );
 
   // pprot carries no meaning for this block

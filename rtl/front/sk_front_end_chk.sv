@@ -4,8 +4,8 @@
 module sk_front_end_chk
   import sk_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
     input logic                  psel,
     input logic                  penable,
@@ -15,28 +15,28 @@ module sk_front_end_chk
     input logic                  pready,
     input logic                  pslverr,
 
-    input logic                  s_llr_tvalid,
-    input logic                  s_llr_tready,
-    input logic [ IN_ID_W-1:0]   s_llr_tid,
-    input logic                  s_llr_tlast,
-    input logic                  job_valid,
-    input logic                  job_ready,
-    input job_t                  job,
-    input logic                  beat_valid,
-    input logic                  beat_ready,
-    input logic                  beat_last,
-    input logic                  done_valid,
-    input logic                  done_ready,
+    input logic               s_llr_tvalid,
+    input logic               s_llr_tready,
+    input logic [IN_ID_W-1:0] s_llr_tid,
+    input logic               s_llr_tlast,
+    input logic               job_valid,
+    input logic               job_ready,
+    input job_t               job,
+    input logic               beat_valid,
+    input logic               beat_ready,
+    input logic               beat_last,
+    input logic               done_valid,
+    input logic               done_ready,
 
-    input logic [    RING_W-1:0] dring_size,
-    input logic [    RING_W-1:0] dring_head,
-    input logic [    RING_W-1:0] cring_size,
-    input logic [    RING_W-1:0] cring_tail,
-    input logic [    RING_W-1:0] cring_write_ptr,
-    input logic [           2:0] open_writes,
-    input logic                  cpl_halted,
-    input logic [           2:0] queue_count,
-    input logic [           2:0] pending
+    input logic [RING_W-1:0] dring_size,
+    input logic [RING_W-1:0] dring_head,
+    input logic [RING_W-1:0] cring_size,
+    input logic [RING_W-1:0] cring_tail,
+    input logic [RING_W-1:0] cring_write_ptr,
+    input logic [       2:0] open_writes,
+    input logic              cpl_halted,
+    input logic [       2:0] queue_count,
+    input logic [       2:0] pending
 );
 
   default clocking cb @(posedge clk);
@@ -52,8 +52,13 @@ module sk_front_end_chk
   assert property (psel && !penable |=> psel && penable);
 
   a_apb_access_stable :
-  assert property (psel && penable && !pready |=> $stable(paddr) && $stable(pwrite)
-                   && $stable(pwdata));
+  assert property (psel && penable && !pready |=> $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ));
 
   a_apb_no_wait_states :
   assert property (rst_n |-> pready);
@@ -70,8 +75,11 @@ module sk_front_end_chk
   // Stream and handoff handshakes
   // ---------------------------------------------------------------------------
   a_llr_source_stable :
-  assert property (s_llr_tvalid && !s_llr_tready |=> s_llr_tvalid && $stable(s_llr_tid)
-                   && $stable(s_llr_tlast));
+  assert property (s_llr_tvalid && !s_llr_tready |=> s_llr_tvalid && $stable(
+      s_llr_tid
+  ) && $stable(
+      s_llr_tlast
+  ));
 
   a_job_stable :
   assert property (job_valid && !job_ready |=> job_valid && $stable(job));

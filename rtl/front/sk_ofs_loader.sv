@@ -2,31 +2,31 @@
 // sk_ofs_loader.sv : offset table image load with CRC-32 check
 // =============================================================================
 module sk_ofs_loader (
-    input  logic                         clk,
-    input  logic                         rst_n,
+    input logic clk,
+    input logic rst_n,
 
-    input  logic                         start,
-    input  logic [sk_pkg::ADDR_W-1:0]    image_addr,
-    input  logic                         image_bank,
-    input  logic [                 31:0] image_crc,
+    input logic                      start,
+    input logic [sk_pkg::ADDR_W-1:0] image_addr,
+    input logic                      image_bank,
+    input logic [              31:0] image_crc,
 
-    output logic                         busy,
-    output logic                         load_done,
-    sk_axi_if.mgr                        axi,
-    sk_ofs_load_if.loader                ofs
+    output logic                 busy,
+    output logic                 load_done,
+           sk_axi_if.mgr         axi,
+           sk_ofs_load_if.loader ofs
 );
   import sk_pkg::*;
 
-  localparam int BURSTS         = (OFS_IMAGE_BEATS + BURST_MAX - 1) / BURST_MAX;
+  localparam int BURSTS = (OFS_IMAGE_BEATS + BURST_MAX - 1) / BURST_MAX;
   localparam int LAST_BURST_LEN = OFS_IMAGE_BEATS - (BURSTS - 1) * BURST_MAX;
   localparam int WORDS_PER_BEAT = AXI_DATA_W / OFS_WORD_W;
-  localparam int BURST_W        = $clog2(BURSTS + 1);
-  localparam int BEAT_W         = $clog2(OFS_IMAGE_BEATS + 1);
-  localparam int WORD_SEL_W     = $clog2(WORDS_PER_BEAT);
-  localparam int BURST_BYTES    = BURST_MAX * BEAT_BYTES;
+  localparam int BURST_W = $clog2(BURSTS + 1);
+  localparam int BEAT_W = $clog2(OFS_IMAGE_BEATS + 1);
+  localparam int WORD_SEL_W = $clog2(WORDS_PER_BEAT);
+  localparam int BURST_BYTES = BURST_MAX * BEAT_BYTES;
 
   localparam logic [31:0] CRC_POLY_REFLECTED = 32'hEDB8_8320;
-  localparam logic [31:0] CRC_INIT           = 32'hFFFF_FFFF;
+  localparam logic [31:0] CRC_INIT = 32'hFFFF_FFFF;
 
   typedef enum logic [1:0] {
     S_IDLE,
@@ -35,14 +35,14 @@ module sk_ofs_loader (
     S_DONE
   } state_e;
 
-  state_e state;
+  state_e              state;
 
   // ---------------------------------------------------------------------------
   // Load parameters
   // ---------------------------------------------------------------------------
-  logic [ADDR_W-1:0] base;
-  logic              bank;
-  logic [31:0]       expected;
+  logic   [ADDR_W-1:0] base;
+  logic                bank;
+  logic   [      31:0] expected;
 
   always_ff @(posedge clk) begin
     if (start && state == S_IDLE) begin
@@ -86,13 +86,13 @@ module sk_ofs_loader (
   // ---------------------------------------------------------------------------
   // Beat to word serializer
   // ---------------------------------------------------------------------------
-  logic [AXI_DATA_W-1:0]   beat;
-  logic                    beat_held;
-  logic [WORD_SEL_W-1:0]   word_sel;
-  logic [BEAT_W-1:0]       beats_taken;
-  logic                    read_error;
-  logic                    r_fire;
-  logic                    word_last;
+  logic [AXI_DATA_W-1:0] beat;
+  logic                  beat_held;
+  logic [WORD_SEL_W-1:0] word_sel;
+  logic [    BEAT_W-1:0] beats_taken;
+  logic                  read_error;
+  logic                  r_fire;
+  logic                  word_last;
 
   assign word_last  = word_sel == WORD_SEL_W'(WORDS_PER_BEAT - 1);
   assign axi.rready = !beat_held || word_last;
@@ -176,7 +176,7 @@ module sk_ofs_loader (
     if (!rst_n) begin
       state <= S_IDLE;
     end else begin
-      unique case (state)
+      case (state)
         S_IDLE: begin
           if (start) begin
             state <= S_REQUEST;
@@ -207,20 +207,20 @@ module sk_ofs_loader (
   assign ofs.done     = state == S_DONE;
   assign ofs.ok       = !read_error && ~crc == expected;
 
-  assign busy      = state != S_IDLE;
-  assign load_done = state == S_DONE;
+  assign busy         = state != S_IDLE;
+  assign load_done    = state == S_DONE;
 
   // ---------------------------------------------------------------------------
   // Unused write channels
   // ---------------------------------------------------------------------------
-  assign axi.awvalid = 1'b0;
-  assign axi.awid    = AXI_ID_OFS;
-  assign axi.awaddr  = '0;
-  assign axi.awlen   = '0;
-  assign axi.wvalid  = 1'b0;
-  assign axi.wdata   = '0;
-  assign axi.wstrb   = '0;
-  assign axi.wlast   = 1'b0;
-  assign axi.bready  = 1'b1;
+  assign axi.awvalid  = 1'b0;
+  assign axi.awid     = AXI_ID_OFS;
+  assign axi.awaddr   = '0;
+  assign axi.awlen    = '0;
+  assign axi.wvalid   = 1'b0;
+  assign axi.wdata    = '0;
+  assign axi.wstrb    = '0;
+  assign axi.wlast    = 1'b0;
+  assign axi.bready   = 1'b1;
 
 endmodule

@@ -7,9 +7,9 @@ module tb_deadline;
   import sk_pkg::*;
   import sk_sched_pkg::*;
 
-  localparam int TRIALS        = 3000;
+  localparam int TRIALS = 3000;
   localparam int DECODE_TRIALS = 200;
-  localparam int WATCHDOG      = 400000;
+  localparam int WATCHDOG = 400000;
 
   logic              clk;
   logic              rst_n;
@@ -20,27 +20,27 @@ module tb_deadline;
   logic              time_loaded;
 
   sk_cap_if cap_if (
-      .clk   (clk),
-      .rst_n (rst_n)
+      .clk  (clk),
+      .rst_n(rst_n)
   );
 
   sk_time_base u_time (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .time_value  (time_value),
-      .time_load   (time_load),
-      .time_now    (time_now),
-      .time_next   (time_next),
-      .time_loaded (time_loaded)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .time_value (time_value),
+      .time_load  (time_load),
+      .time_now   (time_now),
+      .time_next  (time_next),
+      .time_loaded(time_loaded)
   );
 
   sk_deadline_sched u_dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .time_now  (time_now),
-      .time_next (time_next),
-      .time_load (time_load),
-      .cap_if    (cap_if)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .time_now (time_now),
+      .time_next(time_next),
+      .time_load(time_load),
+      .cap_if   (cap_if)
   );
 
   initial begin
@@ -89,8 +89,8 @@ module tb_deadline;
                                  input longint unsigned tau, input longint unsigned deadline);
     logic [127:0] finish;
     for (int iters = max_iter; iters >= 1; iters--) begin
-      finish = 128'(tau) + 128'(T_START) + 128'(iters) * 128'(period_of(bg, rows))
-          + 128'(tail_of(bg, rows));
+      finish = 128'(tau) + 128'(T_START) + 128'(iters) * 128'(period_of(bg, rows)) +
+          128'(tail_of(bg, rows));
       if (finish <= 128'(deadline)) begin
         return iters;
       end
@@ -110,11 +110,11 @@ module tb_deadline;
     time_value = value;
     time_load  = 1'b1;
     step();
-    time_load  = 1'b0;
+    time_load = 1'b0;
   endtask
 
-  task automatic start_decode(input bit bg, input int rows, input int min_iter,
-                              input int max_iter, input longint unsigned deadline);
+  task automatic start_decode(input bit bg, input int rows, input int min_iter, input int max_iter,
+                              input longint unsigned deadline);
     cap_if.start    = 1'b1;
     cap_if.bg       = bg;
     cap_if.rows     = ROW_W'(rows);
@@ -147,7 +147,7 @@ module tb_deadline;
     min_iter = $urandom_range(max_iter, 1);
 
     // time near zero, in the middle, or close to the 64-bit wrap
-    pick = $urandom_range(2, 0);
+    pick     = $urandom_range(2, 0);
     if (pick == 1) begin
       load_time(rand64());
     end else if (pick == 2) begin
@@ -182,9 +182,10 @@ module tb_deadline;
       errors++;
     end else if (int'(cap_if.cap) != expect_cap || cap_if.skip != (expect_cap < min_iter)
                  || cap_if.t_start != tau) begin
-      $display("trial %0d: bg %0d R %0d min %0d max %0d tau %0h deadline %0h: cap %0d skip %0d t_start %0h, expected %0d %0d %0h",
-               trial, bg, rows, min_iter, max_iter, tau, deadline, cap_if.cap, cap_if.skip,
-               cap_if.t_start, expect_cap, expect_cap < min_iter, tau);
+      $display(
+          "trial %0d: bg %0d R %0d min %0d max %0d tau %0h deadline %0h: cap %0d skip %0d t_start %0h, expected %0d %0d %0h",
+          trial, bg, rows, min_iter, max_iter, tau, deadline, cap_if.cap, cap_if.skip,
+          cap_if.t_start, expect_cap, expect_cap < min_iter, tau);
       errors++;
     end
     step();
@@ -213,20 +214,20 @@ module tb_deadline;
     bit              expect_proceed;
     int              decode_end;
 
-    bg       = $urandom_range(1, 0);
-    rows     = $urandom_range(int'(BG_ROWS[bg]), ROWS_MIN);
+    bg = $urandom_range(1, 0);
+    rows = $urandom_range(int'(BG_ROWS[bg]), ROWS_MIN);
     max_iter = $urandom_range(12, 2);
-    period   = period_of(bg, rows);
-    tau      = ref_time;
-    deadline = tau + T_START + max_iter * period + tail_of(bg, rows)
-        + longint'($urandom_range(3 * period, 0));
-    t_s      = cycle;
+    period = period_of(bg, rows);
+    tau = ref_time;
+    deadline = tau + T_START + max_iter * period + tail_of(bg, rows) +
+        longint'($urandom_range(3 * period, 0));
+    t_s = cycle;
 
     start_decode(bg, rows, 1, max_iter, deadline);
     step();
     cap_if.start = 1'b0;
     repeat (CAP_LATENCY - 1) step();
-    cap = cap_if.cap;
+    cap        = cap_if.cap;
 
     // One forward or backward load somewhere in the decode. Every other trial
     // aims the load so that one boundary check lands within a cycle of its limit.
@@ -236,11 +237,11 @@ module tb_deadline;
     if (trial % 2 == 1 && cap >= 2) begin
       int k_target;
       int b_target;
-      k_target   = $urandom_range(cap - 1, 1);
-      b_target   = T_START + k_target * period + tail_of(bg, rows) - 2;
+      k_target = $urandom_range(cap - 1, 1);
+      b_target = T_START + k_target * period + tail_of(bg, rows) - 2;
       load_cycle = $urandom_range(b_target - 1, CAP_LATENCY + 1);
-      target     = deadline - 2 - period + longint'($urandom_range(2, 0)) - 1
-          - longint'(b_target - load_cycle - 1);
+      target = deadline - 2 - period + longint'($urandom_range(2, 0)) - 1 -
+          longint'(b_target - load_cycle - 1);
     end
     loaded     = 1'b0;
     iters      = 0;
@@ -268,8 +269,9 @@ module tb_deadline;
         now = ref_time;
         expect_proceed = !loaded || (128'(now) + 2 + 128'(period) <= 128'(deadline));
         if (cap_if.proceed != expect_proceed) begin
-          $display("decode %0d: boundary %0d proceed %0d expected %0d (loaded %0d time %0h deadline %0h)",
-                   trial, k, cap_if.proceed, expect_proceed, loaded, now, deadline);
+          $display(
+              "decode %0d: boundary %0d proceed %0d expected %0d (loaded %0d time %0h deadline %0h)",
+              trial, k, cap_if.proceed, expect_proceed, loaded, now, deadline);
           errors++;
         end
         step();
@@ -281,14 +283,16 @@ module tb_deadline;
     end
 
     // finish cycle
-    while (int'(cycle - t_s) < T_START + iters * period + tail_of(bg, rows)) begin
+    while (int'(cycle - t_s) < T_START + iters * period + tail_of(
+        bg, rows
+    )) begin
       step();
     end
     cap_if.finish = 1'b1;
     #0.1;
     if (cap_if.t_finish != ref_time || cap_if.late != (ref_time > deadline)) begin
-      $display("decode %0d: finish time %0h late %0d, expected %0h %0d", trial,
-               cap_if.t_finish, cap_if.late, ref_time, ref_time > deadline);
+      $display("decode %0d: finish time %0h late %0d, expected %0h %0d", trial, cap_if.t_finish,
+               cap_if.late, ref_time, ref_time > deadline);
       errors++;
     end
     step();

@@ -13,9 +13,9 @@ module tb_front_end;
   // ---------------------------------------------------------------------------
   localparam longint unsigned DRING_BASE = 40'h12_3400_1000;
   localparam longint unsigned CRING_BASE = 40'h12_3400_8000;
-  localparam longint unsigned OFS_BASE   = 40'h05_0000_0000;
-  localparam int              DRING_SIZE = 8;
-  localparam int              CRING_SIZE = 4;
+  localparam longint unsigned OFS_BASE = 40'h05_0000_0000;
+  localparam int DRING_SIZE = 8;
+  localparam int CRING_SIZE = 4;
 
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
@@ -51,56 +51,83 @@ module tb_front_end;
   logic                  axi_outstanding;
   logic                  irq;
 
-  sk_axi_if desc_axi (.clk(clk), .rst_n(rst_n));
-  sk_axi_if ofs_axi (.clk(clk), .rst_n(rst_n));
-  sk_axi_if soft_axi (.clk(clk), .rst_n(rst_n));
-  sk_axi_if cpl_axi (.clk(clk), .rst_n(rst_n));
-  sk_axi_if mem_axi (.clk(clk), .rst_n(rst_n));
-  sk_job_if job_out (.clk(clk), .rst_n(rst_n));
-  sk_job_if done_in (.clk(clk), .rst_n(rst_n));
-  sk_beat_if beat_out (.clk(clk), .rst_n(rst_n));
-  sk_ofs_load_if ofs_load (.clk(clk), .rst_n(rst_n));
+  sk_axi_if desc_axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_axi_if ofs_axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_axi_if soft_axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_axi_if cpl_axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_axi_if mem_axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_job_if job_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_job_if done_in (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_beat_if beat_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_ofs_load_if ofs_load (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   sk_front_end u_dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .psel            (psel),
-      .penable         (penable),
-      .pwrite          (pwrite),
-      .paddr           (paddr),
-      .pwdata          (pwdata),
-      .pstrb           (pstrb),
-      .pprot           (3'b000),
-      .pready          (pready),
-      .prdata          (prdata),
-      .pslverr         (pslverr),
-      .s_llr_tvalid    (s_llr_tvalid),
-      .s_llr_tready    (s_llr_tready),
-      .s_llr_tdata     (s_llr_tdata),
-      .s_llr_tid       (s_llr_tid),
-      .s_llr_tlast     (s_llr_tlast),
-      .time_now        (time_now),
-      .pipe_busy       (pipe_busy),
-      .axi_outstanding (axi_outstanding),
-      .desc_axi        (desc_axi),
-      .ofs_axi         (ofs_axi),
-      .cpl_axi         (cpl_axi),
-      .job_out         (job_out),
-      .beat_out        (beat_out),
-      .done_in         (done_in),
-      .ofs_load        (ofs_load),
-      .irq             (irq)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .paddr          (paddr),
+      .pwdata         (pwdata),
+      .pstrb          (pstrb),
+      .pprot          (3'b000),
+      .pready         (pready),
+      .prdata         (prdata),
+      .pslverr        (pslverr),
+      .s_llr_tvalid   (s_llr_tvalid),
+      .s_llr_tready   (s_llr_tready),
+      .s_llr_tdata    (s_llr_tdata),
+      .s_llr_tid      (s_llr_tid),
+      .s_llr_tlast    (s_llr_tlast),
+      .time_now       (time_now),
+      .pipe_busy      (pipe_busy),
+      .axi_outstanding(axi_outstanding),
+      .desc_axi       (desc_axi),
+      .ofs_axi        (ofs_axi),
+      .cpl_axi        (cpl_axi),
+      .job_out        (job_out),
+      .beat_out       (beat_out),
+      .done_in        (done_in),
+      .ofs_load       (ofs_load),
+      .irq            (irq)
   );
 
   sk_axi_arbiter u_arbiter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .desc_axi    (desc_axi),
-      .ofs_axi     (ofs_axi),
-      .soft_axi    (soft_axi),
-      .cpl_axi     (cpl_axi),
-      .mem_axi     (mem_axi),
-      .outstanding (axi_outstanding)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .desc_axi   (desc_axi),
+      .ofs_axi    (ofs_axi),
+      .soft_axi   (soft_axi),
+      .cpl_axi    (cpl_axi),
+      .mem_axi    (mem_axi),
+      .outstanding(axi_outstanding)
   );
 
   // ---------------------------------------------------------------------------
@@ -123,9 +150,10 @@ module tb_front_end;
     cycle = 0;
     wait (cycle == WATCHDOG);
     $display("watchdog expired at cycle %0d", cycle);
-    $display("tokens %0d beats %0d tvalid %0d tid %0d tready %0d head %0d tail %0d state %0d count %0d",
-             tokens.size(), beats.size(), s_llr_tvalid, s_llr_tid, s_llr_tready,
-             u_dut.dring_head, u_dut.dring_tail, u_dut.u_matcher.state, u_dut.u_matcher.count);
+    $display(
+        "tokens %0d beats %0d tvalid %0d tid %0d tready %0d head %0d tail %0d state %0d count %0d",
+        tokens.size(), beats.size(), s_llr_tvalid, s_llr_tid, s_llr_tready, u_dut.dring_head,
+        u_dut.dring_tail, u_dut.u_matcher.state, u_dut.u_matcher.count);
     $display("TEST FAILED");
     $finish;
   end
@@ -152,17 +180,17 @@ module tb_front_end;
     int due;
   } bresp_t;
 
-  logic [AXI_DATA_W-1:0] mem        [longint unsigned];
-  bit                    read_fault [longint unsigned];
-  bit                    write_fault[longint unsigned];
-  int                    mem_ready_pct;
-  int                    latency_max;
+  logic   [AXI_DATA_W-1:0] mem               [longint unsigned];
+  bit                      read_fault        [longint unsigned];
+  bit                      write_fault       [longint unsigned];
+  int                      mem_ready_pct;
+  int                      latency_max;
 
-  burst_t read_q[$];
-  burst_t write_q[$];
-  bresp_t bresp_q[$];
-  bit     write_burst_fault;
-  int     cpl_writes;
+  burst_t                  read_q            [$];
+  burst_t                  write_q           [$];
+  bresp_t                  bresp_q           [$];
+  bit                      write_burst_fault;
+  int                      cpl_writes;
 
   function automatic int latency();
     return $urandom_range(latency_max, 2);
@@ -281,8 +309,8 @@ module tb_front_end;
   // ---------------------------------------------------------------------------
   // Soft-buffer requester model: write bursts, then read-back of idle slots
   // ---------------------------------------------------------------------------
-  localparam longint unsigned SOFT_BASE  = 40'h07_0000_0000;
-  localparam int              SOFT_SLOTS = 8;
+  localparam longint unsigned SOFT_BASE = 40'h07_0000_0000;
+  localparam int SOFT_SLOTS = 8;
 
   typedef struct {
     int slot;
@@ -290,16 +318,16 @@ module tb_front_end;
     int sent;
   } soft_burst_t;
 
-  bit                    soft_enable;
-  bit                    soft_written [SOFT_SLOTS];
-  int                    soft_busy    [SOFT_SLOTS];
-  logic [AXI_DATA_W-1:0] soft_shadow  [SOFT_SLOTS][BURST_MAX];
-  soft_burst_t           soft_w_q[$];
-  int                    soft_b_q[$];
-  soft_burst_t           soft_r_q[$];
-  int                    soft_r_beat;
-  int                    soft_reads;
-  int                    soft_writes;
+  bit                           soft_enable;
+  bit                           soft_written[SOFT_SLOTS];
+  int                           soft_busy   [SOFT_SLOTS];
+  logic        [AXI_DATA_W-1:0] soft_shadow [SOFT_SLOTS] [BURST_MAX];
+  soft_burst_t                  soft_w_q    [         $];
+  int                           soft_b_q    [         $];
+  soft_burst_t                  soft_r_q    [         $];
+  int                           soft_r_beat;
+  int                           soft_reads;
+  int                           soft_writes;
 
   function automatic logic [AXI_DATA_W-1:0] soft_data(input int slot, input int beat);
     return {8{$urandom()}} ^ AXI_DATA_W'({slot, beat});
@@ -335,8 +363,8 @@ module tb_front_end;
           if (soft_axi.rdata != soft_shadow[soft_r_q[0].slot][soft_r_beat]
               || soft_axi.rresp != AXI_RESP_OKAY
               || soft_axi.rlast != (soft_r_beat == soft_r_q[0].len - 1)) begin
-            fail($sformatf("soft-buffer read slot %0d beat %0d differs", soft_r_q[0].slot,
-                           soft_r_beat));
+            fail($sformatf(
+                 "soft-buffer read slot %0d beat %0d differs", soft_r_q[0].slot, soft_r_beat));
           end
           soft_r_beat++;
           if (soft_r_beat == soft_r_q[0].len) begin
@@ -417,12 +445,12 @@ module tb_front_end;
   // ---------------------------------------------------------------------------
   // Rate recovery side: job tokens and beats
   // ---------------------------------------------------------------------------
-  job_t                  tokens[$];
-  int                    token_cycle[$];
-  logic [IN_DATA_W-1:0]  beats[$];
-  bit                    beat_lasts[$];
-  bit                    rr_take_jobs;
-  int                    beat_ready_pct;
+  job_t                 tokens         [$];
+  int                   token_cycle    [$];
+  logic [IN_DATA_W-1:0] beats          [$];
+  bit                   beat_lasts     [$];
+  bit                   rr_take_jobs;
+  int                   beat_ready_pct;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -445,7 +473,7 @@ module tb_front_end;
   // ---------------------------------------------------------------------------
   // Offset bank side
   // ---------------------------------------------------------------------------
-  logic [OFS_WORD_W-1:0] ofs_words[OFS_WORDS];
+  logic [OFS_WORD_W-1:0] ofs_words      [OFS_WORDS];
   int                    ofs_word_count;
   int                    ofs_done_count;
   bit                    ofs_ok;
@@ -467,8 +495,8 @@ module tb_front_end;
           fail("offset write before grant");
         end
         if (int'(ofs_load.wr_addr) != ofs_word_count) begin
-          fail($sformatf("offset word address %0d, expected %0d", ofs_load.wr_addr,
-                         ofs_word_count));
+          fail($sformatf("offset word address %0d, expected %0d", ofs_load.wr_addr, ofs_word_count
+               ));
         end
         ofs_words[ofs_load.wr_addr] = ofs_load.wr_data;
         ofs_word_count++;
@@ -488,8 +516,7 @@ module tb_front_end;
   semaphore apb_lock = new(1);
 
   task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] data,
-                            input logic [3:0] strb, output logic [31:0] rdata,
-                            output bit error);
+                            input logic [3:0] strb, output logic [31:0] rdata, output bit error);
     apb_lock.get();
     psel    <= 1'b1;
     penable <= 1'b0;
@@ -516,8 +543,8 @@ module tb_front_end;
     bit          error;
     apb_access(1'b1, addr, data, strb, unused, error);
     if (error != expect_error) begin
-      fail($sformatf("write %03h = %08h: PSLVERR %0d, expected %0d", addr, data, error,
-                     expect_error));
+      fail($sformatf("write %03h = %08h: PSLVERR %0d, expected %0d", addr, data, error, expect_error
+           ));
     end
   endtask
 
@@ -626,8 +653,8 @@ module tb_front_end;
 
   function automatic fields_t random_fields(input int job_id);
     fields_t f;
-    int      zcs[$];
-    int      qms[5] = '{1, 2, 4, 6, 8};
+    int      zcs     [$];
+    int      qms     [5] = '{1, 2, 4, 6, 8};
     int      k_punct;
     int      n_full;
     for (int zc = 2; zc <= ZC_MAX; zc++) begin
@@ -635,7 +662,7 @@ module tb_front_end;
     end
     f.job_id    = job_id;
     f.bg        = $urandom_range(1, 0);
-    f.zc        = zcs[$urandom_range(zcs.size() - 1, 0)];
+    f.zc        = zcs[$urandom_range(zcs.size()-1, 0)];
     f.qm        = qms[$urandom_range(4, 0)];
     f.e         = f.qm * $urandom_range(E_MAX / f.qm, 1);
     f.rv        = $urandom_range(3, 0);
@@ -667,13 +694,22 @@ module tb_front_end;
       2: f.qm = 3;
       3: f.e = 0;
       4: f.e = E_MAX + f.qm;
-      5: begin f.qm = 6; f.e = 6 * $urandom_range(E_MAX / 6 - 1, 1) + 2; end
+      5: begin
+        f.qm = 6;
+        f.e  = 6 * $urandom_range(E_MAX / 6 - 1, 1) + 2;
+      end
       6: f.ncb = k_punct;
       7: f.ncb = n_full + 1;
       8: f.filler = k_punct;
       9: f.min_iter = 0;
-      10: begin f.min_iter = 5; f.max_iter = 4; end
-      11: begin f.min_iter = 1; f.max_iter = 33; end
+      10: begin
+        f.min_iter = 5;
+        f.max_iter = 4;
+      end
+      11: begin
+        f.min_iter = 1;
+        f.max_iter = 33;
+      end
       12: f.sb_addr = f.sb_addr + 64;
       default: f.qm = 0;
     endcase
@@ -686,16 +722,16 @@ module tb_front_end;
   // Host ring operations
   // ---------------------------------------------------------------------------
   int      dring_tail;
-  fields_t posted[$];
+  fields_t posted     [$];
 
   task automatic post_descriptor(input fields_t f, input bit doorbell = 1'b1);
     logic [DESC_W-1:0] raw;
-    longint unsigned   beat;
-    raw  = desc_image(f);
-    beat = (DRING_BASE + 64 * dring_tail) >> 5;
-    mem[beat]     = raw[255:0];
-    mem[beat + 1] = raw[511:256];
-    dring_tail = (dring_tail + 1) % DRING_SIZE;
+    longint unsigned beat;
+    raw         = desc_image(f);
+    beat        = (DRING_BASE + 64 * dring_tail) >> 5;
+    mem[beat]   = raw[255:0];
+    mem[beat+1] = raw[511:256];
+    dring_tail  = (dring_tail + 1) % DRING_SIZE;
     posted.push_back(f);
     if (doorbell) begin
       reg_write(REG_DRING_TAIL, dring_tail);
@@ -732,7 +768,9 @@ module tb_front_end;
     for (int index = 0; index < count; index++) begin
       logic [IN_DATA_W-1:0] data;
       data = beat_pattern(tid, index);
-      while (chance(20)) begin
+      while (chance(
+          20
+      )) begin
         s_llr_tvalid <= 1'b0;
         @(posedge clk);
       end
@@ -778,20 +816,40 @@ module tb_front_end;
     tokens_checked++;
     if (int'(job.desc.job_id) != f.job_id || job.status.code != code
         || int'(job.ring_index) != ring_index || job.status.flags != '0) begin
-      fail($sformatf("token job %0d code %0d ring %0d, expected job %0d code %0d ring %0d",
-                     job.desc.job_id, job.status.code, job.ring_index, f.job_id, code,
-                     ring_index));
+      fail($sformatf(
+           "token job %0d code %0d ring %0d, expected job %0d code %0d ring %0d",
+           job.desc.job_id,
+           job.status.code,
+           job.ring_index,
+           f.job_id,
+           code,
+           ring_index
+           ));
       return;
     end
     if (job.desc != desc_unpack(desc_image(f))) begin
       fail($sformatf("job %0d descriptor fields differ", f.job_id));
     end
     if (ref_valid(f)) begin
-      if (int'(job.k0) != ref_k0(f) || int'(job.zc_set) != zc_set_of(f.zc)
-          || int'(job.kprime) != ((f.bg == 0) ? 22 : 10) * f.zc - f.filler) begin
-        fail($sformatf("job %0d: k0 %0d set %0d kprime %0d, expected %0d %0d %0d", f.job_id,
-                       job.k0, job.zc_set, job.kprime, ref_k0(f), zc_set_of(f.zc),
-                       ((f.bg == 0) ? 22 : 10) * f.zc - f.filler));
+      if (int'(job.k0) != ref_k0(
+              f
+          ) || int'(job.zc_set) != zc_set_of(
+              f.zc
+          ) || int'(job.kprime) != ((f.bg == 0) ? 22 : 10) * f.zc - f.filler) begin
+        fail($sformatf(
+             "job %0d: k0 %0d set %0d kprime %0d, expected %0d %0d %0d",
+             f.job_id,
+             job.k0,
+             job.zc_set,
+             job.kprime,
+             ref_k0(
+                 f
+             ),
+             zc_set_of(
+                 f.zc
+             ),
+             ((f.bg == 0) ? 22 : 10) * f.zc - f.filler
+             ));
       end
     end
   endtask
@@ -846,17 +904,17 @@ module tb_front_end;
 
   function automatic job_t random_done_job(input int job_id);
     job_t job;
-    job                  = '0;
-    job.desc.job_id      = 16'(job_id);
-    job.desc.bg          = 1'($urandom_range(1, 0));
-    job.status.code      = status_code_e'($urandom_range(5, 0));
-    job.status.flags     = FLAGS_W'($urandom());
-    job.iters            = ITER_W'($urandom_range(32, 0));
-    job.iter_cap         = ITER_W'($urandom_range(32, 0));
-    job.rows             = ROW_W'($urandom_range(46, 4));
-    job.ring_index       = RING_W'($urandom());
-    job.t_start          = {$urandom(), $urandom()};
-    job.t_finish         = {$urandom(), $urandom()};
+    job              = '0;
+    job.desc.job_id  = 16'(job_id);
+    job.desc.bg      = 1'($urandom_range(1, 0));
+    job.status.code  = status_code_e'($urandom_range(5, 0));
+    job.status.flags = FLAGS_W'($urandom());
+    job.iters        = ITER_W'($urandom_range(32, 0));
+    job.iter_cap     = ITER_W'($urandom_range(32, 0));
+    job.rows         = ROW_W'($urandom_range(46, 4));
+    job.ring_index   = RING_W'($urandom());
+    job.t_start      = {$urandom(), $urandom()};
+    job.t_finish     = {$urandom(), $urandom()};
     return job;
   endfunction
 
@@ -976,9 +1034,8 @@ module tb_front_end;
         post_descriptor(f, i == count - 1);
       end
       for (int i = 0; i < count; i++) begin
-        f = posted[first + i];
-        send_packet(f.job_id, ref_valid(f) ? packet_beats(f) : $urandom_range(3, 1),
-                    ref_valid(f));
+        f = posted[first+i];
+        send_packet(f.job_id, ref_valid(f) ? packet_beats(f) : $urandom_range(3, 1), ref_valid(f));
         expect_token(f, (first + i) % DRING_SIZE, ref_valid(f) ? ST_DECODED : ST_INVALID);
         expect_beats();
       end
@@ -1003,11 +1060,11 @@ module tb_front_end;
   endtask
 
   task automatic test_matching();
-    fields_t     a;
-    fields_t     b;
-    logic [31:0] data;
-    int          base;
-    int          held;
+    fields_t        a;
+    fields_t        b;
+    logic    [31:0] data;
+    int             base;
+    int             held;
     $display("packet matching");
 
     // packet for a later job ends the head with no data
@@ -1104,7 +1161,7 @@ module tb_front_end;
   endtask
 
   task automatic test_completions();
-    job_t        jobs[$];
+    job_t        jobs         [$];
     logic [31:0] count_before;
     $display("completion ring");
     cpl_writes = 0;
@@ -1124,7 +1181,7 @@ module tb_front_end;
         reg_expect(REG_CRING_TAIL, 3);
         if (cpl_writes != 3) fail($sformatf("%0d records written into a full ring", cpl_writes));
         for (int i = 0; i < 3; i++) begin
-          if (mem[(CRING_BASE + 32 * i) >> 5] != ref_record(jobs[i])) begin
+          if (mem[(CRING_BASE+32*i)>>5] != ref_record(jobs[i])) begin
             fail($sformatf("completion record %0d differs", i));
           end
         end
@@ -1138,7 +1195,7 @@ module tb_front_end;
       end
     join
     for (int i = 3; i < 7; i++) begin
-      if (mem[(CRING_BASE + 32 * (i % CRING_SIZE)) >> 5] != ref_record(jobs[i])) begin
+      if (mem[(CRING_BASE+32*(i%CRING_SIZE))>>5] != ref_record(jobs[i])) begin
         fail($sformatf("completion record %0d differs", i));
       end
     end
@@ -1152,7 +1209,7 @@ module tb_front_end;
     $display("descriptor fetch error");
     reg_write(REG_INT_STATUS, 32'hF);
     head = dring_tail;
-    read_fault[(DRING_BASE + 64 * dring_tail + 32) >> 5] = 1'b1;
+    read_fault[(DRING_BASE+64*dring_tail+32)>>5] = 1'b1;
     f = random_fields(800);
     post_descriptor(f);
     wait_cycles(300);
@@ -1192,7 +1249,7 @@ module tb_front_end;
     job_t job;
     $display("completion write error");
     cpl_writes = 0;
-    write_fault[CRING_BASE >> 5] = 1'b1;
+    write_fault[CRING_BASE>>5] = 1'b1;
     offer_done(random_done_job(900));
     wait_cycles(200);
     reg_expect(REG_STATUS, 32'h202, 32'h302);
@@ -1212,7 +1269,7 @@ module tb_front_end;
   endtask
 
   task automatic test_offset_load();
-    logic [7:0]  image[];
+    logic [ 7:0] image[];
     logic [31:0] crc;
     $display("offset table load");
     image = new[OFS_IMAGE_BYTES];
@@ -1220,7 +1277,7 @@ module tb_front_end;
     for (int beat = 0; beat < OFS_IMAGE_BEATS; beat++) begin
       logic [255:0] data;
       for (int b = 0; b < 32; b++) data[8*b+:8] = image[32*beat+b];
-      mem[(OFS_BASE >> 5) + beat] = data;
+      mem[(OFS_BASE>>5)+beat] = data;
     end
     crc = ref_crc32(image);
 
@@ -1229,7 +1286,7 @@ module tb_front_end;
       reg_write(REG_OFS_ADDR_LO, 32'(OFS_BASE));
       reg_write(REG_OFS_ADDR_HI, 32'(OFS_BASE >> 32));
       reg_write(REG_OFS_CRC, (pass == 1) ? crc ^ 32'h10 : crc);
-      if (pass == 2) read_fault[(OFS_BASE >> 5) + 100] = 1'b1;
+      if (pass == 2) read_fault[(OFS_BASE>>5)+100] = 1'b1;
       reg_write(REG_OFS_CTRL, 32'h11);
       reg_expect(REG_STATUS, 32'h4, 32'h4);
       reg_write(REG_OFS_CTRL, 32'h1, 1'b1);
@@ -1253,12 +1310,12 @@ module tb_front_end;
   endtask
 
   task automatic test_concurrent_traffic();
-    logic [31:0] count_before;
-    fields_t f;
-    int      first;
+    logic    [31:0] count_before;
+    fields_t        f;
+    int             first;
     $display("concurrent requesters");
     reg_read(REG_JOB_COUNT, count_before);
-    soft_enable = 1'b1;
+    soft_enable    = 1'b1;
     ofs_word_count = 0;
     dring_tail     = 0;
     posted.delete();
@@ -1302,9 +1359,9 @@ module tb_front_end;
   endtask
 
   task automatic test_reset_in_traffic();
-    logic [31:0] data;
-    bit          error;
-    fields_t     f;
+    logic    [31:0] data;
+    bit             error;
+    fields_t        f;
     $display("reset in mid-traffic");
     soft_enable = 1'b1;
     reg_write(REG_OFS_CTRL, 32'h1);
@@ -1325,12 +1382,12 @@ module tb_front_end;
     disable fork;
 
     // the memory model and every requester are reset together
-    rst_n        <= 1'b0;
-    s_llr_tvalid <= 1'b0;
+    rst_n         <= 1'b0;
+    s_llr_tvalid  <= 1'b0;
     done_in.valid <= 1'b0;
-    psel         <= 1'b0;
-    penable      <= 1'b0;
-    soft_enable  = 1'b0;
+    psel          <= 1'b0;
+    penable       <= 1'b0;
+    soft_enable = 1'b0;
     wait_cycles(4);
     tokens.delete();
     token_cycle.delete();
