@@ -128,10 +128,12 @@ test: $(TEST_RESULTS) $(CHECK_RESULTS) $(TOP_RESULTS)
 	  $(addprefix $(BUILD_DIR)/top/,$(TOP_RUN_LINES)),test)
 
 # The same testbenches built by Verilator, one build per unit
+VERILATOR_TB_OPTIONS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-initial unique --x-assign unique -j $(JOBS)
+
 $(BUILD_DIR)/vtest/%/obj/tb: FORCE
 	@mkdir -p $(@D)
-	@verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
-	  --x-initial unique --x-assign unique --Mdir $(@D) --top-module tb_$* -o tb \
+	@verilator $(VERILATOR_TB_OPTIONS) --Mdir $(@D) --top-module tb_$* -o tb \
 	  $(VERILATOR_WAIVERS) $(call unit_sources,$*) > $(@D)/build.log 2>&1 \
 	  || { rm -f $@; echo "test-verilator: $* does not build, see $(@D)/build.log"; }
 
@@ -191,8 +193,80 @@ synth:
 pnr:
 	@echo "pnr: not built yet (the layout build needs syn/config.mk and the top level)"; exit 1
 
-coverage formal mutants:
+formal mutants:
 	@echo "$@: not built yet"; exit 1
+
+# -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+# Line and branch coverage of Verilator builds: every unit test on each of its
+# seeds and every run of dv/top/tests.txt (test name, seed and optionally the
+# word product), merged and then gated per RTL file by
+# scripts/coverage_report.py against dv/coverage_exclusions.txt. A run that
+# fails, or a gated file with logic that no test reaches, fails the target.
+COVERAGE_DIR        := $(BUILD_DIR)/coverage
+COVERAGE_GATE       := 90
+COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
+COVERAGE_OPTIONS    := --coverage-line --coverage-user
+COVERAGE_RUN_LIMIT  := 3600
+
+coverage_top_runs := $(shell sed -e 's/\#.*//' dv/top/tests.txt 2> /dev/null \
+	| awk 'NF {print $$1 "-" $$2 ($$3 == "product" ? "-product" : "")}')
+coverage_top_build = $(if $(filter %-product,$(1)),product,layout)
+coverage_top_files = -f dv/top/$(if $(filter product,$(1)),files_product.f,files.f) \
+	$(wildcard dv/model/*.c)
+
+COVERAGE_RESULTS := \
+	$(foreach unit,$(UNITS),$(foreach seed,$(call seeds_of,$(unit)), \
+	  $(COVERAGE_DIR)/unit/$(unit)/seed$(seed)/result)) \
+	$(foreach run,$(coverage_top_runs),$(COVERAGE_DIR)/top/$(run)/result)
+
+$(COVERAGE_DIR)/unit/%/obj/tb: FORCE
+	@mkdir -p $(@D)
+	@verilator $(VERILATOR_TB_OPTIONS) $(COVERAGE_OPTIONS) --Mdir $(@D) --top-module tb_$* -o tb \
+	  $(VERILATOR_WAIVERS) $(call unit_sources,$*) > $(@D)/build.log 2>&1 \
+	  || { rm -f $@; echo "coverage: $* does not build, see $(@D)/build.log"; }
+
+$(COVERAGE_DIR)/top-%/obj/tb: FORCE
+	@mkdir -p $(@D)
+	@verilator $(VERILATOR_TB_OPTIONS) $(COVERAGE_OPTIONS) --Mdir $(@D) --top-module tb_top -o tb \
+	  $(VERILATOR_WAIVERS) -f $(RAM_MODELS_LIST) $(call coverage_top_files,$*) > $(@D)/build.log 2>&1 \
+	  || { rm -f $@; echo "coverage: top-level testbench ($*) does not build, see $(@D)/build.log"; }
+
+# $(call coverage_run,BINARY,SEED,PLUSARGS,RUN_DIR)
+coverage_run = rm -f $(4)/coverage.dat; \
+	if [[ -x $(1) ]]; then \
+	  timeout $(COVERAGE_RUN_LIMIT) $(1) +verilator+seed+$(2) +verilator+rand+reset+2 +seed=$(2) $(3) \
+	    +verilator+coverage+file+$(4)/coverage.dat > $(4)/sim.log 2>&1; \
+	  echo $$? > $(4)/exit; \
+	else echo 1 > $(4)/exit; echo "TEST FAILED: no build" > $(4)/sim.log; fi
+
+$(COVERAGE_DIR)/unit/%/result: FORCE | $(COVERAGE_DIR)/unit/$$(*D)/obj/tb
+	@mkdir -p $(@D)
+	@$(call coverage_run,$(COVERAGE_DIR)/unit/$(*D)/obj/tb,$(patsubst seed%,%,$(*F)),,$(@D))
+	@$(call verdict,$(@D)/sim.log,$(@D)/exit,$(VLOG_FAIL_PATTERN)) > $@
+
+$(COVERAGE_DIR)/top/%/result: FORCE | $(COVERAGE_DIR)/top-$$(call coverage_top_build,$$*)/obj/tb
+	@mkdir -p $(@D)
+	@$(call coverage_run,$(COVERAGE_DIR)/top-$(call coverage_top_build,$*)/obj/tb, \
+	  $(word 2,$(subst -, ,$*)),+test=$(word 1,$(subst -, ,$*)),$(@D))
+	@$(call verdict,$(@D)/sim.log,$(@D)/exit,$(VLOG_FAIL_PATTERN)) > $@
+
+coverage: $(COVERAGE_RESULTS)
+	@[[ -n "$(COVERAGE_RESULTS)" ]] || { echo "coverage: no tests found"; exit 1; }
+	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage not found"; exit 1; }
+	@failed=0; data=(); \
+	for result in $(COVERAGE_RESULTS); do \
+	  [[ $$(cat $$result) == pass ]] || { echo "coverage: run failed, see $${result%/result}/"; failed=1; }; \
+	  [[ -f $${result%/result}/coverage.dat ]] && data+=($${result%/result}/coverage.dat); \
+	done; \
+	[[ $${#data[@]} -gt 0 ]] || { echo "coverage: no coverage data"; exit 1; }; \
+	verilator_coverage -write $(COVERAGE_DIR)/merged.dat "$${data[@]}" > /dev/null || exit 1; \
+	verilator_coverage -write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat > /dev/null || exit 1; \
+	python3 scripts/coverage_report.py --exclusions $(COVERAGE_EXCLUSIONS) --gate $(COVERAGE_GATE) \
+	  $(COVERAGE_DIR)/merged.dat \
+	  | tee $(COVERAGE_DIR)/report.txt; \
+	[[ $${PIPESTATUS[0]} == 0 && $$failed == 0 ]]
 
 clean:
 	rm -rf $(BUILD_DIR)
