@@ -111,8 +111,13 @@ module sk_fe_matcher (
   logic               timer_expire;
 
   // The timer counts cycles in which the ingest head could take its packet
-  // but none is presented; it restarts for every new ingest head.
-  assign timer_run    = state == S_IDLE && queued && !s_llr_tvalid && job_out.ready
+  // but none is presented; it restarts for every new ingest head. It also runs
+  // while a packet for no queued job is held, or a full queue whose jobs all
+  // wait for data would never let that packet's descriptor in.
+  logic held;
+
+  assign held         = s_llr_tvalid && !head_match && !later_match && !ring_drained;
+  assign timer_run    = state == S_IDLE && queued && (!s_llr_tvalid || held) && job_out.ready
       && nodata_timeout != '0;
   assign timer_expire = timer_run && (timer + 1'b1) >= nodata_timeout;
 
@@ -157,6 +162,9 @@ module sk_fe_matcher (
           offer_code = head_invalid ? ST_INVALID : ST_NO_DATA;
         end else if (ring_drained) begin
           stray_start = 1'b1;
+        end else if (timer_expire) begin
+          offer      = 1'b1;
+          offer_code = head_invalid ? ST_INVALID : ST_NO_DATA;
         end
       end else if (timer_expire) begin
         offer      = 1'b1;
