@@ -507,6 +507,10 @@ int sk_model_edge_col(int bg, int edge) { return graph[bg].edge_col[edge]; }
  * window of the previous row, iteration start S_k) and returns the cycle of
  * every APP write relative to the decode start.
  * ========================================================================== */
+/* reads held by a busy column up to the cycle of its write, and last reads
+ * held by the write window of the previous row, counted by the last replay */
+static int sched_events[2];
+
 static int schedule_cycles(int bg, int rows, int period, int iters, int *write_cycle, int *last_write)
 {
     const graph_t *g = &graph[bg];
@@ -515,6 +519,8 @@ static int schedule_cycles(int bg, int rows, int period, int iters, int *write_c
     int prev_last = -1000000;
     int prev_deg = 0;
     int n = 0;
+    sched_events[0] = 0;
+    sched_events[1] = 0;
     for (int c = 0; c < COL_MAX; c++)
         ready[c] = -1000000;
     for (int k = 1; k <= iters; k++) {
@@ -529,12 +535,19 @@ static int schedule_cycles(int bg, int rows, int period, int iters, int *write_c
             for (int j = 0; j < d; j++) {
                 int c = g->read_col[r][j];
                 int t = cycle + 1;
+                int held = t;
+                if (first && held < start)
+                    held = start;
                 if (t < ready[c])
                     t = ready[c];
                 if (first && t < start)
                     t = start;
-                if (j == d - 1 && t < prev_last + prev_deg)
+                if (t == ready[c] && t > held)
+                    sched_events[0]++;
+                if (j == d - 1 && t < prev_last + prev_deg) {
                     t = prev_last + prev_deg;
+                    sched_events[1]++;
+                }
                 first = 0;
                 cycle = t;
                 ready[c] = 1000000000;
@@ -555,6 +568,18 @@ static int schedule_cycles(int bg, int rows, int period, int iters, int *write_c
         }
     }
     return n;
+}
+
+/* Pipeline events of a decode of iters iterations: kind 0 counts reads held
+ * by a busy column that issue in the cycle after its write, kind 1 counts
+ * last reads held by the write window of the previous row. */
+int sk_model_sched_events(int bg, int rows, int iters, int kind)
+{
+    int last_write[ITER_MAX + 2];
+    if (!rows_ok(bg, rows) || iters < 1 || iters > ITER_MAX || kind < 0 || kind > 1)
+        return -1;
+    schedule_cycles(bg, rows, graph[bg].period[rows], iters, NULL, last_write);
+    return sched_events[kind];
 }
 
 /* Returns 0 when the replayed cycles end every iteration k <= iters exactly at

@@ -59,6 +59,7 @@ int  sk_model_period(int bg, int rows);
 int  sk_model_tail(int bg, int rows);
 int  sk_model_decode_time(int bg, int rows, int iters);
 int  sk_model_timing_check(int bg, int rows, int iters);
+int  sk_model_sched_events(int bg, int rows, int iters, int kind);
 int  sk_model_zc_set(int zc);
 int  sk_model_shift(int bg, int set, int edge);
 int  sk_model_graph_edges(int bg);

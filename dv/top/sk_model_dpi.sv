@@ -15,6 +15,8 @@ package sk_model_dpi;
   import "DPI-C" function int sk_model_tail(input int bg, input int rows);
   import "DPI-C" function int sk_model_decode_time(input int bg, input int rows, input int iters);
   import "DPI-C" function int sk_model_timing_check(input int bg, input int rows, input int iters);
+  import "DPI-C" function int sk_model_sched_events(input int bg, input int rows, input int iters,
+                                                    input int kind);
   import "DPI-C" function int sk_model_zc_set(input int zc);
 
   // ---------------------------------------------------------------------------

@@ -28,6 +28,46 @@ package sk_tb_pkg;
   endfunction
 
   // ===========================================================================
+  // Cover points
+  // Hits are counted by hand and printed per run, because Verilator reports
+  // no covergroup coverage. The regression sums them over every run.
+  // ===========================================================================
+  string       cover_names[$] = '{
+      "repeat_position", "min_zc", "header_read_waits", "ofs_load_bank_busy",
+      "deadline_past_at_start", "reset_axi_outstanding", "apb_first_cycle",
+      "stores_full_packet_waits", "hd_buffers_full_decode_waits", "et_speculative_cancel",
+      "scoreboard_stall_same_cycle", "write_port_delay", "read_error_after_writes",
+      "pending_header_error", "flush_without_packet", "time_load_stop",
+      "code_decoded", "code_invalid", "code_no_data", "code_length_error",
+      "code_deadline_skip", "code_bank_invalid", "flag_crc_fail", "flag_not_confirmed",
+      "flag_early_term", "flag_capped", "flag_zero_old", "flag_read_error",
+      "flag_write_error", "flag_late", "flag_hdr_reject"
+  };
+  int unsigned cover_hits[string];
+
+  function automatic void cover_hit(string name);
+    if (!cover_hits.exists(name)) cover_hits[name] = 0;
+    cover_hits[name]++;
+  endfunction
+
+  function automatic void cover_report();
+    foreach (cover_names[i])
+      $display("COVER %s %0d", cover_names[i],
+               cover_hits.exists(cover_names[i]) ? cover_hits[cover_names[i]] : 0);
+  endfunction
+
+  // status code names and flag names by bit, for the status cover
+  function automatic void cover_status(int status);
+    string codes[6] = '{"code_decoded", "code_invalid", "code_no_data", "code_length_error",
+                        "code_deadline_skip", "code_bank_invalid"};
+    string flags[9] = '{"flag_crc_fail", "flag_not_confirmed", "flag_early_term", "flag_capped",
+                        "flag_zero_old", "flag_read_error", "flag_write_error", "flag_late",
+                        "flag_hdr_reject"};
+    if ((status & 15) < 6) cover_hit(codes[status & 15]);
+    for (int b = 0; b < 9; b++) if (status[4+b]) cover_hit(flags[b]);
+  endfunction
+
+  // ===========================================================================
   // Random numbers
   // The testbench draws from its own generator, so one seed gives the same
   // stimulus in every simulator.
@@ -169,6 +209,11 @@ package sk_tb_pkg;
     bit              sb_checked = 0;
     int              final_status;
     longint          submit_cycle;
+    longint          record_cycle = -1;
+    longint          decode_cycle = -1;
+    longint          finish_cycle = -1;
+    longint          tlast_cycle = -1;
+    longint          accept_cycle = -1;
 
     function new(int job_id, int bg, int zc);
       this.job_id    = job_id;
@@ -250,6 +295,11 @@ package sk_tb_pkg;
     longint          due;
     int              beat;
     bit              err;
+    logic [31:0]     word0;
+    int              prior_headers;
+    int              prior_data;
+    bit              prior_open;
+    bit              flush;
   } tb_txn_t;
 
   typedef struct {
@@ -257,7 +307,34 @@ package sk_tb_pkg;
     longint unsigned hi;
     bit              is_write;
     int              count;
+    int              skip;
   } tb_err_rule_t;
+
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    bit              is_write;
+    int              count;
+    int              skip;
+    int              latency;
+  } tb_lat_rule_t;
+
+  // AXI log entry kinds
+  localparam int LOG_AR = 0;
+  localparam int LOG_AW = 1;
+  localparam int LOG_B = 2;
+  localparam int LOG_R_ERROR = 3;
+  localparam int LOG_R_LAST = 4;
+
+  typedef struct {
+    longint          cycle;
+    int              kind;
+    int              id;
+    longint unsigned addr;
+    int              len;
+    bit              err;
+    logic [31:0]     word0;
+  } tb_axi_event_t;
 
   typedef struct {
     longint unsigned addr;
@@ -290,6 +367,18 @@ package sk_tb_pkg;
     int                  b_sel = -1;
     int                  reads_accepted = 0;
     int                  writes_accepted = 0;
+    tb_lat_rule_t        lat_rules[$];
+    tb_axi_event_t       log[$];
+    longint unsigned     buffer_span[longint unsigned];
+    longint              final_header_b[longint unsigned];
+    int                  data_writes_since_header[longint unsigned];
+    int                  headers_out[longint unsigned];
+    int                  data_out[longint unsigned];
+    bit                  data_open[longint unsigned];
+    longint              desc_done[longint unsigned];
+    longint unsigned     watch_lo = 0;
+    longint unsigned     watch_hi = 0;
+    int                  watch_hits = 0;
 
     function new(virtual sk_tb_axi_if vif, virtual sk_tb_sys_if sys, tb_rng rng);
       this.vif = vif;
@@ -323,13 +412,29 @@ package sk_tb_pkg;
     // -------------------------------------------------------------------------
     // Error injection
     // -------------------------------------------------------------------------
-    function void error_at(longint unsigned lo, longint unsigned hi, bit is_write, int count);
+    // the rule passes its first skip matching beats
+    function void error_at(longint unsigned lo, longint unsigned hi, bit is_write, int count,
+                           int skip = 0);
       tb_err_rule_t r;
       r.lo = lo;
       r.hi = hi;
       r.is_write = is_write;
       r.count = count;
+      r.skip = skip;
       rules.push_back(r);
+    endfunction
+
+    // fixed latency for bursts that touch lo to hi, after skip matching bursts
+    function void latency_at(longint unsigned lo, longint unsigned hi, bit is_write, int latency,
+                             int count = 1, int skip = 0);
+      tb_lat_rule_t r;
+      r.lo = lo;
+      r.hi = hi;
+      r.is_write = is_write;
+      r.latency = latency;
+      r.count = count;
+      r.skip = skip;
+      lat_rules.push_back(r);
     endfunction
 
     function void error_on_txn(int id, bit is_write, int nth);
@@ -342,6 +447,10 @@ package sk_tb_pkg;
       foreach (rules[i]) begin
         if (rules[i].count > 0 && rules[i].is_write == is_write && lo <= rules[i].hi &&
             hi >= rules[i].lo) begin
+          if (rules[i].skip > 0) begin
+            rules[i].skip--;
+            continue;
+          end
           rules[i].count--;
           return 1;
         end
@@ -356,6 +465,12 @@ package sk_tb_pkg;
       b_q.delete();
       r_sel = -1;
       b_sel = -1;
+      foreach (buffer_span[base]) begin
+        headers_out[base] = 0;
+        data_out[base] = 0;
+        data_open[base] = 0;
+        data_writes_since_header[base] = 0;
+      end
       for (int i = 0; i < 16; i++) begin
         rd_count[i] = 0;
         wr_count[i] = 0;
@@ -364,6 +479,91 @@ package sk_tb_pkg;
 
     function int latency();
       return rng.range(lat_min, lat_max);
+    endfunction
+
+    function int burst_latency(longint unsigned addr, int len, bit is_write);
+      longint unsigned hi = addr + 32 * (len + 1) - 1;
+      foreach (lat_rules[i]) begin
+        if (lat_rules[i].count > 0 && lat_rules[i].is_write == is_write &&
+            addr <= lat_rules[i].hi && hi >= lat_rules[i].lo) begin
+          if (lat_rules[i].skip > 0) begin
+            lat_rules[i].skip--;
+            continue;
+          end
+          lat_rules[i].count--;
+          return lat_rules[i].latency;
+        end
+      end
+      return latency();
+    endfunction
+
+    function int outstanding();
+      return rd_q.size() + aw_q.size() + b_q.size();
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Soft buffers known to the testbench, for the ordering checks and covers
+    // -------------------------------------------------------------------------
+    function void add_buffer(longint unsigned base, longint unsigned span);
+      if (!buffer_span.exists(base)) begin
+        headers_out[base] = 0;
+        data_out[base] = 0;
+        data_open[base] = 0;
+        data_writes_since_header[base] = 0;
+      end
+      if (!buffer_span.exists(base) || buffer_span[base] < span) buffer_span[base] = span;
+    endfunction
+
+    function bit buffer_of(longint unsigned addr, output longint unsigned base);
+      foreach (buffer_span[b]) begin
+        if (addr >= b && addr < b + buffer_span[b]) begin
+          base = b;
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function void log_event(int kind, int id, longint unsigned addr, int len, bit err,
+                            logic [31:0] word0);
+      tb_axi_event_t ev;
+      ev.cycle = sys.cycle;
+      ev.kind = kind;
+      ev.id = id;
+      ev.addr = addr;
+      ev.len = len;
+      ev.err = err;
+      ev.word0 = word0;
+      log.push_back(ev);
+    endfunction
+
+    // A pending header opens a write-back and waits for the earlier one to
+    // end. A final header waits for every data response of its walk.
+    function void check_header_order(tb_txn_t t, bit pending);
+      if (pending)
+        tb_check(t.prior_headers == 0 && t.prior_data == 0 && !t.prior_open,
+                 $sformatf("pending header at %h issued during a write-back (%0d header and %0d data writes open, data phase %0b)",
+                           t.addr, t.prior_headers, t.prior_data, t.prior_open));
+      else
+        tb_check(t.prior_data == 0,
+                 $sformatf("final header at %h issued with %0d data writes without a response",
+                           t.addr, t.prior_data));
+    endfunction
+
+    // a soft-buffer read never overlaps a soft-buffer write without its response
+    function void check_read_order(longint unsigned addr, int len);
+      longint unsigned hi = addr + 32 * (len + 1) - 1;
+      foreach (aw_q[i])
+        if (aw_q[i].id == AXI_ID_SOFT && addr <= aw_q[i].addr + 32 * (aw_q[i].len + 1) - 1 &&
+            hi >= aw_q[i].addr)
+          tb_error($sformatf("soft-buffer read at %h overtakes the write at %h", addr,
+                             aw_q[i].addr));
+      foreach (b_q[i])
+        if (b_q[i].id == AXI_ID_SOFT && addr <= b_q[i].addr + 32 * (b_q[i].len + 1) - 1 &&
+            hi >= b_q[i].addr)
+          tb_error($sformatf("soft-buffer read at %h overtakes the write at %h before its response",
+                             addr, b_q[i].addr));
+      check_count++;
     endfunction
 
     function void check_addr(string channel, int id, longint unsigned addr, int len,
@@ -426,10 +626,20 @@ package sk_tb_pkg;
         t.id = vif.arid;
         t.addr = vif.araddr;
         t.len = vif.arlen;
-        t.due = sys.cycle + latency();
+        t.due = sys.cycle + burst_latency(t.addr, t.len, 0);
         t.beat = 0;
         rd_count[t.id]++;
         t.err = (txn_err_id == t.id && !txn_err_write && txn_err_nth == rd_count[t.id]);
+        if (t.id == AXI_ID_SOFT) begin
+          check_read_order(t.addr, t.len);
+          if (buffer_span.exists(t.addr))
+            tb_check(headers_out[t.addr] == 0 && data_out[t.addr] == 0 && !data_open[t.addr],
+                     $sformatf("header read at %h during a write-back (%0d header and %0d data writes open, data phase %0b)",
+                               t.addr, headers_out[t.addr], data_out[t.addr], data_open[t.addr]));
+          if (final_header_b.exists(t.addr) && sys.cycle - final_header_b[t.addr] <= 32)
+            cover_hit("header_read_waits");
+        end
+        log_event(LOG_AR, t.id, t.addr, t.len, 0, '0);
         rd_q.push_back(t);
         reads_accepted++;
       end
@@ -441,8 +651,27 @@ package sk_tb_pkg;
         t.addr = vif.awaddr;
         t.len = vif.awlen;
         t.beat = 0;
+        t.word0 = '0;
+        t.flush = 0;
         wr_count[t.id]++;
         t.err = (txn_err_id == t.id && txn_err_write && txn_err_nth == wr_count[t.id]);
+        if (t.id == AXI_ID_SOFT) begin
+          longint unsigned base;
+          if (buffer_span.exists(t.addr)) begin
+            data_writes_since_header[t.addr] = 0;
+            t.prior_headers = headers_out[t.addr];
+            t.prior_data = data_out[t.addr];
+            t.prior_open = data_open[t.addr];
+            headers_out[t.addr]++;
+            data_open[t.addr] = 0;
+          end else if (buffer_of(t.addr, base)) begin
+            data_writes_since_header[base]++;
+            tb_check(data_open[base],
+                     $sformatf("data write at %h issued before the pending header's response", t.addr));
+            data_out[base]++;
+          end
+        end
+        log_event(LOG_AW, t.id, t.addr, t.len, 0, '0);
         aw_q.push_back(t);
         writes_accepted++;
       end
@@ -457,15 +686,34 @@ package sk_tb_pkg;
                              aw_q[0].len + 1, a));
           if (hit_rule(a, a + 31, 1)) aw_q[0].err = 1;
           if (!aw_q[0].err) mem[a >> 5] = vif.wdata;
+          if (!aw_q[0].err && a >= watch_lo && a < watch_hi) watch_hits++;
+          if (aw_q[0].beat == 0) begin
+            aw_q[0].word0 = vif.wdata[31:0];
+            aw_q[0].flush = vif.wdata[17] && vif.wdata[195:128] == 0;
+            if (aw_q[0].id == AXI_ID_SOFT && buffer_span.exists(aw_q[0].addr))
+              check_header_order(aw_q[0], vif.wdata[17]);
+          end
           aw_q[0].beat++;
           if (aw_q[0].beat > aw_q[0].len) begin
             tb_txn_t t = aw_q.pop_front();
-            t.due = sys.cycle + latency();
+            t.due = sys.cycle + burst_latency(t.addr, t.len, 1);
             b_q.push_back(t);
           end
         end
       end
       if (vif.rvalid && vif.rready) begin
+        longint unsigned a = rd_q[r_sel].addr + 32 * rd_q[r_sel].beat;
+        if (vif.rresp != 0) begin
+          longint unsigned base;
+          log_event(LOG_R_ERROR, rd_q[r_sel].id, a, 0, 1, '0);
+          if (rd_q[r_sel].id == AXI_ID_SOFT && buffer_of(a, base) &&
+              data_writes_since_header[base] > 0)
+            cover_hit("read_error_after_writes");
+        end
+        if (vif.rlast) begin
+          log_event(LOG_R_LAST, rd_q[r_sel].id, rd_q[r_sel].addr, rd_q[r_sel].len, 0, '0);
+          if (rd_q[r_sel].id == AXI_ID_DESC) desc_done[rd_q[r_sel].addr] = sys.cycle;
+        end
         rd_q[r_sel].beat++;
         if (rd_q[r_sel].beat > rd_q[r_sel].len) rd_q.delete(r_sel);
         r_sel = -1;
@@ -477,6 +725,20 @@ package sk_tb_pkg;
         ev.id = b_q[b_sel].id;
         ev.err = b_q[b_sel].err;
         events.push_back(ev);
+        log_event(LOG_B, ev.id, ev.addr, ev.len, ev.err, b_q[b_sel].word0);
+        if (ev.id == AXI_ID_SOFT) begin
+          longint unsigned base;
+          if (buffer_span.exists(ev.addr)) begin
+            if (b_q[b_sel].word0[17] && ev.err) cover_hit("pending_header_error");
+            if (!b_q[b_sel].word0[17] && !ev.err) final_header_b[ev.addr] = sys.cycle;
+            headers_out[ev.addr]--;
+            // a flush writes its pending header alone
+            if (b_q[b_sel].word0[17] && !b_q[b_sel].flush && !ev.err && headers_out[ev.addr] == 0)
+              data_open[ev.addr] = 1;
+          end else if (buffer_of(ev.addr, base)) begin
+            data_out[base]--;
+          end
+        end
         b_q.delete(b_sel);
         b_sel = -1;
       end
@@ -538,6 +800,9 @@ package sk_tb_pkg;
     int           tid;
     logic [255:0] data[$];
     bit           last[$];
+    tb_job        job;
+    bit           held_seen = 0;
+    int           held_cycles = 0;
   endclass
 
   class tb_llr_source;
@@ -548,6 +813,8 @@ package sk_tb_pkg;
     int                  gap_pct = 20;
     int                  sent = 0;
     bit                  flush_req = 0;
+    tb_packet            current;
+    int                  current_beat = -1;
 
     function new(virtual sk_tb_llr_if vif, virtual sk_tb_sys_if sys, tb_rng rng);
       this.vif = vif;
@@ -560,6 +827,7 @@ package sk_tb_pkg;
       tb_packet p = new();
       int n = j.beats() + j.beat_delta;
       p.tid = j.tid;
+      p.job = j;
       for (int b = 0; b < n; b++) begin
         logic [255:0] beat;
         for (int i = 0; i < 32; i++) begin
@@ -597,7 +865,9 @@ package sk_tb_pkg;
         vif.tvalid = 0;
         if (queue.size() == 0 || !sys.rst_n) continue;
         p = queue[0];
+        current = p;
         for (int b = 0; b < p.data.size(); b++) begin
+          current_beat = b;
           while (rng.chance(gap_pct)) begin
             vif.tvalid = 0;
             @(negedge vif.clk);
@@ -611,6 +881,8 @@ package sk_tb_pkg;
           vif.tvalid = 0;
           if (flush_req) break;
         end
+        current = null;
+        current_beat = -1;
         if (!flush_req && queue.size() > 0) begin
           void'(queue.pop_front());
           sent++;
@@ -626,6 +898,7 @@ package sk_tb_pkg;
     int              job_id;
     logic [63:0]     data[$];
     int              status;
+    longint          cycle;
   endclass
 
   class tb_hd_sink;
@@ -633,6 +906,7 @@ package sk_tb_pkg;
     virtual sk_tb_sys_if sys;
     tb_rng               rng;
     int                  ready_pct = 70;
+    longint              hold_until = 0;
     tb_out_packet        current;
     tb_out_packet        done[$];
 
@@ -661,6 +935,7 @@ package sk_tb_pkg;
           current.data.push_back(vif.tdata);
           if (vif.tlast) begin
             current.status = vif.tuser[31:16];
+            current.cycle = sys.cycle;
             done.push_back(current);
             current = null;
           end else begin
@@ -668,7 +943,7 @@ package sk_tb_pkg;
           end
         end
         @(negedge vif.clk);
-        vif.tready = sys.rst_n && rng.chance(ready_pct);
+        vif.tready = sys.rst_n && sys.cycle >= hold_until && rng.chance(ready_pct);
       end
     endtask
   endclass
@@ -690,6 +965,8 @@ package sk_tb_pkg;
     int                  stray_writes = 0;
     bit                  check_write_cycles = 1;
     logic [31:0]         header_mask = 0;
+    longint              ofs_load_cycle[$];
+    int                  ofs_load_bank[$];
 
     function new(virtual sk_tb_sys_if sys, tb_timer timer, tb_dram dram);
       this.sys = sys;
@@ -825,6 +1102,7 @@ package sk_tb_pkg;
       tb_job j;
       int status;
       int iters, cap, rows;
+      int limit = 0;
       longint unsigned t_start = raw[191:128];
       longint unsigned t_finish = raw[255:192];
       records++;
@@ -842,8 +1120,9 @@ package sk_tb_pkg;
         return;
       end
 
+      j.record_cycle = sys.cycle;
       if (sk_model_job_writes(j.handle) > 0) begin
-        int limit = iteration_limit(j, t_start);
+        limit = iteration_limit(j, t_start);
         void'(sk_model_job_finish(j.handle, t_start, limit));
       end else begin
         void'(sk_model_job_finish(j.handle, t_start, 0));
@@ -924,6 +1203,65 @@ package sk_tb_pkg;
       if (sk_model_job_sb_mode(j.handle) != SB_UNTOUCHED && j.write_error == WERR_NONE)
         tb_check(j.sb_checked, $sformatf("%s soft buffer not seen written back before its record",
                                          j.describe()));
+      cover_record(j, status, t_start, limit);
+      match_packets();
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Cover points seen in a record
+    // -------------------------------------------------------------------------
+    function void cover_record(tb_job j, int status, longint unsigned t_start, int limit);
+      int code = status & 15;
+      cover_status(status);
+      if (!(code inside {ST_INVALID, ST_NO_DATA, ST_LENGTH_ERROR}) && j.e > j.ncb - j.filler)
+        cover_hit("repeat_position");
+      if (code == ST_DEADLINE && t_start > j.deadline) cover_hit("deadline_past_at_start");
+      if (sk_model_job_sb_mode(j.handle) == SB_FLUSHED && j.sb_checked)
+        cover_hit("flush_without_packet");
+      if (code != ST_DECODED) return;
+
+      j.decode_cycle = timer.cycle_of(t_start, sys.cycle);
+      j.finish_cycle = j.decode_cycle + sk_model_job_cycles(j.handle);
+      if (j.zc == 2) cover_hit("min_zc");
+      if (status[4+FL_EARLY_TERM]) cover_hit("et_speculative_cancel");
+      if (limit > 0 && sk_model_job_iters(j.handle) == limit && limit < sk_model_job_cap(j.handle))
+        cover_hit("time_load_stop");
+      if (sk_model_sched_events(j.bg - 1, sk_model_job_rows(j.handle), sk_model_job_iters(j.handle),
+                                0) > 0)
+        cover_hit("scoreboard_stall_same_cycle");
+      if (sk_model_sched_events(j.bg - 1, sk_model_job_rows(j.handle), sk_model_job_iters(j.handle),
+                                1) > 0)
+        cover_hit("write_port_delay");
+      foreach (ofs_load_cycle[i])
+        if (ofs_load_bank[i] == j.ofs_bank && ofs_load_cycle[i] >= j.decode_cycle &&
+            ofs_load_cycle[i] < j.finish_cycle)
+          cover_hit("ofs_load_bank_busy");
+    endfunction
+
+    // Both hard-decision buffers held by decoded jobs m and n, and the next
+    // decode starting just after m's TLAST, long after n finished.
+    function void cover_hd_buffers();
+      tb_job decoded[$];
+      foreach (finished[i])
+        if (finished[i].decode_cycle >= 0 && finished[i].tlast_cycle >= 0)
+          decoded.push_back(finished[i]);
+      for (int k = 2; k < decoded.size(); k++) begin
+        tb_job m = decoded[k-2];
+        tb_job n = decoded[k-1];
+        tb_job w = decoded[k];
+        if (w.decode_cycle >= m.tlast_cycle && w.decode_cycle <= m.tlast_cycle + 16 &&
+            n.decode_cycle <= m.tlast_cycle && n.tlast_cycle > m.tlast_cycle &&
+            w.decode_cycle > n.finish_cycle + 16)
+          cover_hit("hd_buffers_full_decode_waits");
+      end
+    endfunction
+
+    // a job that ends without a record (completion write error): the model
+    // runs it to its cap, which needs a deadline that cannot bind
+    function void finish_unrecorded(tb_job j);
+      void'(sk_model_job_finish(j.handle, 0, 0));
+      j.final_status = sk_model_job_status(j.handle);
+      if (sk_model_job_decoded(j.handle)) awaiting_packet.push_back(j);
       match_packets();
     endfunction
 
@@ -950,6 +1288,7 @@ package sk_tb_pkg;
         tb_job j = awaiting_packet.pop_front();
         tb_out_packet p = packets.pop_front();
         int beats = sk_model_job_out_beats(j.handle);
+        j.tlast_cycle = p.cycle;
         tb_check(p.job_id == j.job_id,
                  $sformatf("output packet of job %0d, expected %s", p.job_id, j.describe()));
         tb_check(p.status == j.final_status,
@@ -985,6 +1324,7 @@ package sk_tb_pkg;
 
     function void final_check();
       drain_write_events();
+      cover_hd_buffers();
       tb_check(outstanding() == 0, $sformatf("%0d jobs without a completion record", outstanding()));
       foreach (pending[i])
         if (pending[i].expect_record) tb_note($sformatf("  no record: %s", pending[i].describe()));
@@ -1111,6 +1451,8 @@ package sk_tb_pkg;
       write(REG_OFS_ADDR_HI, 32'(addr[39:32]));
       write(REG_OFS_CRC, crc);
       write(REG_OFS_CTRL, (bank << OFS_CTRL_BANK) | 1);
+      sb.ofs_load_cycle.push_back(sys.cycle);
+      sb.ofs_load_bank.push_back(bank);
       if (wait_done) begin
         wait_offsets();
         void'(sk_model_ofs_commit(bank, crc));
@@ -1151,6 +1493,7 @@ package sk_tb_pkg;
       j.ring_index = tail;
       j.submit_cycle = sys.cycle;
       dram.write_bytes(dring_base + 64 * tail, j.pack(), 64);
+      if (j.sb_addr % 512 == 0) dram.add_buffer(j.sb_addr, 32 * (1 + (j.ncb + 31) / 32));
       if (j.handle < 0) j.prepare();
       sb.add(j);
       tail = (tail + 1) % dring_size;

@@ -26,6 +26,9 @@ package sk_tb_tests;
   localparam longint unsigned OFS_IMAGE_ADDR = 40'h00_0003_0000;
   localparam longint unsigned SB_BASE = 40'h00_0010_0000;
 
+  // buffer spacing: a product buffer spans up to 793 beats
+  localparam longint unsigned SB_STRIDE = ZC_MAX > 32 ? 64'h8000 : 64'h1000;
+
   class tb_env;
     virtual sk_tb_sys_if sys;
     tb_rng               rng;
@@ -71,8 +74,35 @@ package sk_tb_tests;
         @(posedge sys.clk);
         sb.drain_write_events();
         if (sink.done.size() > 0) sb.take_packets(sink.done);
+        watch_ingest();
       end
     endtask
+
+    // The ingest head's packet still held 16 cycles after its descriptor
+    // arrived can only be waiting for a deinterleave store.
+    function void watch_ingest();
+      tb_packet p = source.current;
+      tb_job j;
+      longint unsigned desc_addr;
+      if (p == null || p.job == null || source.current_beat != 0) return;
+      if (!(sys.rst_n && source.vif.tvalid)) return;
+      j = p.job;
+      if (source.vif.tready) begin
+        if (j.accept_cycle < 0) j.accept_cycle = sys.cycle;
+        return;
+      end
+      p.held_cycles++;
+      if (p.held_seen || j.handle < 0 || !sk_model_job_valid(j.handle)) return;
+      desc_addr = host.dring_base + 64 * j.ring_index;
+      if (!dram.desc_done.exists(desc_addr) || dram.desc_done[desc_addr] < j.submit_cycle) return;
+      if (sys.cycle - dram.desc_done[desc_addr] < 16) return;
+      foreach (sb.pending[i]) begin
+        if (sb.pending[i] == j) break;
+        if (!sb.pending[i].send_packet) return;
+      end
+      p.held_seen = 1;
+      cover_hit("stores_full_packet_waits");
+    endfunction
 
     task cycles(int n);
       repeat (n) @(posedge sys.clk);
@@ -81,6 +111,7 @@ package sk_tb_tests;
     // reset of the block with the memory behind it
     task apply_reset(int length = 8);
       @(negedge sys.clk);
+      if (sys.rst_n === 1'b1 && dram.outstanding() > 0) cover_hit("reset_axi_outstanding");
       sys.rst_n = 0;
       host.service_on = 0;
       dram.reset();
@@ -98,7 +129,7 @@ package sk_tb_tests;
     // Jobs
     // -------------------------------------------------------------------------
     function longint unsigned new_buffer();
-      return SB_BASE + 64'h1000 * next_buffer++;
+      return SB_BASE + SB_STRIDE * next_buffer++;
     endfunction
 
     function tb_job from_vector(int index);
@@ -198,7 +229,18 @@ package sk_tb_tests;
       sb.final_check();
       tb_note($sformatf("%s: %0d records, %0d APP writes compared, %0d checks, %0d errors",
                         test_name, sb.records, sb.app_writes, check_count, error_count));
+      cover_report();
+      if ($test$plusargs("axi_log")) dump_axi_log();
     endtask
+
+    // diagnostic: every logged AXI event
+    function void dump_axi_log();
+      string kinds[5] = '{"AR", "AW", "B", "R error", "R last"};
+      foreach (dram.log[i])
+        $display("AXI %0d %s id %0d addr %h len %0d err %0b word0 %h", dram.log[i].cycle,
+                 kinds[dram.log[i].kind], dram.log[i].id, dram.log[i].addr, dram.log[i].len + 1,
+                 dram.log[i].err, dram.log[i].word0);
+    endfunction
 
     // =========================================================================
     // Tests
@@ -227,6 +269,22 @@ package sk_tb_tests;
         "err_sb_write":       t_err_sb_write();
         "err_bank_invalid":   t_err_bank_invalid();
         "err_fetch":          t_err_fetch();
+        "stray_full_queue":   t_stray_full_queue();
+        "packet_before_fetch": t_packet_before_fetch();
+        "hd_backpressure":    t_hd_backpressure();
+        "clean_stop":         t_clean_stop();
+        "flush_then_retx":    t_flush_then_retx();
+        "early_term_cancel":  t_early_term_cancel();
+        "pending_header_error": t_pending_header_error();
+        "writeback_order":    t_writeback_order();
+        "pending_header_order": t_pending_header_order();
+        "reset_writeback":    t_reset_writeback();
+        "err_sb_read_late":   t_err_sb_read_late();
+        "err_ofs_read":       t_err_ofs_read();
+        "err_cpl_write":      t_err_cpl_write();
+        "deadline_cap_late":  t_deadline_cap_late();
+        "throughput":         t_throughput();
+        "smoke_zc384":        t_smoke_zc384();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
       finish_test();
@@ -434,6 +492,7 @@ package sk_tb_tests;
       host.apb_busy = 0;
       host.read(REG_ID, value);
       tb_check(value == ID_VALUE, $sformatf("ID after reset %h", value));
+      cover_hit("apb_first_cycle");
     endtask
 
     task t_apb_first_cycle();
@@ -605,6 +664,672 @@ package sk_tb_tests;
       tb_check(host.int_causes[INT_FATAL], "no fatal interrupt");
       host.read(REG_DRING_HEAD, value);
       tb_check(value == 1, $sformatf("DRING_HEAD %0d after the failed fetch, expected 1", value));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Helpers of the directed tests
+    // -------------------------------------------------------------------------
+    function tb_job retransmission(tb_job first, int index);
+      tb_job r = from_vector(index);
+      r.sb_addr = first.sb_addr;
+      r.new_data = 0;
+      r.name = {r.name, " retx"};
+      return r;
+    endfunction
+
+    function longint unsigned buffer_span(tb_job j);
+      return 32 * (1 + (j.ncb + 31) / 32);
+    endfunction
+
+    // AXI log entries of one kind with an address in lo to hi, in order
+    function void log_at(int kind, longint unsigned lo, longint unsigned hi,
+                         output tb_axi_event_t found[$]);
+      found.delete();
+      foreach (dram.log[i])
+        if (dram.log[i].kind == kind && dram.log[i].addr >= lo && dram.log[i].addr <= hi)
+          found.push_back(dram.log[i]);
+    endfunction
+
+    // data write addresses of a buffer issued in cycles first to last
+    function int data_writes_between(tb_job j, longint first, longint last);
+      tb_axi_event_t writes[$];
+      int n = 0;
+      log_at(LOG_AW, j.sb_addr + 32, j.sb_addr + buffer_span(j) - 1, writes);
+      foreach (writes[i]) if (writes[i].cycle >= first && writes[i].cycle <= last) n++;
+      return n;
+    endfunction
+
+    task wait_head(int count, int limit = 20000);
+      logic [31:0] value;
+      int polls = 0;
+      do begin
+        cycles(20);
+        host.read(REG_DRING_HEAD, value);
+        polls++;
+      end while (value != count && polls < limit / 20);
+      tb_check(value == count, $sformatf("DRING_HEAD %0d, expected %0d", value, count));
+    endtask
+
+    task wait_idle(int limit = 200000);
+      logic [31:0] value;
+      int polls = 0;
+      do begin
+        cycles(100);
+        host.read(REG_STATUS, value);
+        polls++;
+      end while (!value[STAT_IDLE] && polls < limit / 100);
+      tb_check(value[STAT_IDLE], $sformatf("STATUS.idle never set (STATUS %h)", value));
+    endtask
+
+    function void check_after_fetch(tb_job j, tb_packet p);
+      longint unsigned desc_addr = host.dring_base + 64 * j.ring_index;
+      longint fetched = dram.desc_done.exists(desc_addr) ? dram.desc_done[desc_addr] : -1;
+      tb_note($sformatf("%s: packet held %0d cycles, descriptor in cycle %0d, first beat taken in cycle %0d",
+                        j.describe(), p.held_cycles, fetched, j.accept_cycle));
+      tb_check(p.held_cycles > 0, $sformatf("%s packet presented before its fetch was never held",
+                                            j.describe()));
+      tb_check(fetched >= 0 && j.accept_cycle > fetched,
+               $sformatf("%s first beat taken in cycle %0d, descriptor arrived in cycle %0d",
+                         j.describe(), j.accept_cycle, fetched));
+    endfunction
+
+    // all-zero codeword over a noisy channel: mostly positive LLRs
+    function void noisy_zero_codeword(tb_job j);
+      j.llr.delete();
+      for (int i = 0; i < j.e; i++) begin
+        int v = rng.range(4, 40);
+        if (rng.chance(4)) v = -v;
+        j.llr.push_back(byte'(v));
+      end
+    endfunction
+
+    function tb_job large_job(int bg, int qm, int e, int rv, int ncb, int filler, int crc_type);
+      tb_job j = new(next_id++, bg, ZC_MAX);
+      j.qm = qm;
+      j.e = e;
+      j.rv = rv;
+      j.ncb = ncb;
+      j.filler = filler;
+      j.crc_type = crc_type;
+      j.name = $sformatf("Zc %0d", ZC_MAX);
+      j.sb_addr = new_buffer();
+      noisy_zero_codeword(j);
+      return j;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Packet matching and flow control
+    // -------------------------------------------------------------------------
+    // Four queued jobs wait for data while the fifth job's packet, whose
+    // descriptor cannot be fetched yet, is held at the port.
+    task t_stray_full_queue();
+      tb_job waiting[4];
+      tb_job last;
+      logic [31:0] value;
+      longint presented;
+      host.init(2000);
+      load_table(0, "zero");
+      foreach (waiting[i]) begin
+        waiting[i] = from_vector(i % 2 == 0 ? V_SMOKE_BG2 : V_BG2_ZC32);
+        waiting[i].send_packet = 0;
+        waiting[i].packet_outcome = PKT_NONE;
+        waiting[i].name = "no packet";
+        host.submit(waiting[i]);
+      end
+      wait_head(4);
+      last = from_vector(V_SMOKE_BG1);
+      host.submit(last);
+      source.send(last);
+      presented = sys.cycle;
+      wait_records();
+      foreach (waiting[i])
+        tb_note($sformatf("%s record read %0d cycles after the held packet was queued",
+                          waiting[i].describe(), waiting[i].record_cycle - presented));
+      tb_note($sformatf("%s record read %0d cycles after its packet was queued", last.describe(),
+                        last.record_cycle - presented));
+      host.read(REG_STRAY_COUNT, value);
+      tb_check(value == 0, $sformatf("STRAY_COUNT %0d, expected 0", value));
+    endtask
+
+    task t_packet_before_fetch();
+      tb_job a, b, c;
+      tb_packet pa, pc;
+      logic [31:0] value;
+      host.init();
+      load_table(0, "zero");
+      dram.lat_min = 150;
+      dram.lat_max = 200;
+
+      // empty queue: the packet waits for its descriptor
+      a = from_vector(V_SMOKE_BG2);
+      pa = source.build(a);
+      host.submit(a);
+      source.send_raw(pa);
+      wait_records();
+      check_after_fetch(a, pa);
+
+      // a job awaits data while the next descriptor is still being fetched
+      b = from_vector(V_BG2_ZC32);
+      b.send_packet = 0;
+      b.packet_outcome = PKT_NONE;
+      host.submit(b);
+      wait_head(2);
+      c = from_vector(V_SMOKE_BG1);
+      pc = source.build(c);
+      host.submit(c);
+      cycles(2);
+      source.send_raw(pc);
+      wait_records();
+      check_after_fetch(c, pc);
+      host.read(REG_STRAY_COUNT, value);
+      tb_check(value == 0, $sformatf("STRAY_COUNT %0d, expected 0", value));
+    endtask
+
+    task t_hd_backpressure();
+      int order[6] = '{V_SMOKE_BG1, V_BG2_ZC32, V_SMOKE_BG2, V_BG1_ZC32, V_BG2_RV3, V_BG1_REP};
+      tb_job jobs[$];
+      longint release_cycle;
+      int late = 0;
+      host.init();
+      load_table(0, "uniform", 1);
+      source.gap_pct = 5;
+      sink.hold_until = sys.cycle + 30000;
+      release_cycle = sink.hold_until;
+      foreach (order[i]) begin
+        tb_job j = from_vector(order[i]);
+        j.et_enable = i % 2;
+        jobs.push_back(j);
+        submit_and_send(j);
+      end
+      while (sys.cycle < release_cycle + 3000) @(posedge sys.clk);
+      sink.ready_pct = 30;
+      sink.hold_until = sys.cycle + 6000;
+      wait_records();
+      foreach (jobs[i]) begin
+        tb_note($sformatf("%s decode %0d to %0d, TLAST in cycle %0d", jobs[i].describe(),
+                          jobs[i].decode_cycle, jobs[i].finish_cycle, jobs[i].tlast_cycle));
+        if (jobs[i].decode_cycle > release_cycle) late++;
+      end
+      tb_check(late > 0, "no decode waited for the output backpressure to end");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Clean stop and reset
+    // -------------------------------------------------------------------------
+    task t_clean_stop();
+      int order[7] = '{V_HARQ_RV0, V_SMOKE_BG2, V_BG2_ZC32, V_SMOKE_BG1, V_BG1_ZC32, V_BG2_RV3,
+                       V_BG1_REP};
+      tb_job jobs[$];
+      tb_job retx;
+      logic [31:0] head;
+      int waited = 0;
+      int log_size;
+      host.init();
+      load_table(0, "zero");
+      foreach (order[i]) begin
+        tb_job j = from_vector(order[i]);
+        jobs.push_back(j);
+        submit_and_send(j);
+      end
+      while (sb.records < 2 && waited < 100000) begin
+        @(posedge sys.clk);
+        waited++;
+      end
+      host.write(REG_CTRL, 32'h0);
+      wait_idle();
+      host.read(REG_DRING_HEAD, head);
+      tb_note($sformatf("clean stop: %0d of %0d descriptors fetched", head, jobs.size()));
+      tb_check(dram.outstanding() == 0,
+               $sformatf("%0d AXI transactions outstanding at STATUS.idle", dram.outstanding()));
+      log_size = dram.log.size();
+      cycles(2000);
+      tb_check(dram.log.size() == log_size, "AXI traffic after STATUS.idle with CTRL.enable clear");
+      host.drain_completions();
+      sb.drain_write_events();
+      foreach (jobs[i]) begin
+        if (jobs[i].ring_index < head) begin
+          tb_check(jobs[i].recorded, $sformatf("%s fetched but no record at STATUS.idle",
+                                               jobs[i].describe()));
+          if (sk_model_job_sb_mode(jobs[i].handle) != SB_UNTOUCHED)
+            tb_check(jobs[i].sb_checked, $sformatf("%s write-back not finished at STATUS.idle",
+                                                   jobs[i].describe()));
+        end else begin
+          jobs[i].expect_record = 0;
+        end
+      end
+      sb.final_check();
+
+      apply_reset();
+      host.init();
+      load_table(0, "zero");
+      retx = retransmission(jobs[0], V_HARQ_RV2);
+      submit_and_send(retx);
+      foreach (order[i]) if (i >= head) submit_and_send(from_vector(order[i]));
+      wait_records();
+      tb_check(!retx.final_status[4+FL_HDR_REJECT],
+               "retransmission after a clean stop did not combine with the written buffer");
+    endtask
+
+    // a reset lands after the retransmission's first data write
+    task t_reset_writeback();
+      tb_job p, b, c;
+      logic [7:0] old_image[$];
+      logic [255:0] header;
+      longint unsigned x, span;
+      bit usable, intact;
+      int waited = 0;
+      host.init();
+      load_table(0, "zero");
+      p = from_vector(V_HARQ_RV0);
+      x = p.sb_addr;
+      span = buffer_span(p);
+      submit_and_send(p);
+      wait_records();
+      for (int i = 0; i < span; i++) old_image.push_back(dram.read_byte(x + i));
+
+      b = retransmission(p, V_HARQ_RV2);
+      dram.watch_lo = x + 32;
+      dram.watch_hi = x + span;
+      dram.watch_hits = 0;
+      submit_and_send(b);
+      while (dram.watch_hits == 0 && waited < 100000) begin
+        @(posedge sys.clk);
+        waited++;
+      end
+      tb_check(dram.watch_hits > 0, "no data write of the retransmission landed");
+      apply_reset();
+
+      header = dram.read_beat(x);
+      usable = header[15:0] == HDR_MAGIC && !header[17] && !header[18] &&
+               header[16] == (p.bg == 2) && header[40:32] == p.zc && header[63:48] == p.ncb &&
+               header[79:64] == p.filler;
+      intact = 1;
+      for (int i = 32; i < span; i++) if (dram.read_byte(x + i) !== old_image[i]) intact = 0;
+      tb_note($sformatf("after the reset the header is %s and the data %s",
+                        usable ? "usable" : "rejected", intact ? "intact" : "changed"));
+      tb_check(!usable || intact, "usable header over changed data after a reset in a write-back");
+
+      // the model takes the buffer as left in memory
+      for (int i = 0; i < span; i++) sk_model_sb_set(x, i, dram.read_byte(x + i));
+      host.init();
+      load_table(0, "zero");
+      c = retransmission(p, V_HARQ_RV2);
+      submit_and_send(c);
+      wait_records();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Soft-buffer ordering
+    // -------------------------------------------------------------------------
+    task t_flush_then_retx();
+      tb_job p, a, r;
+      tb_axi_event_t headers[$], responses[$];
+      host.init();
+      load_table(0, "zero");
+      p = from_vector(V_HARQ_RV0);
+      a = from_vector(V_HARQ_RV0);
+      a.sb_addr = p.sb_addr;
+      a.send_packet = 0;
+      a.packet_outcome = PKT_NONE;
+      a.name = "new data, no packet";
+      r = retransmission(p, V_HARQ_RV2);
+      submit_and_send(p);
+      host.submit(a);
+      submit_and_send(r);
+      wait_records();
+
+      // header writes: p pending, p final, flush, r pending, r final
+      log_at(LOG_AW, p.sb_addr, p.sb_addr, headers);
+      log_at(LOG_B, p.sb_addr, p.sb_addr, responses);
+      tb_check(headers.size() == 5 && responses.size() == 5,
+               $sformatf("%0d header writes and %0d responses, expected 5", headers.size(),
+                         responses.size()));
+      if (headers.size() >= 3 && responses.size() >= 3) begin
+        tb_check(headers[2].cycle > responses[1].cycle,
+                 "flush header issued before the previous final header's response");
+        tb_check(responses[2].word0[17] == 1, "flush header without the pending bit");
+      end
+      tb_check(r.final_status[4+FL_HDR_REJECT],
+               "retransmission after a flush took the old buffer as usable");
+    endtask
+
+    task t_pending_header_error();
+      tb_job p, a, r;
+      tb_axi_event_t headers[$];
+      longint unsigned x;
+      host.init();
+      load_table(0, "zero");
+      p = from_vector(V_HARQ_RV0);
+      x = p.sb_addr;
+      a = retransmission(p, V_HARQ_RV2);
+      a.write_error = WERR_HEADER;
+      r = retransmission(p, V_HARQ_RV2);
+      // the third header write is the pending header of a
+      dram.error_at(x, x + 31, 1, 1, 2);
+      submit_and_send(p);
+      submit_and_send(a);
+      submit_and_send(r);
+      wait_records();
+      log_at(LOG_AW, x, x, headers);
+      tb_check(headers.size() == 6, $sformatf("%0d header writes, expected 6", headers.size()));
+      if (headers.size() >= 4)
+        tb_check(data_writes_between(a, headers[2].cycle, headers[3].cycle) == 0,
+                 "data written after a failed pending header");
+      tb_check(r.final_status[4+FL_HDR_REJECT],
+               "job after a failed pending header took the old buffer as usable");
+    endtask
+
+    // data responses at once, final header response held
+    task t_writeback_order();
+      tb_job a, b;
+      tb_axi_event_t responses[$], reads[$];
+      longint unsigned x;
+      host.init();
+      load_table(0, "zero");
+      a = from_vector(V_HARQ_RV0);
+      x = a.sb_addr;
+      b = retransmission(a, V_HARQ_RV2);
+      dram.latency_at(x + 32, x + buffer_span(a) - 1, 1, 1, 1000);
+      dram.latency_at(x, x + 31, 1, 600, 1, 1);
+      submit_and_send(a);
+      submit_and_send(b);
+      wait_records();
+      log_at(LOG_B, x, x, responses);
+      log_at(LOG_AR, x, x, reads);
+      tb_check(responses.size() >= 2 && reads.size() >= 1, "header writes or read missing");
+      if (responses.size() >= 2 && reads.size() >= 1) begin
+        tb_note($sformatf("final header response in cycle %0d, header read in cycle %0d",
+                          responses[1].cycle, reads[0].cycle));
+        tb_check(reads[0].cycle > responses[1].cycle,
+                 "header read before the previous final header's response");
+      end
+    endtask
+
+    // pending header responses held, data responses at once
+    task t_pending_header_order();
+      tb_job a, b;
+      tb_axi_event_t headers[$], responses[$];
+      longint unsigned x;
+      host.init();
+      load_table(0, "zero");
+      a = from_vector(V_HARQ_RV0);
+      x = a.sb_addr;
+      b = retransmission(a, V_HARQ_RV2);
+      dram.latency_at(x, x + 31, 1, 600, 1, 0);
+      dram.latency_at(x, x + 31, 1, 600, 1, 1);
+      dram.latency_at(x + 32, x + buffer_span(a) - 1, 1, 1, 1000);
+      submit_and_send(a);
+      submit_and_send(b);
+      wait_records();
+      log_at(LOG_AW, x, x, headers);
+      log_at(LOG_B, x, x, responses);
+      tb_check(headers.size() == 4 && responses.size() == 4,
+               $sformatf("%0d header writes and %0d responses, expected 4", headers.size(),
+                         responses.size()));
+      for (int k = 0; k + 1 < headers.size() && k + 1 < responses.size(); k += 2) begin
+        tb_note($sformatf("pending header %0d issued in cycle %0d, response in cycle %0d", k / 2,
+                          headers[k].cycle, responses[k].cycle));
+        tb_check(data_writes_between(a, headers[k].cycle, responses[k].cycle) == 0,
+                 "data write issued before the pending header's response");
+      end
+    endtask
+
+    // read error on the last burst, after the data writes of earlier bursts
+    task t_err_sb_read_late();
+      tb_job a, b;
+      longint unsigned x, last_burst;
+      host.init();
+      load_table(0, "zero");
+      a = from_vector(V_BG1_ZC32);
+      x = a.sb_addr;
+      b = retransmission(a, V_BG1_ZC32);
+      b.rv = 2;
+      b.read_error = 1;
+      last_burst = x + 512 * ((buffer_span(a) - 1) / 512);
+      dram.latency_at(last_burst, last_burst + 31, 0, 1500, 1);
+      dram.error_at(last_burst + 32, last_burst + 63, 0, 1);
+      submit_and_send(a);
+      submit_and_send(b);
+      wait_records();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Error responses of the offset loader and the completion writer
+    // -------------------------------------------------------------------------
+    task t_err_ofs_read();
+      tb_job a, b;
+      byte image[];
+      logic [31:0] value;
+      longint unsigned image_addr = OFS_IMAGE_ADDR + 64'h2000;
+      host.init();
+      load_table(0, "zero");
+      cycles(3000);
+      host.int_causes = 0;
+      table_image("uniform", 2, image);
+      dram.error_at(image_addr + 32 * 100, image_addr + 32 * 100 + 31, 0, 1);
+      host.load_offsets(1, image, image_addr, 0, 0);
+      host.wait_offsets();
+      sk_model_ofs_invalidate(1);
+      host.check_bank(1, 0);
+      host.read(REG_STATUS, value);
+      tb_check(!value[STAT_FATAL], $sformatf("STATUS %h fatal after an offset read error", value));
+      cycles(3000);
+      tb_check(host.int_causes[INT_OFS_DONE], "no ofs_done interrupt after a failed load");
+      a = from_vector(V_SMOKE_BG2);
+      a.ofs_bank = 1;
+      submit_and_send(a);
+      wait_records();
+      load_table(1, "uniform", 2, 1, 1);
+      b = from_vector(V_SMOKE_BG2);
+      b.ofs_bank = 1;
+      submit_and_send(b);
+      wait_records();
+    endtask
+
+    task t_err_cpl_write();
+      tb_job a, b, c, d;
+      logic [31:0] value;
+      int waited = 0;
+      host.init();
+      load_table(0, "zero");
+      a = from_vector(V_SMOKE_BG2);
+      b = from_vector(V_BG2_ZC32);
+      b.expect_record = 0;
+      c = from_vector(V_SMOKE_BG1);
+      c.expect_record = 0;
+      dram.error_on_txn(AXI_ID_CPL, 1, 2);
+      submit_and_send(a);
+      submit_and_send(b);
+      submit_and_send(c);
+      wait_records();
+      while (sb.packets.size() < 2 && waited < 100000) begin
+        @(posedge sys.clk);
+        waited++;
+      end
+      sb.finish_unrecorded(b);
+      sb.finish_unrecorded(c);
+      cycles(3000);
+
+      host.read(REG_STATUS, value);
+      tb_check(value[STAT_FATAL] && value[STAT_FATAL_CPL] && !value[STAT_FATAL_DESC],
+               $sformatf("STATUS %h after a completion write error", value));
+      tb_check(host.int_causes[INT_FATAL], "no fatal interrupt");
+      host.read(REG_JOB_COUNT, value);
+      tb_check(value == 1, $sformatf("JOB_COUNT %0d, expected 1", value));
+      host.read(REG_CRING_TAIL, value);
+      tb_check(value == 1, $sformatf("CRING_TAIL %0d, expected 1", value));
+
+      d = from_vector(V_SMOKE_BG2);
+      d.expect_record = 0;
+      d.send_packet = 0;
+      host.submit(d);
+      cycles(3000);
+      host.read(REG_DRING_HEAD, value);
+      tb_check(value == 3, $sformatf("DRING_HEAD %0d after the fatal error, expected 3", value));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Iteration cap below max_iter, and a time load in the last iteration
+    // -------------------------------------------------------------------------
+    task t_deadline_cap_late();
+      tb_job a, b;
+      longint tsc;
+      int bgi, rows, waited = 0;
+      host.init();
+      load_table(0, "zero");
+
+      // 6,000 cycles fit far fewer than 32 iterations, whatever the start
+      a = from_vector(V_BG1_ZC32);
+      a.et_enable = 0;
+      a.max_iter = 32;
+      a.deadline = timer.time_at(sys.cycle) + 6000;
+      submit_and_send(a);
+      wait_records();
+      tb_check(a.final_status[4+FL_CAPPED], "job with a tight deadline not capped");
+
+      // the load lands after the last boundary, so the finish is late
+      b = from_vector(V_BG1_ZC32);
+      b.et_enable = 0;
+      b.max_iter = 4;
+      b.deadline = 64'd1_000_000;
+      submit_and_send(b);
+      while (b.writes_seen == 0 && waited < 100000) begin
+        @(posedge sys.clk);
+        waited++;
+      end
+      bgi = b.bg - 1;
+      rows = sk_model_job_rows(b.handle);
+      tsc = b.write_cycle[0] - sk_model_job_write_cycle(b.handle, 0);
+      timer.request_load(tsc + sk_model_decode_time(bgi, rows, 3) + 10, b.deadline + 1000);
+      wait_records();
+      tb_check(b.final_status[4+FL_LATE], "finish after a time load past the deadline not LATE");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Early termination with reads of the next iteration issued
+    // -------------------------------------------------------------------------
+    task t_early_term_cancel();
+      int order[5] = '{V_SMOKE_BG1, V_BG1_REP, V_SMOKE_BG2, V_BG2_RV3, V_BG1_ZC32};
+      tb_job jobs[$];
+      int early = 0;
+      host.init();
+      load_table(0, "uniform", 1);
+      foreach (order[i]) begin
+        tb_job j = from_vector(order[i]);
+        j.et_enable = 1;
+        j.min_iter = 1 + i % 3;
+        j.max_iter = 8;
+        jobs.push_back(j);
+        submit_and_send(j);
+      end
+      wait_records();
+      foreach (jobs[i]) begin
+        int bgi = jobs[i].bg - 1;
+        int rows = sk_model_job_rows(jobs[i].handle);
+        int k = sk_model_job_iters(jobs[i].handle);
+        int next_read = sk_model_t_start() + k * sk_model_period(bgi, rows);
+        if (!jobs[i].final_status[4+FL_EARLY_TERM]) continue;
+        early++;
+        tb_note($sformatf("%s stopped after %0d iterations: next iteration's first read at t_s + %0d, finish at t_s + %0d",
+                          jobs[i].describe(), k, next_read, sk_model_job_cycles(jobs[i].handle)));
+        tb_check(next_read < sk_model_job_cycles(jobs[i].handle),
+                 $sformatf("%s no read of the next iteration before the finish", jobs[i].describe()));
+      end
+      tb_check(early >= 2, $sformatf("%0d early terminations, expected at least 2", early));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Product build: throughput and largest lifting size
+    // -------------------------------------------------------------------------
+    task t_throughput();
+      tb_job jobs[$];
+      tb_axi_event_t records[$];
+      int count = 6;
+      int period_min = 1 << 30;
+      int period_max = 0;
+      longint gap_max = 0;
+      if (ZC_MAX < 384) begin
+        tb_error("throughput runs on the product build");
+        return;
+      end
+      void'($value$plusargs("jobs=%d", count));
+      host.init();
+      load_table(0, "uniform", 1);
+      source.gap_pct = 0;
+      sink.ready_pct = 100;
+      for (int i = 0; i < count; i++) begin
+        tb_job j = large_job(1, i % 2 == 0 ? 2 : 8, 25344, 0, 66 * 384, 0, 0);
+        j.et_enable = 0;
+        j.min_iter = 1;
+        j.max_iter = 8;
+        jobs.push_back(j);
+        submit_and_send(j);
+      end
+      wait_records();
+
+      // completion spacing against T + 64
+      for (int i = 1; i < jobs.size(); i++) begin
+        longint gap = jobs[i].finish_cycle - jobs[i-1].finish_cycle;
+        int decode_time = sk_model_job_cycles(jobs[i].handle);
+        tb_note($sformatf("THROUGHPUT job %0d (Qm %0d): finish %0d cycles after the previous, T = %0d, start %0d cycles after the previous finish",
+                          jobs[i].job_id, jobs[i].qm, gap, decode_time,
+                          jobs[i].decode_cycle - jobs[i-1].finish_cycle));
+        tb_check(gap <= decode_time + 64,
+                 $sformatf("job %0d finished %0d cycles after the previous, limit T + 64 = %0d",
+                           jobs[i].job_id, gap, decode_time + 64));
+        if (gap > gap_max) gap_max = gap;
+      end
+
+      // iteration period from the APP write cycles
+      foreach (jobs[i]) begin
+        int per_iteration = sk_model_job_writes_upto(jobs[i].handle, 1);
+        for (int n = 0; n + per_iteration < jobs[i].write_cycle.size(); n++) begin
+          int period = int'(jobs[i].write_cycle[n+per_iteration] - jobs[i].write_cycle[n]);
+          if (period < period_min) period_min = period;
+          if (period > period_max) period_max = period;
+        end
+      end
+      tb_note($sformatf("THROUGHPUT largest completion spacing %0d cycles, limit T + 64 = %0d",
+                        gap_max, sk_model_decode_time(0, 46, 8) + 64));
+      tb_note($sformatf("THROUGHPUT BG1 iteration at R = 46: %0d to %0d cycles for %0d edges, %0d.%03d cycles per edge, budget 363 (1.15 per edge)",
+                        period_min, period_max, EDGES_BG1, period_max / EDGES_BG1,
+                        (period_max % EDGES_BG1) * 1000 / EDGES_BG1));
+      tb_check(period_max > 0 && period_max <= 363,
+               $sformatf("BG1 iteration of %0d cycles, budget 363", period_max));
+
+      // record write responses, for information
+      foreach (dram.log[i])
+        if (dram.log[i].kind == LOG_B && dram.log[i].id == AXI_ID_CPL) records.push_back(dram.log[i]);
+      for (int i = 1; i < records.size(); i++)
+        tb_note($sformatf("THROUGHPUT record %0d written %0d cycles after the previous", i,
+                          records[i].cycle - records[i-1].cycle));
+    endtask
+
+    // both graphs at the largest lifting size, zero and random per-edge tables
+    task t_smoke_zc384();
+      tb_job j;
+      if (ZC_MAX < 384) begin
+        tb_error("smoke_zc384 runs on the product build");
+        return;
+      end
+      host.init();
+      load_table(0, "zero");
+      load_table(1, "random", 0, 1, 1);
+      for (int bank = 0; bank < 2; bank++) begin
+        if (bank == 0) j = large_job(1, 2, 25344, 0, 66 * 384, 200, 1);
+        else j = large_job(1, 8, 30000, 2, 66 * 384, 0, 2);
+        j.ofs_bank = bank;
+        j.et_enable = 1;
+        j.min_iter = 2;
+        submit_and_send(j);
+        if (bank == 0) j = large_job(2, 6, 21000, 1, 50 * 384, 0, 2);
+        else j = large_job(2, 4, 9600, 3, 12000, 100, 3);
+        j.ofs_bank = bank;
+        j.et_enable = 1;
+        j.min_iter = 2;
+        submit_and_send(j);
+      end
+      wait_records();
     endtask
   endclass
 

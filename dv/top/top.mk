@@ -5,7 +5,11 @@
 # word product to run it on the 384-lane build.
 TOP_RUN_LINES := $(shell sed -e 's/\#.*//' dv/top/tests.txt 2> /dev/null \
 	| awk 'NF {print $$1 "-" $$2 ($$3 == "product" ? "-product" : "")}')
-TOP_RESULTS   := $(foreach run,$(TOP_RUN_LINES),$(BUILD_DIR)/top/$(run)/result)
+TOP_SIM_RESULTS := $(foreach run,$(TOP_RUN_LINES),$(BUILD_DIR)/top/$(run)/result)
+
+# The cover point summary over every run above counts as one more result
+TOP_RUN_LINES += cover_summary
+TOP_RESULTS   := $(TOP_SIM_RESULTS) $(BUILD_DIR)/top/cover_summary/result
 
 top_words   = $(subst -, ,$(1))
 top_sources = -f dv/top/$(if $(filter product,$(call top_words,$(1))),files_product.f,files.f) \
@@ -16,3 +20,8 @@ $(BUILD_DIR)/top/%/result: FORCE
 	@$(call sim_run,tb_top,$(word 2,$(call top_words,$*)),$(call top_sources,$*),sk_ldpc_top) \
 	  > $(@D)/sim.log 2>&1; echo $$? > $(@D)/exit
 	@$(call verdict,$(@D)/sim.log,$(@D)/exit,$(LOG_FAIL_PATTERN)) > $@
+
+$(BUILD_DIR)/top/cover_summary/result: $(TOP_SIM_RESULTS) FORCE
+	@mkdir -p $(@D)
+	@python3 dv/top/cover_summary.py $(TOP_SIM_RESULTS:result=sim.log) > $(@D)/cover.log 2>&1; \
+	  if [[ $$? == 0 ]]; then echo pass; else echo fail; fi > $@

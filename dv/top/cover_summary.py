@@ -1,0 +1,41 @@
+#!/usr/bin/env python3
+# =============================================================================
+# cover_summary.py : cover point hits summed over top-level runs
+# =============================================================================
+"""Sums the COVER lines of the given simulation logs. Exits 1 when a cover
+point has no hit or a log reports none."""
+import sys
+
+
+def main(logs):
+    totals = {}
+    failed = False
+    for log in logs:
+        seen = False
+        try:
+            with open(log) as handle:
+                for line in handle:
+                    words = line.split()
+                    if len(words) == 3 and words[0] == "COVER":
+                        seen = True
+                        totals[words[1]] = totals.get(words[1], 0) + int(words[2])
+        except OSError:
+            pass
+        if not seen:
+            print(f"{log}: no cover report")
+            failed = True
+
+    width = max((len(name) for name in totals), default=10)
+    for name, hits in totals.items():
+        print(f"{name:<{width}}  {hits:>6}{'  NOT HIT' if hits == 0 else ''}")
+    missed = [name for name, hits in totals.items() if hits == 0]
+    print(f"cover points: {len(totals) - len(missed)} of {len(totals)} hit")
+    if missed or failed or not totals:
+        print("TEST FAILED")
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))
