@@ -13,15 +13,17 @@ module sk_fe_cpl_writer (
 
     sk_job_if.dst done_in,
 
-    output logic         record_written,
-    output logic         cpl_error,
-    output logic         busy,
-           sk_axi_if.mgr axi
+    output logic               record_written,
+    output logic         [1:0] jobs_released,
+    output logic               cpl_error,
+    output logic               busy,
+           sk_axi_if.mgr       axi
 );
   import sk_pkg::*;
 
   localparam int OPEN_MAX = 4;
   localparam int OPEN_W = 3;
+  localparam int RING_MIN = 2;
 
   // ---------------------------------------------------------------------------
   // Ring slots
@@ -43,7 +45,8 @@ module sk_fe_cpl_writer (
   assign tail_next = (cring_tail == cring_size - 1'b1) ? '0 : cring_tail + 1'b1;
 
   // Full is judged on the issue pointer, so slots with writes in flight count.
-  assign ring_full = write_next == cring_head;
+  // A ring below the minimum size counts as full.
+  assign ring_full = write_next == cring_head || 32'(cring_size) < RING_MIN;
 
   // After a write error the pipeline still drains, and its records are dropped.
   assign take    = done_in.valid && !halted && !clear && !ring_full && !aw_pending && !w_pending
@@ -124,6 +127,7 @@ module sk_fe_cpl_writer (
 
   assign record_written = b_fire && !halted && !b_bad;
   assign cpl_error      = b_fire && !halted && b_bad;
+  assign jobs_released  = 2'(b_fire) + 2'(discard && done_in.ready);
   assign busy           = open_writes != '0 || aw_pending || w_pending || done_in.valid;
 
   // ---------------------------------------------------------------------------

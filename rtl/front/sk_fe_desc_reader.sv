@@ -7,15 +7,16 @@ module sk_fe_desc_reader (
 
     // ring registers
     input  logic                      enable,
+    input  logic                      fatal,
     input  logic                      clear,
     input  logic [sk_pkg::ADDR_W-1:0] dring_base,
     input  logic [sk_pkg::RING_W-1:0] dring_size,
     input  logic [sk_pkg::RING_W-1:0] dring_tail,
     output logic [sk_pkg::RING_W-1:0] dring_head,
 
-    // queue credit: entries held by the matcher and descriptor pushes
-    input logic [2:0] queue_count,
+    // queue entries: pushed descriptors and jobs leaving at completion
     input logic       queue_push,
+    input logic [1:0] jobs_released,
 
     // raw descriptor to the checker
     output logic                      raw_valid,
@@ -31,6 +32,7 @@ module sk_fe_desc_reader (
   localparam int QUEUE_DEPTH = 4;
   localparam int DESC_BEATS = DESC_BYTES / BEAT_BYTES;
   localparam int COUNT_W = 3;
+  localparam int RING_MIN = 2;
 
   // ---------------------------------------------------------------------------
   // Ring pointers
@@ -39,6 +41,7 @@ module sk_fe_desc_reader (
   logic [ RING_W-1:0] fetch_next;
   logic [ RING_W-1:0] head_next;
   logic [COUNT_W-1:0] pending;
+  logic [COUNT_W-1:0] entries;
   logic               halted;
   logic               ar_fire;
   logic               r_fire;
@@ -49,10 +52,12 @@ module sk_fe_desc_reader (
   assign fetch_next = (fetch_ptr == dring_size - 1'b1) ? '0 : fetch_ptr + 1'b1;
   assign head_next = (dring_head == dring_size - 1'b1) ? '0 : dring_head + 1'b1;
 
-  // Every queue slot is counted from its read address until it leaves the
-  // matcher, so at most four descriptors are ever held.
-  assign ar_room = (32'(pending) + 32'(queue_count)) < QUEUE_DEPTH;
-  assign fetch_go = enable && !halted && !clear && (fetch_ptr != dring_tail) && ar_room;
+  // A queue entry is taken with the read address and given back when the
+  // job's completion record has its response, so at most four jobs are held
+  // between fetch and completion.
+  assign ar_room = 32'(entries) < QUEUE_DEPTH;
+  assign fetch_go = enable && !fatal && !halted && !clear && 32'(dring_size) >= RING_MIN
+      && (fetch_ptr != dring_tail) && ar_room;
 
   // ---------------------------------------------------------------------------
   // Read address
@@ -139,7 +144,7 @@ module sk_fe_desc_reader (
   assign desc_error = r_done && !halted && (beat_error || r_bad || !beat_index);
 
   // ---------------------------------------------------------------------------
-  // Pending count and head
+  // Pending count, queue entries and head
   // ---------------------------------------------------------------------------
   logic dropped;
 
@@ -148,9 +153,11 @@ module sk_fe_desc_reader (
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending    <= '0;
+      entries    <= '0;
       dring_head <= '0;
     end else begin
       pending <= pending + COUNT_W'(ar_fire) - COUNT_W'(queue_push) - COUNT_W'(dropped);
+      entries <= entries + COUNT_W'(ar_fire) - COUNT_W'(dropped) - COUNT_W'(jobs_released);
       if (clear) begin
         dring_head <= '0;
       end else if (queue_push) begin
@@ -159,7 +166,8 @@ module sk_fe_desc_reader (
     end
   end
 
-  assign busy = pending != '0 || ar_active;
+  // a job holds the ring from its read address to its record's response
+  assign busy = entries != '0 || ar_active;
 
   // ---------------------------------------------------------------------------
   // Unused write channels

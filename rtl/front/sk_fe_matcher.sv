@@ -9,7 +9,6 @@ module sk_fe_matcher (
     input  logic               push_valid,
     input  sk_pkg::job_t       push_job,
     output logic         [2:0] queue_count,
-    input  logic               flush,
 
     // ring state for the stray rule
     input logic        ring_drained,
@@ -27,7 +26,6 @@ module sk_fe_matcher (
     sk_beat_if.src beat_out,
 
     output logic stray_drained,
-    output logic in_packet,
     output logic busy
 );
   import sk_pkg::*;
@@ -66,10 +64,6 @@ module sk_fe_matcher (
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rd_ptr <= '0;
-      wr_ptr <= '0;
-      count  <= '0;
-    end else if (flush) begin
       rd_ptr <= '0;
       wr_ptr <= '0;
       count  <= '0;
@@ -114,9 +108,9 @@ module sk_fe_matcher (
   // but none is presented; it restarts for every new ingest head. It also runs
   // while a packet for no queued job is held, or a full queue whose jobs all
   // wait for data would never let that packet's descriptor in.
-  logic held;
+  logic               held;
 
-  assign held         = s_llr_tvalid && !head_match && !later_match && !ring_drained;
+  assign held = s_llr_tvalid && !head_match && !later_match && !ring_drained;
   assign timer_run    = state == S_IDLE && queued && (!s_llr_tvalid || held) && job_out.ready
       && nodata_timeout != '0;
   assign timer_expire = timer_run && (timer + 1'b1) >= nodata_timeout;
@@ -124,7 +118,7 @@ module sk_fe_matcher (
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       timer <= '0;
-    end else if (pop || flush) begin
+    end else if (pop) begin
       timer <= '0;
     end else if (timer_run) begin
       timer <= timer + 1'b1;
@@ -229,7 +223,6 @@ module sk_fe_matcher (
   assign beat_out.last  = s_llr_tlast;
 
   assign stray_drained  = stray_start;
-  assign in_packet      = state != S_IDLE;
-  assign busy           = queued || in_packet;
+  assign busy           = queued || state != S_IDLE;
 
 endmodule

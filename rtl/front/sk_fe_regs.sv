@@ -18,7 +18,6 @@ module sk_fe_regs (
 
     // block state
     input logic                      block_idle,
-    input logic                      rings_quiet,
     input logic                      ofs_busy,
     input logic [               1:0] bank_valid,
     input logic [sk_pkg::TIME_W-1:0] time_now,
@@ -34,6 +33,7 @@ module sk_fe_regs (
 
     // ring control
     output logic                      enable,
+    output logic                      fatal,
     output logic                      dring_clear,
     output logic                      cring_clear,
     output logic [sk_pkg::ADDR_W-1:0] dring_base,
@@ -58,23 +58,38 @@ module sk_fe_regs (
   localparam int ADDR_HI_W = ADDR_W - 32;
   localparam int DRING_LSB = 6;
   localparam int CRING_LSB = 5;
-  localparam int OFS_LSB = 9;
-  localparam int RING_MIN = 2;
+  localparam int OFS_LSB = 5;
+  localparam int WORD_LSB = 2;
+  localparam int E_MAX_LOG2 = $clog2(E_MAX);
+
+  // CONFIG fields
+  localparam int CONFIG_LANES_LSB = 0;
+  localparam int CONFIG_ZC_MAX_LSB = 10;
+  localparam int CONFIG_E_MAX_LSB = 20;
+  localparam logic [DATA_W-1:0] CONFIG_VALUE = (DATA_W'(LANES) << CONFIG_LANES_LSB)
+      | (DATA_W'(ZC_MAX) << CONFIG_ZC_MAX_LSB) | (DATA_W'(E_MAX_LOG2) << CONFIG_E_MAX_LSB);
 
   // ---------------------------------------------------------------------------
   // Access decode
   // ---------------------------------------------------------------------------
-  logic              access;
-  logic              wr;
-  logic              rd;
-  logic [DATA_W-1:0] byte_mask;
-  logic              mapped;
-  logic              read_only;
+  logic [APB_ADDR_W-1:0] reg_addr;
+  logic                  access;
+  logic                  wr;
+  logic                  rd;
+  logic [    DATA_W-1:0] byte_mask;
+  logic                  mapped;
+  logic                  read_only;
 
-  assign pready = rst_n;
-  assign access = rst_n && psel && penable;
-  assign wr     = access && pwrite;
-  assign rd     = access && !pwrite;
+  // byte lanes within a word are ignored
+  assign reg_addr = {paddr[APB_ADDR_W-1:WORD_LSB], WORD_LSB'(0)};
+
+  assign pready   = rst_n;
+  assign access   = rst_n && psel && penable;
+  assign wr       = access && pwrite;
+  assign rd       = access && !pwrite;
+
+  logic unused_byte_lane;
+  assign unused_byte_lane = ^paddr[WORD_LSB-1:0];
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
@@ -82,14 +97,10 @@ module sk_fe_regs (
     end
   end
 
-  function automatic logic [DATA_W-1:0] merge(input logic [DATA_W-1:0] old_value);
-    return (old_value & ~byte_mask) | (pwdata & byte_mask);
-  endfunction
-
   always_comb begin
     mapped    = 1'b1;
     read_only = 1'b0;
-    case (paddr)
+    case (reg_addr)
       REG_ID, REG_CONFIG, REG_STATUS, REG_DRING_HEAD, REG_CRING_TAIL, REG_STRAY_COUNT,
           REG_JOB_COUNT, REG_TIME_LO, REG_TIME_HI: begin
         read_only = 1'b1;
@@ -124,21 +135,19 @@ module sk_fe_regs (
   logic [  DATA_W-1:0] reg_value;
   logic [  DATA_W-1:0] wr_value;
   logic                geometry_reg;
-  logic                geometry_open;
   logic                ring_reset_req;
   logic                ofs_start_req;
   logic                value_error;
   logic                write_error;
 
   // Self-clearing bits read as zero, so the merged value carries the write.
-  assign wr_value       = merge(reg_value);
+  assign wr_value       = (reg_value & ~byte_mask) | (pwdata & byte_mask);
   assign ring_reset_req = wr_value[CTRL_RING_RESET];
   assign ofs_start_req  = wr_value[OFS_CTRL_START];
-  assign geometry_open  = !enable && block_idle;
 
   always_comb begin
     geometry_reg = 1'b0;
-    case (paddr)
+    case (reg_addr)
       REG_DRING_BASE_LO, REG_DRING_BASE_HI, REG_DRING_SIZE, REG_CRING_BASE_LO,
           REG_CRING_BASE_HI, REG_CRING_SIZE: begin
         geometry_reg = 1'b1;
@@ -151,21 +160,12 @@ module sk_fe_regs (
 
   always_comb begin
     value_error = 1'b0;
-    case (paddr)
-      REG_DRING_SIZE, REG_CRING_SIZE: begin
-        value_error = wr_value < RING_MIN || wr_value[DATA_W-1:RING_W] != '0;
-      end
+    case (reg_addr)
       REG_DRING_TAIL: begin
-        value_error = wr_value >= 32'(dring_size);
+        value_error = wr_value[RING_W-1:0] >= dring_size;
       end
       REG_CRING_HEAD: begin
-        value_error = wr_value >= 32'(cring_size);
-      end
-      REG_CTRL: begin
-        value_error = ring_reset_req && !(rings_quiet && !enable);
-      end
-      REG_OFS_CTRL: begin
-        value_error = ofs_start_req && ofs_busy;
+        value_error = wr_value[RING_W-1:0] >= cring_size;
       end
       default: begin
         value_error = 1'b0;
@@ -173,7 +173,7 @@ module sk_fe_regs (
     endcase
   end
 
-  assign write_error = !mapped || read_only || (geometry_reg && !geometry_open) || value_error;
+  assign write_error = !mapped || read_only || (geometry_reg && !block_idle) || value_error;
 
   logic wr_ok;
   assign wr_ok   = wr && !write_error;
@@ -184,9 +184,10 @@ module sk_fe_regs (
   // ---------------------------------------------------------------------------
   logic ring_reset;
 
-  assign ring_reset  = wr_ok && paddr == REG_CTRL && ring_reset_req;
-  assign dring_clear = ring_reset || (wr_ok && paddr == REG_DRING_SIZE);
-  assign cring_clear = ring_reset || (wr_ok && paddr == REG_CRING_SIZE);
+  // A ring reset outside idle is dropped, the enable bit is still written.
+  assign ring_reset  = wr_ok && reg_addr == REG_CTRL && ring_reset_req && block_idle;
+  assign dring_clear = ring_reset || (wr_ok && reg_addr == REG_DRING_SIZE);
+  assign cring_clear = ring_reset || (wr_ok && reg_addr == REG_CRING_SIZE);
 
   logic [ADDR_W-1:DRING_LSB] dring_base_q;
   logic [ADDR_W-1:CRING_LSB] cring_base_q;
@@ -196,10 +197,10 @@ module sk_fe_regs (
     if (!rst_n) begin
       enable         <= 1'b0;
       dring_base_q   <= '0;
-      dring_size     <= RING_W'(RING_MIN);
+      dring_size     <= '0;
       dring_tail     <= '0;
       cring_base_q   <= '0;
-      cring_size     <= RING_W'(RING_MIN);
+      cring_size     <= '0;
       cring_head     <= '0;
       nodata_timeout <= '0;
       ofs_addr_q     <= '0;
@@ -214,7 +215,7 @@ module sk_fe_regs (
         cring_head <= '0;
       end
       if (wr_ok) begin
-        case (paddr)
+        case (reg_addr)
           REG_CTRL:           enable <= wr_value[CTRL_ENABLE];
           REG_INT_ENABLE:     int_enable <= wr_value[INT_BITS-1:0];
           REG_DRING_BASE_LO:  dring_base_q[31:DRING_LSB] <= wr_value[31:DRING_LSB];
@@ -237,7 +238,6 @@ module sk_fe_regs (
     end
   end
 
-  // Low address bits are fixed at zero to keep every burst inside 4 KiB.
   assign dring_base = {dring_base_q, DRING_LSB'(0)};
   assign cring_base = {cring_base_q, CRING_LSB'(0)};
   assign ofs_addr   = {ofs_addr_q, OFS_LSB'(0)};
@@ -245,7 +245,8 @@ module sk_fe_regs (
   // ---------------------------------------------------------------------------
   // Offset load start
   // ---------------------------------------------------------------------------
-  assign ofs_start  = wr_ok && paddr == REG_OFS_CTRL && ofs_start_req;
+  // A start while a load is waiting or running is ignored.
+  assign ofs_start  = wr_ok && reg_addr == REG_OFS_CTRL && ofs_start_req && !ofs_busy;
   assign ofs_bank   = ofs_start ? wr_value[OFS_CTRL_BANK] : ofs_bank_q;
 
   // ---------------------------------------------------------------------------
@@ -262,7 +263,7 @@ module sk_fe_regs (
     int_set[INT_STRAY]      = stray_drained;
   end
 
-  assign int_clear = (wr_ok && paddr == REG_INT_STATUS) ? INT_BITS'(pwdata & byte_mask) : '0;
+  assign int_clear = (wr_ok && reg_addr == REG_INT_STATUS) ? INT_BITS'(pwdata & byte_mask) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -289,13 +290,14 @@ module sk_fe_regs (
       if (record_written) begin
         job_count <= job_count + 1'b1;
       end
-      if (rd && paddr == REG_TIME_LO) begin
+      if (rd && reg_addr == REG_TIME_LO) begin
         time_hi_latch <= time_now[63:32];
       end
     end
   end
 
-  assign irq = |(int_status & int_enable);
+  assign irq   = rst_n && |(int_status & int_enable);
+  assign fatal = fatal_desc || fatal_cpl;
 
   // ---------------------------------------------------------------------------
   // Read data
@@ -305,7 +307,7 @@ module sk_fe_regs (
   always_comb begin
     status_word                   = '0;
     status_word[STAT_IDLE]        = block_idle;
-    status_word[STAT_FATAL]       = fatal_desc || fatal_cpl;
+    status_word[STAT_FATAL]       = fatal;
     status_word[STAT_OFS_BUSY]    = ofs_busy;
     status_word[STAT_BANK0_VALID] = bank_valid[0];
     status_word[STAT_BANK1_VALID] = bank_valid[1];
@@ -315,9 +317,9 @@ module sk_fe_regs (
 
   always_comb begin
     reg_value = '0;
-    case (paddr)
+    case (reg_addr)
       REG_ID:             reg_value = ID_VALUE;
-      REG_CONFIG:         reg_value = {16'(ZC_MAX), 16'(LANES)};
+      REG_CONFIG:         reg_value = CONFIG_VALUE;
       REG_CTRL:           reg_value = 32'(enable);
       REG_STATUS:         reg_value = status_word;
       REG_INT_STATUS:     reg_value = 32'(int_status);

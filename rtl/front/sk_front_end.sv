@@ -45,6 +45,7 @@ module sk_front_end (
   import sk_pkg::*;
 
   logic              enable;
+  logic              fatal;
   logic              dring_clear;
   logic              cring_clear;
   logic [ADDR_W-1:0] dring_base;
@@ -66,6 +67,7 @@ module sk_front_end (
   logic              desc_error;
   logic              cpl_error;
   logic              record_written;
+  logic [       1:0] jobs_released;
   logic              stray_drained;
 
   logic              raw_valid;
@@ -78,20 +80,15 @@ module sk_front_end (
   logic              reader_busy;
   logic              check_busy;
   logic              matcher_busy;
-  logic              in_packet;
   logic              writer_busy;
   logic              block_idle;
-  logic              rings_quiet;
   logic              ring_drained;
 
   // ---------------------------------------------------------------------------
-  // Idle and ring reset conditions
+  // Idle
   // ---------------------------------------------------------------------------
-  // Jobs waiting in the queue for data do not block a ring reset; the reset
-  // drops them, which is how the host recovers from a lost packet stream.
-  assign rings_quiet = !pipe_busy && !axi_outstanding && !reader_busy && !check_busy
-      && !in_packet && !writer_busy;
-  assign block_idle = rings_quiet && !matcher_busy;
+  assign block_idle = !pipe_busy && !axi_outstanding && !reader_busy && !check_busy
+      && !matcher_busy && !writer_busy && !ofs_busy;
   assign ring_drained = dring_head == dring_tail;
 
   // ---------------------------------------------------------------------------
@@ -110,7 +107,6 @@ module sk_front_end (
       .prdata        (prdata),
       .pslverr       (pslverr),
       .block_idle    (block_idle),
-      .rings_quiet   (rings_quiet),
       .ofs_busy      (ofs_busy),
       .bank_valid    (ofs_load.bank_valid),
       .time_now      (time_now),
@@ -122,6 +118,7 @@ module sk_front_end (
       .stray_drained (stray_drained),
       .ofs_done      (ofs_done),
       .enable        (enable),
+      .fatal         (fatal),
       .dring_clear   (dring_clear),
       .cring_clear   (cring_clear),
       .dring_base    (dring_base),
@@ -142,22 +139,23 @@ module sk_front_end (
   // Descriptor ring
   // ---------------------------------------------------------------------------
   sk_fe_desc_reader u_desc_reader (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .enable     (enable),
-      .clear      (dring_clear),
-      .dring_base (dring_base),
-      .dring_size (dring_size),
-      .dring_tail (dring_tail),
-      .dring_head (dring_head),
-      .queue_count(queue_count),
-      .queue_push (push_valid),
-      .raw_valid  (raw_valid),
-      .raw_ready  (raw_ready),
-      .raw_desc   (raw_desc),
-      .desc_error (desc_error),
-      .busy       (reader_busy),
-      .axi        (desc_axi)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable       (enable),
+      .fatal        (fatal),
+      .clear        (dring_clear),
+      .dring_base   (dring_base),
+      .dring_size   (dring_size),
+      .dring_tail   (dring_tail),
+      .dring_head   (dring_head),
+      .queue_push   (push_valid),
+      .jobs_released(jobs_released),
+      .raw_valid    (raw_valid),
+      .raw_ready    (raw_ready),
+      .raw_desc     (raw_desc),
+      .desc_error   (desc_error),
+      .busy         (reader_busy),
+      .axi          (desc_axi)
   );
 
   sk_fe_desc_check u_desc_check (
@@ -181,7 +179,6 @@ module sk_front_end (
       .push_valid    (push_valid),
       .push_job      (push_job),
       .queue_count   (queue_count),
-      .flush         (dring_clear),
       .ring_drained  (ring_drained),
       .nodata_timeout(nodata_timeout),
       .s_llr_tvalid  (s_llr_tvalid),
@@ -192,7 +189,6 @@ module sk_front_end (
       .job_out       (job_out),
       .beat_out      (beat_out),
       .stray_drained (stray_drained),
-      .in_packet     (in_packet),
       .busy          (matcher_busy)
   );
 
@@ -209,6 +205,7 @@ module sk_front_end (
       .cring_tail    (cring_tail),
       .done_in       (done_in),
       .record_written(record_written),
+      .jobs_released (jobs_released),
       .cpl_error     (cpl_error),
       .busy          (writer_busy),
       .axi           (cpl_axi)

@@ -31,5 +31,7 @@ bind sk_front_end sk_front_end_chk u_chk (
     .open_writes    (u_cpl_writer.open_writes),
     .cpl_halted     (u_cpl_writer.halted),
     .queue_count    (queue_count),
-    .pending        (u_desc_reader.pending)
+    .pending        (u_desc_reader.pending),
+    .entries        (u_desc_reader.entries),
+    .irq            (irq)
 );

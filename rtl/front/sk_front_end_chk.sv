@@ -36,7 +36,9 @@ module sk_front_end_chk
     input logic [       2:0] open_writes,
     input logic              cpl_halted,
     input logic [       2:0] queue_count,
-    input logic [       2:0] pending
+    input logic [       2:0] pending,
+    input logic [       2:0] entries,
+    input logic              irq
 );
 
   default clocking cb @(posedge clk);
@@ -69,7 +71,7 @@ module sk_front_end_chk
   // nothing is accepted in reset
   a_reset_quiet :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !pready && !s_llr_tready && !job_valid
-                   && !beat_valid && !done_ready);
+                   && !beat_valid && !done_ready && !irq);
 
   // ---------------------------------------------------------------------------
   // Stream and handoff handshakes
@@ -90,14 +92,16 @@ module sk_front_end_chk
   // ---------------------------------------------------------------------------
   // Ring pointers
   // ---------------------------------------------------------------------------
+  // a ring below two entries is disabled and keeps its pointers at 0
   a_dring_head_in_ring :
-  assert property (dring_head < dring_size);
+  assert property (dring_head < dring_size || dring_head == '0);
 
   a_cring_tail_in_ring :
-  assert property (cring_tail < cring_size);
+  assert property (cring_tail < cring_size || cring_tail == '0);
 
+  // queue entries cover the reads in flight and the jobs awaiting data
   a_queue_bound :
-  assert property (32'(queue_count) + 32'(pending) <= 4);
+  assert property (entries <= 3'd4 && 32'(queue_count) + 32'(pending) <= 32'(entries));
 
   a_cpl_open_bound :
   assert property (open_writes <= 3'd4);
@@ -105,7 +109,7 @@ module sk_front_end_chk
   // Slots between the tail and the issue pointer are exactly the writes
   // still waiting for their response.
   a_cpl_slots_open :
-  assert property (!cpl_halted |->
+  assert property (!cpl_halted && cring_size >= 16'd2 |->
                    (32'(cring_write_ptr) + 32'(cring_size) - 32'(cring_tail)) % 32'(cring_size)
                    == 32'(open_writes));
 

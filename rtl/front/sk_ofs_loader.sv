@@ -17,13 +17,11 @@ module sk_ofs_loader (
 );
   import sk_pkg::*;
 
-  localparam int BURSTS = (OFS_IMAGE_BEATS + BURST_MAX - 1) / BURST_MAX;
-  localparam int LAST_BURST_LEN = OFS_IMAGE_BEATS - (BURSTS - 1) * BURST_MAX;
   localparam int WORDS_PER_BEAT = AXI_DATA_W / OFS_WORD_W;
-  localparam int BURST_W = $clog2(BURSTS + 1);
   localparam int BEAT_W = $clog2(OFS_IMAGE_BEATS + 1);
   localparam int WORD_SEL_W = $clog2(WORDS_PER_BEAT);
-  localparam int BURST_BYTES = BURST_MAX * BEAT_BYTES;
+  localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
+  localparam int BURST_SHIFT = $clog2(BURST_MAX * BEAT_BYTES);
 
   localparam logic [31:0] CRC_POLY_REFLECTED = 32'hEDB8_8320;
   localparam logic [31:0] CRC_INIT = 32'hFFFF_FFFF;
@@ -35,18 +33,16 @@ module sk_ofs_loader (
     S_DONE
   } state_e;
 
-  state_e              state;
+  state_e        state;
 
   // ---------------------------------------------------------------------------
   // Load parameters
   // ---------------------------------------------------------------------------
-  logic   [ADDR_W-1:0] base;
-  logic                bank;
-  logic   [      31:0] expected;
+  logic          bank;
+  logic   [31:0] expected;
 
   always_ff @(posedge clk) begin
     if (start && state == S_IDLE) begin
-      base     <= image_addr;
       bank     <= image_bank;
       expected <= image_crc;
     end
@@ -55,33 +51,52 @@ module sk_ofs_loader (
   // ---------------------------------------------------------------------------
   // Read bursts
   // ---------------------------------------------------------------------------
-  logic [BURST_W-1:0] bursts_issued;
-  logic               ar_active;
-  logic               last_burst;
+  logic [ADDR_W-1:0] burst_addr;
+  logic [BEAT_W-1:0] beats_requested;
+  logic [BEAT_W-1:0] beats_left;
+  logic [BEAT_W-1:0] to_boundary;
+  logic [BEAT_W-1:0] burst_beats;
+  logic [BEAT_W-1:0] burst_beats_q;
+  logic              ar_active;
 
-  assign last_burst = bursts_issued == BURST_W'(BURSTS - 1);
+  // Bursts end on 512-byte boundaries, so none crosses 4 KiB for any
+  // 32-byte aligned image address.
+  assign to_boundary = BEAT_W'(BURST_MAX) - BEAT_W'(burst_addr[BURST_SHIFT-1:BEAT_SHIFT]);
+  assign beats_left  = BEAT_W'(OFS_IMAGE_BEATS) - beats_requested;
+  assign burst_beats = (beats_left < to_boundary) ? beats_left : to_boundary;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ar_active     <= 1'b0;
-      bursts_issued <= '0;
+      ar_active       <= 1'b0;
+      beats_requested <= '0;
     end else if (state == S_IDLE) begin
-      ar_active     <= 1'b0;
-      bursts_issued <= '0;
+      ar_active       <= 1'b0;
+      beats_requested <= '0;
     end else if (ar_active) begin
       if (axi.arready) begin
-        ar_active     <= 1'b0;
-        bursts_issued <= bursts_issued + 1'b1;
+        ar_active       <= 1'b0;
+        beats_requested <= beats_requested + burst_beats_q;
       end
-    end else if (state == S_LOAD && bursts_issued != BURST_W'(BURSTS)) begin
+    end else if (state == S_LOAD && beats_requested != BEAT_W'(OFS_IMAGE_BEATS)) begin
       ar_active <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start && state == S_IDLE) begin
+      burst_addr <= image_addr;
+    end else if (ar_active && axi.arready) begin
+      burst_addr <= burst_addr + (ADDR_W'(burst_beats_q) << BEAT_SHIFT);
+    end
+    if (!ar_active) begin
+      burst_beats_q <= burst_beats;
     end
   end
 
   assign axi.arvalid = ar_active;
   assign axi.arid    = AXI_ID_OFS;
-  assign axi.araddr  = base + ADDR_W'(bursts_issued) * ADDR_W'(BURST_BYTES);
-  assign axi.arlen   = last_burst ? AXI_LEN_W'(LAST_BURST_LEN - 1) : AXI_LEN_W'(BURST_MAX - 1);
+  assign axi.araddr  = burst_addr;
+  assign axi.arlen   = AXI_LEN_W'(burst_beats_q - 1'b1);
 
   // ---------------------------------------------------------------------------
   // Beat to word serializer

@@ -445,10 +445,12 @@ module tb_front_end;
   // ---------------------------------------------------------------------------
   // Rate recovery side: job tokens and beats
   // ---------------------------------------------------------------------------
-  job_t                 tokens         [$];
-  int                   token_cycle    [$];
-  logic [IN_DATA_W-1:0] beats          [$];
-  bit                   beat_lasts     [$];
+  job_t                 tokens           [$];
+  int                   token_cycle      [$];
+  job_t                 in_pipe          [$];
+  int                   last_token_cycle;
+  logic [IN_DATA_W-1:0] beats            [$];
+  bit                   beat_lasts       [$];
   bit                   rr_take_jobs;
   int                   beat_ready_pct;
 
@@ -460,6 +462,7 @@ module tb_front_end;
       if (job_out.valid && job_out.ready) begin
         tokens.push_back(job_out.job);
         token_cycle.push_back(cycle);
+        in_pipe.push_back(job_out.job);
       end
       if (beat_out.valid && beat_out.ready) begin
         beats.push_back(beat_out.data);
@@ -478,6 +481,7 @@ module tb_front_end;
   int                    ofs_done_count;
   bit                    ofs_ok;
   bit                    ofs_granted;
+  bit                    ofs_req_bank;
 
   assign ofs_load.bank_valid   = 2'b01;
   assign ofs_load.bank_loading = 2'b00;
@@ -488,7 +492,8 @@ module tb_front_end;
       ofs_granted = 1'b0;
     end else begin
       if (ofs_load.req && ofs_load.grant) begin
-        ofs_granted = 1'b1;
+        ofs_granted  = 1'b1;
+        ofs_req_bank = ofs_load.req_bank;
       end
       if (ofs_load.wr_valid) begin
         if (!ofs_granted) begin
@@ -812,7 +817,7 @@ module tb_front_end;
       return;
     end
     job = tokens.pop_front();
-    void'(token_cycle.pop_front());
+    last_token_cycle = token_cycle.pop_front();
     tokens_checked++;
     if (int'(job.desc.job_id) != f.job_id || job.status.code != code
         || int'(job.ring_index) != ring_index || job.status.flags != '0) begin
@@ -902,17 +907,15 @@ module tb_front_end;
     return raw;
   endfunction
 
-  function automatic job_t random_done_job(input int job_id);
+  // The result of a job that has passed the later stages
+  function automatic job_t done_result(input job_t token);
     job_t job;
-    job              = '0;
-    job.desc.job_id  = 16'(job_id);
-    job.desc.bg      = 1'($urandom_range(1, 0));
+    job              = token;
     job.status.code  = status_code_e'($urandom_range(5, 0));
     job.status.flags = FLAGS_W'($urandom());
     job.iters        = ITER_W'($urandom_range(32, 0));
     job.iter_cap     = ITER_W'($urandom_range(32, 0));
     job.rows         = ROW_W'($urandom_range(46, 4));
-    job.ring_index   = RING_W'($urandom());
     job.t_start      = {$urandom(), $urandom()};
     job.t_finish     = {$urandom(), $urandom()};
     return job;
@@ -923,10 +926,94 @@ module tb_front_end;
     done_in.job   <= job;
     do begin
       @(posedge clk);
-    end while (!done_in.ready);
+    end while (!done_in.ready && rst_n);
     done_in.valid <= 1'b0;
     @(posedge clk);
   endtask
+
+  // completes the oldest job that rate recovery took
+  task automatic complete_next(output job_t job);
+    int waited;
+    waited = 0;
+    while (in_pipe.size() == 0 && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (in_pipe.size() == 0) begin
+      fail("no job in the pipeline to complete");
+      job = '0;
+      return;
+    end
+    job = done_result(in_pipe.pop_front());
+    offer_done(job);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Background pipeline and host: completions and record consumption
+  // ---------------------------------------------------------------------------
+  bit auto_complete;
+  bit completing;
+  bit auto_consume;
+  bit consuming;
+
+  initial begin : pipeline_model
+    forever begin
+      @(posedge clk);
+      if (rst_n && auto_complete && in_pipe.size() != 0 && chance(10)) begin
+        job_t job;
+        completing = 1'b1;
+        complete_next(job);
+        completing = 1'b0;
+      end
+    end
+  end
+
+  initial begin : host_consumer
+    forever begin
+      repeat (40) @(posedge clk);
+      if (rst_n && auto_consume) begin
+        logic [31:0] tail;
+        consuming = 1'b1;
+        reg_read(REG_CRING_TAIL, tail);
+        reg_write(REG_CRING_HEAD, tail);
+        consuming = 1'b0;
+      end
+    end
+  end
+
+  task automatic set_auto(input bit on);
+    auto_complete = on;
+    auto_consume  = on;
+    if (!on) begin
+      wait (!completing && !consuming);
+    end
+  endtask
+
+  task automatic wait_idle(input int limit = 20000);
+    logic [31:0] data;
+    int          polls;
+    polls = 0;
+    do begin
+      reg_read(REG_STATUS, data);
+      polls++;
+    end while (!data[STAT_IDLE] && polls < limit);
+    if (!data[STAT_IDLE]) fail("block does not become idle");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // AXI monitors: descriptor reads against completion responses
+  // ---------------------------------------------------------------------------
+  int last_cpl_b_cycle;
+  int last_desc_ar_cycle;
+
+  always @(posedge clk) begin
+    if (mem_axi.bvalid && mem_axi.bready && mem_axi.bid == AXI_ID_CPL) begin
+      last_cpl_b_cycle <= cycle;
+    end
+    if (mem_axi.arvalid && mem_axi.arready && mem_axi.arid == AXI_ID_DESC) begin
+      last_desc_ar_cycle <= cycle;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Reference CRC-32, bitwise over bytes
@@ -950,15 +1037,16 @@ module tb_front_end;
     logic [31:0] data;
     $display("registers");
     reg_expect(REG_ID, ID_VALUE);
-    reg_expect(REG_CONFIG, {16'(ZC_MAX), 16'(LANES)});
+    reg_expect(REG_CONFIG, (LANES == 384) ? 32'h00F6_0180 : 32'h00C0_8020);
     reg_expect(REG_CTRL, 32'h0);
-    reg_expect(REG_STATUS, 32'h31, 32'h307);
+    reg_expect(REG_STATUS, 32'h1, 32'h307);
     reg_expect(REG_INT_STATUS, 32'h0);
-    reg_expect(REG_DRING_SIZE, 32'd2);
+    reg_expect(REG_DRING_SIZE, 32'd0);
+    reg_expect(REG_CRING_SIZE, 32'd0);
 
     // unmapped and read-only
     reg_read(12'h018, data, 1'b1);
-    reg_read(12'h021, data, 1'b1);
+    reg_read(12'h0FF, data, 1'b1);
     reg_write(12'h0FC, 32'h1, 1'b1);
     reg_write(REG_ID, 32'h1, 1'b1);
     reg_write(REG_STATUS, 32'h1, 1'b1);
@@ -966,6 +1054,7 @@ module tb_front_end;
     reg_write(REG_CRING_TAIL, 32'h1, 1'b1);
     reg_write(REG_JOB_COUNT, 32'h1, 1'b1);
     reg_write(REG_TIME_HI, 32'h1, 1'b1);
+    reg_write(REG_CONFIG + 12'h2, 32'h1, 1'b1);
 
     // byte strobes
     reg_write(REG_NODATA_TIMEOUT, 32'hA1B2_C3D4);
@@ -977,30 +1066,54 @@ module tb_front_end;
     reg_write(REG_INT_ENABLE, 32'hF);
     reg_expect(REG_INT_ENABLE, 32'hF);
 
-    // ring geometry: aligned bases, size at least 2, pointers below the size
+    // aligned bases, address bits 1:0 ignored
     reg_write(REG_DRING_BASE_LO, 32'(DRING_BASE) | 32'h3F);
     reg_expect(REG_DRING_BASE_LO, 32'(DRING_BASE));
-    reg_write(REG_DRING_BASE_HI, 32'(DRING_BASE >> 32));
+    reg_read(REG_DRING_BASE_LO + 12'h1, data);
+    if (data != 32'(DRING_BASE)) fail($sformatf("read at 021 returns %08h", data));
+    reg_write(REG_DRING_BASE_HI + 12'h3, 32'(DRING_BASE >> 32));
     reg_expect(REG_DRING_BASE_HI, 32'(DRING_BASE >> 32));
-    reg_write(REG_DRING_SIZE, 32'd1, 1'b1);
-    reg_write(REG_DRING_SIZE, 32'h1_0000, 1'b1);
-    reg_write(REG_DRING_SIZE, DRING_SIZE);
+
+    // a size below 2 is accepted and disables the ring, bits 31:16 are ignored
+    reg_write(REG_DRING_SIZE, 32'd1);
+    reg_expect(REG_DRING_SIZE, 32'd1);
+    reg_write(REG_DRING_TAIL, 32'd1, 1'b1);
+    reg_write(REG_DRING_TAIL, 32'd0);
+    reg_write(REG_DRING_SIZE, 32'h1_0000);
+    reg_expect(REG_DRING_SIZE, 32'd0);
+    reg_write(REG_DRING_TAIL, 32'd0, 1'b1);
+    reg_write(REG_DRING_SIZE, 32'h5_0000 | DRING_SIZE);
+    reg_expect(REG_DRING_SIZE, DRING_SIZE);
     reg_write(REG_DRING_TAIL, DRING_SIZE, 1'b1);
+    reg_expect(REG_DRING_TAIL, 32'd0);
+
+    // a size write clears the ring's pointers
+    reg_write(REG_DRING_TAIL, 32'h0003_0005);
+    reg_expect(REG_DRING_TAIL, 32'd5);
+    reg_write(REG_DRING_SIZE, DRING_SIZE);
     reg_expect(REG_DRING_TAIL, 32'd0);
     reg_write(REG_CRING_BASE_LO, 32'(CRING_BASE));
     reg_write(REG_CRING_BASE_HI, 32'(CRING_BASE >> 32));
     reg_write(REG_CRING_SIZE, CRING_SIZE);
     reg_write(REG_CRING_HEAD, CRING_SIZE, 1'b1);
+    reg_write(REG_CRING_HEAD, 32'd2);
+    reg_expect(REG_CRING_HEAD, 32'd2);
+    reg_write(REG_CRING_SIZE, CRING_SIZE);
+    reg_expect(REG_CRING_HEAD, 32'd0);
     reg_expect(REG_CRING_SIZE, CRING_SIZE);
 
-    // geometry is locked while enabled
+    // geometry stays writable while enabled and idle
     reg_write(REG_CTRL, 32'h1);
-    reg_write(REG_DRING_SIZE, 32'd16, 1'b1);
-    reg_write(REG_CRING_BASE_LO, 32'h0, 1'b1);
-    reg_expect(REG_DRING_SIZE, DRING_SIZE);
-    reg_expect(REG_CRING_BASE_LO, 32'(CRING_BASE));
-    reg_write(REG_CTRL, 32'h3, 1'b1);
+    reg_write(REG_DRING_SIZE, 32'd16);
+    reg_expect(REG_DRING_SIZE, 32'd16);
+    reg_write(REG_DRING_SIZE, DRING_SIZE);
+    reg_write(REG_CRING_BASE_LO, 32'(CRING_BASE));
+
+    // ring reset while idle, written together with enable
+    reg_write(REG_CRING_HEAD, 32'd3);
+    reg_write(REG_CTRL, 32'h3);
     reg_expect(REG_CTRL, 32'h1);
+    reg_expect(REG_CRING_HEAD, 32'd0);
     reg_write(REG_CTRL, 32'h0);
 
     // time, high word latched by the low read
@@ -1021,6 +1134,7 @@ module tb_front_end;
     fields_t f;
     int      first;
     $display("descriptor fetch, checks and matching");
+    set_auto(1'b1);
     reg_write(REG_CTRL, 32'h1);
     for (int round = 0; round < 10; round++) begin
       int count;
@@ -1057,6 +1171,41 @@ module tb_front_end;
       beats.delete();
       beat_lasts.delete();
     end
+  endtask
+
+  task automatic test_idle_rules();
+    fields_t f;
+    $display("idle rules");
+    wait_idle();
+    set_auto(1'b0);
+
+    // a job awaiting data keeps the block busy
+    f = random_fields(450);
+    post_descriptor(f);
+    wait_head(dring_tail);
+    reg_expect(REG_STATUS, 32'h0, 32'h1);
+    reg_write(REG_DRING_SIZE, 32'd16, 1'b1);
+    reg_write(REG_CRING_BASE_HI, 32'h0, 1'b1);
+    reg_expect(REG_DRING_SIZE, DRING_SIZE);
+    reg_expect(REG_CRING_BASE_HI, 32'(CRING_BASE >> 32));
+
+    // a ring reset outside idle is dropped, the enable bit is written
+    reg_write(REG_CTRL, 32'h2);
+    reg_expect(REG_CTRL, 32'h0);
+    reg_expect(REG_DRING_TAIL, dring_tail);
+    reg_expect(REG_DRING_HEAD, dring_tail);
+    reg_write(REG_CTRL, 32'h3);
+    reg_expect(REG_CTRL, 32'h1);
+    reg_expect(REG_DRING_HEAD, dring_tail);
+
+    // the job holds its queue entry up to its record's response
+    send_packet(f.job_id, packet_beats(f));
+    expect_token(f, (posted.size() - 1) % DRING_SIZE, ST_DECODED);
+    expect_beats();
+    wait_cycles(20);
+    reg_expect(REG_STATUS, 32'h0, 32'h1);
+    set_auto(1'b1);
+    wait_idle();
   endtask
 
   task automatic test_matching();
@@ -1157,27 +1306,106 @@ module tb_front_end;
     join
     expect_token(a, base % DRING_SIZE, ST_DECODED);
     expect_beats();
+    wait_idle();
     reg_expect(REG_STATUS, 32'h1, 32'h3);
+  endtask
+
+  // Four jobs await data and hold the queue, and the packet for the fifth,
+  // unfetched descriptor is held. The no-data timeout ends the four one after
+  // the other, and the fifth is fetched after the first record's response.
+  task automatic test_timer_full_queue();
+    localparam int TIMEOUT = 50;
+    fields_t f        [5];
+    int      base;
+    int      previous;
+    bit      accepted;
+    job_t    job;
+    $display("no-data timeout with a held packet and a full queue");
+    wait_idle();
+    set_auto(1'b0);
+    base = posted.size();
+    for (int i = 0; i < 5; i++) begin
+      f[i] = random_fields(550 + i);
+      if (i == 1) f[i] = break_field(f[i], $urandom_range(RULES - 1, 0));
+      post_descriptor(f[i], i == 4);
+    end
+    wait_head((base + 4) % DRING_SIZE);
+    wait_cycles(100);
+    reg_expect(REG_DRING_HEAD, (base + 4) % DRING_SIZE);
+
+    accepted = 1'b0;
+    fork
+      send_packet(f[4].job_id, 1);
+      begin
+        wait_cycles(30);
+        if (tokens.size() != 0) fail("token before the timeout");
+        reg_write(REG_NODATA_TIMEOUT, TIMEOUT);
+        previous = cycle;
+        for (int i = 0; i < 4; i++) begin
+          expect_token(f[i], (base + i) % DRING_SIZE, ref_valid(f[i]) ? ST_NO_DATA : ST_INVALID);
+          if (i == 0 && last_token_cycle - previous > TIMEOUT + 4) begin
+            fail($sformatf("first timeout %0d cycles after the write", last_token_cycle - previous
+                 ));
+          end
+          if (i > 0 && last_token_cycle - previous != TIMEOUT) begin
+            fail($sformatf(
+                 "job %0d ended %0d cycles after the one before, expected %0d",
+                 i,
+                 last_token_cycle - previous,
+                 TIMEOUT
+                 ));
+          end
+          previous = last_token_cycle;
+        end
+        expect_no_token(3 * TIMEOUT);
+        if (beats.size() != 0 || sent_beats.size() != 0) fail("held packet accepted");
+        reg_expect(REG_DRING_HEAD, (base + 4) % DRING_SIZE);
+        reg_write(REG_NODATA_TIMEOUT, 32'd0);
+
+        // one record frees an entry for the fifth descriptor
+        complete_next(job);
+        expect_token(f[4], (base + 4) % DRING_SIZE, ST_DECODED);
+        if (last_desc_ar_cycle <= last_cpl_b_cycle) begin
+          fail("fifth descriptor read before the first record's response");
+        end
+      end
+    join
+    expect_beats();
+    set_auto(1'b1);
+    wait_idle();
   endtask
 
   task automatic test_completions();
     job_t        jobs         [$];
     logic [31:0] count_before;
     $display("completion ring");
+    wait_idle();
+    set_auto(1'b0);
     cpl_writes = 0;
     reg_read(REG_JOB_COUNT, count_before);
     reg_write(REG_INT_STATUS, 32'hF);
-    for (int i = 0; i < 7; i++) begin
-      jobs.push_back(random_done_job(700 + i));
-    end
+    reg_write(REG_CTRL, 32'h3);
+    dring_tail = 0;
+    posted.delete();
 
     // three records fill a ring of four; the fourth waits for the host
     fork
       for (int i = 0; i < 7; i++) begin
-        offer_done(jobs[i]);
+        fields_t f;
+        f = random_fields(700 + i);
+        post_descriptor(f);
+        send_packet(f.job_id, 1);
+        expect_token(f, i % DRING_SIZE, ST_DECODED);
+        expect_beats();
+      end
+      for (int i = 0; i < 7; i++) begin
+        job_t job;
+        complete_next(job);
+        jobs.push_back(job);
       end
       begin
-        wait_cycles(400);
+        for (int waited = 0; cpl_writes < 3 && waited < 4000; waited++) @(posedge clk);
+        wait_cycles(300);
         reg_expect(REG_CRING_TAIL, 3);
         if (cpl_writes != 3) fail($sformatf("%0d records written into a full ring", cpl_writes));
         for (int i = 0; i < 3; i++) begin
@@ -1187,10 +1415,12 @@ module tb_front_end;
         end
         reg_expect(REG_INT_STATUS, 32'h1, 32'h1);
         reg_write(REG_CRING_HEAD, 3);
-        wait_cycles(400);
+        for (int waited = 0; cpl_writes < 6 && waited < 4000; waited++) @(posedge clk);
+        wait_cycles(300);
         reg_expect(REG_CRING_TAIL, 2);
         reg_write(REG_CRING_HEAD, 2);
-        wait_cycles(400);
+        for (int waited = 0; cpl_writes < 7 && waited < 4000; waited++) @(posedge clk);
+        wait_cycles(100);
         reg_expect(REG_CRING_TAIL, 3);
       end
     join
@@ -1201,19 +1431,21 @@ module tb_front_end;
     end
     reg_expect(REG_JOB_COUNT, count_before + 7);
     reg_write(REG_CRING_HEAD, 3);
+    set_auto(1'b1);
   endtask
 
   task automatic test_fetch_error();
     fields_t f;
     int      head;
     $display("descriptor fetch error");
+    wait_idle();
     reg_write(REG_INT_STATUS, 32'hF);
     head = dring_tail;
     read_fault[(DRING_BASE+64*dring_tail+32)>>5] = 1'b1;
     f = random_fields(800);
     post_descriptor(f);
     wait_cycles(300);
-    reg_expect(REG_STATUS, 32'h102, 32'h302);
+    reg_expect(REG_STATUS, 32'h103, 32'h303);
     reg_expect(REG_INT_STATUS, 32'h2, 32'h2);
     if (!irq) fail("fatal interrupt not raised");
     reg_expect(REG_DRING_HEAD, head);
@@ -1224,9 +1456,9 @@ module tb_front_end;
     post_descriptor(f);
     wait_cycles(300);
     reg_expect(REG_DRING_HEAD, head);
-    reg_write(REG_CTRL, 32'h3, 1'b1);
-    reg_write(REG_CTRL, 32'h0);
-    reg_write(REG_CTRL, 32'h2);
+    set_auto(1'b0);
+    reg_write(REG_CTRL, 32'h3);
+    reg_expect(REG_CTRL, 32'h1);
     reg_expect(REG_STATUS, 32'h1, 32'h303);
     reg_expect(REG_DRING_HEAD, 0);
     reg_expect(REG_DRING_TAIL, 0);
@@ -1235,9 +1467,9 @@ module tb_front_end;
     dring_tail = 0;
     posted.delete();
     reg_write(REG_INT_STATUS, 32'hF);
+    set_auto(1'b1);
 
     // fetching resumes from slot 0
-    reg_write(REG_CTRL, 32'h1);
     f = random_fields(802);
     post_descriptor(f);
     send_packet(f.job_id, packet_beats(f));
@@ -1246,29 +1478,62 @@ module tb_front_end;
   endtask
 
   task automatic test_completion_error();
-    job_t job;
+    fields_t        f            [3];
+    job_t           job;
+    logic    [31:0] tail;
+    logic    [31:0] count_before;
+    int             base;
+    int             head;
     $display("completion write error");
+    wait_idle();
+    set_auto(1'b0);
     cpl_writes = 0;
-    write_fault[CRING_BASE>>5] = 1'b1;
-    offer_done(random_done_job(900));
+    reg_read(REG_CRING_TAIL, tail);
+    reg_read(REG_JOB_COUNT, count_before);
+    base = posted.size();
+    for (int i = 0; i < 3; i++) begin
+      f[i] = random_fields(900 + i);
+      post_descriptor(f[i], i == 2);
+    end
+    for (int i = 0; i < 3; i++) begin
+      send_packet(f[i].job_id, 1);
+      expect_token(f[i], (base + i) % DRING_SIZE, ST_DECODED);
+      expect_beats();
+    end
+
+    write_fault[(CRING_BASE+32*tail)>>5] = 1'b1;
+    complete_next(job);
     wait_cycles(200);
     reg_expect(REG_STATUS, 32'h202, 32'h302);
-    reg_expect(REG_CRING_TAIL, 0);
+    reg_expect(REG_CRING_TAIL, tail);
     write_fault.delete();
 
     // later records are dropped, the pipeline still drains
-    offer_done(random_done_job(901));
-    offer_done(random_done_job(902));
+    complete_next(job);
+    complete_next(job);
     wait_cycles(100);
     if (cpl_writes != 1) fail($sformatf("%0d completion writes after the error", cpl_writes));
+    reg_expect(REG_JOB_COUNT, count_before);
+    reg_expect(REG_STATUS, 32'h203, 32'h303);
+
+    // and no further descriptor is fetched
+    head = dring_tail;
+    post_descriptor(random_fields(903));
+    wait_cycles(300);
+    reg_expect(REG_DRING_HEAD, head);
+
     reg_write(REG_CTRL, 32'h0);
     reg_write(REG_CTRL, 32'h2);
     reg_expect(REG_STATUS, 32'h1, 32'h303);
     reg_expect(REG_CRING_TAIL, 0);
     reg_write(REG_INT_STATUS, 32'hF);
+    dring_tail = 0;
+    posted.delete();
+    set_auto(1'b1);
   endtask
 
   task automatic test_offset_load();
+    localparam longint unsigned OFS_BASE_NEAR_4K = OFS_BASE + 40'h2FE0;
     logic [ 7:0] image[];
     logic [31:0] crc;
     $display("offset table load");
@@ -1278,23 +1543,34 @@ module tb_front_end;
       logic [255:0] data;
       for (int b = 0; b < 32; b++) data[8*b+:8] = image[32*beat+b];
       mem[(OFS_BASE>>5)+beat] = data;
+      mem[(OFS_BASE_NEAR_4K>>5)+beat] = data;
     end
     crc = ref_crc32(image);
 
-    for (int pass = 0; pass < 3; pass++) begin
+    // good image, bad CRC, read error, and a 32-byte aligned image that
+    // starts just below a 4 KiB boundary
+    for (int pass = 0; pass < 4; pass++) begin
+      longint unsigned base;
+      base = (pass == 3) ? OFS_BASE_NEAR_4K : OFS_BASE;
       ofs_word_count = 0;
-      reg_write(REG_OFS_ADDR_LO, 32'(OFS_BASE));
-      reg_write(REG_OFS_ADDR_HI, 32'(OFS_BASE >> 32));
+      reg_write(REG_OFS_ADDR_LO, 32'(base));
+      reg_expect(REG_OFS_ADDR_LO, 32'(base));
+      reg_write(REG_OFS_ADDR_HI, 32'(base >> 32));
       reg_write(REG_OFS_CRC, (pass == 1) ? crc ^ 32'h10 : crc);
       if (pass == 2) read_fault[(OFS_BASE>>5)+100] = 1'b1;
       reg_write(REG_OFS_CTRL, 32'h11);
-      reg_expect(REG_STATUS, 32'h4, 32'h4);
-      reg_write(REG_OFS_CTRL, 32'h1, 1'b1);
+      reg_expect(REG_STATUS, 32'h4, 32'h5);
+
+      // a second start while busy is ignored, its bank field is written
+      reg_write(REG_OFS_CTRL, 32'h1);
+      reg_expect(REG_OFS_CTRL, 32'h0);
       wait (ofs_done_count == pass + 1);
       wait_cycles(2);
-      if (ofs_ok != (pass == 0)) fail($sformatf("offset load %0d ok %0d", pass, ofs_ok));
+      if (ofs_ok != (pass != 1 && pass != 2))
+        fail($sformatf("offset load %0d ok %0d", pass, ofs_ok));
+      if (ofs_req_bank != 1'b1) fail($sformatf("offset load %0d into bank 0", pass));
       if (ofs_word_count != OFS_WORDS) fail($sformatf("%0d offset words", ofs_word_count));
-      for (int w = 0; w < OFS_WORDS && pass == 0; w++) begin
+      for (int w = 0; w < OFS_WORDS && (pass == 0 || pass == 3); w++) begin
         logic [63:0] expected;
         for (int b = 0; b < 8; b++) expected[8*b+:8] = image[8*w+b];
         if (ofs_words[w] != expected) begin
@@ -1305,51 +1581,42 @@ module tb_front_end;
       reg_expect(REG_STATUS, 32'h0, 32'h4);
       reg_expect(REG_INT_STATUS, 32'h4, 32'h4);
       reg_write(REG_INT_STATUS, 32'h4);
+      wait_cycles(50);
+      if (ofs_done_count != pass + 1) fail("an ignored start ran a load");
       read_fault.delete();
     end
   endtask
 
   task automatic test_concurrent_traffic();
     logic    [31:0] count_before;
+    logic    [31:0] count;
     fields_t        f;
     int             first;
+    int             loads_before;
     $display("concurrent requesters");
+    wait_idle();
     reg_read(REG_JOB_COUNT, count_before);
+    loads_before   = ofs_done_count;
     soft_enable    = 1'b1;
     ofs_word_count = 0;
-    dring_tail     = 0;
-    posted.delete();
     reg_write(REG_CTRL, 32'h1);
     reg_write(REG_OFS_CRC, 32'h0);
     reg_write(REG_OFS_CTRL, 32'h1);
-    fork
-      begin
-        for (int i = 0; i < 8; i++) begin
-          first = posted.size();
-          f = random_fields(1000 + i);
-          post_descriptor(f);
-          send_packet(f.job_id, packet_beats(f), 1'b1);
-          expect_token(f, first % DRING_SIZE, ST_DECODED);
-          expect_beats();
-        end
-      end
-      begin
-        for (int i = 0; i < 12; i++) begin
-          offer_done(random_done_job(1100 + i));
-        end
-      end
-      begin
-        // the host consumes records as they appear
-        logic [31:0] count;
-        logic [31:0] tail;
-        do begin
-          reg_read(REG_CRING_TAIL, tail);
-          reg_write(REG_CRING_HEAD, tail);
-          reg_read(REG_JOB_COUNT, count);
-        end while (count != count_before + 12);
-      end
-    join
-    wait (ofs_done_count == 4);
+    for (int i = 0; i < 8; i++) begin
+      first = posted.size();
+      f = random_fields(1000 + i);
+      post_descriptor(f);
+      send_packet(f.job_id, packet_beats(f), 1'b1);
+      expect_token(f, first % DRING_SIZE, ST_DECODED);
+      expect_beats();
+    end
+    for (int polls = 0; polls < 2000; polls++) begin
+      reg_read(REG_JOB_COUNT, count);
+      if (count == count_before + 8) break;
+    end
+    if (count != count_before + 8)
+      fail($sformatf("JOB_COUNT %0d, expected %0d", count, count_before + 8));
+    wait (ofs_done_count == loads_before + 1);
     soft_enable = 1'b0;
     wait_cycles(600);
     if (soft_reads == 0 || soft_writes == 0) begin
@@ -1358,14 +1625,38 @@ module tb_front_end;
     reg_expect(REG_STATUS, 32'h1, 32'h7);
   endtask
 
+  task automatic reset_block();
+    set_auto(1'b0);
+    rst_n         <= 1'b0;
+    s_llr_tvalid  <= 1'b0;
+    done_in.valid <= 1'b0;
+    psel          <= 1'b0;
+    penable       <= 1'b0;
+    soft_enable = 1'b0;
+    @(negedge clk);
+    if (irq) fail("irq high in reset");
+    wait_cycles(4);
+    tokens.delete();
+    token_cycle.delete();
+    in_pipe.delete();
+    beats.delete();
+    beat_lasts.delete();
+    sent_beats.delete();
+    posted.delete();
+    dring_tail = 0;
+    rst_n <= 1'b1;
+  endtask
+
   task automatic test_reset_in_traffic();
     logic    [31:0] data;
     bit             error;
     fields_t        f;
+    job_t           job;
     $display("reset in mid-traffic");
     soft_enable = 1'b1;
     reg_write(REG_OFS_CTRL, 32'h1);
     ofs_word_count = 0;
+    if (!irq) fail("irq low before reset with causes enabled");
     f = random_fields(1200);
     post_descriptor(f);
     fork
@@ -1373,7 +1664,7 @@ module tb_front_end;
         send_packet(f.job_id, packet_beats(f));
       end
       begin
-        offer_done(random_done_job(1201));
+        complete_next(job);
       end
       begin
         wait_cycles($urandom_range(40, 10));
@@ -1382,27 +1673,14 @@ module tb_front_end;
     disable fork;
 
     // the memory model and every requester are reset together
-    rst_n         <= 1'b0;
-    s_llr_tvalid  <= 1'b0;
-    done_in.valid <= 1'b0;
-    psel          <= 1'b0;
-    penable       <= 1'b0;
-    soft_enable = 1'b0;
-    wait_cycles(4);
-    tokens.delete();
-    token_cycle.delete();
-    beats.delete();
-    beat_lasts.delete();
-    sent_beats.delete();
-    posted.delete();
-    dring_tail = 0;
-    rst_n <= 1'b1;
+    reset_block();
 
     // an access in the first cycle after reset
     apb_access(1'b0, REG_ID, '0, 4'h0, data, error);
     if (data != ID_VALUE || error) fail("first access after reset");
     reg_expect(REG_CTRL, 32'h0);
-    reg_expect(REG_DRING_SIZE, 32'd2);
+    reg_expect(REG_DRING_SIZE, 32'd0);
+    reg_expect(REG_CRING_SIZE, 32'd0);
     reg_expect(REG_DRING_HEAD, 32'd0);
     reg_expect(REG_CRING_TAIL, 32'd0);
     reg_expect(REG_STATUS, 32'h1, 32'h307);
@@ -1422,10 +1700,35 @@ module tb_front_end;
     expect_token(f, 0, ST_DECODED);
     expect_beats();
     cpl_writes = 0;
-    offer_done(random_done_job(1203));
+    complete_next(job);
     wait_cycles(200);
     reg_expect(REG_CRING_TAIL, 32'd1);
     reg_expect(REG_JOB_COUNT, 32'd1);
+  endtask
+
+  // A completion ring of one entry is always full, so the record waits.
+  task automatic test_disabled_cring();
+    fields_t f;
+    job_t    job;
+    $display("completion ring below two entries");
+    wait_idle();
+    reg_write(REG_CRING_SIZE, 32'd1);
+    f = random_fields(1300);
+    post_descriptor(f);
+    send_packet(f.job_id, 1);
+    expect_token(f, 1, ST_DECODED);
+    expect_beats();
+    cpl_writes = 0;
+    fork
+      complete_next(job);
+    join_none
+    wait_cycles(300);
+    if (cpl_writes != 0) fail("record written into a ring of one entry");
+    reg_expect(REG_STATUS, 32'h0, 32'h1);
+    reg_expect(REG_CRING_TAIL, 32'd0);
+    disable fork;
+    reset_block();
+    reg_expect(REG_CRING_SIZE, 32'd0);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1459,6 +1762,10 @@ module tb_front_end;
     soft_writes    = 0;
     ofs_word_count = 0;
     ofs_done_count = 0;
+    auto_complete  = 1'b0;
+    auto_consume   = 1'b0;
+    completing     = 1'b0;
+    consuming      = 1'b0;
     wait_cycles(5);
     if (pready || s_llr_tready || mem_axi.arvalid || mem_axi.awvalid || job_out.valid) begin
       fail("port active in reset");
@@ -1467,13 +1774,16 @@ module tb_front_end;
 
     test_registers();
     test_descriptors();
+    test_idle_rules();
     test_matching();
+    test_timer_full_queue();
     test_completions();
     test_fetch_error();
     test_completion_error();
     test_offset_load();
     test_concurrent_traffic();
     test_reset_in_traffic();
+    test_disabled_cring();
 
     wait_cycles(20);
     $display("%0d job tokens checked in %0d cycles", tokens_checked, cycle);
