@@ -103,5 +103,5 @@ bind sk_rate_recovery sk_rate_recovery_chk u_chk (
     .rd_valid     (rd_valid),
     .rd_store     (rd_store),
     .rsp_push     (u_gather.g3_valid && u_gather.g3_last),
-    .rsp_full     (u_gather.rsp_full)
+    .rsp_full     (u_gather.rsp_full[0])
 );

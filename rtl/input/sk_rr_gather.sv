@@ -389,31 +389,42 @@ module sk_rr_gather
   // ---------------------------------------------------------------------------
   // Responses
   // ---------------------------------------------------------------------------
-  localparam int RSP_W = LANE_N * SUM_W + LANE_N;
+  localparam int RSP_W    = LANE_N * SUM_W + LANE_N;
+  localparam int HALF_W   = RSP_W / 2;
 
+  // The response queue is split in two halves of equal width, each at most
+  // 4,096 bits, so neither becomes a memory macro and the head stays a flop read.
+  logic [RSP_W-1:0] rsp_push_data;
   logic [RSP_W-1:0] rsp_head;
   logic             rsp_empty;
   // full and count feed the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic             rsp_full;
-  logic [CNT_W-1:0] rsp_count;
+  logic [1:0]       rsp_empty_half;
+  logic [1:0]       rsp_full;
+  logic [CNT_W-1:0] rsp_count[2];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  sk_input_fifo #(
-      .WIDTH(RSP_W),
-      .DEPTH(RSP_DEPTH)
-  ) u_rsp_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (1'b0),
-      .push     (g3_valid && g3_last),
-      .push_data({next_sum, next_hit}),
-      .pop      (rsp_fire),
-      .head     (rsp_head),
-      .empty    (rsp_empty),
-      .full     (rsp_full),
-      .count    (rsp_count)
-  );
+  assign rsp_push_data = {next_sum, next_hit};
+
+  for (genvar half = 0; half < 2; half++) begin : g_rsp_fifo
+    sk_input_fifo #(
+        .WIDTH(HALF_W),
+        .DEPTH(RSP_DEPTH)
+    ) u_rsp_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (1'b0),
+        .push     (g3_valid && g3_last),
+        .push_data(rsp_push_data[half*HALF_W+:HALF_W]),
+        .pop      (rsp_fire),
+        .head     (rsp_head[half*HALF_W+:HALF_W]),
+        .empty    (rsp_empty_half[half]),
+        .full     (rsp_full[half]),
+        .count    (rsp_count[half])
+    );
+  end
+
+  assign rsp_empty = rsp_empty_half[0];
 
   assign rsp_valid = !rsp_empty;
   assign rsp_fire = rsp_valid && rsp_ready;
