@@ -136,6 +136,8 @@ planned do not exist yet.
        unfetched descriptor is held. TVALID is high, so the no-data timeout
        never runs and the port hangs.
      - high
-     - Open. The proposed fix lets the timeout counter also run while the
-       presented packet matches no queued job.
-     - top-level test stray_full_queue (planned)
+     - The no-data timeout counter also runs while the presented packet is
+       held because it matches no queued job, so the queued jobs end one by
+       one and the fifth descriptor is read.
+     - unit test front_end (no-data timeout with a held packet and a full
+       queue), top-level test stray_full_queue (planned)

@@ -242,8 +242,9 @@ still need their packets or the no-data timeout.
 
 A 1 written to ring_reset while STATUS.idle is 1 sets DRING_TAIL, DRING_HEAD,
 CRING_HEAD and CRING_TAIL to 0 and clears STATUS.fatal_desc and
-STATUS.fatal_cpl. While STATUS.idle is 0 the write has no effect on the
-pointers. A write of 1 to both bits performs the ring reset first.
+STATUS.fatal_cpl. While STATUS.idle is 0 the ring reset is dropped, and the
+enable bit of the same write still takes effect. Neither case is an error. A
+write of 1 to both bits performs the ring reset first.
 
 4.4 STATUS
 ----------
@@ -273,7 +274,7 @@ that reset to 0.
 =====  ============  ======  ====================================================
 Bit    Field         Access  Set when
 =====  ============  ======  ====================================================
-0      completion    W1C     a completion record's write response arrives
+0      completion    W1C     a completion record's write response arrives OKAY
 1      fatal         W1C     STATUS.fatal_desc or STATUS.fatal_cpl is set
 2      ofs_done      W1C     an offset load ends, with either CRC result
 3      stray         W1C     a stray packet is drained
@@ -301,10 +302,17 @@ CRING_HEAD        15:0     RW      written by the host after reading records
 CRING_TAIL        15:0     RO      advanced by the block after each record
 ================  =======  ======  ============================================
 
-A ring with a SIZE below 2 is disabled. A ring of SIZE n holds at most n - 1
-entries, and the pointers wrap from n - 1 to 0. The host must write TAIL and
-CRING_HEAD values below the ring size. Larger values are not checked, and the
-resulting accesses are undefined.
+A ring of SIZE n holds at most n - 1 entries, and the pointers wrap from n - 1
+to 0. A write to DRING_SIZE sets DRING_HEAD and DRING_TAIL to 0, and a write to
+CRING_SIZE sets CRING_HEAD and CRING_TAIL to 0. Bits 31:16 of a SIZE, TAIL or
+HEAD write are ignored like every reserved bit. A DRING_TAIL or CRING_HEAD
+value at or above the ring size is refused with PSLVERR (section 5).
+
+A ring with a SIZE below 2 is disabled, and both rings are disabled after
+reset. No descriptor is fetched from a disabled descriptor ring. A disabled
+completion ring counts as full, so the next record waits (section 7). The
+block is then not idle, so the size can no longer be written, and only a reset
+releases the waiting job.
 
 4.7 Offset loader registers
 ---------------------------
@@ -322,7 +330,8 @@ OFS_CTRL        0        W1S     start a load
 OFS_CTRL        4        RW      bank to load (0 or 1)
 ==============  =======  ======  ==============================================
 
-A start written while STATUS.ofs_busy is 1 is ignored. A write of 1 to start
+A start written while STATUS.ofs_busy is 1 is ignored without an error, and the
+bank value of that write is kept for the next load. A write of 1 to start
 together with a new bank value loads the new bank.
 
 4.8 Counters and time
@@ -367,6 +376,9 @@ TIME_HI
 write to DRING_BASE_LO/HI, DRING_SIZE,             PSLVERR, no effect
 CRING_BASE_LO/HI or CRING_SIZE while STATUS.idle
 is 0
+write to DRING_TAIL with bits 15:0 at or above     PSLVERR, no effect
+DRING_SIZE, or to CRING_HEAD with bits 15:0 at or
+above CRING_SIZE
 any other transfer                                 completes normally
 =================================================  ===============================
 
@@ -376,17 +388,28 @@ any other transfer                                 completes normally
 6.1 Descriptor ring
 -------------------
 
-The host writes descriptors into the ring and then writes DRING_TAIL. While
-CTRL.enable is 1, DRING_SIZE is at least 2, STATUS.fatal is 0 and DRING_HEAD
-differs from DRING_TAIL, the block reads the descriptor at DRING_HEAD with one
-2-beat burst (ID 0) into a queue of four entries. DRING_HEAD advances when both
-beats have arrived with OKAY, so the host may reuse an entry once DRING_HEAD
-has passed it. A job keeps its queue entry until its completion record has
-been written.
+The host writes descriptors into the ring and then writes DRING_TAIL. The block
+holds up to four jobs in a queue of four entries. A job takes its entry when
+its descriptor read is issued and gives it back when the write response of its
+completion record arrives, or when its record is dropped after a completion
+write error (section 7). While CTRL.enable is 1, DRING_SIZE is at least 2,
+STATUS.fatal is 0 and an entry is free, the block reads the descriptors from
+DRING_HEAD up to DRING_TAIL in ring order, one 2-beat burst (ID 0) each. Up to
+four descriptor reads can be outstanding.
+
+When both beats of a descriptor have arrived with OKAY, the descriptor is
+checked against the rules of section 6.3. The checker takes one descriptor at
+a time, in nine cycles. The descriptor then enters the queue and DRING_HEAD
+advances, so DRING_HEAD reads the new value 10 to 18 cycles after the cycle of
+the descriptor's last beat. The host may reuse an entry once DRING_HEAD has
+passed it. Until then a packet for the descriptor is held, not drained
+(section 9.2).
 
 If a descriptor read returns an error response, the descriptor is dropped,
 DRING_HEAD stays on it, STATUS.fatal_desc and INT_STATUS.fatal are set and no
-further descriptor is fetched. Jobs already queued run to the end.
+further descriptor is fetched. Descriptors whose reads were issued after it
+are dropped as well, even with OKAY responses, and give their entries back.
+Jobs already queued run to the end.
 
 6.2 Descriptor layout
 ---------------------
@@ -447,12 +470,16 @@ must either have the same address or not overlap.
 7. Completion Record
 ====================
 
-For every job the block writes one 32-byte record (ID 3) to the completion ring
-entry CRING_TAIL, in descriptor order. The write waits while the ring is full
-(CRING_TAIL + 1 equals CRING_HEAD modulo CRING_SIZE) and until every
-soft-buffer write of the job has its response. When the record's write response
-arrives with OKAY, CRING_TAIL advances, JOB_COUNT increments and
-INT_STATUS.completion is set. The record layout is given below.
+For every job the block writes one 32-byte record (ID 3) to the completion
+ring, in descriptor order and to consecutive entries. Up to four record writes
+can be outstanding, so a record goes to entry CRING_TAIL + w modulo CRING_SIZE,
+where w is the number of earlier records still waiting for their write
+responses. A record is written only after every soft-buffer write of the job
+has its response. It waits while its entry + 1 equals CRING_HEAD modulo
+CRING_SIZE (the ring is full), while CRING_SIZE is below 2 and while four
+record writes are outstanding. When the record's write response arrives with
+OKAY, CRING_TAIL advances, JOB_COUNT increments and INT_STATUS.completion is
+set. The record layout is given below.
 
 =======  ======  ===========  =====================================================
 Word     Bits    Field        Description
@@ -486,7 +513,10 @@ after k iterations, as given in the timing document ("Decode timing").
 
 If a record write returns an error response, STATUS.fatal_cpl and
 INT_STATUS.fatal are set and CRING_TAIL stays. Later jobs run to the end and
-leave without a record, and no further descriptor is fetched.
+leave without a record, and no further descriptor is fetched. Responses that
+arrive after the error, for records issued before it, are ignored. They
+advance neither CRING_TAIL nor JOB_COUNT and set no interrupt, although their
+records may have reached memory.
 
 8. Offset Tables
 ================
@@ -498,13 +528,16 @@ Two resident offset banks hold a 4-bit offset for every edge of both base
 graphs and iterations 1 to 20. Iteration k above 20 uses the entries of
 iteration 20.
 
-A load starts with a 1 written to OFS_CTRL.start. STATUS.ofs_busy rises in the
-next cycle and the valid bit of the target bank is cleared. If a running decode
-uses the target bank, the load waits until that decode ends. The loader then
-reads the 161-beat image from OFS_ADDR (ID 1) in bursts of at most 16 beats,
-computes its CRC-32 and compares it with OFS_CRC. On a match the bank's valid
-bit is set. On a mismatch, or on any read error response, the bank stays
-invalid. At the end STATUS.ofs_busy falls and INT_STATUS.ofs_done is set.
+A load starts with a 1 written to OFS_CTRL.start. STATUS.ofs_busy reads 1 from
+the next cycle, and the valid bit of the target bank reads 0 one cycle later.
+If a running decode uses the target bank, the load waits until that decode
+ends, and the valid bit is cleared then. The loader reads the 161-beat image
+from OFS_ADDR (ID 1) in bursts of at most 16 beats that end on 512-byte
+address boundaries, computes its CRC-32 and compares it with OFS_CRC. On a
+match the bank's valid bit is set. A read error response does not stop the
+load. The remaining bursts are still read, and the bank stays invalid, as it
+does on a CRC mismatch. At the end STATUS.ofs_busy falls and
+INT_STATUS.ofs_done is set.
 
 8.2 Image layout
 ----------------
@@ -578,10 +611,20 @@ TLAST without a length check. The job ends INVALID.
 -------------------
 
 A timeout counter ends a job whose packet never comes. It is cleared when the
-ingest head changes, and it counts the cycles in which the ingest head awaits
-data, a deinterleave store is free and ``s_llr_tvalid`` is low. When it reaches
-a nonzero NODATA_TIMEOUT, the ingest head ends with NO_DATA. A passed deadline
-never ends a job at ingest. It only makes the decode skip (section 11).
+ingest head changes. It counts the cycles in which the ingest head awaits data,
+a deinterleave store is free, no packet is being accepted or drained, and
+either ``s_llr_tvalid`` is low or the packet at the port is held by the last
+row of the table in section 9.2. When it reaches a nonzero NODATA_TIMEOUT, the
+ingest head ends with NO_DATA, or with INVALID for an invalid job. The count
+then starts again for the next job.
+
+The count during a held packet prevents a hang. When four jobs await data,
+the queue is full, so the descriptor of the packet at the port cannot be read.
+The timeout ends the four jobs one by one, NODATA_TIMEOUT cycles apart, and
+the descriptor is read once the first of their records has its write response.
+
+A passed deadline never ends a job at ingest. It only makes the decode skip
+(section 11).
 
 9.4 Packet length
 -----------------
@@ -835,7 +878,7 @@ bank swap requested mid-decode           as for an offset load on the decode's b
                                          table applies from the next decode start after the
                                          load
 offset load into the other bank          starts at once, the running decode is unaffected
-second load start while ofs_busy         ignored
+second load start while ofs_busy         ignored, no PSLVERR
 time load during a decode                the cap stays, later boundaries are checked as in
                                          section 11, LATE flags a late finish
 deadline already past at job start       DEADLINE_SKIP at decode start, buffer combined and
@@ -850,7 +893,8 @@ APB write to CRING_HEAD while the block  free order. A slot freed by the write i
 writes a record                          the next cycle
 APB write to a base or size register     PSLVERR, no effect
 while STATUS.idle is 0
-ring_reset while STATUS.idle is 0        no effect
+ring_reset while STATUS.idle is 0        no effect on the pointers, no PSLVERR, the
+                                         enable bit of the write takes effect
 W1C write in the cycle an event sets     the bit stays set
 the same INT_STATUS bit
 CTRL.enable cleared during a fetch       the fetch completes and its job runs
@@ -858,6 +902,10 @@ APB access in the first cycle after      completes with reset values visible
 reset
 packet for the ingest head while both    held until a store is freed
 deinterleave stores are in use
+packet for a descriptor that is read     held until the descriptor enters the queue
+but not yet checked
+packet for an unread descriptor while    held, and the no-data timeout ends the queued
+four queued jobs await data              jobs (section 9.3)
 two queued jobs with the same job ID     the older one is matched first
 =======================================  ======================================================
 

@@ -1006,6 +1006,30 @@ module tb_front_end;
   int last_cpl_b_cycle;
   int last_desc_ar_cycle;
 
+  // DRING_HEAD takes its new value 10 to 18 cycles after the last beat
+  localparam int HEAD_DELAY_MIN = 10;
+  localparam int HEAD_DELAY_MAX = 18;
+  int                desc_arrivals[$];
+  logic [RING_W-1:0] head_before;
+
+  always @(posedge clk) begin
+    if (!rst_n || u_dut.dring_clear || u_dut.desc_error) begin
+      desc_arrivals.delete();
+    end else begin
+      if (mem_axi.rvalid && mem_axi.rready && mem_axi.rlast && mem_axi.rid == AXI_ID_DESC) begin
+        desc_arrivals.push_back(cycle);
+      end
+      if (u_dut.dring_head != head_before && desc_arrivals.size() != 0) begin
+        int delay;
+        delay = cycle - desc_arrivals.pop_front();
+        if (delay < HEAD_DELAY_MIN || delay > HEAD_DELAY_MAX) begin
+          fail($sformatf("DRING_HEAD advanced %0d cycles after the descriptor's last beat", delay));
+        end
+      end
+    end
+    head_before <= u_dut.dring_head;
+  end
+
   always @(posedge clk) begin
     if (mem_axi.bvalid && mem_axi.bready && mem_axi.bid == AXI_ID_CPL) begin
       last_cpl_b_cycle <= cycle;
