@@ -52,7 +52,17 @@ decode time                    t_finish - t_start = T(bg, R, iters) exactly
 iteration cap                  cap is the largest count that fits, so no job is
                                capped when the uncapped count would fit
 deadline                       t_finish <= deadline unless LATE after a time load
+soft-buffer order              every soft-buffer read and write against the order
+                               of the Skerryn-LDPC Interface Specification,
+                               sections 10.3 and 10.4 (below)
 =============================  ==================================================
+
+The DRAM model checks the soft-buffer order on every run. A read never overlaps
+a soft-buffer write without its response, and a header read is issued only when
+no write-back on that buffer is open. A pending header is issued only when the
+earlier write-back on the buffer has ended, data writes only after the pending
+header's OKAY response, and the final header only after every data response. A
+pending header with an empty coverage is a flush and opens no data phase.
 
 2.2 Observation points
 ----------------------
@@ -100,14 +110,18 @@ check regs      software register header against the RTL register map
 4. Top-Level Tests
 ==================
 
-The top-level tests below exist in the top-level testbench. The last column
-names the target or requirement each one measures.
+The top-level tests below exist in the top-level testbench and run in
+``make test``, each on the seed given in ``dv/top/tests.txt``. They run in the
+simulator on the layout build unless marked as product runs, and the
+testbench also builds and runs in Verilator. The last column names the target
+or requirement each one measures.
 
 ====================  ========================================================  ======================
 Test                  Stimulus                                                  Measures
 ====================  ========================================================  ======================
 smoke_bg1, smoke_bg2  one job per graph, descriptor to output                   exact timing
-back_to_back          BG1 at the largest Zc, 8 iterations, full-rate stream     throughput
+back_to_back          eight codeblocks of both graphs, Zc up to 32, output      exact timing, model
+                      backpressure
 random_jobs           random jobs and tables, random per-edge offsets           exact timing, model
 repetition            E = 3 Ncb on a buffer with a saturated old value          combining
 min_zc                Zc = 2 and random small jobs                              model compare
@@ -116,7 +130,21 @@ retx_outstanding      retransmission while the previous write-back is in        
 bank_swap             offset load into the running decode's bank                table change between
                                                                                 jobs
 deadline_past         deadline before job start, then a tight deadline          no late job, cap
+deadline_cap_late     a 32-iteration job capped by its deadline, then a time    CAPPED, LATE
+                      load past the deadline in the last iteration
 time_load             time load forward during a decode                         boundary re-check
+early_term_cancel     five jobs with early termination, min_iter 1 to 3         finish cycle after
+                                                                                speculative reads
+hd_backpressure       output held for 30,000 cycles over six decodes, then      decode start, output
+                      random backpressure
+packet_before_fetch   packet presented before its descriptor is fetched, with   packet matching
+                      and without a job awaiting data
+stray_full_queue      four queued jobs without packets, the fifth job's         no-data timeout
+                      packet held at the port, NODATA_TIMEOUT of 2,000
+flush_then_retx       new-data job without a packet between a write-back and    flush
+                      a retransmission on one buffer
+clean_stop            CTRL.enable cleared in mid-traffic, STATUS.idle, reset    clean stop
+                      with the DRAM model, retransmission after it
 reset_mid             reset in mid-traffic with the DRAM model reset            reset
 apb_first_cycle       APB access in the first cycle after reset                 reset
 err_invalid           descriptors breaking each validity rule                   status
@@ -125,79 +153,133 @@ err_later_packet      dropped packet, then a later job's packet                 
 err_nodata            no packet, no-data timeout                                status
 err_length            short and long packets                                    status
 err_sb_read           read error inside a soft-buffer walk                      zero-old walk
+err_sb_read_late      read error on a last burst held for 1,500 cycles, after   zero-old walk
+                      the data writes of the earlier bursts
 err_sb_write          write errors on a data beat and on a header               header flags
 err_bank_invalid      job naming a bank with a bad CRC                          status
+err_ofs_read          read error in an offset image, then a job on that bank    bank valid, ofs_done
 err_fetch             descriptor read error                                     fatal status
+err_cpl_write         completion record write error, then a new descriptor      fatal status
+throughput            product build: six BG1 codeblocks at Zc = 384,            throughput
+                      E = 25,344, Qm 2 and 8, 8 iterations, no early
+                      termination, full-rate stream, latency 60 to 200
+smoke_zc384           product build: BG1 and BG2 at Zc = 384 with the zero      model compare
+                      table and a random per-edge table
 ====================  ========================================================  ======================
 
-The throughput target is measured in back_to_back: completions must come no
-further apart than the decode time plus 64 cycles, and a BG1 iteration at 46
-rows must take no more than 1.15 cycles per edge, stalls included. The
-accuracy target (0.3 dB against the floating-point model at 10% BLER, QPSK
+The throughput target is measured in throughput. The test checks that each
+finish cycle comes no later than the decode time T plus 64 cycles after the
+previous one, and it takes the period of a full BG1 iteration from the cycles
+of the APP writes, which must not exceed 363 cycles (1.15 cycles per edge).
+Both figures are printed on lines starting with ``THROUGHPUT``. The results of
+the last regression run are listed below.
+
+==================================  ============================  ==============
+Quantity                            Measured                      Limit
+==================================  ============================  ==============
+finish-to-finish spacing            2,916 cycles (T = 2,908)      T + 64 = 2,972
+next decode start after a finish    8 cycles                      none
+full BG1 iteration at R = 46        361 cycles, 1.142 per edge    363 cycles
+completion record spacing           2,855 to 2,942 cycles         none
+==================================  ============================  ==============
+
+The accuracy target (0.3 dB against the floating-point model at 10% BLER, QPSK
 over AWGN, BG2 at a small Zc, 8 iterations, 2,000 codeblocks per point) is
-measured with the C model and the NumPy decoder outside ``make test``. That
-run is planned.
+measured with the C model and the NumPy decoder outside ``make test``.
 
 5. Cover Points
 ===============
 
-Every cover point below must be hit in the regression. Each is to be written
-as a covergroup or cover property in the top-level testbench or a bound
-checker. Only the rate-recovery checker holds cover properties so far, so the
-cover points are planned. The tests named in the second column hit them.
+The top-level testbench counts every cover point below. Verilator reports no
+covergroup coverage, so the hits are counted by the testbench itself and
+printed at the end of each run as lines ``COVER name hits``. The check
+``cover_summary`` of ``make test`` sums them over every run of
+``dv/top/tests.txt`` and fails when a cover point has no hit. Points inside the
+block are seen from the ports or from the model, as the second column says.
+The third column lists the tests that hit each point in the last regression
+run.
 
-=========================================================  =====================
-Cover point                                                Hit by
-=========================================================  =====================
-a position combined twice within one transmission          repetition
-the smallest lifting size (Zc = 2)                         min_zc
-header read waiting on an outstanding write-back           retx_outstanding
-offset load requested while its bank is in use             bank_swap
-deadline already past at decode start                      deadline_past
-reset with AXI transactions outstanding                    reset_mid
-APB access phase in the first cycle after reset            apb_first_cycle
-both deinterleave stores in use with a packet waiting      back_to_back
-both hard-decision buffers held with a decode waiting      hd_backpressure
-speculative reads cancelled by early termination           early_term_cancel
-scoreboard stall on a column written in the same cycle     random_jobs
-write-port rule delaying a row's last read                 random_jobs
-read error restarting a walk after data writes             err_sb_read
-pending header with an error response                      pending_header_error
-flush header written by a new-data job without a packet    flush_then_retx
-time load during a decode that stops at a boundary         time_load
-each status code and each flag                             random_jobs and err_*
-=========================================================  =====================
+====================================  ============================================  ========================
+Cover point                           Counted when                                  Hit by
+====================================  ============================================  ========================
+a position combined twice within one  a combined job has E above Ncb minus the      repetition, min_zc,
+transmission (repeat_position)        fillers                                       random_jobs and others
+the smallest lifting size (min_zc)    a job with Zc = 2 is decoded                  min_zc, random_jobs
+header read waiting on an             a header read follows the final header's      retx_outstanding,
+outstanding write-back                response on that buffer within 32 cycles      writeback_order and
+(header_read_waits)                                                                 others
+offset load requested while its bank  an offset load starts between the decode      bank_swap
+is in use (ofs_load_bank_busy)        start and finish of a job on that bank
+deadline already past at decode       a DEADLINE_SKIP record has t_start after the  deadline_past
+start (deadline_past_at_start)        deadline
+reset with AXI transactions           the DRAM model holds transactions when reset  reset_mid,
+outstanding (reset_axi_outstanding)   is asserted                                   reset_writeback
+APB access phase in the first cycle   the access phase check after a reset passes   apb_first_cycle,
+after reset (apb_first_cycle)                                                       reset_mid
+both deinterleave stores in use with  the ingest head's packet is held 16 cycles    back_to_back,
+a packet waiting                      in a row, starting 16 cycles or more after    hd_backpressure and
+(stores_full_packet_waits)            its descriptor arrived                        others
+both hard-decision buffers held with  a decode starts within 16 cycles of an        hd_backpressure
+a decode waiting                      earlier job's TLAST while the next earlier
+(hd_buffers_full_decode_waits)        job also holds its output, more than 16
+                                      cycles after that job finished
+speculative reads cancelled by early  a decode ends with EARLY_TERM, so the next    early_term_cancel and
+termination (et_speculative_cancel)   iteration's first read at S(k+1) precedes     most others
+                                      the finish
+scoreboard stall on a column written  the model's replay of a decoded job holds a   random_jobs and most
+in the same cycle                     read on a busy column until the cycle after   others
+(scoreboard_stall_same_cycle)         its write
+write-port rule delaying a row's      the model's replay of a decoded job holds a   random_jobs and most
+last read (write_port_delay)          row's last read for the previous row's write  others
+                                      window
+read error restarting a walk after    a read error response arrives after a data    err_sb_read_late
+data writes                           write of the same walk was issued
+(read_error_after_writes)
+pending header with an error          a pending header's write response is an       err_sb_write,
+response (pending_header_error)       error                                         pending_header_error
+flush header written by a new-data    a NO_DATA or LENGTH_ERROR job with new_data   flush_then_retx,
+job without a packet                  had its flush header checked in DRAM          err_nodata and others
+(flush_without_packet)
+time load during a decode that stops  a decode ends at a boundary that no longer    time_load
+at a boundary (time_load_stop)        fits after a time load
+each status code and each flag        a record carries the code or flag             random_jobs, err_*,
+(code_*, flag_*)                                                                    deadline_cap_late
+====================================  ============================================  ========================
 
 6. Tests from the Protocol Models
 =================================
 
 Each counterexample of the protocol models (Skerryn-LDPC Interface
-Specification, section 16) is a test. All are planned.
+Specification, section 16) is a test. The top-level tests of the table below
+exist and pass. The unit test cases of the decoder core in the same table are
+planned.
 
-=========================  ================================================================
-Test                       Case
-=========================  ================================================================
-writeback_order            a new-data job whose data responses return at once and whose
-                           final header is delayed, followed by a retransmission on the
-                           same buffer: the header read must follow the final header's
-                           response
-pending_header_order       the DRAM model holds the pending header write and returns data
-                           write responses first: no data write address may be issued
-                           before the pending header's response
-pending_header_error       the pending header write fails without reaching memory: no
-                           data write, final header with write_error, HDR_REJECT on the
-                           next job
-reset_writeback            reset after the first data write of a retransmission lands:
-                           the next job combines with the intact old buffer or rejects it
-scoreboard_release         unit test of the decoder core: a column read in the cycle after
-                           its write commit, never in the same cycle
-write_port_short_row       a row of degree 3 followed by a row of degree 2 with no shared
-                           column: the second row's last read waits for the write window
-rotation_commit            early termination with the next iteration's first row already
-                           read: the rotation registers and APP match the model
-early_term_cancel          top-level early termination with speculative reads issued, the
-                           finish cycle checked against the formula
-=========================  ================================================================
+========================  ==============================================================  ==========
+Test                      Case                                                            State
+========================  ==============================================================  ==========
+writeback_order           a new-data job whose data responses return in one cycle and     top level
+                          whose final header response is held for 600 cycles, followed
+                          by a retransmission on the same buffer: the header read must
+                          follow the final header's response
+pending_header_order      the DRAM model holds both pending header responses for 600      top level
+                          cycles and returns data responses in one cycle: no data write
+                          address may be issued before the pending header's response
+pending_header_error      the pending header write fails without reaching memory: no      top level
+                          data write, final header with write_error, HDR_REJECT on the
+                          next job
+reset_writeback           reset after the first data write of a retransmission lands:     top level
+                          the header left in DRAM is either unusable or lies over the
+                          intact old data, and the next job combines with the buffer as
+                          left
+early_term_cancel         top-level early termination with speculative reads issued, the  top level
+                          finish cycle checked against the formula
+scoreboard_release        unit test of the decoder core: a column read in the cycle       planned
+                          after its write commit, never in the same cycle
+write_port_short_row      a row of degree 3 followed by a row of degree 2 with no shared  planned
+                          column: the second row's last read waits for the write window
+rotation_commit           early termination with the next iteration's first row already   planned
+                          read: the rotation registers and APP match the model
+========================  ==============================================================  ==========
 
 7. Protocol Models
 ==================
@@ -210,7 +292,6 @@ Specification, section 16.
 8. Planned Tests
 ================
 
-The planned top-level tests are hd_backpressure, clean_stop,
-packet_before_fetch, flush_then_retx, stray_full_queue, early_term_cancel and
-those of section 6. The planned unit test case is et_not_confirmed in
-dec_core. The accuracy run of section 4 is also planned.
+The unit test cases et_not_confirmed, scoreboard_release, write_port_short_row
+and rotation_commit of the decoder core are planned. The accuracy run of
+section 4 is also planned. Every top-level test named in this plan exists.

@@ -803,6 +803,7 @@ package sk_tb_pkg;
     tb_job        job;
     bit           held_seen = 0;
     int           held_cycles = 0;
+    int           held_run = 0;
   endclass
 
   class tb_llr_source;

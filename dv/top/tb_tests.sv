@@ -78,30 +78,40 @@ package sk_tb_tests;
       end
     endtask
 
-    // The ingest head's packet still held 16 cycles after its descriptor
-    // arrived can only be waiting for a deinterleave store.
+    // The ingest head's packet held for 16 cycles in a row, its descriptor
+    // having arrived 16 cycles before the hold, can only be waiting for a
+    // deinterleave store.
     function void watch_ingest();
       tb_packet p = source.current;
       tb_job j;
       longint unsigned desc_addr;
       if (p == null || p.job == null || source.current_beat != 0) return;
-      if (!(sys.rst_n && source.vif.tvalid)) return;
+      if (!(sys.rst_n && source.vif.tvalid)) begin
+        p.held_run = 0;
+        return;
+      end
       j = p.job;
       if (source.vif.tready) begin
         if (j.accept_cycle < 0) j.accept_cycle = sys.cycle;
+        p.held_run = 0;
         return;
       end
       p.held_cycles++;
+      p.held_run++;
+      if (p.held_run < 16) return;
       if (p.held_seen || j.handle < 0 || !sk_model_job_valid(j.handle)) return;
       desc_addr = host.dring_base + 64 * j.ring_index;
       if (!dram.desc_done.exists(desc_addr) || dram.desc_done[desc_addr] < j.submit_cycle) return;
-      if (sys.cycle - dram.desc_done[desc_addr] < 16) return;
+      if (sys.cycle - p.held_run - dram.desc_done[desc_addr] < 16) return;
       foreach (sb.pending[i]) begin
         if (sb.pending[i] == j) break;
         if (!sb.pending[i].send_packet) return;
       end
       p.held_seen = 1;
       cover_hit("stores_full_packet_waits");
+      tb_note($sformatf("%s packet held from cycle %0d, %0d cycles after its descriptor arrived",
+                        j.describe(), sys.cycle - p.held_run,
+                        sys.cycle - p.held_run - dram.desc_done[desc_addr]));
     endfunction
 
     task cycles(int n);
