@@ -1,0 +1,441 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draw and run one-line RTL faults
+# =============================================================================
+#
+# draw  picks lines of the unit RTL once, through shuf with the committed
+#       random source, half in control logic and half in datapath, gives each
+#       a fault from a fixed list of operators and writes dv/mutants.tsv.
+#       A table that exists only grows (--add).
+# run   applies each row to a copy of the tree in build/mutants/ID/, builds
+#       and runs the row's test there and records the outcome in the table.
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+REPO = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = "dv/mutants.tsv"
+RANDOM_SOURCE = "dv/mutants_random_source.txt"
+ENABLED = "dv/mutants_enabled.txt"
+UNIT_DIRS = ("rtl/dec", "rtl/input", "rtl/front", "rtl/out")
+COLUMNS = ("id", "file", "line", "class", "operator", "old", "new", "test", "status")
+TREE = ("Makefile", "tools", "rtl", "dv", "scripts")
+DEFAULT_TEST = "top:smoke_bg1:1"
+HEADER = """\
+# =============================================================================
+# mutants.tsv : deliberate one-line test bugs and the test that catches each
+# =============================================================================
+# Every row is a fault put in on purpose to measure the tests. It is applied
+# only to a copy of the tree in build/mutants/ID/, never to the sources.
+# Rows come from scripts/mutants.py draw and only ever grow. A row leaves only
+# when it does not build or its line is gone. Status: not-run, killed,
+# survived (a wall-clock time-out counts as survived), did-not-build,
+# line-gone. Test: unit:NAME (every seed of dv/unit/NAME) or top:NAME:SEED.
+"""
+
+# -----------------------------------------------------------------------------
+# Line classes
+# -----------------------------------------------------------------------------
+CONTROL_WORDS = re.compile(
+    r"\b(state\w*|S_[A-Z0-9_]+|\w*count\w*|\w*cnt\w*|\w*ptr\w*|\w*head\w*|\w*tail\w*|"
+    r"\w*valid\w*|\w*ready\w*|\w*fire\w*|\w*busy\w*|\w*done\w*|\w*last\w*|\w*start\w*|"
+    r"\w*stop\w*|\w*lock\w*|\w*grant\w*|\w*pending\w*|\w*full\w*|\w*empty\w*|\w*push\w*|"
+    r"\w*pop\w*|\w*claim\w*|\w*release\w*|\w*wait\w*|\w*timer\w*|\w*score\w*|\w*iter\w*|"
+    r"\w*_en|\w*idle\w*|\w*clear\w*|\w*flight\w*|\w*accept\w*|\w*resp\w*|\w*complete\w*|"
+    r"\w*owns?\b|\w*active\w*|\w*take\w*|\w*phase\w*|\w*step\w*|\w*left\w*|\w*owner\w*|\w*order\w*|\w*settle\w*)\b")
+SKIP_LINE = re.compile(
+    r"\brst_n\b|^\s*(for\s*\(|//|module\b|endmodule|import\b|localparam\b|parameter\b|typedef\b|input\b|output\b|"
+    r"inout\b|logic\b|bit\b|int\b|genvar\b|function\b|endfunction|return\b|end\b|begin\b|"
+    r"default\b|else\s*begin|\)|\.|`|[a-z_]+_t\s+\w|[a-z_]+_e\s+\w|sk_\w+\s)")
+STATEMENT = re.compile(r"(\bassign\b|<=|[^=!<>]=[^=]|\bif\s*\(|\?)")
+
+
+def line_class(text):
+    """Control for FSMs, counters, handshakes and scoreboards, else datapath."""
+    target = text
+    match = re.match(r"^\s*(?:assign\s+)?([\w\.\[\]]+)\s*(?:<=|=)([^=].*)", text)
+    if match:
+        target = match.group(1)
+        counter = re.match(r"\s*" + re.escape(target) + r"\s*[-+]", match.group(2))
+        if counter:
+            return "control"
+    return "control" if CONTROL_WORDS.search(target) else "datapath"
+
+
+# -----------------------------------------------------------------------------
+# Operators, in their fixed order
+# -----------------------------------------------------------------------------
+def code_part(text):
+    """The text before a trailing comment."""
+    return text.split("//", 1)[0]
+
+
+def op_swap_logic(text):
+    code = code_part(text)
+    for old, new in (("&&", "||"), ("||", "&&")):
+        if old in code:
+            index = code.index(old)
+            return text[:index] + new + text[index + 2:]
+    return None
+
+
+def matching_close(text, open_index):
+    depth = 0
+    for index in range(open_index, len(text)):
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return index
+    return None
+
+
+def op_invert_condition(text):
+    match = re.search(r"\bif\s*\(", code_part(text))
+    if not match:
+        return None
+    start = match.end() - 1
+    end = matching_close(text, start)
+    if end is None:
+        return None
+    return text[:start + 1] + "!(" + text[start + 1:end] + "))" + text[end + 1:]
+
+
+COMPARISONS = [
+    (re.compile(r"=="), "!="),
+    (re.compile(r"!="), "=="),
+    (re.compile(r">="), ">"),
+    (re.compile(r"(?<![-=>])>(?![>=])"), ">="),
+    (re.compile(r"(?<![<])<(?![<=])"), "<="),
+]
+
+
+def op_comparison(text):
+    code = code_part(text)
+    for pattern, new in COMPARISONS:
+        match = pattern.search(code)
+        if match:
+            return text[:match.start()] + new + text[match.end():]
+    return None
+
+
+def op_constant(text):
+    code = code_part(text)
+    for match in re.finditer(r"(\d+)'([dh])([0-9a-fA-F]+)|(?<![\w'\[:])(\d+)(?![\w':\]])", code):
+        if match.group(1):
+            width, base, value = int(match.group(1)), match.group(2), int(match.group(3), 16 if match.group(2) == "h" else 10)
+            changed = value + 1 if value + 1 < 2 ** width else value - 1
+            literal = f"{width}'{base}{changed:x}" if base == "h" else f"{width}'d{changed}"
+            return text[:match.start()] + literal + text[match.end():]
+        if "[" in code[:match.start()] and "]" in code[match.end():] and code[:match.start()].count("[") > code[:match.start()].count("]"):
+            continue
+        value = int(match.group(4))
+        return text[:match.start()] + str(value + 1) + text[match.end():]
+    return None
+
+
+def op_drop_term(text):
+    code = code_part(text)
+    match = None
+    for found in re.finditer(r"\s*(&&|\|\||\+|-|\^|\|(?!\|)|&(?!&))\s*", code):
+        before = code[:found.start()]
+        if before.count("[") > before.count("]") or not before.strip():
+            continue
+        match = found
+    if not match:
+        return None
+    depth = 0
+    end = match.end()
+    while end < len(code):
+        char = code[end]
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            if depth == 0:
+                break
+            depth -= 1
+        elif char in ";,?:" and depth == 0:
+            break
+        elif char == " " and depth == 0 and code[end:end + 3] in (" &&", " ||"):
+            break
+        end += 1
+    while end > match.end() and code[end - 1] == " ":
+        end -= 1
+    if end == match.end():
+        return None
+    return text[:match.start()] + text[end:]
+
+
+def op_stuck_bit(text):
+    code = code_part(text)
+    sides = code.split("<=", 1) if "<=" in code else code.split("=", 1)
+    if len(sides) < 2:
+        return None
+    offset = len(sides[0]) + (2 if "<=" in code else 1)
+    match = re.search(r"\b[a-z_][\w\.]*\[[\w']+\](?!\s*[\[\.])", sides[1])
+    if not match:
+        return None
+    return text[:offset + match.start()] + "1'b0" + text[offset + match.end():]
+
+
+OPERATORS = (
+    ("invert-condition", op_invert_condition),
+    ("swap-and-or", op_swap_logic),
+    ("comparison", op_comparison),
+    ("constant", op_constant),
+    ("drop-term", op_drop_term),
+    ("stuck-at-0", op_stuck_bit),
+)
+
+
+def faults_of(text):
+    faults = []
+    for name, operator in OPERATORS:
+        new = operator(text)
+        if new is not None and new != text:
+            faults.append((name, new))
+    return faults
+
+
+# -----------------------------------------------------------------------------
+# Table
+# -----------------------------------------------------------------------------
+def read_table(path):
+    rows = []
+    if not os.path.exists(path):
+        return rows
+    with open(path, encoding="utf-8") as handle:
+        for text in handle:
+            if text.startswith("#") or not text.strip():
+                continue
+            fields = text.rstrip("\n").split("\t")
+            if fields[0] == "id":
+                continue
+            rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def write_table(path, rows):
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write(HEADER)
+        handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
+
+
+# -----------------------------------------------------------------------------
+# Draw
+# -----------------------------------------------------------------------------
+def unit_files():
+    listed = subprocess.run(["git", "ls-files", *UNIT_DIRS], cwd=REPO, check=True,
+                            capture_output=True, text=True).stdout.split()
+    return sorted(path for path in listed if path.endswith(".sv")
+                  and not re.search(r"_(chk|bind|pkg)\.sv$", path))
+
+
+def test_files():
+    """Files each unit test lists itself, and the modules it tests."""
+    def expand(path):
+        with open(os.path.join(REPO, path), encoding="utf-8") as handle:
+            return [word for word in handle.read().split()
+                    if word.endswith((".sv", ".v")) and not word.startswith(("-", "+", "//"))]
+
+    tests = {}
+    for name in sorted(os.listdir(os.path.join(REPO, "dv/unit"))):
+        listing = f"dv/unit/{name}/files.f"
+        if os.path.exists(os.path.join(REPO, listing)):
+            duts = []
+            dut_list = os.path.join(REPO, f"dv/unit/{name}/dut.txt")
+            if os.path.exists(dut_list):
+                duts = open(dut_list, encoding="utf-8").read().split()
+            tests[name] = (set(expand(listing)), duts)
+    return tests
+
+
+def test_for(path, tests):
+    module = os.path.splitext(os.path.basename(path))[0]
+    for name, (files, duts) in tests.items():
+        if module in duts:
+            return f"unit:{name}"
+    for name, (files, _) in tests.items():
+        if path in files:
+            return f"unit:{name}"
+    return DEFAULT_TEST
+
+
+def committed(path):
+    """A file's lines as committed, so a draw ignores unfinished edits."""
+    return subprocess.run(["git", "show", f"HEAD:{path}"], cwd=REPO, check=True,
+                          capture_output=True, text=True).stdout.split("\n")
+
+
+def candidates():
+    lines = {"control": [], "datapath": []}
+    for path in unit_files():
+        for number, text in enumerate(committed(path), 1):
+            if SKIP_LINE.search(text) or not STATEMENT.search(code_part(text)):
+                continue
+            if faults_of(text):
+                lines[line_class(text)].append(f"{path}:{number}")
+    return lines
+
+
+def shuffled(items):
+    result = subprocess.run(["shuf", f"--random-source={RANDOM_SOURCE}"], cwd=REPO, check=True,
+                            input="\n".join(items) + "\n", capture_output=True, text=True)
+    return result.stdout.split()
+
+
+def draw(args):
+    table = os.path.join(REPO, TABLE)
+    rows = read_table(table)
+    if rows and not args.add:
+        print(f"mutants: {TABLE} is drawn already; --add N draws more rows")
+        return 1
+    per_class = (args.add or args.count) // 2
+    taken = {f"{row['file']}:{row['line']}" for row in rows}
+    tests = test_files()
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    for kind, lines in sorted(candidates().items()):
+        picked = [line for line in shuffled(lines) if line not in taken][:per_class]
+        for location in sorted(picked, key=lambda item: (item.split(":")[0], int(item.split(":")[1]))):
+            path, number = location.rsplit(":", 1)
+            text = committed(path)[int(number) - 1]
+            faults = faults_of(text)
+            name, new = faults[int(number) % len(faults)]
+            rows.append({"id": f"m{next_id:02d}", "file": path, "line": number, "class": kind,
+                         "operator": name, "old": text.strip(), "new": new.strip(),
+                         "test": test_for(path, tests), "status": "not-run"})
+            next_id += 1
+    write_table(table, rows)
+    print(f"mutants: {len(rows)} rows in {TABLE}")
+    return 0
+
+
+# -----------------------------------------------------------------------------
+# Run
+# -----------------------------------------------------------------------------
+def copy_tree(folder):
+    if os.path.exists(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+    for item in TREE:
+        source = os.path.join(REPO, item)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(folder, item),
+                            ignore=shutil.ignore_patterns("build", ".poppy-*"))
+        elif os.path.exists(source):
+            shutil.copy2(source, folder)
+
+
+def apply_fault(folder, row):
+    """Puts the row's fault into the copy; False when its line is gone."""
+    path = os.path.join(folder, row["file"])
+    if not os.path.exists(path):
+        return False
+    lines = open(path, encoding="utf-8").read().split("\n")
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        number = matches[0]
+    text = lines[number - 1]
+    lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"]
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines))
+    return True
+
+
+def test_targets(test):
+    """Build and run targets of the Makefile for one test of the table."""
+    kind, name, *rest = test.split(":")
+    if kind == "unit":
+        seeds = []
+        seeds_file = os.path.join(REPO, f"dv/unit/{name}/seeds.txt")
+        if os.path.exists(seeds_file):
+            seeds = [word for text in open(seeds_file, encoding="utf-8")
+                     for word in text.split("#", 1)[0].split()]
+        build = [f"build/compile/unit/{name}/result"]
+        runs = [f"build/test/{name}/seed{seed}/result" for seed in (seeds or ["1"])]
+    else:
+        build = [f"build/compile/top/{name}-{rest[0]}/result"]
+        runs = [f"build/top/{name}-{rest[0]}/result"]
+    return build, runs
+
+
+def make(folder, targets, limit):
+    try:
+        subprocess.run(["make", "-k", "-C", folder, "BUILD_DIR=build", *targets],
+                       stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, timeout=limit)
+    except subprocess.TimeoutExpired:
+        return False
+    return True
+
+
+def results(folder, targets):
+    values = []
+    for target in targets:
+        path = os.path.join(folder, target)
+        values.append(open(path).read().strip() if os.path.exists(path) else "fail")
+    return values
+
+
+def run(args):
+    table = os.path.join(REPO, TABLE)
+    rows = read_table(table)
+    enabled = None
+    if not args.all:
+        enabled = set()
+        with open(os.path.join(REPO, ENABLED), encoding="utf-8") as handle:
+            for text in handle:
+                enabled.update(text.split("#", 1)[0].split())
+    failed = 0
+    for row in rows:
+        if args.ids and row["id"] not in args.ids:
+            continue
+        unit = row["test"].split(":")[1]
+        if enabled is not None and unit not in enabled:
+            continue
+        folder = os.path.join(REPO, args.build, "mutants", row["id"])
+        copy_tree(folder)
+        if not apply_fault(folder, row):
+            row["status"] = "line-gone"
+        else:
+            build, runs = test_targets(row["test"])
+            if not make(folder, build, args.limit) or "pass" not in results(folder, build):
+                row["status"] = "did-not-build"
+            elif not make(folder, runs, args.limit):
+                row["status"] = "survived"
+            else:
+                row["status"] = "killed" if "fail" in results(folder, runs) else "survived"
+        print(f"{row['id']}  {row['file']}:{row['line']}  {row['operator']:17} {row['test']:24} {row['status']}")
+        if row["status"] != "killed":
+            failed += 1
+        write_table(table, rows)
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="One-line RTL faults against the tests")
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--add", type=int, default=0, help="rows to add to a drawn table")
+    run_parser = commands.add_parser("run")
+    run_parser.add_argument("--all", action="store_true", help="every row, not only enabled tests")
+    run_parser.add_argument("--build", default="build")
+    run_parser.add_argument("--limit", type=int, default=900, help="wall-clock seconds a step")
+    run_parser.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+    os.chdir(REPO)
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
