@@ -26,6 +26,10 @@ SIM_ERROR_PATTERN := ^(ERROR|FATAL):
 sim_run = poppy sim $(3) --top $(1) --seed $(2) +seed=$(2) \
 	$(if $(strip $(4)),--two-state=random:$(2) $(addprefix --two-state-module ,$(4)))
 
+# $(call sim_compile,TOP,SOURCES): compile and elaborate without a run, exit 1
+# on any error
+sim_compile = poppy sim $(2) --top $(1) --lint-only
+
 # -----------------------------------------------------------------------------
 # Synthesis lint (elab)
 # -----------------------------------------------------------------------------
