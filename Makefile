@@ -193,8 +193,51 @@ synth:
 pnr:
 	@echo "pnr: not built yet (the layout build needs syn/config.mk and the top level)"; exit 1
 
-formal mutants:
-	@echo "$@: not built yet"; exit 1
+# -----------------------------------------------------------------------------
+# Formal proofs
+# -----------------------------------------------------------------------------
+# Every formal/NAME.sby runs in $(BUILD_DIR)/formal/NAME. Only a proof that
+# passes counts, so a failed or undecided one fails the target.
+FORMAL_DIR    := $(BUILD_DIR)/formal
+FORMAL_PROOFS := $(patsubst formal/%.sby,%,$(wildcard formal/*.sby))
+
+$(FORMAL_DIR)/%/result: FORCE
+	@mkdir -p $(FORMAL_DIR)
+	@cd formal && sby -f -d $(abspath $(FORMAL_DIR))/$* $*.sby > $(abspath $(FORMAL_DIR))/$*.log 2>&1; \
+	  if [[ $$? == 0 ]]; then echo pass; else echo fail; fi > $(abspath $(FORMAL_DIR))/$*.result
+	@mv $(FORMAL_DIR)/$*.result $@
+	@echo "formal: $* $$(grep -o 'DONE (.*' $(FORMAL_DIR)/$*.log | tail -1)"
+
+formal: $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_DIR)/$(proof)/result)
+	@command -v sby > /dev/null || { echo "formal: sby not found"; exit 1; }
+	@[[ -n "$(FORMAL_PROOFS)" ]] || { echo "formal: no proofs in formal/"; exit 1; }
+	@failed=0; for proof in $(FORMAL_PROOFS); do \
+	  [[ $$(cat $(FORMAL_DIR)/$$proof/result) == pass ]] \
+	    || { echo "formal: $$proof did not pass, see $(FORMAL_DIR)/$$proof/"; failed=1; }; \
+	done; [[ $$failed == 0 ]]
+
+# -----------------------------------------------------------------------------
+# Mutation runs
+# -----------------------------------------------------------------------------
+# scripts/mutants.py runs the rows of dv/mutants.tsv whose test is listed in
+# dv/mutants_enabled.txt (MUTANT_IDS picks rows by id), each in its own copy
+# of the tree. A row that survives, does not build or lost its line fails the
+# target. The compile rules below tell a build error from a kill.
+MUTANT_IDS ?=
+
+$(BUILD_DIR)/compile/unit/%/result: FORCE
+	@mkdir -p $(@D)
+	@$(call sim_compile,tb_$*,$(call unit_sources,$*)) > $(@D)/compile.log 2>&1; \
+	  if [[ $$? == 0 ]]; then echo pass; else echo fail; fi > $@
+
+$(BUILD_DIR)/compile/top/%/result: FORCE
+	@mkdir -p $(@D)
+	@$(call sim_compile,tb_top,$(call top_sources,$*)) > $(@D)/compile.log 2>&1; \
+	  if [[ $$? == 0 ]]; then echo pass; else echo fail; fi > $@
+
+mutants:
+	@command -v $(SIM_TOOL) > /dev/null || { echo "mutants: the simulator is not installed"; exit 1; }
+	python3 scripts/mutants.py run --build $(BUILD_DIR) $(MUTANT_IDS)
 
 # -----------------------------------------------------------------------------
 # Coverage
