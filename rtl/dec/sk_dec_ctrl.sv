@@ -117,9 +117,19 @@ module sk_dec_ctrl
   logic               stopping;
   logic [DRAIN_W-1:0] drain;
 
+  // The cycle tables are read through copies padded with zero entries to
+  // every value of R, so no row count can read past their end.
+  typedef logic [2**ROW_W-1:0][CYCLE_W-1:0] row_cycles_t;
+
+  row_cycles_t period_by_rows;
+  row_cycles_t tail_by_rows;
+
+  assign period_by_rows = row_cycles_t'(P_TABLE[job.desc.bg]);
+  assign tail_by_rows   = row_cycles_t'(T_TAIL_TABLE[job.desc.bg]);
+
   always_ff @(posedge clk) begin
     if (state == S_CHECK) begin
-      period <= REL_W'(P_TABLE[job.desc.bg][job.rows]);
+      period <= REL_W'(period_by_rows[job.rows]);
     end
   end
 
@@ -179,8 +189,8 @@ module sk_dec_ctrl
     end else if (start) begin
       iter <= ITER_W'(1);
       iter_cap <= '0;
-      iter_end <= REL_W'(T_START) + REL_W'(P_TABLE[job.desc.bg][job.rows])
-                  + REL_W'(T_TAIL_TABLE[job.desc.bg][job.rows]);
+      iter_end <= REL_W'(T_START) + REL_W'(period_by_rows[job.rows])
+                  + REL_W'(tail_by_rows[job.rows]);
     end else begin
       if ((state == S_RUN) && cap_link.cap_valid && !cap_link.skip) begin
         iter_cap <= cap_link.cap;

@@ -80,34 +80,61 @@ module sk_layer_sched
   // ===========================================================================
   // Schedule tables
   // ===========================================================================
+  // Each lookup reads a copy of its table padded with zero entries to the full
+  // range of the index, so no index can read past the end of a table.
+  localparam int ROW_ENTRIES = 2 ** Q_W;
+  localparam int SLOT_ENTRIES = 2 ** SLOT_W;
+
+  typedef logic [ROW_ENTRIES-1:0][ROW_W-1:0] row_rows_t;
+  typedef logic [ROW_ENTRIES-1:0][DEG_W-1:0] row_degrees_t;
+  typedef logic [ROW_ENTRIES-1:0][SLOT_W-1:0] row_slots_t;
+  typedef logic [SLOT_ENTRIES-1:0][COL_W-1:0] slot_columns_t;
+  typedef logic [SLOT_ENTRIES-1:0][EDGE_W-1:0] slot_edges_t;
+  typedef logic [SLOT_ENTRIES-1:0][IDX_W-1:0] slot_positions_t;
+  typedef logic [SLOT_ENTRIES-1:0][ZC_W-1:0] edge_shifts_t;
+
   function automatic logic [ROW_W-1:0] order_row(input logic graph, input logic [Q_W-1:0] q);
-    return ROW_W'(ROW_ORDER[graph][q]);
+    row_rows_t rows;
+    rows = row_rows_t'(ROW_ORDER[graph]);
+    return rows[q];
   endfunction
 
   function automatic logic [DEG_W-1:0] order_deg(input logic graph, input logic [Q_W-1:0] q);
-    return DEG_W'(ROW_DEG[graph][ROW_ORDER[graph][q]]);
+    row_degrees_t degrees;
+    degrees = row_degrees_t'(ROW_DEG[graph]);
+    return degrees[order_row(graph, q)];
   endfunction
 
   function automatic logic [SLOT_W-1:0] order_base(input logic graph, input logic [Q_W-1:0] q);
-    return SLOT_W'(ROW_SLOT[graph][ROW_ORDER[graph][q]]);
+    row_slots_t slots;
+    slots = row_slots_t'(ROW_SLOT[graph]);
+    return slots[order_row(graph, q)];
   endfunction
 
   function automatic logic [COL_W-1:0] slot_col(input logic graph, input logic [SLOT_W-1:0] slot);
-    return COL_W'(SLOT_COL[graph][slot]);
+    slot_columns_t columns;
+    columns = slot_columns_t'(SLOT_COL[graph]);
+    return columns[slot];
   endfunction
 
   function automatic logic [EDGE_W-1:0] slot_edge(input logic graph, input logic [SLOT_W-1:0] slot);
-    return EDGE_W'(SLOT_EDGE[graph][slot]);
+    slot_edges_t edges;
+    edges = slot_edges_t'(SLOT_EDGE[graph]);
+    return edges[slot];
   endfunction
 
   function automatic logic [IDX_W-1:0] slot_write_pos(input logic graph,
                                                       input logic [SLOT_W-1:0] slot);
-    return IDX_W'(SLOT_WRITE_POS[graph][slot]);
+    slot_positions_t positions;
+    positions = slot_positions_t'(SLOT_WRITE_POS[graph]);
+    return positions[slot];
   endfunction
 
   function automatic logic [ZC_W-1:0] edge_coef(
       input logic graph, input logic [SET_W-1:0] lifting_set, input logic [EDGE_W-1:0] edge_id);
-    return ZC_W'(EDGE_SHIFT[graph][lifting_set][edge_id]);
+    edge_shifts_t shifts;
+    shifts = edge_shifts_t'(EDGE_SHIFT[graph][lifting_set]);
+    return shifts[edge_id];
   endfunction
 
   // ===========================================================================
@@ -337,8 +364,14 @@ module sk_layer_sched
   // ===========================================================================
   // Scoreboard and rotation registers
   // ===========================================================================
+  localparam int COL_ENTRIES = 2 ** COL_W;
+
+  typedef logic [COL_ENTRIES-1:0][ZC_W-1:0] column_rotations_t;
+
   logic [NCOL_MAX-1:0]           busy;
   logic [NCOL_MAX-1:0][ZC_W-1:0] rotation;
+  logic [COL_ENTRIES-1:0]        busy_lookup;
+  column_rotations_t             rotation_lookup;
   logic                          iter_ok;
   logic                          window_ok;
   logic                          issue_run;
@@ -347,9 +380,13 @@ module sk_layer_sched
   logic [   REL_W-1:0]           iter_start;
   logic [   REL_W-1:0]           window_free;
 
+  // reads go through copies padded to every column index
+  assign busy_lookup = COL_ENTRIES'(busy);
+  assign rotation_lookup = column_rotations_t'(rotation);
+
   assign iter_ok = !head.iter_first || (rel >= iter_start);
   assign window_ok = !head.last || (rel >= window_free);
-  assign issue_run = running && head_valid && !busy[head.col] && (head.iter <= job_cap)
+  assign issue_run = running && head_valid && !busy_lookup[head.col] && (head.iter <= job_cap)
                      && iter_ok && window_ok;
 
   // After a stop the row that was being read is read to its end and its
@@ -446,7 +483,7 @@ module sk_layer_sched
   end
 
   // read rotation: (s - rotation of the stored column) mod Zc
-  assign rot_diff = $signed({1'b0, head_shift}) - $signed({1'b0, rotation[head.col]});
+  assign rot_diff = $signed({1'b0, head_shift}) - $signed({1'b0, rotation_lookup[head.col]});
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -22,7 +22,8 @@ module sk_ram_1p #(
     // -------------------------------------------------------------------------
     // Flop array
     // -------------------------------------------------------------------------
-    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] mem      [   DEPTH];
+    logic [WIDTH-1:0] read_view[2**ADDR_W];
 
     always_ff @(posedge clk) begin
       if (en && we) begin
@@ -30,9 +31,18 @@ module sk_ram_1p #(
       end
     end
 
+    // Addresses past the last word read zero, so the read never passes the array.
+    for (genvar word = 0; word < 2 ** ADDR_W; word++) begin : g_read_view
+      if (word < DEPTH) begin : g_word
+        assign read_view[word] = mem[word];
+      end else begin : g_pad
+        assign read_view[word] = '0;
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (en && !we) begin
-        rdata <= mem[addr];
+        rdata <= read_view[addr];
       end
     end
 
