@@ -362,9 +362,10 @@ cycle. ``apb_paddr[1:0]`` is ignored. A write updates only the bytes whose
 ``apb_pstrb`` bit is set, and for W1C and W1S bits a byte whose strobe is low
 writes nothing. ``apb_pstrb`` is ignored on reads.
 
-``apb_pslverr`` is 1 in the access cycle of the transfers below, and is 0
-otherwise. A transfer with an error changes no state, and a read with an error
-returns 0.
+``apb_pslverr`` is 1 in the access cycle of the transfers below, and is 0 in
+every other cycle outside reset. In a reset cycle ``apb_pready`` is 0 and the
+value of ``apb_pslverr`` has no meaning. A transfer with an error changes no
+state, and a read with an error returns 0.
 
 =================================================  ===============================
 Transfer                                           Result

@@ -11,6 +11,8 @@ module sk_deadline_sched (
 );
   import sk_pkg::*;
   import sk_sched_pkg::CYCLE_W;
+  import sk_sched_pkg::NUM_BG;
+  import sk_sched_pkg::ROW_INDEX;
   import sk_sched_pkg::P_TABLE;
   import sk_sched_pkg::T_TAIL_TABLE;
   import sk_sched_pkg::T_START;
@@ -18,6 +20,28 @@ module sk_deadline_sched (
   localparam int WIDE_W = TIME_W + 1;
   localparam int MULT_W = CYCLE_W + 5;
   localparam int STAGES = 3;
+  localparam int ROW_SLOTS = 2 ** ROW_W;
+  localparam int ITER_SLOTS = 2 ** ITER_W;
+
+  // Tables padded to every value of the row count, so no read passes the end.
+  // Checked jobs never use the padding.
+  typedef logic [NUM_BG-1:0][ROW_SLOTS-1:0][CYCLE_W-1:0] row_table_t;
+
+  function automatic row_table_t pad_rows(
+      input logic [NUM_BG-1:0][ROW_INDEX-1:0][CYCLE_W-1:0] table_in);
+    row_table_t padded;
+    int         source;
+    for (int g = 0; g < NUM_BG; g++) begin
+      for (int r = 0; r < ROW_SLOTS; r++) begin
+        source       = (r < ROW_INDEX) ? r : ROW_INDEX - 1;
+        padded[g][r] = table_in[g][source];
+      end
+    end
+    return padded;
+  endfunction
+
+  localparam row_table_t P_ROWS = pad_rows(P_TABLE);
+  localparam row_table_t T_TAIL_ROWS = pad_rows(T_TAIL_TABLE);
 
   // ---------------------------------------------------------------------------
   // Stage 0: sample at decode start
@@ -57,8 +81,8 @@ module sk_deadline_sched (
 
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
-      period    <= P_TABLE[bg][rows];
-      fixed_end <= WIDE_W'(tau) + WIDE_W'(T_START) + WIDE_W'(T_TAIL_TABLE[bg][rows]);
+      period    <= P_ROWS[bg][rows];
+      fixed_end <= WIDE_W'(tau) + WIDE_W'(T_START) + WIDE_W'(T_TAIL_ROWS[bg][rows]);
     end
   end
 
@@ -96,12 +120,14 @@ module sk_deadline_sched (
   // ---------------------------------------------------------------------------
   // Stage 3: largest fitting count
   // ---------------------------------------------------------------------------
-  logic [ITER_MAX:0] fits;
-  logic [ITER_W-1:0] fit_count;
-  logic [ITER_W-1:0] cap_value;
+  // counts above ITER_MAX never fit
+  logic [ITER_SLOTS-1:0] fits;
+  logic [    ITER_W-1:0] fit_count;
+  logic [    ITER_W-1:0] cap_value;
 
   always_comb begin
     fit_count = '0;
+    fits      = '0;
     for (int m = 0; m <= ITER_MAX; m++) begin
       fits[m] = !none_fit && (slack_big || multiple[m] <= slack);
       if (m != 0 && fits[m]) begin

@@ -140,10 +140,18 @@ module sk_fe_regs (
   logic                value_error;
   logic                write_error;
 
-  // Self-clearing bits read as zero, so the merged value carries the write.
-  assign wr_value       = (reg_value & ~byte_mask) | (pwdata & byte_mask);
-  assign ring_reset_req = wr_value[CTRL_RING_RESET];
-  assign ofs_start_req  = wr_value[OFS_CTRL_START];
+  logic [  DATA_W-1:0] strobed;
+  logic [  RING_W-1:0] tail_value;
+  logic [  RING_W-1:0] head_value;
+
+  // The checks use the written bytes merged with their own register, not the
+  // read mux, to keep the address-to-PSLVERR path short.
+  assign strobed        = pwdata & byte_mask;
+  assign wr_value       = (reg_value & ~byte_mask) | strobed;
+  assign tail_value     = (dring_tail & ~byte_mask[RING_W-1:0]) | strobed[RING_W-1:0];
+  assign head_value     = (cring_head & ~byte_mask[RING_W-1:0]) | strobed[RING_W-1:0];
+  assign ring_reset_req = strobed[CTRL_RING_RESET];
+  assign ofs_start_req  = strobed[OFS_CTRL_START];
 
   always_comb begin
     geometry_reg = 1'b0;
@@ -162,10 +170,10 @@ module sk_fe_regs (
     value_error = 1'b0;
     case (reg_addr)
       REG_DRING_TAIL: begin
-        value_error = wr_value[RING_W-1:0] >= dring_size;
+        value_error = tail_value >= dring_size;
       end
       REG_CRING_HEAD: begin
-        value_error = wr_value[RING_W-1:0] >= cring_size;
+        value_error = head_value >= cring_size;
       end
       default: begin
         value_error = 1'b0;
@@ -177,7 +185,8 @@ module sk_fe_regs (
 
   logic wr_ok;
   assign wr_ok   = wr && !write_error;
-  assign pslverr = access && (!mapped || (pwrite && write_error));
+  // Outside reset pready is 1, so the error needs no reset term.
+  assign pslverr = psel && penable && (!mapped || (pwrite && write_error));
 
   // ---------------------------------------------------------------------------
   // Control and ring registers
@@ -263,7 +272,7 @@ module sk_fe_regs (
     int_set[INT_STRAY]      = stray_drained;
   end
 
-  assign int_clear = (wr_ok && reg_addr == REG_INT_STATUS) ? INT_BITS'(pwdata & byte_mask) : '0;
+  assign int_clear = (wr_ok && reg_addr == REG_INT_STATUS) ? INT_BITS'(strobed) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -23,8 +23,9 @@ module sk_ofs_loader (
   localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
   localparam int BURST_SHIFT = $clog2(BURST_MAX * BEAT_BYTES);
 
-  localparam logic [31:0] CRC_POLY_REFLECTED = 32'hEDB8_8320;
-  localparam logic [31:0] CRC_INIT = 32'hFFFF_FFFF;
+  localparam int CRC_W = 32;
+  localparam logic [CRC_W-1:0] CRC_POLY_REFLECTED = 32'hEDB8_8320;
+  localparam logic [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
 
   typedef enum logic [1:0] {
     S_IDLE,
@@ -149,14 +150,53 @@ module sk_ofs_loader (
   // ---------------------------------------------------------------------------
   logic [OFS_WORD_W-1:0] word;
   logic [OFS_ADDR_W-1:0] word_addr;
-  logic [          31:0] crc;
+  logic [     CRC_W-1:0] crc;
 
-  function automatic logic [31:0] crc_word(input logic [31:0] crc_in,
-                                           input logic [OFS_WORD_W-1:0] data);
-    logic [31:0] value;
-    value = crc_in;
+  // The bit-serial update below is only evaluated at elaboration. It is
+  // linear in the state and the data, so each next-state bit is the parity of
+  // fixed taps, and one XOR tree per bit replaces 64 dependent steps.
+  typedef logic [CRC_W-1:0] crc_t;
+  typedef logic [OFS_WORD_W-1:0] word_t;
+
+  typedef struct packed {
+    logic [CRC_W-1:0][CRC_W-1:0]      state_taps;
+    logic [CRC_W-1:0][OFS_WORD_W-1:0] data_taps;
+  } crc_taps_t;
+
+  function automatic crc_t crc_serial(input crc_t state_in, input word_t data);
+    crc_t value;
+    value = state_in;
     for (int i = 0; i < OFS_WORD_W; i++) begin
-      value = (value >> 1) ^ ((value[0] ^ data[i]) ? CRC_POLY_REFLECTED : 32'h0);
+      value = (value >> 1) ^ ((value[0] ^ data[i]) ? CRC_POLY_REFLECTED : '0);
+    end
+    return value;
+  endfunction
+
+  function automatic crc_taps_t crc_taps();
+    crc_taps_t taps;
+    crc_t      response;
+    taps = '0;
+    for (int k = 0; k < CRC_W; k++) begin
+      response = crc_serial(crc_t'(1) << k, '0);
+      for (int j = 0; j < CRC_W; j++) begin
+        taps.state_taps[j][k] = response[j];
+      end
+    end
+    for (int i = 0; i < OFS_WORD_W; i++) begin
+      response = crc_serial('0, word_t'(1) << i);
+      for (int j = 0; j < CRC_W; j++) begin
+        taps.data_taps[j][i] = response[j];
+      end
+    end
+    return taps;
+  endfunction
+
+  localparam crc_taps_t TAPS = crc_taps();
+
+  function automatic crc_t crc_word(input crc_t state_in, input word_t data);
+    crc_t value;
+    for (int j = 0; j < CRC_W; j++) begin
+      value[j] = ^(state_in & TAPS.state_taps[j]) ^ ^(data & TAPS.data_taps[j]);
     end
     return value;
   endfunction
