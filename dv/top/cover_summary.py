@@ -2,8 +2,6 @@
 # =============================================================================
 # cover_summary.py : cover point hits summed over top-level runs
 # =============================================================================
-"""Sums the COVER lines of the given simulation logs. Exits 1 when a cover
-point has no hit or a log reports none."""
 import sys
 
 
