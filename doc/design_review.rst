@@ -39,7 +39,7 @@ planned do not exist yet.
      - A free hard-decision buffer is claimed at decode start, and the output
        stage holds one job.
      - top-level test random_jobs (sink backpressure), top-level test
-       hd_backpressure (planned)
+       hd_backpressure
    * - 3
      - With a per-edge table, rebuilding the old C2V and forming the new one
        need two offsets per cycle from a one-port bank.
@@ -53,8 +53,9 @@ planned do not exist yet.
      - high
      - APP columns stay in the last writer's rotation, so only the forward
        rotation is in the loop. D is at most 9.
-     - check schedule (period tables), top-level test back_to_back (cycles per
-       iteration and completion spacing), model layer_pipe
+     - check schedule (period tables), top-level test throughput (cycles per
+       iteration and completion spacing on the 384-lane build), model
+       layer_pipe
    * - 5
      - A V2C stored saturated at ±127 turns APP +127 with old and new C2V of
        -31 into 96.
@@ -96,18 +97,18 @@ planned do not exist yet.
      - medium
      - The interconnect and memory are reset with the block. A clean stop
        clears CTRL.enable and waits for STATUS.idle.
-     - top-level test reset_mid, top-level test clean_stop (planned)
+     - top-level test reset_mid, top-level test clean_stop
    * - 11
      - A packet arriving before its descriptor is fetched is drained as stray.
      - high
      - TREADY stays low while a posted descriptor is still unfetched.
-     - top-level test packet_before_fetch (planned)
+     - top-level test packet_before_fetch
    * - 12
      - A new-data job that gets no packet leaves the previous codeblock's
        values valid for the next retransmission.
      - high
      - The job writes a pending header to its buffer (flush).
-     - top-level test flush_then_retx (planned), model soft_buffer
+     - top-level test flush_then_retx, model soft_buffer
    * - 13
      - A job whose packet comes after its deadline loses its LLRs instead of
        being combined and written back.
@@ -140,4 +141,4 @@ planned do not exist yet.
        held because it matches no queued job, so the queued jobs end one by
        one and the fifth descriptor is read.
      - unit test front_end (no-data timeout with a held packet and a full
-       queue), top-level test stray_full_queue (planned)
+       queue), top-level test stray_full_queue
