@@ -92,6 +92,7 @@ command that produced it.
 | --- | --- | --- | --- |
 | P(BG1, 46), cycles per full BG1 iteration | at most 363 (1.15 per edge) | 361 (1.14 per edge) | make test (schedule check, dec_core) |
 | P(BG2, 42) | | 243 | make test (schedule check) |
+| completion spacing, back-to-back BG1 at Zc 384, 8 iterations | at most T + 64 (T = 2,908) | T + 8 (2,916) | make test (top-level test throughput, 384-lane build) |
 | decode finish cycle against the formula | zero deviation | zero deviation on every job of the regression | make test (top-level and dec_core tests) |
 | gap to the floating-point model at 10% BLER | at most 0.3 dB | 0.05 dB (BG2, Zc 16, QPSK, 8 iterations, 2,000 codeblocks a point) | python3 dv/tests/cases/accuracy.py |
 | synthesis of the 384-lane build at 2,500 ps, slow corner | no negative slack | met by 3 ps (estimate), 497,816 cells | make synth |
