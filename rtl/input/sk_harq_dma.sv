@@ -277,21 +277,6 @@ module sk_harq_dma
     end
   end
 
-  function automatic logic [AXI_DATA_W-1:0] make_header(
-      input logic pending, input logic write_error, input logic [NCOL_MAX-1:0] coverage);
-    hdr_t header;
-    header.bg          = job_q.desc.bg;
-    header.pending     = pending;
-    header.write_error = write_error;
-    header.zero_old    = old_zero && !pending && !job_q.desc.new_data;
-    header.zc          = job_q.desc.zc;
-    header.ncb         = job_q.desc.ncb;
-    header.filler      = job_q.desc.filler;
-    header.writer      = job_q.desc.job_id;
-    header.coverage    = coverage;
-    return hdr_pack(header);
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Walk: stage 0 issues a data beat, stage 1 combines it
   // ---------------------------------------------------------------------------
@@ -417,10 +402,23 @@ module sk_harq_dma
   // ---------------------------------------------------------------------------
   logic header_push;
   logic header_pending;
+  hdr_t header;
 
   assign header_push = (state == DMA_PEND || state == DMA_FLUSH || (state == DMA_FINAL && rd_idle && wr_idle))
                     && (aw_count < 3'd4) && (32'(w_count) < W_DEPTH) && !w1_valid;
   assign header_pending = (state != DMA_FINAL);
+
+  always_comb begin
+    header.bg          = job_q.desc.bg;
+    header.pending     = header_pending;
+    header.write_error = header_pending ? 1'b0 : (write_error_data || data_off);
+    header.zero_old    = old_zero && !header_pending && !job_q.desc.new_data;
+    header.zc          = job_q.desc.zc;
+    header.ncb         = job_q.desc.ncb;
+    header.filler      = job_q.desc.filler;
+    header.writer      = job_q.desc.job_id;
+    header.coverage    = (state == DMA_FLUSH) ? '0 : cov_final;
+  end
 
   always_comb begin
     aw_push      = 1'b0;
@@ -439,11 +437,7 @@ module sk_harq_dma
     w_push      = header_push || (w1_valid && !data_off);
     w_push_last = header_push || w1_last;
     if (header_push) begin
-      w_push_data = make_header(
-        header_pending,
-        header_pending ? 1'b0 : (write_error_data || data_off),
-        (state == DMA_FLUSH) ? '0 : cov_final
-      );
+      w_push_data = hdr_pack(header);
     end else begin
       w_push_data = combined;
     end
