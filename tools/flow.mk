@@ -58,3 +58,61 @@ synth_run = gatesyn --top $(1) \
 	$(addprefix --dont-use ,$(SYNTH_DONT_USE)) \
 	--sdc $(3) --same-polarity --threads $(JOBS) \
 	-o $(4)/netlist.v -f $(2)
+
+# -----------------------------------------------------------------------------
+# Layout build (pnr)
+# -----------------------------------------------------------------------------
+PNR_EXE := $(shell command -v laypnr)
+
+# $(call pnr_synth_run,TOP,FILE_LIST,SDC,OUT_DIR,STAGES_DIR): synthesis of the
+# layout build, keeping the stage hints that the equivalence check reads
+pnr_synth_run = $(call synth_run,$(1),$(2),$(3),$(4)) --stages $(5)
+
+# $(call pnr_flow_run,CONFIG,NETLIST,WORK_DIR,TOP,TARGETS): the stock
+# OpenROAD-flow-scripts on the router, from the synthesized netlist
+pnr_flow_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath $(1)) OPENROAD_EXE=$(PNR_EXE) \
+	SYNTH_NETLIST_FILES=$(abspath $(2)) WORK_HOME=$(abspath $(3)) \
+	PNR_TOP=$(4) NUM_CORES=$(JOBS) $(5)
+
+# $(call pnr_script_run,CONFIG,NETLIST,WORK_DIR,TOP,SCRIPT,LOG_STEM): an
+# OpenROAD script on the flow's results, with the flow's variables
+pnr_script_run = $(call pnr_flow_run,$(1),$(2),$(3),$(4), \
+	run RUN_SCRIPT=$(abspath $(5)) RUN_LOG_NAME_STEM=$(6))
+
+# -----------------------------------------------------------------------------
+# Equivalence of the routed netlist (pnr)
+# -----------------------------------------------------------------------------
+# The check runs in DIR and reads its inputs from DIR/in: the reference
+# written from the RTL (macros as boxes from their Liberty files), the routed
+# netlist without fill and tap cells, and the synthesis stage hints.
+EQUIV_CELL_LIBS = $(foreach group,$(SYNTH_CELL_GROUPS), \
+	$(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*))
+EQUIV_WALL_S   := 3600
+
+# $(call equiv_ref_run,TOP,FILE_LIST,DIR)
+equiv_ref_run = gatesyn ref --top $(1) $(addprefix --lib ,$(EQUIV_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
+	--findings $(3)/in/ref.findings -o $(3)/in/ref.v -f $(2)
+
+# $(call equiv_run,TOP,DIR): DIR/in holds ref.v, ref.v.boxes, netlist.v and stages/
+equiv_run = cd $(2) && { \
+	echo "input_paths:"; \
+	echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	echo "  - ['in/netlist.v', 'in/ref.v.boxes']"; \
+	echo "verilog_design1_top: '$(1)'"; \
+	echo "verilog_design2_top: '$(1)'"; \
+	echo "liberty_files: [$(subst $(flow_space),$(flow_comma)$(flow_space),$(strip \
+	  $(foreach lib,$(EQUIV_CELL_LIBS) $(SYNTH_MACRO_LIBS),'$(lib)')))]"; \
+	echo "mode: replace"; \
+	echo "golden_x: free"; \
+	echo "coarse_cells: true"; \
+	echo "clock: ['clk']"; \
+	echo "hints: ['in/stages']"; \
+	echo "budget_wall_s: $(EQUIV_WALL_S)"; \
+	echo "report_json: report.json"; \
+	echo "log_file: equiv.log"; \
+	} > job.yaml && eqcheck --config job.yaml
+
+flow_comma := ,
+flow_empty :=
+flow_space := $(flow_empty) $(flow_empty)
