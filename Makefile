@@ -190,8 +190,34 @@ synth:
 	set -o pipefail; $(call synth_run,$(TOP),rtl/product.f,$(SDC),$(BUILD_DIR)/synth) 2>&1 \
 	  | tee $(BUILD_DIR)/synth/synth.log
 
+# The layout build (32 lanes) of $(TOP): synthesis, the OpenROAD flow on the
+# router from syn/config.mk, the sign-off figures of syn/signoff.tcl (routed
+# nets, route DRC, setup and hold slack at both corners), then equivalence of
+# the routed netlist to the RTL. Each step prints its wall-clock time.
+PNR_DIR     := $(BUILD_DIR)/pnr/$(TOP)
+PNR_CONFIG  := syn/config.mk
+PNR_SIGNOFF := syn/signoff.tcl
+PNR_RESULTS  = $(PNR_DIR)/flow/results/asap7/$(TOP)/base
+
+# $(call timed,LABEL,COMMAND,LOG): run, log and report the wall-clock time
+timed = start=$$(date +%s); ( $(2) ) > $(3) 2>&1; status=$$?; \
+	echo "pnr: $(1) $$(( $$(date +%s) - start )) s, exit $$status, log $(3)"; [[ $$status == 0 ]]
+
 pnr:
-	@echo "pnr: not built yet (the layout build needs syn/config.mk and the top level)"; exit 1
+	@command -v $(SYNTH_TOOL) > /dev/null || { echo "pnr: synthesis is not installed"; exit 1; }
+	@command -v $(PNR_TOOL) > /dev/null || { echo "pnr: the router is not installed"; exit 1; }
+	@command -v $(EQUIV_TOOL) > /dev/null || { echo "pnr: equivalence is not installed"; exit 1; }
+	@[[ -f $(FLOW_HOME)/Makefile ]] || { echo "pnr: no OpenROAD flow in FLOW_HOME=$(FLOW_HOME)"; exit 1; }
+	@[[ -n "$(TOP_FOUND)" ]] || { echo "pnr: top $(TOP) not found in rtl/"; exit 1; }
+	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/equiv/in
+	@$(call timed,synthesis,$(call pnr_synth_run,$(TOP),rtl/layout.f,$(SDC),$(PNR_DIR)/synth,$(PNR_DIR)/equiv/in/stages),$(PNR_DIR)/synth/synth.log)
+	@$(call timed,layout,$(call pnr_flow_run,$(PNR_CONFIG),$(PNR_DIR)/synth/netlist.v,$(PNR_DIR)/flow,$(TOP)),$(PNR_DIR)/flow.log)
+	@$(call timed,sign-off,$(call pnr_script_run,$(PNR_CONFIG),$(PNR_DIR)/synth/netlist.v,$(PNR_DIR)/flow,$(TOP),$(PNR_SIGNOFF),signoff),$(PNR_DIR)/signoff.log); \
+	  status=$$?; grep '^signoff:' $(PNR_DIR)/signoff.log; [[ $$status == 0 ]]
+	@cp $(PNR_RESULTS)/6_final_logic.v $(PNR_DIR)/equiv/in/netlist.v
+	@$(call timed,reference,$(call equiv_ref_run,$(TOP),rtl/layout.f,$(abspath $(PNR_DIR)/equiv)),$(PNR_DIR)/equiv/ref.log)
+	@$(call timed,equivalence,$(call equiv_run,$(TOP),$(abspath $(PNR_DIR)/equiv)),$(PNR_DIR)/equiv/run.log); \
+	  status=$$?; tail -3 $(PNR_DIR)/equiv/run.log; [[ $$status == 0 ]]
 
 # -----------------------------------------------------------------------------
 # Formal proofs

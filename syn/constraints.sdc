@@ -8,7 +8,10 @@
 # -----------------------------------------------------------------------------
 set clock_period 2500
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+# Jitter counts against setup only. The hold margin covers skew that the
+# extraction misses.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
 
 # -----------------------------------------------------------------------------
 # Ports
