@@ -14,25 +14,19 @@ module sk_ofs_side_store
     input  ofs_t              wr_ofs
 );
 
-  // ---------------------------------------------------------------------------
-  // Flop array
-  // ---------------------------------------------------------------------------
   // A read of the edge written on the same edge returns the old offset. Edge
-  // ids past the last BG1 edge are never used; their reads return zero.
-  ofs_t entry[EDGES_BG1];
-
-  always_ff @(posedge clk) begin
-    if (rst_n && wr_en && wr_edge < EDGE_W'(EDGES_BG1)) begin
-      entry[wr_edge] <= wr_ofs;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rd_edge < EDGE_W'(EDGES_BG1)) begin
-      rd_ofs <= entry[rd_edge];
-    end else begin
-      rd_ofs <= '0;
-    end
-  end
+  // ids past the last BG1 edge are never used, and their reads return zero.
+  sk_ram_1r1w #(
+      .DEPTH(EDGES_BG1),
+      .WIDTH(OFS_W)
+  ) u_ram (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(rd_edge),
+      .rdata(rd_ofs),
+      .we   (rst_n && wr_en && wr_edge < EDGE_W'(EDGES_BG1)),
+      .waddr(wr_edge),
+      .wdata(wr_ofs)
+  );
 
 endmodule
