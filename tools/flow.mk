@@ -52,6 +52,10 @@ SYNTH_CELL_LIBS    = $(foreach group,$(SYNTH_CELL_GROUPS), \
 SYNTH_MACRO_LIBS   = $(wildcard $(ASAP7_LIB_DIR)/fakeram*.lib $(ASAP7_LIB_DIR)/fakeregfile*.lib)
 SYNTH_DONT_USE    := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# Lines of the synthesis log with the cell count, the timing estimate and the
+# latest path
+SYNTH_SUMMARY_PATTERN := ^Note: \[FLOW-04[046]\]
+
 # $(call synth_run,TOP,FILE_LIST,SDC,OUT_DIR)
 synth_run = gatesyn --top $(1) \
 	$(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
@@ -116,3 +120,8 @@ equiv_run = cd $(2) && { \
 flow_comma := ,
 flow_empty :=
 flow_space := $(flow_empty) $(flow_empty)
+
+# $(call pnr_tcl_run,SCRIPT,TOP,NETLIST,SDC): an OpenROAD script on the router
+# with the slow-corner libraries of synthesis, outside the flow
+pnr_tcl_run = DESIGN_NAME=$(2) NETLIST=$(abspath $(3)) SDC_FILE=$(abspath $(4)) \
+	LIB_FILES="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" $(PNR_EXE) -exit $(abspath $(1))
