@@ -183,12 +183,22 @@ model:
 # -----------------------------------------------------------------------------
 # Implementation
 # -----------------------------------------------------------------------------
+# $(call timed,TARGET,STEP,COMMAND,LOG): run and log one step, and report its
+# wall-clock time
+timed = start=$$(date +%s); ( $(3) ) > $(4) 2>&1; status=$$?; \
+	echo "$(1): $(2) $$(( $$(date +%s) - start )) s, exit $$status, log $(4)"; [[ $$status == 0 ]]
+
+# The product build (384 lanes) of $(TOP), then its slow-corner timing with
+# ideal clocks by syn/synth_timing.tcl.
 synth:
 	@command -v $(SYNTH_TOOL) > /dev/null || { echo "synth: synthesis is not installed"; exit 1; }
+	@command -v $(PNR_TOOL) > /dev/null || { echo "synth: the router is not installed"; exit 1; }
 	@[[ -n "$(TOP_FOUND)" ]] || { echo "synth: top $(TOP) not found in rtl/"; exit 1; }
-	@mkdir -p $(BUILD_DIR)/synth
-	set -o pipefail; $(call synth_run,$(TOP),rtl/product.f,$(SDC),$(BUILD_DIR)/synth) 2>&1 \
-	  | tee $(BUILD_DIR)/synth/synth.log
+	@rm -rf $(BUILD_DIR)/synth && mkdir -p $(BUILD_DIR)/synth
+	@$(call timed,synth,synthesis,$(call synth_run,$(TOP),rtl/product.f,$(SDC),$(BUILD_DIR)/synth),$(BUILD_DIR)/synth/synth.log); \
+	  status=$$?; grep -E '$(SYNTH_SUMMARY_PATTERN)' $(BUILD_DIR)/synth/synth.log; [[ $$status == 0 ]]
+	@$(call timed,synth,timing,$(call pnr_tcl_run,syn/synth_timing.tcl,$(TOP),$(BUILD_DIR)/synth/netlist.v,$(SDC)),$(BUILD_DIR)/synth/timing.log); \
+	  status=$$?; grep '^timing:' $(BUILD_DIR)/synth/timing.log; [[ $$status == 0 ]]
 
 # The layout build (32 lanes) of $(TOP): synthesis, the OpenROAD flow on the
 # router from syn/config.mk, the sign-off figures of syn/signoff.tcl (routed
@@ -199,10 +209,6 @@ PNR_CONFIG  := syn/config.mk
 PNR_SIGNOFF := syn/signoff.tcl
 PNR_RESULTS  = $(PNR_DIR)/flow/results/asap7/$(TOP)/base
 
-# $(call timed,LABEL,COMMAND,LOG): run, log and report the wall-clock time
-timed = start=$$(date +%s); ( $(2) ) > $(3) 2>&1; status=$$?; \
-	echo "pnr: $(1) $$(( $$(date +%s) - start )) s, exit $$status, log $(3)"; [[ $$status == 0 ]]
-
 pnr:
 	@command -v $(SYNTH_TOOL) > /dev/null || { echo "pnr: synthesis is not installed"; exit 1; }
 	@command -v $(PNR_TOOL) > /dev/null || { echo "pnr: the router is not installed"; exit 1; }
@@ -210,13 +216,13 @@ pnr:
 	@[[ -f $(FLOW_HOME)/Makefile ]] || { echo "pnr: no OpenROAD flow in FLOW_HOME=$(FLOW_HOME)"; exit 1; }
 	@[[ -n "$(TOP_FOUND)" ]] || { echo "pnr: top $(TOP) not found in rtl/"; exit 1; }
 	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/equiv/in
-	@$(call timed,synthesis,$(call pnr_synth_run,$(TOP),rtl/layout.f,$(SDC),$(PNR_DIR)/synth,$(PNR_DIR)/equiv/in/stages),$(PNR_DIR)/synth/synth.log)
-	@$(call timed,layout,$(call pnr_flow_run,$(PNR_CONFIG),$(PNR_DIR)/synth/netlist.v,$(PNR_DIR)/flow,$(TOP)),$(PNR_DIR)/flow.log)
-	@$(call timed,sign-off,$(call pnr_script_run,$(PNR_CONFIG),$(PNR_DIR)/synth/netlist.v,$(PNR_DIR)/flow,$(TOP),$(PNR_SIGNOFF),signoff),$(PNR_DIR)/signoff.log); \
+	@$(call timed,pnr,synthesis,$(call pnr_synth_run,$(TOP),rtl/layout.f,$(SDC),$(PNR_DIR)/synth,$(PNR_DIR)/equiv/in/stages),$(PNR_DIR)/synth/synth.log)
+	@$(call timed,pnr,layout,$(call pnr_flow_run,$(PNR_CONFIG),$(PNR_DIR)/synth/netlist.v,$(PNR_DIR)/flow,$(TOP)),$(PNR_DIR)/flow.log)
+	@$(call timed,pnr,sign-off,$(call pnr_script_run,$(PNR_CONFIG),$(PNR_DIR)/synth/netlist.v,$(PNR_DIR)/flow,$(TOP),$(PNR_SIGNOFF),signoff),$(PNR_DIR)/signoff.log); \
 	  status=$$?; grep '^signoff:' $(PNR_DIR)/signoff.log; [[ $$status == 0 ]]
 	@cp $(PNR_RESULTS)/6_final_logic.v $(PNR_DIR)/equiv/in/netlist.v
-	@$(call timed,reference,$(call equiv_ref_run,$(TOP),rtl/layout.f,$(abspath $(PNR_DIR)/equiv)),$(PNR_DIR)/equiv/ref.log)
-	@$(call timed,equivalence,$(call equiv_run,$(TOP),$(abspath $(PNR_DIR)/equiv)),$(PNR_DIR)/equiv/run.log); \
+	@$(call timed,pnr,reference,$(call equiv_ref_run,$(TOP),rtl/layout.f,$(abspath $(PNR_DIR)/equiv)),$(PNR_DIR)/equiv/ref.log)
+	@$(call timed,pnr,equivalence,$(call equiv_run,$(TOP),$(abspath $(PNR_DIR)/equiv)),$(PNR_DIR)/equiv/run.log); \
 	  status=$$?; tail -3 $(PNR_DIR)/equiv/run.log; [[ $$status == 0 ]]
 
 # -----------------------------------------------------------------------------
