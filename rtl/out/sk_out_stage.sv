@@ -329,7 +329,7 @@ module sk_out_stage
   // ===========================================================================
   // Handoff and release
   // ===========================================================================
-  assign job_in.ready  = (state == S_IDLE);
+  assign job_in.ready  = rst_n && (state == S_IDLE);
   assign job_out.valid = (state == S_HANDOFF);
   assign job_out.job   = job;
 

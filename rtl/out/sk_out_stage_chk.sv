@@ -15,7 +15,11 @@ module sk_out_stage_chk
     input logic                  m_hd_tready,
     input logic [OUT_DATA_W-1:0] m_hd_tdata,
     input logic                  m_hd_tlast,
-    input logic [OUT_USER_W-1:0] m_hd_tuser
+    input logic [OUT_USER_W-1:0] m_hd_tuser,
+    input logic                  job_in_ready,
+    input logic                  job_out_valid,
+    input logic                  job_out_ready,
+    input job_t                  job_out_job
 );
 
   // stream held stable under backpressure
@@ -34,9 +38,17 @@ module sk_out_stage_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     hd_valid |-> reserved[hd_buf_sel]);
 
+  // job held until the next stage takes it
+  a_job_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_out_valid && !job_out_ready |=> job_out_valid && $stable(job_out_job));
+
   // nothing leaves in reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> !m_hd_tvalid);
+
+  a_reset_no_accept :
+  assert property (@(posedge clk) !rst_n |-> !job_in_ready);
 
 endmodule
 
@@ -52,5 +64,9 @@ bind sk_out_stage sk_out_stage_chk u_chk (
     .m_hd_tready (m_hd_tready),
     .m_hd_tdata  (m_hd_tdata),
     .m_hd_tlast  (m_hd_tlast),
-    .m_hd_tuser  (m_hd_tuser)
+    .m_hd_tuser  (m_hd_tuser),
+    .job_in_ready (job_in.ready),
+    .job_out_valid(job_out.valid),
+    .job_out_ready(job_out.ready),
+    .job_out_job  (job_out.job)
 );
