@@ -1,6 +1,7 @@
 rtl/sk_pkg.sv
 rtl/gen/sk_sched_pkg.sv
 rtl/ram/sk_ram_pkg.sv
+rtl/input/sk_input_pkg.sv
 rtl/if/sk_app_load_if.sv
 rtl/if/sk_axi_if.sv
 rtl/if/sk_beat_if.sv

@@ -3,6 +3,7 @@
 // =============================================================================
 module sk_harq_dma
   import sk_pkg::*;
+  import sk_input_pkg::*;
 (
     input logic                 clk,
     input logic                 rst_n,
@@ -31,20 +32,6 @@ module sk_harq_dma
   localparam int COLS_BG2 = 52;
   localparam int KB_BG1 = 22;
   localparam int KB_BG2 = 10;
-
-  typedef logic [LANE_N-1:0] lanes_t;
-
-  function automatic lanes_t below(input logic [BEAT_W-1:0] beat, input logic [POS_W-1:0] limit);
-    lanes_t mask;
-    if (beat < limit[POS_W-1:5]) begin
-      mask = '1;
-    end else if (beat == limit[POS_W-1:5]) begin
-      mask = (lanes_t'(1) << limit[4:0]) - lanes_t'(1);
-    end else begin
-      mask = '0;
-    end
-    return mask;
-  endfunction
 
   typedef enum logic [4:0] {
     DMA_IDLE,
@@ -384,12 +371,8 @@ module sk_harq_dma
         combined[lane] = '0;
       end else if (w1_filler[lane]) begin
         combined[lane] = app_t'(CH_MAX);
-      end else if (total > (SUM_W + 1)'(CH_MAX)) begin
-        combined[lane] = app_t'(CH_MAX);
-      end else if (total < -(SUM_W + 1)'(CH_MAX)) begin
-        combined[lane] = app_t'(-CH_MAX);
       end else begin
-        combined[lane] = app_t'(total);
+        combined[lane] = app_t'(sat_ch(total));
       end
     end
   end

@@ -3,6 +3,7 @@
 // =============================================================================
 module sk_rate_recovery
   import sk_pkg::*;
+  import sk_input_pkg::*;
 (
     input logic            clk,
     input logic            rst_n,
@@ -27,13 +28,7 @@ module sk_rate_recovery
     logic signed [LLR_W+SCALE_W:0] shifted;
     product = llr * $signed({1'b0, scale}) + 8;
     shifted = product >>> SCALE_FRAC;
-    if (shifted > (LLR_W + SCALE_W + 1)'(CH_MAX)) begin
-      return ch_t'(CH_MAX);
-    end else if (shifted < -(LLR_W + SCALE_W + 1)'(CH_MAX)) begin
-      return ch_t'(-CH_MAX);
-    end else begin
-      return ch_t'(shifted);
-    end
+    return sat_ch((SUM_W + 1)'(shifted));
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -3,6 +3,7 @@
 // =============================================================================
 module sk_rr_gather
   import sk_pkg::*;
+  import sk_input_pkg::*;
 #(
     parameter  int STORE_DEPTH  = E_MAX / LLR_PER_BEAT,
     parameter  int RSP_DEPTH    = 8,
@@ -48,20 +49,6 @@ module sk_rr_gather
   localparam int CNT_W = $clog2(RSP_DEPTH + 1);
 
   typedef logic signed [K_W-1:0] kidx_t;
-  typedef logic [LANE_N-1:0] lanes_t;
-
-  // lanes of beat whose position 32*beat + lane is below the threshold
-  function automatic lanes_t below(input logic [BEAT_W-1:0] beat, input logic [POS_W-1:0] limit);
-    lanes_t mask;
-    if (beat < limit[POS_W-1:5]) begin
-      mask = '1;
-    end else if (beat == limit[POS_W-1:5]) begin
-      mask = (lanes_t'(1) << limit[4:0]) - lanes_t'(1);
-    end else begin
-      mask = '0;
-    end
-    return mask;
-  endfunction
 
   // lanes below a signed count
   function automatic lanes_t first_lanes(input kidx_t count);

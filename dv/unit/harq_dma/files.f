@@ -5,6 +5,7 @@ rtl/if/sk_cbuf_if.sv
 rtl/if/sk_app_load_if.sv
 rtl/if/sk_axi_if.sv
 rtl/ram/sk_ram_pkg.sv
+rtl/input/sk_input_pkg.sv
 rtl/ram/sk_ram_1r1w.sv
 rtl/ram/sk_ram_1r1w_macro.sv
 -f rtl/ram/models.f

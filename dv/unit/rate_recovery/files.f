@@ -4,6 +4,7 @@ rtl/if/sk_job_if.sv
 rtl/if/sk_beat_if.sv
 rtl/if/sk_cbuf_if.sv
 rtl/ram/sk_ram_pkg.sv
+rtl/input/sk_input_pkg.sv
 rtl/ram/sk_ram_1p.sv
 rtl/ram/sk_ram_1p_macro.sv
 -f rtl/ram/models.f
