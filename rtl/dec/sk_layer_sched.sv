@@ -368,17 +368,17 @@ module sk_layer_sched
 
   typedef logic [COL_ENTRIES-1:0][ZC_W-1:0] column_rotations_t;
 
-  logic [NCOL_MAX-1:0]           busy;
-  logic [NCOL_MAX-1:0][ZC_W-1:0] rotation;
-  logic [COL_ENTRIES-1:0]        busy_lookup;
-  column_rotations_t             rotation_lookup;
-  logic                          iter_ok;
-  logic                          window_ok;
-  logic                          issue_run;
-  logic                          issue_drain;
-  logic                          row_open;
-  logic [   REL_W-1:0]           iter_start;
-  logic [   REL_W-1:0]           window_free;
+  logic              [   NCOL_MAX-1:0]           busy;
+  logic              [   NCOL_MAX-1:0][ZC_W-1:0] rotation;
+  logic              [COL_ENTRIES-1:0]           busy_lookup;
+  column_rotations_t                             rotation_lookup;
+  logic                                          iter_ok;
+  logic                                          window_ok;
+  logic                                          issue_run;
+  logic                                          issue_drain;
+  logic                                          row_open;
+  logic              [      REL_W-1:0]           iter_start;
+  logic              [      REL_W-1:0]           window_free;
 
   // reads go through copies padded to every column index
   assign busy_lookup = COL_ENTRIES'(busy);

@@ -65,14 +65,14 @@ module sk_rate_recovery
   logic                       scaled_valid;
   logic                       ingest_done;
 
-  assign job_loaded = (job_in.job.status.code == ST_DECODED);
-  assign free_store = store_busy[0] ? 1'b1 : 1'b0;
+  assign job_loaded    = (job_in.job.status.code == ST_DECODED);
+  assign free_store    = store_busy[0] ? 1'b1 : 1'b0;
 
   // Ready does not look at the offered job, because the front end's no-data
   // timer counts on it. A job that is not ingested therefore also waits for a
   // free store.
-  assign job_in.ready = rst_n && (state == IN_IDLE) && (store_busy != 2'b11) && !out_valid;
-  assign job_accept   = job_in.valid && job_in.ready;
+  assign job_in.ready  = rst_n && (state == IN_IDLE) && (store_busy != 2'b11) && !out_valid;
+  assign job_accept    = job_in.valid && job_in.ready;
 
   assign beat_in.ready = rst_n && ((state == IN_DATA) || (state == IN_DRAIN));
   assign beat_fire     = beat_in.valid && beat_in.ready;

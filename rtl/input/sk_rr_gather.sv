@@ -376,8 +376,8 @@ module sk_rr_gather
   // ---------------------------------------------------------------------------
   // Responses
   // ---------------------------------------------------------------------------
-  localparam int RSP_W    = LANE_N * SUM_W + LANE_N;
-  localparam int HALF_W   = RSP_W / 2;
+  localparam int RSP_W = LANE_N * SUM_W + LANE_N;
+  localparam int HALF_W = RSP_W / 2;
 
   // The response queue is split in two halves of equal width, each at most
   // 4,096 bits, so neither becomes a memory macro and the head stays a flop read.
@@ -386,9 +386,9 @@ module sk_rr_gather
   logic             rsp_empty;
   // full and count feed the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0]       rsp_empty_half;
-  logic [1:0]       rsp_full;
-  logic [CNT_W-1:0] rsp_count[2];
+  logic [      1:0] rsp_empty_half;
+  logic [      1:0] rsp_full;
+  logic [CNT_W-1:0] rsp_count      [2];
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign rsp_push_data = {next_sum, next_hit};

@@ -4,38 +4,38 @@
 module sk_out_stage
   import sk_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
+    input logic clk,
+    input logic rst_n,
 
-    sk_hd_if.output_stage           hd,
-    sk_job_if.dst                   job_in,
-    sk_job_if.src                   job_out,
+    sk_hd_if.output_stage hd,
+    sk_job_if.dst         job_in,
+    sk_job_if.src         job_out,
 
-    output logic                    m_hd_tvalid,
-    input  logic                    m_hd_tready,
-    output logic [OUT_DATA_W-1:0]   m_hd_tdata,
-    output logic                    m_hd_tlast,
-    output logic [OUT_USER_W-1:0]   m_hd_tuser,
+    output logic                  m_hd_tvalid,
+    input  logic                  m_hd_tready,
+    output logic [OUT_DATA_W-1:0] m_hd_tdata,
+    output logic                  m_hd_tlast,
+    output logic [OUT_USER_W-1:0] m_hd_tuser,
 
-    output logic                    busy
+    output logic busy
 );
 
   // ===========================================================================
   // Constants
   // ===========================================================================
-  localparam int HD_DEPTH   = 2 * KB_MAX;
-  localparam int HD_ADDR_W  = $clog2(HD_DEPTH);
-  localparam int ACC_W      = OUT_DATA_W + LANES;
-  localparam int CNT_W      = $clog2(ACC_W + 1);
-  localparam int CRC_W      = 24;
-  localparam int SETTLE     = 4;
+  localparam int HD_DEPTH = 2 * KB_MAX;
+  localparam int HD_ADDR_W = $clog2(HD_DEPTH);
+  localparam int ACC_W = OUT_DATA_W + LANES;
+  localparam int CNT_W = $clog2(ACC_W + 1);
+  localparam int CRC_W = 24;
 
   // A job is accepted a few cycles after its last hard-decision write can still
   // be in the inverse shifter, so its first column read waits SETTLE cycles.
+  localparam int SETTLE = 4;
 
   localparam logic [CRC_W-1:0] POLY_24A = 24'h864CFB;
   localparam logic [CRC_W-1:0] POLY_24B = 24'h800063;
-  localparam logic [CRC_W-1:0] POLY_16  = 24'h001021;
+  localparam logic [CRC_W-1:0] POLY_16 = 24'h001021;
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -72,10 +72,10 @@ module sk_out_stage
   // ===========================================================================
   // Hard-decision store
   // ===========================================================================
-  logic                  rd_en;
-  logic [HD_ADDR_W-1:0]  rd_addr;
-  logic [LANES-1:0]      rd_data;
-  logic [HD_ADDR_W-1:0]  wr_addr;
+  logic                 rd_en;
+  logic [HD_ADDR_W-1:0] rd_addr;
+  logic [    LANES-1:0] rd_data;
+  logic [HD_ADDR_W-1:0] wr_addr;
 
   assign wr_addr = hd.buf_sel ? HD_ADDR_W'(KB_MAX) + HD_ADDR_W'(hd.col) : HD_ADDR_W'(hd.col);
 
@@ -95,29 +95,29 @@ module sk_out_stage
   // ===========================================================================
   // Packing state
   // ===========================================================================
-  state_e                state;
-  job_t                  job;
-  logic [ACC_W-1:0]      acc;
-  logic [CNT_W-1:0]      cnt;
-  logic [KP_W-1:0]       load_left;
-  logic [COL_W-1:0]      col_next;
-  logic [2:0]            settle_count;
-  logic [CRC_W-1:0]      crc;
-  logic [ZC_W-1:0]       col_bits;
-  logic [LANES-1:0]      col_mask;
-  logic [ACC_W-1:0]      merged;
+  state_e                   state;
+  job_t                     job;
+  logic    [     ACC_W-1:0] acc;
+  logic    [     CNT_W-1:0] cnt;
+  logic    [      KP_W-1:0] load_left;
+  logic    [     COL_W-1:0] col_next;
+  logic    [           2:0] settle_count;
+  logic    [     CRC_W-1:0] crc;
+  logic    [      ZC_W-1:0] col_bits;
+  logic    [     LANES-1:0] col_mask;
+  logic    [     ACC_W-1:0] merged;
 
   // output register
-  logic                  o_valid;
-  logic [OUT_DATA_W-1:0] o_data;
-  logic                  o_last;
-  logic [OUT_USER_W-1:0] o_user;
+  logic                     o_valid;
+  logic    [OUT_DATA_W-1:0] o_data;
+  logic                     o_last;
+  logic    [OUT_USER_W-1:0] o_user;
 
-  logic                  beat_avail;
-  logic                  beat_last;
-  logic                  beat_take;
-  logic [CRC_W-1:0]      crc_next;
-  status_t               final_status;
+  logic                     beat_avail;
+  logic                     beat_last;
+  logic                     beat_take;
+  logic    [     CRC_W-1:0] crc_next;
+  status_t                  final_status;
 
   // ===========================================================================
   // CRC over one beat, first bit in bit 0
@@ -208,13 +208,13 @@ module sk_out_stage
     end
   end
 
-  assign merged       = acc | (ACC_W'(rd_data & col_mask) << cnt);
+  assign merged = acc | (ACC_W'(rd_data & col_mask) << cnt);
 
   assign beat_avail   = (state == S_PACK)
                         && ((cnt >= CNT_W'(OUT_DATA_W)) || (load_left == '0 && cnt != '0));
-  assign beat_last    = (load_left == '0) && (cnt <= CNT_W'(OUT_DATA_W));
-  assign beat_take    = beat_avail && (!o_valid || m_hd_tready);
-  assign crc_next     = crc_beat(crc, acc[OUT_DATA_W-1:0], job.desc.crc_type);
+  assign beat_last = (load_left == '0) && (cnt <= CNT_W'(OUT_DATA_W));
+  assign beat_take = beat_avail && (!o_valid || m_hd_tready);
+  assign crc_next = crc_beat(crc, acc[OUT_DATA_W-1:0], job.desc.crc_type);
 
   always_comb begin
     final_status = job.status;
@@ -224,8 +224,7 @@ module sk_out_stage
   end
 
   assign rd_en   = (state == S_PACK) && !beat_avail && (load_left != '0);
-  assign rd_addr = job.hd_buf ? HD_ADDR_W'(KB_MAX) + HD_ADDR_W'(col_next)
-                              : HD_ADDR_W'(col_next);
+  assign rd_addr = job.hd_buf ? HD_ADDR_W'(KB_MAX) + HD_ADDR_W'(col_next) : HD_ADDR_W'(col_next);
 
   // ===========================================================================
   // Control
@@ -321,10 +320,10 @@ module sk_out_stage
     end
   end
 
-  assign m_hd_tvalid = o_valid;
-  assign m_hd_tdata  = o_data;
-  assign m_hd_tlast  = o_last;
-  assign m_hd_tuser  = o_user;
+  assign m_hd_tvalid   = o_valid;
+  assign m_hd_tdata    = o_data;
+  assign m_hd_tlast    = o_last;
+  assign m_hd_tuser    = o_user;
 
   // ===========================================================================
   // Handoff and release

@@ -6,7 +6,7 @@ module sk_out_stage_chk
 (
     input logic                  clk,
     input logic                  rst_n,
-    input logic [1:0]            reserved,
+    input logic [           1:0] reserved,
     input logic                  hd_claim,
     input logic                  hd_claim_buf,
     input logic                  hd_valid,
@@ -25,23 +25,24 @@ module sk_out_stage_chk
   // stream held stable under backpressure
   a_stream_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_hd_tvalid && !m_hd_tready |=> m_hd_tvalid && $stable(m_hd_tdata)
-                                    && $stable(m_hd_tlast) && $stable(m_hd_tuser));
+    m_hd_tvalid && !m_hd_tready |=> m_hd_tvalid && $stable(
+      {m_hd_tdata, m_hd_tlast, m_hd_tuser}
+  ));
 
   // a claimed buffer must be free
   a_claim_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    hd_claim |-> !reserved[hd_claim_buf]);
+  assert property (@(posedge clk) disable iff (!rst_n) hd_claim |-> !reserved[hd_claim_buf]);
 
   // hard decisions only into a reserved buffer
   a_write_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    hd_valid |-> reserved[hd_buf_sel]);
+  assert property (@(posedge clk) disable iff (!rst_n) hd_valid |-> reserved[hd_buf_sel]);
 
   // job held until the next stage takes it
   a_job_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    job_out_valid && !job_out_ready |=> job_out_valid && $stable(job_out_job));
+    job_out_valid && !job_out_ready |=> job_out_valid && $stable(
+      job_out_job
+  ));
 
   // nothing leaves in reset
   a_reset_quiet :
@@ -53,18 +54,18 @@ module sk_out_stage_chk
 endmodule
 
 bind sk_out_stage sk_out_stage_chk u_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .reserved    (reserved),
-    .hd_claim    (hd.claim),
-    .hd_claim_buf(hd.claim_buf),
-    .hd_valid    (hd.valid),
-    .hd_buf_sel  (hd.buf_sel),
-    .m_hd_tvalid (m_hd_tvalid),
-    .m_hd_tready (m_hd_tready),
-    .m_hd_tdata  (m_hd_tdata),
-    .m_hd_tlast  (m_hd_tlast),
-    .m_hd_tuser  (m_hd_tuser),
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .reserved     (reserved),
+    .hd_claim     (hd.claim),
+    .hd_claim_buf (hd.claim_buf),
+    .hd_valid     (hd.valid),
+    .hd_buf_sel   (hd.buf_sel),
+    .m_hd_tvalid  (m_hd_tvalid),
+    .m_hd_tready  (m_hd_tready),
+    .m_hd_tdata   (m_hd_tdata),
+    .m_hd_tlast   (m_hd_tlast),
+    .m_hd_tuser   (m_hd_tuser),
     .job_in_ready (job_in.ready),
     .job_out_valid(job_out.valid),
     .job_out_ready(job_out.ready),

@@ -22,7 +22,7 @@ module sk_ram_1p #(
     // -------------------------------------------------------------------------
     // Flop array
     // -------------------------------------------------------------------------
-    logic [WIDTH-1:0] mem      [   DEPTH];
+    logic [WIDTH-1:0] mem      [    DEPTH];
     logic [WIDTH-1:0] read_view[2**ADDR_W];
 
     always_ff @(posedge clk) begin
