@@ -57,6 +57,10 @@ lint-slang:
 	    -f $(CHECKERS_LIST); \
 	done; done
 
+.PHONY: format
+format:
+	@scripts/format.sh
+
 # -----------------------------------------------------------------------------
 # Unit tests and script checks
 # -----------------------------------------------------------------------------
