@@ -123,5 +123,10 @@ flow_space := $(flow_empty) $(flow_empty)
 
 # $(call pnr_tcl_run,SCRIPT,TOP,NETLIST,SDC): an OpenROAD script on the router
 # with the slow-corner libraries of synthesis, outside the flow
+ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
 pnr_tcl_run = DESIGN_NAME=$(2) NETLIST=$(abspath $(3)) SDC_FILE=$(abspath $(4)) \
-	LIB_FILES="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" $(PNR_EXE) -exit $(abspath $(1))
+	PLATFORM_DIR=$(ASAP7_DIR) TECH_LEF=$(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
+	SC_LEF=$(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+	ADDITIONAL_LEFS="$(wildcard $(ASAP7_DIR)/lef/fakeram*.lef $(ASAP7_DIR)/lef/fakeregfile*.lef)" \
+	LIB_FILES="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" DONT_USE_CELLS="$(SYNTH_DONT_USE)" \
+	$(PNR_EXE) -exit $(abspath $(1))
