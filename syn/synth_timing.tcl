@@ -1,17 +1,31 @@
 # =============================================================================
 # syn/synth_timing.tcl : slow-corner timing of a synthesized netlist
 # =============================================================================
-# Reads the libraries in LIB_FILES, the netlist NETLIST of DESIGN_NAME and
-# the SDC_FILE, with ideal clocks and no wires, and prints "timing:" lines.
-# Hold is repaired only in layout, so its figure here is for information.
-# Exits 1 on negative setup slack.
+# Reads TECH_LEF, SC_LEF, ADDITIONAL_LEFS, the libraries in LIB_FILES, the
+# netlist NETLIST of DESIGN_NAME and the SDC_FILE. High-fanout nets are
+# buffered first, as layout will, with all cells unplaced, so the figures
+# have ideal clocks and no wires. Hold is repaired only in layout, so its
+# figure here is for information. Exits 1 on negative setup slack.
 
+read_lef $::env(TECH_LEF)
+read_lef $::env(SC_LEF)
+foreach lef $::env(ADDITIONAL_LEFS) {
+  read_lef $lef
+}
 foreach lib $::env(LIB_FILES) {
   read_liberty $lib
 }
 read_verilog $::env(NETLIST)
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
+source $::env(PLATFORM_DIR)/setRC.tcl
+set_dont_use $::env(DONT_USE_CELLS)
+
+# -----------------------------------------------------------------------------
+# Buffering
+# -----------------------------------------------------------------------------
+puts [format "timing: setup worst slack %.1f before buffering" [worst_slack -max]]
+repair_design
 
 # -----------------------------------------------------------------------------
 # Figures
