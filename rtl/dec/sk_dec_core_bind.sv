@@ -4,12 +4,12 @@
 bind sk_dec_core sk_dec_core_chk u_chk (
     .clk             (clk),
     .rst_n           (rst_n),
-    .write_valid     (u_sched.wt_valid[5]),
+    .write_valid     (u_sched.write_stage_valid[5]),
     .app_valid       (app_valid),
     .rd_valid        (rd_valid),
     .rot_valid_out   (rot_valid_out),
     .decide          (u_ctrl.decide),
-    .iter_last_commit(commit_valid && u_sched.wt[5].iter_last),
+    .iter_last_commit(commit_valid && u_sched.write_stage[5].iter_last),
     .row_done        (row_done),
-    .write_last      (u_sched.wt[5].last)
+    .write_last      (u_sched.write_stage[5].last)
 );

@@ -575,54 +575,54 @@ module sk_layer_sched
     logic [ROW_W-1:0]  row;
     logic [ITER_W-1:0] iter;
     logic              iter_last;
-  } row_rec_t;
+  } row_record_t;
 
-  logic                 rec_valid;
-  row_rec_t             rec;
-  logic                 sq_active;
-  row_rec_t             sq;
-  logic     [DEG_W-1:0] sq_i;
-  logic                 sq_end;
-  logic     [IDX_W-1:0] sq_pos;
+  logic                    row_record_valid;
+  row_record_t             row_record;
+  logic                    writer_active;
+  row_record_t             writer_row;
+  logic        [DEG_W-1:0] writer_index;
+  logic                    writer_end;
+  logic        [IDX_W-1:0] writer_pos;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rec_valid <= 1'b0;
+      row_record_valid <= 1'b0;
     end else begin
-      rec_valid <= issue && head.last;
+      row_record_valid <= issue && head.last;
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue && head.last) begin
-      rec.seq0      <= first_seq;
-      rec.base      <= head.base;
-      rec.deg       <= head.deg;
-      rec.row       <= head.row;
-      rec.iter      <= head.iter;
-      rec.iter_last <= head.iter_last;
+      row_record.seq0      <= first_seq;
+      row_record.base      <= head.base;
+      row_record.deg       <= head.deg;
+      row_record.row       <= head.row;
+      row_record.iter      <= head.iter;
+      row_record.iter_last <= head.iter_last;
     end
   end
 
-  assign sq_end = (sq_i == sq.deg - 1'b1);
-  assign sq_pos = slot_write_pos(bg, sq.base + SLOT_W'(sq_i));
+  assign writer_end = (writer_index == writer_row.deg - 1'b1);
+  assign writer_pos = slot_write_pos(bg, writer_row.base + SLOT_W'(writer_index));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sq_active <= 1'b0;
-    end else if (rec_valid) begin
-      sq_active <= 1'b1;
-    end else if (sq_end) begin
-      sq_active <= 1'b0;
+      writer_active <= 1'b0;
+    end else if (row_record_valid) begin
+      writer_active <= 1'b1;
+    end else if (writer_end) begin
+      writer_active <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rec_valid) begin
-      sq   <= rec;
-      sq_i <= '0;
-    end else if (sq_active) begin
-      sq_i <= sq_i + 1'b1;
+    if (row_record_valid) begin
+      writer_row   <= row_record;
+      writer_index <= '0;
+    end else if (writer_active) begin
+      writer_index <= writer_index + 1'b1;
     end
   end
 
@@ -644,70 +644,70 @@ module sk_layer_sched
 
   localparam int WRITE_STAGES = 6;
 
-  logic       [WRITE_STAGES-1:0] wt_valid;
-  write_tag_t                    wt       [WRITE_STAGES];
-  write_tag_t                    sq_tag;
-  seq_entry_t                    wt_entry;
+  logic       [WRITE_STAGES-1:0] write_stage_valid;
+  write_tag_t                    write_stage       [WRITE_STAGES];
+  write_tag_t                    writer_tag;
+  seq_entry_t                    write_entry;
 
   always_comb begin
-    sq_tag           = '0;
-    sq_tag.pos       = sq_pos;
-    sq_tag.seq       = sq.seq0 + SEQ_W'(sq_pos);
-    sq_tag.first     = (sq_i == '0);
-    sq_tag.last      = sq_end;
-    sq_tag.row       = sq.row;
-    sq_tag.iter      = sq.iter;
-    sq_tag.iter_last = sq.iter_last && sq_end;
+    writer_tag           = '0;
+    writer_tag.pos       = writer_pos;
+    writer_tag.seq       = writer_row.seq0 + SEQ_W'(writer_pos);
+    writer_tag.first     = (writer_index == '0);
+    writer_tag.last      = writer_end;
+    writer_tag.row       = writer_row.row;
+    writer_tag.iter      = writer_row.iter;
+    writer_tag.iter_last = writer_row.iter_last && writer_end;
   end
 
   // stage 0 reads the slot file and issues the offset read
-  assign wt_entry = seq_file[wt[0].seq];
+  assign write_entry = seq_file[write_stage[0].seq];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wt_valid <= '0;
+      write_stage_valid <= '0;
     end else begin
-      wt_valid <= {wt_valid[WRITE_STAGES-2:0], sq_active};
+      write_stage_valid <= {write_stage_valid[WRITE_STAGES-2:0], writer_active};
     end
   end
 
   always_ff @(posedge clk) begin
-    wt[0]         <= sq_tag;
-    wt[1]         <= wt[0];
-    wt[1].col     <= wt_entry.col;
-    wt[1].edge_id <= wt_entry.edge_id;
-    wt[1].shift   <= wt_entry.shift;
+    write_stage[0]         <= writer_tag;
+    write_stage[1]         <= write_stage[0];
+    write_stage[1].col     <= write_entry.col;
+    write_stage[1].edge_id <= write_entry.edge_id;
+    write_stage[1].shift   <= write_entry.shift;
     for (int s = 2; s < WRITE_STAGES; s++) begin
-      wt[s] <= wt[s-1];
+      write_stage[s] <= write_stage[s-1];
     end
   end
 
-  assign ofs_rd_en = wt_valid[0] && running;
-  assign ofs_rd_iter = wt[0].iter;
-  assign ofs_rd_edge = wt_entry.edge_id;
+  assign ofs_rd_en = write_stage_valid[0] && running;
+  assign ofs_rd_iter = write_stage[0].iter;
+  assign ofs_rd_edge = write_entry.edge_id;
 
   // stage 2 is cycle w - 3
-  assign wr_valid = wt_valid[2];
-  assign wr_first = wt[2].first;
-  assign wr_last = wt[2].last;
-  assign wr_pos = wt[2].pos;
-  assign wr_seq = wt[2].seq;
+  assign wr_valid = write_stage_valid[2];
+  assign wr_first = write_stage[2].first;
+  assign wr_last = write_stage[2].last;
+  assign wr_pos = write_stage[2].pos;
+  assign wr_seq = write_stage[2].seq;
   assign wr_ofs = ofs_rd_data;
 
-  assign side_wr_en = wt_valid[2] && running;
-  assign side_wr_edge = wt[2].edge_id;
+  assign side_wr_en = write_stage_valid[2] && running;
+  assign side_wr_edge = write_stage[2].edge_id;
   assign side_wr_ofs = ofs_rd_data;
 
   // stage 5 is cycle w; from the stop cycle on nothing commits
-  assign commit_valid = wt_valid[5] && running && !stop;
-  assign commit_col = wt[5].col;
-  assign commit_shift = wt[5].shift;
-  assign commit_row = wt[5].row;
-  assign commit_iter = wt[5].iter;
+  assign commit_valid = write_stage_valid[5] && running && !stop;
+  assign commit_col = write_stage[5].col;
+  assign commit_shift = write_stage[5].shift;
+  assign commit_row = write_stage[5].row;
+  assign commit_iter = write_stage[5].iter;
 
   // ===========================================================================
   // Activity
   // ===========================================================================
-  assign busy_out = running || row_open || rec_valid || sq_active || (|tag_valid) || (|wt_valid);
+  assign busy_out = running || row_open || row_record_valid || writer_active || (|tag_valid) || (|write_stage_valid);
 
 endmodule

@@ -18,9 +18,9 @@ module sk_layer_sched_chk
     input logic             write_valid,
     input logic             write_first,
     input logic             write_last,
-    input logic             rec_valid,
-    input logic             sq_active,
-    input logic             sq_end,
+    input logic             row_record_valid,
+    input logic             writer_active,
+    input logic             writer_end,
     input logic             rd_valid,
     input logic             rd_last,
     input logic             cnu_c2v_wr_valid
@@ -85,7 +85,7 @@ module sk_layer_sched_chk
   else $error("layer schedule: gap inside a row's write window");
 
   a_sequencer_free :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> !sq_active || sq_end)
+  assert property (@(posedge clk) disable iff (!rst_n) row_record_valid |-> !writer_active || writer_end)
   else $error("layer schedule: row record while the write sequencer is busy");
 
   // ---------------------------------------------------------------------------
