@@ -4,124 +4,172 @@
 module sk_ldpc_top
   import sk_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // APB4 register port
-    input  logic                    apb_psel,
-    input  logic                    apb_penable,
-    input  logic                    apb_pwrite,
-    input  logic [APB_ADDR_W-1:0]   apb_paddr,
-    input  logic [APB_DATA_W-1:0]   apb_pwdata,
-    input  logic [3:0]              apb_pstrb,
-    input  logic [2:0]              apb_pprot,
-    output logic                    apb_pready,
-    output logic [APB_DATA_W-1:0]   apb_prdata,
-    output logic                    apb_pslverr,
+    input  logic                  apb_psel,
+    input  logic                  apb_penable,
+    input  logic                  apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] apb_paddr,
+    input  logic [APB_DATA_W-1:0] apb_pwdata,
+    input  logic [           3:0] apb_pstrb,
+    input  logic [           2:0] apb_pprot,
+    output logic                  apb_pready,
+    output logic [APB_DATA_W-1:0] apb_prdata,
+    output logic                  apb_pslverr,
 
     // AXI4 manager: write address
-    output logic                    m_axi_awvalid,
-    input  logic                    m_axi_awready,
-    output logic [AXI_ID_W-1:0]     m_axi_awid,
-    output logic [AXI_ADDR_W-1:0]   m_axi_awaddr,
-    output logic [AXI_LEN_W-1:0]    m_axi_awlen,
-    output logic [2:0]              m_axi_awsize,
-    output logic [1:0]              m_axi_awburst,
-    output logic [3:0]              m_axi_awcache,
-    output logic [2:0]              m_axi_awprot,
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [ AXI_LEN_W-1:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
 
     // AXI4 manager: write data
-    output logic                    m_axi_wvalid,
-    input  logic                    m_axi_wready,
-    output logic [AXI_DATA_W-1:0]   m_axi_wdata,
-    output logic [AXI_STRB_W-1:0]   m_axi_wstrb,
-    output logic                    m_axi_wlast,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
 
     // AXI4 manager: write response
-    input  logic                    m_axi_bvalid,
-    output logic                    m_axi_bready,
-    input  logic [AXI_ID_W-1:0]     m_axi_bid,
-    input  logic [1:0]              m_axi_bresp,
+    input  logic                m_axi_bvalid,
+    output logic                m_axi_bready,
+    input  logic [AXI_ID_W-1:0] m_axi_bid,
+    input  logic [         1:0] m_axi_bresp,
 
     // AXI4 manager: read address
-    output logic                    m_axi_arvalid,
-    input  logic                    m_axi_arready,
-    output logic [AXI_ID_W-1:0]     m_axi_arid,
-    output logic [AXI_ADDR_W-1:0]   m_axi_araddr,
-    output logic [AXI_LEN_W-1:0]    m_axi_arlen,
-    output logic [2:0]              m_axi_arsize,
-    output logic [1:0]              m_axi_arburst,
-    output logic [3:0]              m_axi_arcache,
-    output logic [2:0]              m_axi_arprot,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    output logic [  AXI_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [ AXI_LEN_W-1:0] m_axi_arlen,
+    output logic [           2:0] m_axi_arsize,
+    output logic [           1:0] m_axi_arburst,
+    output logic [           3:0] m_axi_arcache,
+    output logic [           2:0] m_axi_arprot,
 
     // AXI4 manager: read data
-    input  logic                    m_axi_rvalid,
-    output logic                    m_axi_rready,
-    input  logic [AXI_ID_W-1:0]     m_axi_rid,
-    input  logic [AXI_DATA_W-1:0]   m_axi_rdata,
-    input  logic [1:0]              m_axi_rresp,
-    input  logic                    m_axi_rlast,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
+    input  logic [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    input  logic                  m_axi_rlast,
 
     // LLR stream from the demapper
-    input  logic                    s_llr_tvalid,
-    output logic                    s_llr_tready,
-    input  logic [IN_DATA_W-1:0]    s_llr_tdata,
-    input  logic [IN_ID_W-1:0]      s_llr_tid,
-    input  logic                    s_llr_tlast,
+    input  logic                 s_llr_tvalid,
+    output logic                 s_llr_tready,
+    input  logic [IN_DATA_W-1:0] s_llr_tdata,
+    input  logic [  IN_ID_W-1:0] s_llr_tid,
+    input  logic                 s_llr_tlast,
 
     // frame timer
-    input  logic [TIME_W-1:0]       time_value,
-    input  logic                    time_load,
+    input logic [TIME_W-1:0] time_value,
+    input logic              time_load,
 
     // hard-decision stream
-    output logic                    m_hd_tvalid,
-    input  logic                    m_hd_tready,
-    output logic [OUT_DATA_W-1:0]   m_hd_tdata,
-    output logic                    m_hd_tlast,
-    output logic [OUT_USER_W-1:0]   m_hd_tuser,
+    output logic                  m_hd_tvalid,
+    input  logic                  m_hd_tready,
+    output logic [OUT_DATA_W-1:0] m_hd_tdata,
+    output logic                  m_hd_tlast,
+    output logic [OUT_USER_W-1:0] m_hd_tuser,
 
-    output logic                    irq
+    output logic irq
 );
 
   // ===========================================================================
   // Unit links
   // ===========================================================================
-  sk_axi_if desc_axi (.clk(clk), .rst_n(rst_n));
-  sk_axi_if ofs_axi (.clk(clk), .rst_n(rst_n));
-  sk_axi_if soft_axi (.clk(clk), .rst_n(rst_n));
-  sk_axi_if cpl_axi (.clk(clk), .rst_n(rst_n));
-  sk_axi_if mem_axi (.clk(clk), .rst_n(rst_n));
+  sk_axi_if desc_axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_axi_if ofs_axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_axi_if soft_axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_axi_if cpl_axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_axi_if mem_axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
-  sk_job_if      ingest_job (.clk(clk), .rst_n(rst_n));
-  sk_beat_if     ingest_beat (.clk(clk), .rst_n(rst_n));
-  sk_job_if      load_job (.clk(clk), .rst_n(rst_n));
-  sk_cbuf_if     cbuf (.clk(clk), .rst_n(rst_n));
-  sk_job_if      decode_job (.clk(clk), .rst_n(rst_n));
-  sk_app_load_if app_load (.clk(clk), .rst_n(rst_n));
-  sk_ofs_load_if ofs_load (.clk(clk), .rst_n(rst_n));
-  sk_cap_if      cap_link (.clk(clk), .rst_n(rst_n));
-  sk_hd_if       hd (.clk(clk), .rst_n(rst_n));
-  sk_job_if      output_job (.clk(clk), .rst_n(rst_n));
-  sk_job_if      done_job (.clk(clk), .rst_n(rst_n));
+  sk_job_if ingest_job (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_beat_if ingest_beat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_job_if load_job (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_cbuf_if cbuf (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_job_if decode_job (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_app_load_if app_load (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_ofs_load_if ofs_load (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_cap_if cap_link (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_hd_if hd (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_job_if output_job (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_job_if done_job (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
-  logic [TIME_W-1:0] time_now;
-  logic [TIME_W-1:0] time_next;
-  logic              time_loaded;
-  logic              axi_outstanding;
-  logic              pipe_busy;
-  logic [2:0]        jobs_in_flight;
-  logic              out_busy;
+  logic [     TIME_W-1:0] time_now;
+  logic [     TIME_W-1:0] time_next;
+  logic                   time_loaded;
+  logic                   axi_outstanding;
+  logic                   pipe_busy;
+  logic [            2:0] jobs_in_flight;
+  logic                   out_busy;
 
   // APP-write observation points
-  logic                    mon_app_wr_valid;
-  logic [JOB_ID_W-1:0]     mon_app_wr_job;
-  logic [ITER_W-1:0]       mon_app_wr_iter;
-  logic [ROW_W-1:0]        mon_app_wr_row;
-  logic [COL_W-1:0]        mon_app_wr_col;
-  logic [ZC_W-1:0]         mon_app_wr_rot;
-  app_t [LANES-1:0]        mon_app_wr_lanes;
-  logic [LANES*APP_W-1:0]  mon_app_wr_data;
-  job_t                    mon_decode_job;
+  logic                   mon_app_wr_valid;
+  logic [   JOB_ID_W-1:0] mon_app_wr_job;
+  logic [     ITER_W-1:0] mon_app_wr_iter;
+  logic [      ROW_W-1:0] mon_app_wr_row;
+  logic [      COL_W-1:0] mon_app_wr_col;
+  logic [       ZC_W-1:0] mon_app_wr_rot;
+  app_t [      LANES-1:0] mon_app_wr_lanes;
+  logic [LANES*APP_W-1:0] mon_app_wr_data;
+  job_t                   mon_decode_job;
 
   // ===========================================================================
   // Jobs between the front end's handoff and its completion writer
@@ -130,7 +178,9 @@ module sk_ldpc_top
     if (!rst_n) begin
       jobs_in_flight <= '0;
     end else begin
-      case ({ingest_job.valid && ingest_job.ready, done_job.valid && done_job.ready})
+      case ({
+        ingest_job.valid && ingest_job.ready, done_job.valid && done_job.ready
+      })
         2'b10:   jobs_in_flight <= jobs_in_flight + 3'd1;
         2'b01:   jobs_in_flight <= jobs_in_flight - 3'd1;
         default: jobs_in_flight <= jobs_in_flight;
@@ -209,13 +259,13 @@ module sk_ldpc_top
   );
 
   sk_harq_dma u_harq_dma (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .job_in  (load_job),
-      .job_out (decode_job),
-      .cbuf    (cbuf),
-      .axi     (soft_axi),
-      .app     (app_load)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .job_in (load_job),
+      .job_out(decode_job),
+      .cbuf   (cbuf),
+      .axi    (soft_axi),
+      .app    (app_load)
   );
 
   // ===========================================================================
@@ -269,43 +319,43 @@ module sk_ldpc_top
       .outstanding(axi_outstanding)
   );
 
-  assign m_axi_awvalid     = mem_axi.awvalid;
-  assign mem_axi.awready   = m_axi_awready;
-  assign m_axi_awid        = mem_axi.awid;
-  assign m_axi_awaddr      = mem_axi.awaddr;
-  assign m_axi_awlen       = mem_axi.awlen;
-  assign m_axi_awsize      = AXI_SIZE_32B;
-  assign m_axi_awburst     = AXI_BURST_INCR;
-  assign m_axi_awcache     = 4'b0011;
-  assign m_axi_awprot      = 3'b000;
+  assign m_axi_awvalid   = mem_axi.awvalid;
+  assign mem_axi.awready = m_axi_awready;
+  assign m_axi_awid      = mem_axi.awid;
+  assign m_axi_awaddr    = mem_axi.awaddr;
+  assign m_axi_awlen     = mem_axi.awlen;
+  assign m_axi_awsize    = AXI_SIZE_32B;
+  assign m_axi_awburst   = AXI_BURST_INCR;
+  assign m_axi_awcache   = 4'b0011;
+  assign m_axi_awprot    = 3'b000;
 
-  assign m_axi_wvalid      = mem_axi.wvalid;
-  assign mem_axi.wready    = m_axi_wready;
-  assign m_axi_wdata       = mem_axi.wdata;
-  assign m_axi_wstrb       = mem_axi.wstrb;
-  assign m_axi_wlast       = mem_axi.wlast;
+  assign m_axi_wvalid    = mem_axi.wvalid;
+  assign mem_axi.wready  = m_axi_wready;
+  assign m_axi_wdata     = mem_axi.wdata;
+  assign m_axi_wstrb     = mem_axi.wstrb;
+  assign m_axi_wlast     = mem_axi.wlast;
 
-  assign mem_axi.bvalid    = m_axi_bvalid;
-  assign m_axi_bready      = mem_axi.bready;
-  assign mem_axi.bid       = m_axi_bid;
-  assign mem_axi.bresp     = m_axi_bresp;
+  assign mem_axi.bvalid  = m_axi_bvalid;
+  assign m_axi_bready    = mem_axi.bready;
+  assign mem_axi.bid     = m_axi_bid;
+  assign mem_axi.bresp   = m_axi_bresp;
 
-  assign m_axi_arvalid     = mem_axi.arvalid;
-  assign mem_axi.arready   = m_axi_arready;
-  assign m_axi_arid        = mem_axi.arid;
-  assign m_axi_araddr      = mem_axi.araddr;
-  assign m_axi_arlen       = mem_axi.arlen;
-  assign m_axi_arsize      = AXI_SIZE_32B;
-  assign m_axi_arburst     = AXI_BURST_INCR;
-  assign m_axi_arcache     = 4'b0011;
-  assign m_axi_arprot      = 3'b000;
+  assign m_axi_arvalid   = mem_axi.arvalid;
+  assign mem_axi.arready = m_axi_arready;
+  assign m_axi_arid      = mem_axi.arid;
+  assign m_axi_araddr    = mem_axi.araddr;
+  assign m_axi_arlen     = mem_axi.arlen;
+  assign m_axi_arsize    = AXI_SIZE_32B;
+  assign m_axi_arburst   = AXI_BURST_INCR;
+  assign m_axi_arcache   = 4'b0011;
+  assign m_axi_arprot    = 3'b000;
 
-  assign mem_axi.rvalid    = m_axi_rvalid;
-  assign m_axi_rready      = mem_axi.rready;
-  assign mem_axi.rid       = m_axi_rid;
-  assign mem_axi.rdata     = m_axi_rdata;
-  assign mem_axi.rresp     = m_axi_rresp;
-  assign mem_axi.rlast     = m_axi_rlast;
+  assign mem_axi.rvalid  = m_axi_rvalid;
+  assign m_axi_rready    = mem_axi.rready;
+  assign mem_axi.rid     = m_axi_rid;
+  assign mem_axi.rdata   = m_axi_rdata;
+  assign mem_axi.rresp   = m_axi_rresp;
+  assign mem_axi.rlast   = m_axi_rlast;
 
   // ===========================================================================
   // APP-write observation points

@@ -6,62 +6,62 @@ package sk_pkg;
   // ---------------------------------------------------------------------------
   // Build parameters
   // ---------------------------------------------------------------------------
-  localparam int LANES  = sk_cfg_pkg::CFG_LANES;
+  localparam int LANES = sk_cfg_pkg::CFG_LANES;
   localparam int ZC_MAX = sk_cfg_pkg::CFG_ZC_MAX;
-  localparam int E_MAX  = sk_cfg_pkg::CFG_E_MAX;
+  localparam int E_MAX = sk_cfg_pkg::CFG_E_MAX;
 
   localparam int LANE_W = $clog2(LANES);
 
   // ---------------------------------------------------------------------------
   // Base graph geometry
   // ---------------------------------------------------------------------------
-  localparam int NCOL_MAX  = 68;
-  localparam int NROW_MAX  = 46;
-  localparam int DEG_MAX   = 19;
-  localparam int KB_MAX    = 22;
-  localparam int ROWS_MIN  = 4;
+  localparam int NCOL_MAX = 68;
+  localparam int NROW_MAX = 46;
+  localparam int DEG_MAX = 19;
+  localparam int KB_MAX = 22;
+  localparam int ROWS_MIN = 4;
   localparam int EDGES_BG1 = 316;
   localparam int EDGES_BG2 = 197;
 
-  localparam int COL_W  = 7;
-  localparam int ROW_W  = 6;
-  localparam int DEG_W  = 5;
+  localparam int COL_W = 7;
+  localparam int ROW_W = 6;
+  localparam int DEG_W = 5;
   localparam int EDGE_W = 9;
-  localparam int ZC_W   = 9;
-  localparam int SET_W  = 3;
+  localparam int ZC_W = 9;
+  localparam int SET_W = 3;
 
   // ---------------------------------------------------------------------------
   // Job field widths
   // ---------------------------------------------------------------------------
-  localparam int JOB_ID_W  = 16;
-  localparam int E_W       = 16;
-  localparam int NCB_W     = 16;
-  localparam int POS_W     = 16;
-  localparam int KP_W      = 14;
-  localparam int ITER_W    = 6;
-  localparam int ITER_MAX  = 32;
-  localparam int TIME_W    = 64;
-  localparam int ADDR_W    = 40;
-  localparam int SCALE_W   = 8;
-  localparam int RING_W    = 16;
+  localparam int JOB_ID_W = 16;
+  localparam int E_W = 16;
+  localparam int NCB_W = 16;
+  localparam int POS_W = 16;
+  localparam int KP_W = 14;
+  localparam int ITER_W = 6;
+  localparam int ITER_MAX = 32;
+  localparam int TIME_W = 64;
+  localparam int ADDR_W = 40;
+  localparam int SCALE_W = 8;
+  localparam int RING_W = 16;
   localparam int CAP_LATENCY = 4;
 
   // ---------------------------------------------------------------------------
   // Numeric formats
   // ---------------------------------------------------------------------------
-  localparam int LLR_W       = 8;
-  localparam int SCALE_FRAC  = 4;
-  localparam int CH_W        = 6;
-  localparam int CH_MAX      = 31;
-  localparam int SUM_W       = 21;
-  localparam int APP_W       = 8;
-  localparam int APP_MAX     = 127;
-  localparam int V2C_W       = 9;
-  localparam int MAG_W       = 5;
-  localparam int MAG_MAX     = 31;
-  localparam int OFS_W       = 4;
-  localparam int IDX_W       = 5;
-  localparam int NEW_APP_W   = 9;
+  localparam int LLR_W = 8;
+  localparam int SCALE_FRAC = 4;
+  localparam int CH_W = 6;
+  localparam int CH_MAX = 31;
+  localparam int SUM_W = 21;
+  localparam int APP_W = 8;
+  localparam int APP_MAX = 127;
+  localparam int V2C_W = 9;
+  localparam int MAG_W = 5;
+  localparam int MAG_MAX = 31;
+  localparam int OFS_W = 4;
+  localparam int IDX_W = 5;
+  localparam int NEW_APP_W = 9;
 
   typedef logic signed [LLR_W-1:0] llr_t;
   typedef logic signed [CH_W-1:0] ch_t;
@@ -87,25 +87,25 @@ package sk_pkg;
   localparam int AXI_DATA_W = 256;
   localparam int AXI_STRB_W = AXI_DATA_W / 8;
   localparam int AXI_ADDR_W = ADDR_W;
-  localparam int AXI_ID_W   = 4;
-  localparam int AXI_LEN_W  = 8;
+  localparam int AXI_ID_W = 4;
+  localparam int AXI_LEN_W = 8;
   localparam int BEAT_BYTES = 32;
-  localparam int BURST_MAX  = 16;
+  localparam int BURST_MAX = 16;
 
   localparam logic [AXI_ID_W-1:0] AXI_ID_DESC = 4'd0;
-  localparam logic [AXI_ID_W-1:0] AXI_ID_OFS  = 4'd1;
+  localparam logic [AXI_ID_W-1:0] AXI_ID_OFS = 4'd1;
   localparam logic [AXI_ID_W-1:0] AXI_ID_SOFT = 4'd2;
-  localparam logic [AXI_ID_W-1:0] AXI_ID_CPL  = 4'd3;
+  localparam logic [AXI_ID_W-1:0] AXI_ID_CPL = 4'd3;
 
-  localparam logic [1:0] AXI_RESP_OKAY   = 2'b00;
-  localparam logic [1:0] AXI_BURST_INCR  = 2'b01;
-  localparam logic [2:0] AXI_SIZE_32B    = 3'd5;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [2:0] AXI_SIZE_32B = 3'd5;
 
   localparam int LLR_PER_BEAT = 32;
-  localparam int IN_DATA_W    = LLR_PER_BEAT * LLR_W;
-  localparam int IN_ID_W      = JOB_ID_W;
-  localparam int OUT_DATA_W   = 64;
-  localparam int OUT_USER_W   = 32;
+  localparam int IN_DATA_W = LLR_PER_BEAT * LLR_W;
+  localparam int IN_ID_W = JOB_ID_W;
+  localparam int OUT_DATA_W = 64;
+  localparam int OUT_USER_W = 32;
 
   localparam int APB_ADDR_W = 12;
   localparam int APB_DATA_W = 32;
@@ -130,21 +130,21 @@ package sk_pkg;
   } status_t;
 
   // flag bits, as bit positions within status_t.flags
-  localparam int FL_CRC_FAIL      = 0;
+  localparam int FL_CRC_FAIL = 0;
   localparam int FL_NOT_CONFIRMED = 1;
-  localparam int FL_EARLY_TERM    = 2;
-  localparam int FL_CAPPED        = 3;
-  localparam int FL_ZERO_OLD      = 4;
-  localparam int FL_READ_ERROR    = 5;
-  localparam int FL_WRITE_ERROR   = 6;
-  localparam int FL_LATE          = 7;
-  localparam int FL_HDR_REJECT    = 8;
+  localparam int FL_EARLY_TERM = 2;
+  localparam int FL_CAPPED = 3;
+  localparam int FL_ZERO_OLD = 4;
+  localparam int FL_READ_ERROR = 5;
+  localparam int FL_WRITE_ERROR = 6;
+  localparam int FL_LATE = 7;
+  localparam int FL_HDR_REJECT = 8;
 
   // ---------------------------------------------------------------------------
   // Descriptor (64 bytes in the ring)
   // ---------------------------------------------------------------------------
   localparam int DESC_BYTES = 64;
-  localparam int DESC_W     = DESC_BYTES * 8;
+  localparam int DESC_W = DESC_BYTES * 8;
 
   typedef struct packed {
     logic [JOB_ID_W-1:0] job_id;
@@ -167,9 +167,9 @@ package sk_pkg;
   } desc_t;
 
   localparam logic [1:0] CRC_NONE = 2'd0;
-  localparam logic [1:0] CRC_24A  = 2'd1;
-  localparam logic [1:0] CRC_24B  = 2'd2;
-  localparam logic [1:0] CRC_16   = 2'd3;
+  localparam logic [1:0] CRC_24A = 2'd1;
+  localparam logic [1:0] CRC_24B = 2'd2;
+  localparam logic [1:0] CRC_16 = 2'd3;
 
   // Byte image to fields; dword n is bits [32n+31:32n]
   function automatic desc_t desc_unpack(input logic [DESC_W-1:0] raw);
@@ -198,28 +198,28 @@ package sk_pkg;
   // Job token, carried from stage to stage
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    desc_t              desc;
-    logic [RING_W-1:0]  ring_index;
-    logic [SET_W-1:0]   zc_set;
-    logic [POS_W-1:0]   k0;
-    logic [KP_W-1:0]    kprime;
-    status_t            status;
-    logic               store;
-    logic               app_bank;
-    logic [ROW_W-1:0]   rows;
-    logic               hd_valid;
-    logic               hd_buf;
-    logic [ITER_W-1:0]  iter_cap;
-    logic [ITER_W-1:0]  iters;
-    logic [TIME_W-1:0]  t_start;
-    logic [TIME_W-1:0]  t_finish;
+    desc_t             desc;
+    logic [RING_W-1:0] ring_index;
+    logic [SET_W-1:0]  zc_set;
+    logic [POS_W-1:0]  k0;
+    logic [KP_W-1:0]   kprime;
+    status_t           status;
+    logic              store;
+    logic              app_bank;
+    logic [ROW_W-1:0]  rows;
+    logic              hd_valid;
+    logic              hd_buf;
+    logic [ITER_W-1:0] iter_cap;
+    logic [ITER_W-1:0] iters;
+    logic [TIME_W-1:0] t_start;
+    logic [TIME_W-1:0] t_finish;
   } job_t;
 
   // ---------------------------------------------------------------------------
   // Completion record (32 bytes in the ring)
   // ---------------------------------------------------------------------------
   localparam int CPL_BYTES = 32;
-  localparam int CPL_W     = CPL_BYTES * 8;
+  localparam int CPL_W = CPL_BYTES * 8;
 
   function automatic logic [CPL_W-1:0] cpl_pack(input job_t job);
     logic [CPL_W-1:0] raw;
@@ -255,17 +255,17 @@ package sk_pkg;
 
   function automatic logic [AXI_DATA_W-1:0] hdr_pack(input hdr_t h);
     logic [AXI_DATA_W-1:0] raw;
-    raw                 = '0;
-    raw[15:0]           = HDR_MAGIC;
-    raw[16]             = h.bg;
-    raw[17]             = h.pending;
-    raw[18]             = h.write_error;
-    raw[19]             = h.zero_old;
-    raw[32+:ZC_W]       = h.zc;
-    raw[48+:NCB_W]      = h.ncb;
-    raw[64+:16]         = h.filler;
-    raw[96+:JOB_ID_W]   = h.writer;
-    raw[128+:NCOL_MAX]  = h.coverage;
+    raw                = '0;
+    raw[15:0]          = HDR_MAGIC;
+    raw[16]            = h.bg;
+    raw[17]            = h.pending;
+    raw[18]            = h.write_error;
+    raw[19]            = h.zero_old;
+    raw[32+:ZC_W]      = h.zc;
+    raw[48+:NCB_W]     = h.ncb;
+    raw[64+:16]        = h.filler;
+    raw[96+:JOB_ID_W]  = h.writer;
+    raw[128+:NCOL_MAX] = h.coverage;
     return raw;
   endfunction
 
@@ -290,68 +290,68 @@ package sk_pkg;
   // ---------------------------------------------------------------------------
   // Offset table image
   // ---------------------------------------------------------------------------
-  localparam int OFS_ITERS       = 20;
-  localparam int OFS_WORD_W      = 64;
-  localparam int OFS_PER_WORD    = OFS_WORD_W / OFS_W;
+  localparam int OFS_ITERS = 20;
+  localparam int OFS_WORD_W = 64;
+  localparam int OFS_PER_WORD = OFS_WORD_W / OFS_W;
   localparam int OFS_IMAGE_BYTES = 5152;
   localparam int OFS_IMAGE_BEATS = OFS_IMAGE_BYTES / BEAT_BYTES;
-  localparam int OFS_WORDS       = OFS_IMAGE_BYTES * 8 / OFS_WORD_W;
-  localparam int OFS_ADDR_W      = $clog2(OFS_WORDS);
-  localparam int OFS_BG2_BASE    = EDGES_BG1 * OFS_ITERS;
+  localparam int OFS_WORDS = OFS_IMAGE_BYTES * 8 / OFS_WORD_W;
+  localparam int OFS_ADDR_W = $clog2(OFS_WORDS);
+  localparam int OFS_BG2_BASE = EDGES_BG1 * OFS_ITERS;
 
   // ---------------------------------------------------------------------------
   // Register map (byte addresses)
   // ---------------------------------------------------------------------------
-  localparam logic [APB_ADDR_W-1:0] REG_ID             = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] REG_CONFIG         = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] REG_CTRL           = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] REG_STATUS         = 12'h00C;
-  localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS     = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE     = 12'h014;
-  localparam logic [APB_ADDR_W-1:0] REG_DRING_BASE_LO  = 12'h020;
-  localparam logic [APB_ADDR_W-1:0] REG_DRING_BASE_HI  = 12'h024;
-  localparam logic [APB_ADDR_W-1:0] REG_DRING_SIZE     = 12'h028;
-  localparam logic [APB_ADDR_W-1:0] REG_DRING_TAIL     = 12'h02C;
-  localparam logic [APB_ADDR_W-1:0] REG_DRING_HEAD     = 12'h030;
-  localparam logic [APB_ADDR_W-1:0] REG_CRING_BASE_LO  = 12'h040;
-  localparam logic [APB_ADDR_W-1:0] REG_CRING_BASE_HI  = 12'h044;
-  localparam logic [APB_ADDR_W-1:0] REG_CRING_SIZE     = 12'h048;
-  localparam logic [APB_ADDR_W-1:0] REG_CRING_HEAD     = 12'h04C;
-  localparam logic [APB_ADDR_W-1:0] REG_CRING_TAIL     = 12'h050;
-  localparam logic [APB_ADDR_W-1:0] REG_OFS_ADDR_LO    = 12'h060;
-  localparam logic [APB_ADDR_W-1:0] REG_OFS_ADDR_HI    = 12'h064;
-  localparam logic [APB_ADDR_W-1:0] REG_OFS_CRC        = 12'h068;
-  localparam logic [APB_ADDR_W-1:0] REG_OFS_CTRL       = 12'h06C;
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_CONFIG = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_DRING_BASE_LO = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_DRING_BASE_HI = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_DRING_SIZE = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_DRING_TAIL = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_DRING_HEAD = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_CRING_BASE_LO = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_CRING_BASE_HI = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_CRING_SIZE = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_CRING_HEAD = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] REG_CRING_TAIL = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] REG_OFS_ADDR_LO = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] REG_OFS_ADDR_HI = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] REG_OFS_CRC = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] REG_OFS_CTRL = 12'h06C;
   localparam logic [APB_ADDR_W-1:0] REG_NODATA_TIMEOUT = 12'h070;
-  localparam logic [APB_ADDR_W-1:0] REG_STRAY_COUNT    = 12'h080;
-  localparam logic [APB_ADDR_W-1:0] REG_JOB_COUNT      = 12'h084;
-  localparam logic [APB_ADDR_W-1:0] REG_TIME_LO        = 12'h088;
-  localparam logic [APB_ADDR_W-1:0] REG_TIME_HI        = 12'h08C;
+  localparam logic [APB_ADDR_W-1:0] REG_STRAY_COUNT = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_COUNT = 12'h084;
+  localparam logic [APB_ADDR_W-1:0] REG_TIME_LO = 12'h088;
+  localparam logic [APB_ADDR_W-1:0] REG_TIME_HI = 12'h08C;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h534B_4C44;
 
   // CTRL bits
-  localparam int CTRL_ENABLE     = 0;
+  localparam int CTRL_ENABLE = 0;
   localparam int CTRL_RING_RESET = 1;
 
   // STATUS bits
-  localparam int STAT_IDLE        = 0;
-  localparam int STAT_FATAL       = 1;
-  localparam int STAT_OFS_BUSY    = 2;
+  localparam int STAT_IDLE = 0;
+  localparam int STAT_FATAL = 1;
+  localparam int STAT_OFS_BUSY = 2;
   localparam int STAT_BANK0_VALID = 4;
   localparam int STAT_BANK1_VALID = 5;
-  localparam int STAT_FATAL_DESC  = 8;
-  localparam int STAT_FATAL_CPL   = 9;
+  localparam int STAT_FATAL_DESC = 8;
+  localparam int STAT_FATAL_CPL = 9;
 
   // INT_STATUS and INT_ENABLE bits
   localparam int INT_COMPLETION = 0;
-  localparam int INT_FATAL      = 1;
-  localparam int INT_OFS_DONE   = 2;
-  localparam int INT_STRAY      = 3;
-  localparam int INT_BITS       = 4;
+  localparam int INT_FATAL = 1;
+  localparam int INT_OFS_DONE = 2;
+  localparam int INT_STRAY = 3;
+  localparam int INT_BITS = 4;
 
   // OFS_CTRL bits
   localparam int OFS_CTRL_START = 0;
-  localparam int OFS_CTRL_BANK  = 4;
+  localparam int OFS_CTRL_BANK = 4;
 
 endpackage

@@ -3,8 +3,8 @@
 // =============================================================================
 package sk_cfg_pkg;
 
-  localparam int CFG_LANES  = 32;
+  localparam int CFG_LANES = 32;
   localparam int CFG_ZC_MAX = 32;
-  localparam int CFG_E_MAX  = 4096;
+  localparam int CFG_E_MAX = 4096;
 
 endpackage

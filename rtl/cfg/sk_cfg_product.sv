@@ -3,8 +3,8 @@
 // =============================================================================
 package sk_cfg_pkg;
 
-  localparam int CFG_LANES  = 384;
+  localparam int CFG_LANES = 384;
   localparam int CFG_ZC_MAX = 384;
-  localparam int CFG_E_MAX  = 32768;
+  localparam int CFG_E_MAX = 32768;
 
 endpackage

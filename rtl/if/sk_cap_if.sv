@@ -8,40 +8,44 @@ interface sk_cap_if (
   import sk_pkg::*;
 
   // decode start: the cap follows CAP_LATENCY cycles after start
-  logic                start;
-  logic                bg;
-  logic [ROW_W-1:0]    rows;
-  logic [ITER_W-1:0]   min_iter;
-  logic [ITER_W-1:0]   max_iter;
-  logic [TIME_W-1:0]   deadline;
+  logic              start;
+  logic              bg;
+  logic [ ROW_W-1:0] rows;
+  logic [ITER_W-1:0] min_iter;
+  logic [ITER_W-1:0] max_iter;
+  logic [TIME_W-1:0] deadline;
 
-  logic                cap_valid;
-  logic [ITER_W-1:0]   cap;
-  logic                skip;
-  logic [TIME_W-1:0]   t_start;
+  logic              cap_valid;
+  logic [ITER_W-1:0] cap;
+  logic              skip;
+  logic [TIME_W-1:0] t_start;
 
   // iteration boundary: may iteration iter+1 run? answered in the same cycle
-  logic                boundary;
-  logic [ITER_W-1:0]   iter;
-  logic                proceed;
+  logic              boundary;
+  logic [ITER_W-1:0] iter;
+  logic              proceed;
 
   // decode end: the time value in the finish cycle
-  logic                finish;
-  logic [TIME_W-1:0]   t_finish;
-  logic                late;
+  logic              finish;
+  logic [TIME_W-1:0] t_finish;
+  logic              late;
 
   modport decoder(
       output start, bg, rows, min_iter, max_iter, deadline,
       input cap_valid, cap, skip, t_start,
-      output boundary, iter, input proceed,
-      output finish, input t_finish, late
+      output boundary, iter,
+      input proceed,
+      output finish,
+      input t_finish, late
   );
 
   modport scheduler(
       input start, bg, rows, min_iter, max_iter, deadline,
       output cap_valid, cap, skip, t_start,
-      input boundary, iter, output proceed,
-      input finish, output t_finish, late
+      input boundary, iter,
+      output proceed,
+      input finish,
+      output t_finish, late
   );
 
   modport mon(

@@ -8,7 +8,7 @@ interface sk_hd_if (
   import sk_pkg::*;
 
   // buffer reservation at decode start
-  logic [1:0]       free;
+  logic [      1:0] free;
   logic             claim;
   logic             claim_buf;
 
@@ -18,17 +18,9 @@ interface sk_hd_if (
   logic [COL_W-1:0] col;
   logic [LANES-1:0] bits;
 
-  modport decoder(
-      input free,
-      output claim, claim_buf,
-      output valid, buf_sel, col, bits
-  );
+  modport decoder(input free, output claim, claim_buf, output valid, buf_sel, col, bits);
 
-  modport output_stage(
-      output free,
-      input claim, claim_buf,
-      input valid, buf_sel, col, bits
-  );
+  modport output_stage(output free, input claim, claim_buf, input valid, buf_sel, col, bits);
 
   modport mon(input free, claim, claim_buf, valid, buf_sel, col, bits);
 

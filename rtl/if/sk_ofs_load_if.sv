@@ -22,18 +22,20 @@ interface sk_ofs_load_if (
   logic                  ok;
 
   // bank state, for status registers
-  logic [1:0]            bank_valid;
-  logic [1:0]            bank_loading;
+  logic [           1:0] bank_valid;
+  logic [           1:0] bank_loading;
 
   modport loader(
-      output req, req_bank, input grant,
+      output req, req_bank,
+      input grant,
       output wr_valid, wr_addr, wr_data,
       output done, ok,
       input bank_valid, bank_loading
   );
 
   modport banks(
-      input req, req_bank, output grant,
+      input req, req_bank,
+      output grant,
       input wr_valid, wr_addr, wr_data,
       input done, ok,
       output bank_valid, bank_loading
