@@ -9,6 +9,8 @@
 #       A table that exists only grows (--add).
 # run   applies each row to a copy of the tree in build/mutants/ID/, builds
 #       and runs the row's test there and records the outcome in the table.
+#       A survivor passes only with a waiver and its reason in
+#       dv/mutants_waivers.txt, two at most.
 
 import argparse
 import os
@@ -21,6 +23,8 @@ REPO = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = "dv/mutants.tsv"
 RANDOM_SOURCE = "dv/mutants_random_source.txt"
 ENABLED = "dv/mutants_enabled.txt"
+WAIVERS = "dv/mutants_waivers.txt"
+WAIVERS_MAX = 2
 UNIT_DIRS = ("rtl/dec", "rtl/input", "rtl/front", "rtl/out")
 COLUMNS = ("id", "file", "line", "class", "operator", "old", "new", "test", "status")
 TREE = ("Makefile", "tools", "rtl", "dv", "scripts")
@@ -395,6 +399,16 @@ def run(args):
         with open(os.path.join(REPO, ENABLED), encoding="utf-8") as handle:
             for text in handle:
                 enabled.update(text.split("#", 1)[0].split())
+    waivers = {}
+    if os.path.exists(os.path.join(REPO, WAIVERS)):
+        with open(os.path.join(REPO, WAIVERS), encoding="utf-8") as handle:
+            for text in handle:
+                words = text.split("#", 1)[0].split(None, 1)
+                if words:
+                    waivers[words[0]] = words[1].strip() if len(words) > 1 else ""
+    if len(waivers) > WAIVERS_MAX or not all(waivers.values()):
+        print(f"mutants: {WAIVERS} holds more than {WAIVERS_MAX} waivers or one without a reason")
+        return 1
     failed = 0
     for row in rows:
         if args.ids and row["id"] not in args.ids:
@@ -414,8 +428,10 @@ def run(args):
                 row["status"] = "survived"
             else:
                 row["status"] = "killed" if "fail" in results(folder, runs) else "survived"
-        print(f"{row['id']}  {row['file']}:{row['line']}  {row['operator']:17} {row['test']:24} {row['status']}")
-        if row["status"] != "killed":
+        waived = row["status"] == "survived" and row["id"] in waivers
+        note = f" (waived: {waivers[row['id']]})" if waived else ""
+        print(f"{row['id']}  {row['file']}:{row['line']}  {row['operator']:17} {row['test']:24} {row['status']}{note}")
+        if row["status"] != "killed" and not waived:
             failed += 1
         write_table(table, rows)
     return 1 if failed else 0
