@@ -3,16 +3,21 @@
 // =============================================================================
 `timescale 1ns / 1ps
 
-module tb_dec_core;
+// Cases run in sequence, or one alone with +case=NAME or the CASE parameter.
+module tb_dec_core #(
+    parameter string CASE = "all"
+);
   import sk_pkg::*;
   import sk_sched_pkg::*;
 
-  localparam int WATCHDOG = 300000;
+  localparam int WATCHDOG = 600000;
   localparam int CASES = 7;
   localparam int CASE_LEN = NCOL_MAX * ZC_MAX;
   localparam int NIBBLES = OFS_WORDS * OFS_PER_WORD;
   localparam int P_TARGET = 363;
   localparam string CASE_DIR = "dv/tests/cases/dec_core/";
+  localparam logic [TIME_W-1:0] NO_DEADLINE = '1;
+  localparam logic [TIME_W-1:0] FAR_DEADLINE = 64'h0000_0010_0000_0000;
 
   logic clk;
   logic rst_n;
@@ -123,6 +128,10 @@ module tb_dec_core;
     return (value >= 128) ? value - 256 : value;
   endfunction
 
+  function automatic int decode_time(input int bg, input int rows, input int iters);
+    return T_START + iters * int'(P_TABLE[bg][rows]) + int'(T_TAIL_TABLE[bg][rows]);
+  endfunction
+
   // ===========================================================================
   // Offset bank images
   // ===========================================================================
@@ -147,61 +156,200 @@ module tb_dec_core;
     int row;
     int col;
     int rot;
+    int cycle;
     bit iter_last;
     int data[ZC_MAX];
   } exp_write_t;
 
+  // Replay of the pipeline rules: what held each read, and the reads of the
+  // iteration after the last one that issue before its last write
+  typedef struct {
+    int busy_release;
+    int port_wait;
+    int start_missed;
+    int spec_reads;
+    bit spec_first_row;
+  } replay_stats_t;
+
   class job_spec;
-    int           id;
-    int           case_id;
-    int           bg;
-    int           zc;
-    int           rows;
-    int           et;
-    int           min_iter;
-    int           max_iter;
-    int           cap;
-    int           ofs_bank;
-    int           skip;
-    int           stop_at;
-    status_code_e arrival;
-    bit           with_bank;
-    bit           expect_cw;
-    int           app_bank;
+    int                id;
+    int                case_id;
+    int                bg;
+    int                zc;
+    int                rows;
+    int                et;
+    int                min_iter;
+    int                max_iter;
+    int                cap;
+    int                ofs_bank;
+    int                skip;
+    int                stop_at;
+    int                time_stop;
+    logic [TIME_W-1:0] deadline;
+    status_code_e      arrival;
+    bit                with_bank;
+    bit                expect_cw;
+    int                app_bank;
 
     // expected results
-    int           exp_iters;
-    bit           exp_early;
-    bit           exp_not_confirmed;
-    status_code_e exp_code;
-    bit           exp_hd            [    KB_MAX] [ZC_MAX];
-    exp_write_t   writes            [         $];
+    int                exp_iters;
+    bit                exp_early;
+    bit                exp_not_confirmed;
+    bit                exp_late;
+    logic [TIME_W-1:0] exp_t_finish;
+    bit                ok_iter           [ITER_MAX+1];
+    status_code_e      exp_code;
+    bit                exp_hd            [     KB_MAX] [ZC_MAX];
+    exp_write_t        writes            [          $];
+    replay_stats_t     stats;
+    int                late_release_diff;
+    int                same_cycle_diff;
+    int                overlap_without_rule;
 
     // measured
-    longint       start_cycle;
-    longint       finish_cycle;
-    longint       iter_end          [ITER_MAX+1];
-    int           writes_seen;
+    longint            start_cycle;
+    longint            finish_cycle;
+    logic [TIME_W-1:0] t_start_value;
+    logic [TIME_W-1:0] t_finish_value;
+    bit                time_loaded;
+    bit                boundary_seen     [ITER_MAX+1];
+    longint            iter_end          [ITER_MAX+1];
+    int                writes_seen;
+    int                late_writes;
 
     function new(int id, int case_id);
-      this.id        = id;
-      this.case_id   = case_id;
-      this.bg        = case_bg[case_id];
-      this.zc        = case_zc[case_id];
-      this.rows      = (bg == 0) ? 46 : 42;
-      this.et        = 0;
-      this.min_iter  = 1;
-      this.max_iter  = 4;
-      this.cap       = 4;
-      this.ofs_bank  = 0;
-      this.skip      = 0;
-      this.stop_at   = 0;
-      this.arrival   = ST_DECODED;
-      this.with_bank = 1'b1;
-      this.expect_cw = 1'b0;
-      this.exp_code  = ST_DECODED;
+      this.id           = id;
+      this.case_id      = case_id;
+      this.bg           = case_bg[case_id];
+      this.zc           = case_zc[case_id];
+      this.rows         = (bg == 0) ? 46 : 42;
+      this.et           = 0;
+      this.min_iter     = 1;
+      this.max_iter     = 4;
+      this.cap          = 4;
+      this.ofs_bank     = 0;
+      this.skip         = 0;
+      this.stop_at      = 0;
+      this.time_stop    = 0;
+      this.deadline     = NO_DEADLINE;
+      this.arrival      = ST_DECODED;
+      this.with_bank    = 1'b1;
+      this.expect_cw    = 1'b0;
+      this.exp_code     = ST_DECODED;
+      this.exp_late     = 1'b0;
+      this.exp_t_finish = '0;
     endfunction
   endclass
+
+  // ===========================================================================
+  // Pipeline replay
+  // ===========================================================================
+  // Plays the pipeline rules of the decode timing document cycle by cycle:
+  // reads in schedule order from each iteration start, a busy column held
+  // until release_delay cycles after its write, and a row's last read held for the
+  // write window of the row before when port_rule is set. release_delay = 1 and
+  // port_rule = 1 are the rules; other values give the timeline of a faulty
+  // pipeline, to show that a case tells the two apart.
+  localparam int CAUSE_ORDER = 0;
+  localparam int CAUSE_START = 1;
+  localparam int CAUSE_BUSY = 2;
+  localparam int CAUSE_PORT = 3;
+
+  function automatic void replay_pipeline(input int bg, input int rows, input int iters,
+                                          input int release_delay, input bit port_rule,
+                                          output int write_cycle[$],
+                                          output replay_stats_t stats);
+    int clear[NCOL_MAX];
+    int t;
+    int prev_last;
+    int prev_deg;
+    int period;
+    int last_write;
+    period     = P_TABLE[bg][rows];
+    last_write = decode_time(bg, rows, iters) - 1;
+    foreach (clear[c]) clear[c] = -1;
+    t         = -1;
+    prev_last = 0;
+    prev_deg  = 0;
+    stats     = '{default: 0};
+    write_cycle.delete();
+
+    for (int k = 1; k <= iters + 1; k++) begin
+      bit first;
+      int start;
+      first = 1'b1;
+      start = T_START + (k - 1) * period;
+      for (int q = 0; q < BG_ROWS[bg]; q++) begin
+        int row;
+        int deg;
+        int base;
+        row = ROW_ORDER[bg][q];
+        if (row >= rows) continue;
+        deg  = ROW_DEG[bg][row];
+        base = ROW_SLOT[bg][row];
+
+        // reads
+        for (int p = 0; p < deg; p++) begin
+          int col;
+          int at;
+          int cause;
+          col   = SLOT_COL[bg][base+p];
+          at    = t + 1;
+          cause = CAUSE_ORDER;
+          if (first && p == 0 && at < start) begin
+            at    = start;
+            cause = CAUSE_START;
+          end
+          if (clear[col] >= 0 && clear[col] + release_delay > at) begin
+            at    = clear[col] + release_delay;
+            cause = CAUSE_BUSY;
+          end
+          if (port_rule && p == deg - 1 && prev_deg > 0 && prev_last + prev_deg > at) begin
+            at    = prev_last + prev_deg;
+            cause = CAUSE_PORT;
+          end
+          if (first && p == 0 && at != start && k <= iters) stats.start_missed++;
+          t = at;
+          if (k <= iters) begin
+            if (cause == CAUSE_BUSY) stats.busy_release++;
+            if (cause == CAUSE_PORT && deg < prev_deg) stats.port_wait++;
+          end else if (t < last_write) begin
+            stats.spec_reads++;
+            if (first && p == deg - 1) stats.spec_first_row = 1'b1;
+          end
+        end
+
+        // writes in write order
+        for (int i = 0; i < deg; i++) begin
+          int col;
+          col        = SLOT_COL[bg][base+SLOT_WRITE_POS[bg][base+i]];
+          clear[col] = t + WRITE_DELAY + i;
+          if (k <= iters) write_cycle.push_back(t + WRITE_DELAY + i);
+        end
+        prev_last = t;
+        prev_deg  = deg;
+        first     = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic int count_differences(input int a[$], input int b[$]);
+    int n;
+    n = 0;
+    foreach (a[i]) if (i >= b.size() || a[i] != b[i]) n++;
+    return n;
+  endfunction
+
+  function automatic int count_overlaps(input int cycles[$]);
+    int seen[int];
+    int n;
+    n = 0;
+    foreach (cycles[i]) begin
+      if (seen.exists(cycles[i])) n++;
+      seen[cycles[i]] = 1;
+    end
+    return n;
+  endfunction
 
   // ===========================================================================
   // Reference layered decoder
@@ -219,12 +367,15 @@ module tb_dec_core;
   endfunction
 
   task automatic run_reference(job_spec s);
-    int set;
-    int last_q;
-    int k;
-    bit ok;
-    bit stop;
-    bit et_stop;
+    int            set;
+    int            last_q;
+    int            k;
+    bit            ok;
+    bit            stop;
+    bit            et_stop;
+    int            cycles        [$];
+    int            faulty        [$];
+    replay_stats_t faulty_stats;
     set    = lifting_set(s.zc);
     last_q = 0;
     for (int q = 0; q < BG_ROWS[s.bg]; q++) begin
@@ -236,6 +387,7 @@ module tb_dec_core;
       end
     end
     foreach (c2v_ref[e, i]) c2v_ref[e][i] = 0;
+    foreach (s.ok_iter[i]) s.ok_iter[i] = 1'b0;
     s.writes.delete();
 
     k = 1;
@@ -316,14 +468,16 @@ module tb_dec_core;
           x.row       = row;
           x.col       = col[p];
           x.rot       = shift[p];
+          x.cycle     = 0;
           x.iter_last = (q == last_q) && (w == deg - 1);
           for (int i = 0; i < ZC_MAX; i++) x.data[i] = app_ref[col[p]][i];
           s.writes.push_back(x);
         end
       end
 
+      s.ok_iter[k] = ok;
       et_stop = (s.et != 0) && (k >= s.min_iter) && ok;
-      stop    = (k >= s.cap) || et_stop || ((k < s.cap) && (s.stop_at == k));
+      stop    = (k >= s.cap) || et_stop || ((k < s.cap) && (s.stop_at == k || s.time_stop == k));
       if (stop) begin
         s.exp_iters         = k;
         s.exp_early         = et_stop && (k < s.cap);
@@ -338,6 +492,24 @@ module tb_dec_core;
         s.exp_hd[c][i] = (c < KB[s.bg]) && (i < s.zc) && (app_ref[c][i] < 0);
       end
     end
+
+    // write cycles from the pipeline rules
+    replay_pipeline(s.bg, s.rows, s.exp_iters, 1, 1'b1, cycles, s.stats);
+    if (cycles.size() != s.writes.size() || s.stats.start_missed != 0
+        || cycles[cycles.size()-1] != decode_time(s.bg, s.rows, s.exp_iters) - 1) begin
+      $error("job %0d: pipeline replay of BG%0d R %0d misses an iteration start or T", s.id,
+             s.bg + 1, s.rows);
+      errors++;
+    end
+    foreach (s.writes[n]) if (n < cycles.size()) s.writes[n].cycle = cycles[n];
+
+    // the same schedule with a faulty scoreboard or write port
+    replay_pipeline(s.bg, s.rows, s.exp_iters, 2, 1'b1, faulty, faulty_stats);
+    s.late_release_diff = count_differences(cycles, faulty);
+    replay_pipeline(s.bg, s.rows, s.exp_iters, 0, 1'b1, faulty, faulty_stats);
+    s.same_cycle_diff = count_differences(cycles, faulty);
+    replay_pipeline(s.bg, s.rows, s.exp_iters, 1, 1'b0, faulty, faulty_stats);
+    s.overlap_without_rule = count_overlaps(faulty);
   endtask
 
   // ===========================================================================
@@ -349,18 +521,44 @@ module tb_dec_core;
   job_spec done_list      [$];
 
   // ===========================================================================
-  // Deadline scheduler responder
+  // Time base and deadline scheduler model
   // ===========================================================================
+  // The time value counts every cycle, and a load strobe in cycle c sets the
+  // value of cycle c + 1. The decode continues past boundary k only if the
+  // time was not loaded since decode start or one more iteration still fits:
+  // time + 2 + P <= deadline in the boundary cycle t_s + T(k) - 2.
+  logic [TIME_W-1:0] time_value;
+  logic              time_load;
+  logic [TIME_W-1:0] time_load_value;
+  logic [TIME_W-1:0] active_deadline;
+  int                active_period;
+  int                active_stop_at;
+  logic              time_loaded;
+  logic              time_fits;
+
+  always @(posedge clk) begin
+    time_value <= time_load ? time_load_value : time_value + 1'b1;
+  end
+
   job_spec cap_job;
   int      cap_count;
-  int      active_stop_at;
   longint  last_finish;
   longint  min_gap;
+
+  function automatic int deadline_cap(job_spec s, logic [TIME_W-1:0] tau);
+    int cap;
+    cap = 0;
+    for (int i = 1; i <= s.max_iter; i++) begin
+      if ({1'b0, tau} + (TIME_W + 1)'(decode_time(s.bg, s.rows, i)) <= {1'b0, s.deadline}) cap = i;
+    end
+    return cap;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       cap_if.cap_valid <= 1'b0;
       cap_count        <= -1;
+      time_loaded      <= 1'b0;
     end else begin
       cap_if.cap_valid <= 1'b0;
       if (cap_if.start) begin
@@ -370,12 +568,31 @@ module tb_dec_core;
         end else begin
           cap_job = started_q.pop_front();
           cap_job.start_cycle = cycle;
+          cap_job.t_start_value = time_value;
           if (last_finish != 0 && cycle - last_finish < min_gap) min_gap = cycle - last_finish;
+          if (cap_if.bg != cap_job.bg[0] || int'(cap_if.rows) != cap_job.rows
+              || int'(cap_if.min_iter) != cap_job.min_iter
+              || int'(cap_if.max_iter) != cap_job.max_iter || cap_if.deadline != cap_job.deadline)
+          begin
+            $error("job %0d: decode start carries bg %0d R %0d iterations %0d to %0d deadline %0h",
+                   cap_job.id, cap_if.bg, cap_if.rows, cap_if.min_iter, cap_if.max_iter,
+                   cap_if.deadline);
+            errors++;
+          end
+          if (cap_job.deadline != NO_DEADLINE && cap_job.skip == 0
+              && deadline_cap(cap_job, time_value) != cap_job.cap) begin
+            $error("job %0d: case setup, the deadline gives cap %0d, not %0d", cap_job.id,
+                   deadline_cap(cap_job, time_value), cap_job.cap);
+            errors++;
+          end
           run_reference(cap_job);
-          active         = cap_job;
-          active_stop_at = cap_job.stop_at;
-          cap_count      = CAP_LATENCY - 2;
-          cap_if.t_start <= TIME_W'(cycle);
+          active = cap_job;
+          active_stop_at  <= cap_job.stop_at;
+          active_deadline <= cap_job.deadline;
+          active_period   <= P_TABLE[cap_job.bg][cap_job.rows];
+          time_loaded     <= 1'b0;
+          cap_count = CAP_LATENCY - 2;
+          cap_if.t_start <= time_value;
         end
       end else if (cap_count > 0) begin
         cap_count <= cap_count - 1;
@@ -385,21 +602,47 @@ module tb_dec_core;
         cap_if.cap       <= ITER_W'(cap_job.cap);
         cap_if.skip      <= (cap_job.skip != 0);
       end
+
+      // loads after decode start arm the boundary check
+      if (time_load && active != null && active.finish_cycle == 0) begin
+        time_loaded <= 1'b1;
+        active.time_loaded = 1'b1;
+      end
+
+      if (cap_if.boundary && active != null) begin
+        int k;
+        int expected;
+        k = int'(cap_if.iter);
+        expected = decode_time(active.bg, active.rows, k) - 2;
+        if (k >= 1 && k <= ITER_MAX) active.boundary_seen[k] = 1'b1;
+        if (cycle - active.start_cycle != expected) begin
+          $error("job %0d: boundary %0d raised at t_s + %0d, expected t_s + T(%0d) - 2 = %0d",
+                 active.id, k, cycle - active.start_cycle, k, expected);
+          errors++;
+        end
+      end
+
       if (cap_if.finish) begin
-        active.finish_cycle = cycle;
-        last_finish         = cycle;
+        active.finish_cycle   = cycle;
+        active.t_finish_value = time_value;
+        last_finish           = cycle;
       end
     end
   end
 
+  assign time_fits = !time_loaded
+      || ({1'b0, time_value} + (TIME_W + 1)'(2 + active_period) <= {1'b0, active_deadline});
+  assign cap_if.proceed = (active_stop_at != int'(cap_if.iter)) && time_fits;
+
   // the finish time is the time value in the finish cycle
-  assign cap_if.t_finish = TIME_W'(cycle);
-  assign cap_if.late     = 1'b0;
-  assign cap_if.proceed  = (active_stop_at != int'(cap_if.iter));
+  assign cap_if.t_finish = time_value;
+  assign cap_if.late = (time_value > active_deadline);
 
   // ===========================================================================
   // APP write comparison
   // ===========================================================================
+  // Every write is compared with the reference values and with the cycle the
+  // pipeline replay gives for it, counted from decode start.
   always @(posedge clk) begin
     if (rst_n && mon_wr_valid) begin
       if (active == null || active.writes.size() == 0) begin
@@ -408,7 +651,9 @@ module tb_dec_core;
       end else begin
         exp_write_t x;
         bit         bad;
+        longint     at;
         x = active.writes.pop_front();
+        at = cycle - active.start_cycle;
         bad = (int'(mon_wr_col) != x.col) || (int'(mon_wr_row) != x.row)
               || (int'(mon_wr_iter) != x.iter) || (int'(mon_wr_rot) != x.rot);
         for (int lane = 0; lane < LANES; lane++) begin
@@ -427,6 +672,15 @@ module tb_dec_core;
                        x.data[(lane+int'(mon_wr_rot))%active.zc]);
             end
           end
+          errors++;
+        end
+        if (at != x.cycle) begin
+          if (active.late_writes < 5) begin
+            $display(
+                "job %0d: APP write of iteration %0d row %0d column %0d at t_s + %0d, expected t_s + %0d",
+                active.id, x.iter, x.row, x.col, at, x.cycle);
+          end
+          active.late_writes++;
           errors++;
         end
         if (x.iter_last) active.iter_end[x.iter] = cycle;
@@ -464,8 +718,6 @@ module tb_dec_core;
   // ===========================================================================
   // Output stage
   // ===========================================================================
-  int sum_p_reads;
-
   task automatic check_job(job_spec s, job_t job);
     int period;
     int expected_t;
@@ -489,7 +741,7 @@ module tb_dec_core;
     end
 
     // iterations, flags and finish cycle
-    expected_t = T_START + s.exp_iters * period + T_TAIL_TABLE[s.bg][s.rows];
+    expected_t = decode_time(s.bg, s.rows, s.exp_iters);
     if (int'(job.iters) != s.exp_iters) begin
       $error("job %0d: %0d iterations, expected %0d", s.id, job.iters, s.exp_iters);
       errors++;
@@ -500,28 +752,51 @@ module tb_dec_core;
       errors++;
     end
     for (int k = 1; k <= s.exp_iters; k++) begin
-      if (s.iter_end[k] - s.start_cycle != T_START + k * period + T_TAIL_TABLE[s.bg][s.rows] - 1)
-      begin
+      if (s.iter_end[k] - s.start_cycle != decode_time(s.bg, s.rows, k) - 1) begin
         $error("job %0d: last write of iteration %0d at %0d, expected %0d", s.id, k,
-               s.iter_end[k] - s.start_cycle,
-               T_START + k * period + T_TAIL_TABLE[s.bg][s.rows] - 1);
+               s.iter_end[k] - s.start_cycle, decode_time(s.bg, s.rows, k) - 1);
         errors++;
       end
     end
-    if (job.t_finish - job.t_start != TIME_W'(expected_t)) begin
+    for (int k = 1; k < s.exp_iters; k++) begin
+      if (!s.boundary_seen[k]) begin
+        $error("job %0d: continued past iteration %0d without a boundary check", s.id, k);
+        errors++;
+      end
+    end
+    if (s.time_stop == s.exp_iters && s.exp_iters < s.cap && !s.boundary_seen[s.exp_iters]) begin
+      $error("job %0d: ended after iteration %0d without a boundary check", s.id, s.exp_iters);
+      errors++;
+    end
+
+    // time values
+    if (job.t_start != s.t_start_value || job.t_finish != s.t_finish_value) begin
+      $error("job %0d: reported times %0h to %0h, time values at start and finish %0h to %0h",
+             s.id, job.t_start, job.t_finish, s.t_start_value, s.t_finish_value);
+      errors++;
+    end
+    if (!s.time_loaded && job.t_finish - job.t_start != TIME_W'(expected_t)) begin
       $error("job %0d: reported decode time %0d, expected %0d", s.id, job.t_finish - job.t_start,
              expected_t);
       errors++;
     end
+    if (s.exp_t_finish != '0 && s.t_finish_value != s.exp_t_finish) begin
+      $error("job %0d: case setup, time value %0h at finish, planned %0h", s.id, s.t_finish_value,
+             s.exp_t_finish);
+      errors++;
+    end
+
     if (int'(job.iter_cap) != s.cap) begin
       $error("job %0d: iteration cap %0d, expected %0d", s.id, job.iter_cap, s.cap);
       errors++;
     end
     if (job.status.flags[FL_EARLY_TERM] != s.exp_early
         || job.status.flags[FL_NOT_CONFIRMED] != s.exp_not_confirmed
-        || job.status.flags[FL_CAPPED] != (s.cap < s.max_iter)) begin
-      $error("job %0d: flags %03x, expected early %0d not confirmed %0d capped %0d", s.id,
-             job.status.flags, s.exp_early, s.exp_not_confirmed, s.cap < s.max_iter);
+        || job.status.flags[FL_CAPPED] != (s.cap < s.max_iter)
+        || job.status.flags[FL_LATE] != s.exp_late) begin
+      $error(
+          "job %0d: flags %03x, expected early %0d not confirmed %0d capped %0d late %0d",
+          s.id, job.status.flags, s.exp_early, s.exp_not_confirmed, s.cap < s.max_iter, s.exp_late);
       errors++;
     end
     if (s.writes.size() != 0) begin
@@ -548,9 +823,10 @@ module tb_dec_core;
       end
     end
 
-    $display("job %0d: %s R %0d, %0d iterations (cap %0d), T = %0d cycles, flags %03x, %0d writes",
-             s.id, case_name[s.case_id], s.rows, job.iters, job.iter_cap, expected_t,
-             job.status.flags, s.writes_seen);
+    $display(
+        "job %0d: %s R %0d, %0d iterations (cap %0d), T = %0d cycles, flags %03x, %0d writes at exact cycles",
+        s.id, case_name[s.case_id], s.rows, job.iters, job.iter_cap, expected_t, job.status.flags,
+        s.writes_seen - s.late_writes);
   endtask
 
   initial begin
@@ -644,6 +920,7 @@ module tb_dec_core;
     job.desc.min_iter  = ITER_W'(s.min_iter);
     job.desc.max_iter  = ITER_W'(s.max_iter);
     job.desc.ofs_bank  = s.ofs_bank[0];
+    job.desc.deadline  = s.deadline;
     job.zc_set         = SET_W'(lifting_set(s.zc));
     job.status.code    = s.arrival;
     job.app_bank       = s.app_bank[0];
@@ -657,12 +934,34 @@ module tb_dec_core;
     job_in.valid <= 1'b0;
   endtask
 
+  // A load strobe seen in cycle t_s + at, so the time value is value from
+  // the cycle after. Called after a clock edge.
+  task automatic load_time(job_spec s, input int at, input logic [TIME_W-1:0] value);
+    while (s.start_cycle == 0 || cycle < s.start_cycle + at - 1) @(posedge clk);
+    if (cycle != s.start_cycle + at - 1) begin
+      $error("job %0d: case setup, time load at t_s + %0d already passed", s.id, at);
+      errors++;
+    end
+    time_load       <= 1'b1;
+    time_load_value <= value;
+    @(posedge clk);
+    time_load <= 1'b0;
+  endtask
+
+  // A load between decodes, which arms no boundary check
+  task automatic set_time(input logic [TIME_W-1:0] value);
+    time_load       <= 1'b1;
+    time_load_value <= value;
+    @(posedge clk);
+    time_load <= 1'b0;
+  endtask
+
   // ===========================================================================
-  // Test sequence
+  // Case helpers
   // ===========================================================================
   job_spec jobs[$];
-  longint swap_grant;
-  longint dummy_grant;
+  job_spec period_job;
+  longint  dummy_grant;
 
   function automatic job_spec new_job(input int case_id);
     job_spec s;
@@ -671,57 +970,47 @@ module tb_dec_core;
     return s;
   endfunction
 
-  initial begin
-    job_spec s;
-    job_spec swap_job;
-
-    errors              = 0;
-    cycle               = 0;
-    rst_n               = 1'b0;
-    job_in.valid        = 1'b0;
-    job_in.job          = '0;
-    app_load.claim      = 1'b0;
-    app_load.claim_bank = 1'b0;
-    app_load.valid      = 1'b0;
-    app_load.bank       = 1'b0;
-    app_load.col        = '0;
-    app_load.data       = '0;
-    ofs_load.req        = 1'b0;
-    ofs_load.req_bank   = 1'b0;
-    ofs_load.wr_valid   = 1'b0;
-    ofs_load.wr_addr    = '0;
-    ofs_load.wr_data    = '0;
-    ofs_load.done       = 1'b0;
-    ofs_load.ok         = 1'b0;
-    cap_if.cap          = '0;
-    cap_if.skip         = 1'b0;
-    cap_if.t_start      = '0;
-    active              = null;
-    active_stop_at      = 0;
-    last_finish         = 0;
-    min_gap             = WATCHDOG;
-    swap_grant          = 0;
-
-    for (int id = 0; id < CASES; id++) begin
-      int length;
-      length = BG_COLS[case_bg[id]] * case_zc[id];
-      $readmemh({CASE_DIR, case_name[id], ".ch.hex"}, file_ch, 0, length - 1);
-      $readmemh({CASE_DIR, case_name[id], ".cw.hex"}, file_cw, 0, length - 1);
-      for (int n = 0; n < length; n++) begin
-        case_ch[id][n] = file_ch[n];
-        case_cw[id][n] = file_cw[n];
-      end
+  // A case checks its own premise on the reference before it runs, so that
+  // a changed schedule or data file cannot make it pass without testing.
+  function automatic void require(input bit condition, input string what);
+    if (!condition) begin
+      $error("case setup: %s", what);
+      errors++;
     end
+  endfunction
 
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
+  task automatic drain();
+    while (done_list.size() < jobs.size() && cycle < WATCHDOG) @(posedge clk);
+    repeat (4) @(posedge clk);
+  endtask
 
-    // zero table in bank 0, random table in bank 1
+  task automatic load_standard_tables();
     stage_table(0);
     load_offsets(0, 1'b1, dummy_grant);
     stage_table(3);
     load_offsets(1, 1'b1, dummy_grant);
+  endtask
+
+  function automatic job_spec fixed_job(input int case_id, input int rows, input int iters);
+    job_spec s;
+    s          = new_job(case_id);
+    s.rows     = rows;
+    s.max_iter = iters;
+    s.cap      = iters;
+    return s;
+  endfunction
+
+  // ===========================================================================
+  // Case mixed_jobs
+  // ===========================================================================
+  task automatic case_mixed_jobs();
+    job_spec s;
+    job_spec swap_job;
+    longint  swap_grant;
+    swap_grant = 0;
+
+    // zero table in bank 0, random table in bank 1
+    load_standard_tables();
 
     // low noise, early termination
     s = new_job(0);
@@ -743,6 +1032,7 @@ module tb_dec_core;
     s.max_iter = 3;
     s.cap = 3;
     s.expect_cw = 1'b1;
+    period_job = s;
     send_job(s);
 
     s = new_job(3);
@@ -835,22 +1125,385 @@ module tb_dec_core;
     s.cap = 25;
     send_job(s);
 
-    // drain
-    while (done_list.size() < jobs.size() && cycle < WATCHDOG) @(posedge clk);
-    repeat (4) @(posedge clk);
-
+    drain();
     if (swap_grant <= swap_job.finish_cycle) begin
       $error("offset bank granted at %0d, before the decode holding it ended at %0d", swap_grant,
              swap_job.finish_cycle);
       errors++;
     end
+  endtask
+
+  // ===========================================================================
+  // Case et_not_confirmed
+  // ===========================================================================
+  // The iteration m in which each low-noise case first meets the termination
+  // test is taken from the reference. Around it: the cap just below m with
+  // and without early termination (NOT_CONFIRMED), the cap at m (met in the
+  // last iteration, no flag), early termination off past m (flag still
+  // evaluated, clear), min_iter above m, and a capped high-noise decode.
+  task automatic case_et_not_confirmed();
+    int      graph_case[2] = '{0, 3};
+    int      graph_rows[2] = '{46, 20};
+    job_spec probe;
+    job_spec s;
+    int      met;
+
+    load_standard_tables();
+    for (int g = 0; g < 2; g++) begin
+      probe          = new(-1, graph_case[g]);
+      probe.rows     = graph_rows[g];
+      probe.et       = 1;
+      probe.max_iter = 20;
+      probe.cap      = 20;
+      run_reference(probe);
+      met = probe.exp_iters;
+      require(probe.exp_early && met >= 2, "low-noise case meets the test after iteration 1");
+      $display("et_not_confirmed: %s R %0d first meets the termination test in iteration %0d",
+               case_name[graph_case[g]], graph_rows[g], met);
+
+      // cap below m, early termination on
+      s    = fixed_job(graph_case[g], graph_rows[g], met - 1);
+      s.et = 1;
+      run_reference(s);
+      require(s.exp_not_confirmed && !s.exp_early, "cap below m leaves the test unmet");
+      send_job(s);
+
+      // cap at m: met in the last iteration
+      s    = fixed_job(graph_case[g], graph_rows[g], met);
+      s.et = 1;
+      run_reference(s);
+      require(!s.exp_not_confirmed && !s.exp_early && s.exp_iters == met, "cap at m meets it");
+      send_job(s);
+
+      // early termination off, cap below m
+      s = fixed_job(graph_case[g], graph_rows[g], met - 1);
+      run_reference(s);
+      require(s.exp_not_confirmed, "termination off below m leaves the test unmet");
+      send_job(s);
+
+      // early termination off, past m
+      s = fixed_job(graph_case[g], graph_rows[g], met + 2);
+      run_reference(s);
+      require(!s.exp_not_confirmed && s.exp_iters == met + 2, "termination off past m meets it");
+      send_job(s);
+
+      // capped below max_iter without meeting the test
+      s          = fixed_job(graph_case[g], graph_rows[g], met + 3);
+      s.et       = 1;
+      s.cap      = met - 1;
+      run_reference(s);
+      require(s.exp_not_confirmed && s.exp_iters == met - 1, "capped below m");
+      send_job(s);
+
+      // min_iter above m
+      s          = fixed_job(graph_case[g], graph_rows[g], met + 4);
+      s.et       = 1;
+      s.min_iter = met + 1;
+      run_reference(s);
+      require(s.exp_early && s.exp_iters == met + 1 && !s.exp_not_confirmed,
+              "min_iter above m stops at min_iter");
+      send_job(s);
+    end
+
+    // high noise, never met
+    s    = fixed_job(5, 42, 6);
+    s.et = 1;
+    run_reference(s);
+    require(s.exp_not_confirmed && s.exp_iters == 6, "high-noise case never meets the test");
+    send_job(s);
+    drain();
+  endtask
+
+  // ===========================================================================
+  // Case scoreboard_release
+  // ===========================================================================
+  // Small R, where reads wait on columns written by the row before. The
+  // replay must show reads released in the cycle after a write commit whose
+  // delay by one cycle would move later writes, so that the exact write
+  // cycles and values tell a late or a same-cycle release apart.
+  task automatic case_scoreboard_release();
+    int      graph_case[4] = '{4, 1, 2, 6};
+    int      graph_rows[4] = '{4, 4, 5, 6};
+    job_spec s;
+
+    load_standard_tables();
+    for (int g = 0; g < 4; g++) begin
+      s          = fixed_job(graph_case[g], graph_rows[g], 3);
+      s.ofs_bank = 1;
+      run_reference(s);
+      require(s.stats.busy_release > 0 && s.late_release_diff > 0,
+              "reads released in the cycle after a write commit");
+      $display(
+          "scoreboard_release: %s R %0d, %0d reads released the cycle after a write commit, %0d of %0d writes move if released a cycle late, %0d if released in the same cycle",
+          case_name[graph_case[g]], graph_rows[g], s.stats.busy_release, s.late_release_diff,
+          s.writes.size(), s.same_cycle_diff);
+      send_job(s);
+    end
+    drain();
+  endtask
+
+  // ===========================================================================
+  // Case write_port_short_row
+  // ===========================================================================
+  // R chosen so that a shorter row follows a longer one in the committed
+  // schedule and its last read waits for the previous write window: BG1 at
+  // R = 17 (row 16 of degree 6 after row 14 of degree 7, no shared column),
+  // BG2 at R = 26 (row 25 of degree 3 after row 16 of degree 5, no shared
+  // column) and BG1 at R = 12 (row 11 of degree 8 after row 0).
+  task automatic case_write_port_short_row();
+    int      graph_case[3] = '{2, 5, 0};
+    int      graph_rows[3] = '{17, 26, 12};
+    job_spec s;
+
+    load_standard_tables();
+    for (int g = 0; g < 3; g++) begin
+      s          = fixed_job(graph_case[g], graph_rows[g], 3);
+      s.ofs_bank = g % 2;
+      run_reference(s);
+      require(s.stats.port_wait > 0 && s.overlap_without_rule > 0,
+              "a short row's last read waits for the write window");
+      $display(
+          "write_port_short_row: %s R %0d, %0d last reads held by a longer row's write window, %0d writes would share a cycle without the rule",
+          case_name[graph_case[g]], graph_rows[g], s.stats.port_wait, s.overlap_without_rule);
+      send_job(s);
+    end
+    drain();
+  endtask
+
+  // ===========================================================================
+  // Case rotation_commit
+  // ===========================================================================
+  // Early termination after the next iteration's first row was read. The job
+  // after it runs back to back in the other APP bank, and the one after that
+  // in the same bank and graph, so scoreboard bits, rotations or row state
+  // left by the cancelled reads would show in their write cycles or values.
+  task automatic case_rotation_commit();
+    job_spec first;
+    job_spec s;
+
+    load_standard_tables();
+    first = new_job(0);
+    first.et = 1;
+    first.max_iter = 10;
+    first.cap = 10;
+    run_reference(first);
+    require(first.exp_early && first.stats.spec_first_row,
+            "BG1 decode ends early after the next first row was read");
+    $display("rotation_commit: %s R %0d ends after %0d iterations, %0d cancelled reads",
+             case_name[first.case_id], first.rows, first.exp_iters, first.stats.spec_reads);
+    send_job(first);
+
+    s = fixed_job(2, 46, 2);
+    send_job(s);
+
+    s = fixed_job(4, 46, 2);
+    send_job(s);
+    require(s.app_bank == first.app_bank, "third job reuses the first job's APP bank");
+
+    // the same on BG2
+    s = new_job(6);
+    s.et = 1;
+    s.max_iter = 10;
+    s.cap = 10;
+    s.ofs_bank = 1;
+    run_reference(s);
+    require(s.exp_early && s.stats.spec_first_row,
+            "BG2 decode ends early after the next first row was read");
+    $display("rotation_commit: %s R %0d ends after %0d iterations, %0d cancelled reads",
+             case_name[s.case_id], s.rows, s.exp_iters, s.stats.spec_reads);
+    send_job(s);
+
+    s = fixed_job(1, 42, 2);
+    send_job(s);
+    s = fixed_job(5, 42, 2);
+    send_job(s);
+    drain();
+  endtask
+
+  // ===========================================================================
+  // Case time_load_stop
+  // ===========================================================================
+  // Time loads in iteration 2 of a BG2 decode at R = 10 with a far deadline
+  // D, aimed at the check of boundary 2: time + 2 + P = D + 1 stops there,
+  // time + 2 + P = D continues and stops at boundary 3 with a finish time of
+  // exactly D, and a load backwards runs to the cap.
+  task automatic case_time_load_stop();
+    job_spec s;
+    int      period;
+    int      at;
+    int      check_2;
+
+    load_standard_tables();
+    period  = P_TABLE[1][10];
+    at      = decode_time(1, 10, 1) + 10;
+    check_2 = decode_time(1, 10, 2) - 2;
+
+    s              = fixed_job(1, 10, 6);
+    s.deadline     = FAR_DEADLINE;
+    s.time_stop    = 2;
+    s.exp_t_finish = FAR_DEADLINE + 1 - period;
+    send_job(s);
+    load_time(s, at, FAR_DEADLINE + 1 - 2 - period - (check_2 - at - 1));
+    drain();
+    set_time(64'd0);
+
+    s              = fixed_job(1, 10, 6);
+    s.deadline     = FAR_DEADLINE;
+    s.time_stop    = 3;
+    s.exp_t_finish = FAR_DEADLINE;
+    send_job(s);
+    load_time(s, at, FAR_DEADLINE - 2 - period - (check_2 - at - 1));
+    drain();
+    set_time(64'd0);
+
+    s          = fixed_job(1, 10, 4);
+    s.deadline = FAR_DEADLINE;
+    send_job(s);
+    load_time(s, at, 64'd1000);
+    drain();
+    set_time(64'd0);
+  endtask
+
+  // ===========================================================================
+  // Case late_flag
+  // ===========================================================================
+  // A load in the last iteration, where no boundary check follows, sets the
+  // finish time to D + 1 (LATE) or exactly D (not LATE). A load past D in
+  // iteration 2 of a decode capped at 4 stops it at boundary 2, late.
+  task automatic case_late_flag();
+    job_spec s;
+    int      at;
+    int      finish;
+
+    load_standard_tables();
+    at     = decode_time(1, 10, 2) + 5;
+    finish = decode_time(1, 10, 3);
+
+    s              = fixed_job(1, 10, 3);
+    s.deadline     = FAR_DEADLINE;
+    s.exp_late     = 1'b1;
+    s.exp_t_finish = FAR_DEADLINE + 1;
+    send_job(s);
+    load_time(s, at, FAR_DEADLINE + 1 - (finish - at - 1));
+    drain();
+    set_time(64'd0);
+
+    s              = fixed_job(1, 10, 3);
+    s.deadline     = FAR_DEADLINE;
+    s.exp_t_finish = FAR_DEADLINE;
+    send_job(s);
+    load_time(s, at, FAR_DEADLINE - (finish - at - 1));
+    drain();
+    set_time(64'd0);
+
+    at             = decode_time(1, 10, 1) + 10;
+    s              = fixed_job(1, 10, 4);
+    s.deadline     = FAR_DEADLINE;
+    s.time_stop    = 2;
+    s.exp_late     = 1'b1;
+    s.exp_t_finish = FAR_DEADLINE + 50 + (decode_time(1, 10, 2) - at - 1);
+    send_job(s);
+    load_time(s, at, FAR_DEADLINE + 50);
+    drain();
+    set_time(64'd0);
+  endtask
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+  string all_cases[$] = '{
+      "mixed_jobs",
+      "et_not_confirmed",
+      "scoreboard_release",
+      "write_port_short_row",
+      "rotation_commit",
+      "time_load_stop",
+      "late_flag"
+  };
+
+  task automatic run_case(input string name);
+    int first_job;
+    int errors_before;
+    first_job     = jobs.size();
+    errors_before = errors;
+    case (name)
+      "mixed_jobs":           case_mixed_jobs();
+      "et_not_confirmed":     case_et_not_confirmed();
+      "scoreboard_release":   case_scoreboard_release();
+      "write_port_short_row": case_write_port_short_row();
+      "rotation_commit":      case_rotation_commit();
+      "time_load_stop":       case_time_load_stop();
+      "late_flag":            case_late_flag();
+      default: begin
+        $error("no case named %s", name);
+        errors++;
+      end
+    endcase
+    $display("CASE %s: %0d jobs, %s", name, jobs.size() - first_job,
+             (errors == errors_before) ? "passed" : "FAILED");
+  endtask
+
+  initial begin
+    string selected;
+
+    errors              = 0;
+    cycle               = 0;
+    time_value          = '0;
+    time_load           = 1'b0;
+    time_load_value     = '0;
+    rst_n               = 1'b0;
+    job_in.valid        = 1'b0;
+    job_in.job          = '0;
+    app_load.claim      = 1'b0;
+    app_load.claim_bank = 1'b0;
+    app_load.valid      = 1'b0;
+    app_load.bank       = 1'b0;
+    app_load.col        = '0;
+    app_load.data       = '0;
+    ofs_load.req        = 1'b0;
+    ofs_load.req_bank   = 1'b0;
+    ofs_load.wr_valid   = 1'b0;
+    ofs_load.wr_addr    = '0;
+    ofs_load.wr_data    = '0;
+    ofs_load.done       = 1'b0;
+    ofs_load.ok         = 1'b0;
+    cap_if.cap          = '0;
+    cap_if.skip         = 1'b0;
+    cap_if.t_start      = '0;
+    active              = null;
+    period_job          = null;
+    active_stop_at      = 0;
+    active_deadline     = NO_DEADLINE;
+    active_period       = 0;
+    last_finish         = 0;
+    min_gap             = WATCHDOG;
+
+    for (int id = 0; id < CASES; id++) begin
+      int length;
+      length = BG_COLS[case_bg[id]] * case_zc[id];
+      $readmemh({CASE_DIR, case_name[id], ".ch.hex"}, file_ch, 0, length - 1);
+      $readmemh({CASE_DIR, case_name[id], ".cw.hex"}, file_cw, 0, length - 1);
+      for (int n = 0; n < length; n++) begin
+        case_ch[id][n] = file_ch[n];
+        case_cw[id][n] = file_cw[n];
+      end
+    end
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    if (!$value$plusargs("case=%s", selected)) selected = CASE;
+    if (selected == "all") foreach (all_cases[i]) run_case(all_cases[i]);
+    else run_case(selected);
+
     if (app_load.free != 2'b11 || hd_reserved != 2'b00) begin
       $error("resources held after the last job: APP free %b, hard decisions reserved %b",
              app_load.free, hd_reserved);
       errors++;
     end
 
-    report_period();
+    if (period_job != null) report_period();
     $display("smallest gap from a decode finish to the next decode start: %0d cycles", min_gap);
     if (errors == 0 && done_list.size() == jobs.size()) $display("TEST PASSED");
     else
@@ -869,7 +1522,7 @@ module tb_dec_core;
   longint read_last [ITER_MAX+1];
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_sched.issue && active != null && active.id == 2) begin
+    if (rst_n && u_dut.u_sched.issue && active != null && active == period_job) begin
       if (read_first[u_dut.u_sched.head.iter] == 0) read_first[u_dut.u_sched.head.iter] = cycle;
       read_last[u_dut.u_sched.head.iter] = cycle;
     end
@@ -877,7 +1530,7 @@ module tb_dec_core;
 
   task automatic report_period();
     job_spec s;
-    s = jobs[2];
+    s = period_job;
     $display(
         "P(BG1, 46): measured %0d cycles (last-write spacing), iteration 2 reads span %0d cycles for %0d edges, target %0d",
         s.iter_end[2] - s.iter_end[1], read_last[2] - read_first[2] + 1, EDGES_BG1, P_TARGET);
