@@ -130,7 +130,7 @@ planned do not exist yet.
      - medium
      - The rule is specified as sufficient. NOT_CONFIRMED flags a failed test
        and the CRC decides success.
-     - unit test dec_core case et_not_confirmed (planned), bit-true model
+     - unit test dec_core case et_not_confirmed, bit-true model
        compare in random_jobs
    * - 16
      - Four queued jobs await data and the packet for the fifth, still

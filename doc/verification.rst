@@ -107,6 +107,57 @@ check schedule  cycle re-simulation of the committed schedule tables
 check regs      software register header against the RTL register map
 ==============  ================================================================
 
+3.1 Decoder-Core Cases
+----------------------
+
+The decoder-core testbench drives the core's ports directly, with a
+behavioural deadline scheduler and time base on the cap link. It compares
+every APP write with its layered reference in value, row, column, rotation
+and cycle. The expected cycle of each write comes from a replay of the
+pipeline rules of the timing document ("Decode timing", section 1.1), counted
+from decode start, and every boundary check must come in cycle
+t_s + T(bg, R, k) - 2. The cases run in sequence, or one alone with
+``+case=NAME``. Each case first checks its premise on the reference and the
+replay, so a changed schedule or case file fails the case instead of
+weakening it. The cases are listed in the following table.
+
+====================  ===============================================  =========================
+Case                  Stimulus                                         Checks
+====================  ===============================================  =========================
+mixed_jobs            both graphs, Zc 2 to 32, zero and random         values, cycles, flags,
+                      tables, early termination, skip, boundary        P(BG1, 46), bank swap
+                      stop, bank swap, invalid bank, 25 iterations
+et_not_confirmed      BG1 at R = 46 and BG2 at R = 20 around the       NOT_CONFIRMED,
+                      iteration m that first meets the termination     EARLY_TERM, CAPPED
+                      test: cap m - 1 with and without early
+                      termination, cap m, termination off up to
+                      m + 2, capped below m, min_iter m + 1, and a
+                      high-noise decode that never meets it
+scoreboard_release    BG1 at R = 4 and 5, BG2 at R = 4 and 6, random   cycle and value of every
+                      table, 3 iterations, 9 to 15 reads per decode    write
+                      released in the cycle after a write commit
+write_port_short_row  BG1 at R = 17 (row 16 of degree 6 after row 14   write and finish cycles
+                      of degree 7), BG2 at R = 26 (row 25 of degree
+                      3 after row 16 of degree 5), neither pair
+                      sharing a column, and BG1 at R = 12
+rotation_commit       early termination of BG1 at R = 46 and BG2 at    rotation, value and cycle
+                      R = 42 after 11 and 9 reads of the next          of every later write,
+                      iteration, each followed back to back by two     hard decisions
+                      decodes, one in the same APP bank
+time_load_stop        BG2 at R = 10, time loads in iteration 2 that    iterations, finish cycle
+                      put boundary 2 one over its limit, exactly on    and time
+                      it, and backwards
+late_flag             a time load in the last iteration for a finish   LATE, finish time
+                      time of D + 1 and of exactly D, and a load past
+                      D in iteration 2 of a decode capped at 4
+====================  ===============================================  =========================
+
+In the replay of these schedules, a scoreboard that released a column one
+cycle late would move 91 to 93 percent of the writes of each
+scoreboard_release decode, and a release in the cycle of the write would move
+72 to 78 percent. Without the write-port rule, the write_port_short_row
+decodes would put 6 to 15 writes in a cycle already taken.
+
 4. Top-Level Tests
 ==================
 
@@ -250,9 +301,8 @@ each status code and each flag        a record carries the code or flag         
 =================================
 
 Each counterexample of the protocol models (Skerryn-LDPC Interface
-Specification, section 16) is a test. The top-level tests of the table below
-exist and pass. The unit test cases of the decoder core in the same table are
-planned.
+Specification, section 16) is a test. Every test of the table below exists,
+either at the top level or as a case of the decoder-core unit test.
 
 ========================  ==============================================================  ==========
 Test                      Case                                                            State
@@ -273,11 +323,12 @@ reset_writeback           reset after the first data write of a retransmission l
                           left
 early_term_cancel         top-level early termination with speculative reads issued, the  top level
                           finish cycle checked against the formula
-scoreboard_release        unit test of the decoder core: a column read in the cycle       planned
+scoreboard_release        unit test of the decoder core: a column read in the cycle       dec_core
                           after its write commit, never in the same cycle
-write_port_short_row      a row of degree 3 followed by a row of degree 2 with no shared  planned
-                          column: the second row's last read waits for the write window
-rotation_commit           early termination with the next iteration's first row already   planned
+write_port_short_row      a short row after a longer one with no shared column (degree    dec_core
+                          3 after 5, and 6 after 7): the second row's last read waits
+                          for the write window
+rotation_commit           early termination with the next iteration's first row already   dec_core
                           read: the rotation registers and APP match the model
 ========================  ==============================================================  ==========
 
@@ -292,6 +343,5 @@ Specification, section 16.
 8. Planned Tests
 ================
 
-The unit test cases et_not_confirmed, scoreboard_release, write_port_short_row
-and rotation_commit of the decoder core are planned. The accuracy run of
-section 4 is also planned. Every top-level test named in this plan exists.
+The accuracy run of section 4 is planned. Every other test named in this plan
+exists.
