@@ -66,6 +66,10 @@ package sk_ram_pkg;
 
   localparam int SHAPE_1R1W_WIDTH[SHAPES_1R1W] = '{46, 64, 64};
 
+  // The router left DRC faults at the pins of every fakeregfile_128x64 it
+  // placed, so tiling picks only the shapes before it.
+  localparam int SHAPES_1R1W_PICKED = 2;
+
   // ---------------------------------------------------------------------------
   // Tiling cost
   // ---------------------------------------------------------------------------
@@ -104,7 +108,7 @@ package sk_ram_pkg;
     int cost;
     best      = 0;
     best_cost = tiling_cost(depth, width, SHAPE_1R1W_DEPTH[0], SHAPE_1R1W_WIDTH[0]);
-    for (int shape = 1; shape < SHAPES_1R1W; shape++) begin
+    for (int shape = 1; shape < SHAPES_1R1W_PICKED; shape++) begin
       cost = tiling_cost(depth, width, SHAPE_1R1W_DEPTH[shape], SHAPE_1R1W_WIDTH[shape]);
       if (cost < best_cost) begin
         best      = shape;
