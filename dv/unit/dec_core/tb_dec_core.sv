@@ -934,6 +934,28 @@ module tb_dec_core #(
     job_in.valid <= 1'b0;
   endtask
 
+  // Every case hands its jobs to one sender process, so the loaders are
+  // elaborated once however many jobs the cases send.
+  job_spec send_q   [$];
+  int      submitted = 0;
+  int      handed = 0;
+
+  initial begin
+    forever begin
+      wait (submitted > handed);
+      send_job(send_q.pop_front());
+      handed++;
+    end
+  end
+
+  task automatic submit(job_spec s);
+    int ticket;
+    ticket = submitted;
+    send_q.push_back(s);
+    submitted++;
+    wait (handed > ticket);
+  endtask
+
   // A load strobe seen in cycle t_s + at, so the time value is value from
   // the cycle after. Called after a clock edge.
   task automatic load_time(job_spec s, input int at, input logic [TIME_W-1:0] value);
@@ -970,8 +992,8 @@ module tb_dec_core #(
     return s;
   endfunction
 
-  // A case checks its own premise on the reference before it runs, so that
-  // a changed schedule or data file cannot make it pass without testing.
+  // A case checks its premise on the reference and the replay once its
+  // decodes are done, so a changed schedule or case file fails the case.
   function automatic void require(input bit condition, input string what);
     if (!condition) begin
       $error("case setup: %s", what);
@@ -1009,23 +1031,20 @@ module tb_dec_core #(
     longint  swap_grant;
     swap_grant = 0;
 
-    // zero table in bank 0, random table in bank 1
-    load_standard_tables();
-
     // low noise, early termination
     s = new_job(0);
     s.et = 1;
     s.max_iter = 10;
     s.cap = 10;
     s.expect_cw = 1'b1;
-    send_job(s);
+    submit(s);
 
     // random table, fixed iterations
     s = new_job(1);
     s.ofs_bank = 1;
     s.max_iter = 4;
     s.cap = 4;
-    send_job(s);
+    submit(s);
 
     // full BG1 at the largest lifting size, for the period
     s = new_job(2);
@@ -1033,7 +1052,7 @@ module tb_dec_core #(
     s.cap = 3;
     s.expect_cw = 1'b1;
     period_job = s;
-    send_job(s);
+    submit(s);
 
     s = new_job(3);
     s.rows = 20;
@@ -1042,7 +1061,7 @@ module tb_dec_core #(
     s.max_iter = 10;
     s.cap = 10;
     s.ofs_bank = 1;
-    send_job(s);
+    submit(s);
 
     s = new_job(4);
     s.rows = 4;
@@ -1050,14 +1069,14 @@ module tb_dec_core #(
     s.max_iter = 6;
     s.cap = 6;
     s.expect_cw = 1'b1;
-    send_job(s);
+    submit(s);
 
     // high noise, capped below the maximum
     s = new_job(5);
     s.et = 1;
     s.max_iter = 8;
     s.cap = 5;
-    send_job(s);
+    submit(s);
 
     // smallest lifting size
     s = new_job(6);
@@ -1065,38 +1084,38 @@ module tb_dec_core #(
     s.max_iter = 30;
     s.cap = 30;
     s.ofs_bank = 1;
-    send_job(s);
+    submit(s);
 
     // deadline skip at start
     s = new_job(0);
     s.skip = 1;
     s.exp_code = ST_DEADLINE;
-    send_job(s);
+    submit(s);
 
     // boundary check stops after iteration 2
     s = new_job(3);
     s.max_iter = 6;
     s.cap = 6;
     s.stop_at = 2;
-    send_job(s);
+    submit(s);
 
     // jobs passed through without a decode
     s = new_job(1);
     s.arrival = ST_NO_DATA;
     s.exp_code = ST_NO_DATA;
     s.with_bank = 1'b0;
-    send_job(s);
+    submit(s);
     s = new_job(1);
     s.arrival = ST_DEADLINE;
     s.exp_code = ST_DEADLINE;
-    send_job(s);
+    submit(s);
 
     // offset bank swap requested while a decode holds the bank
     swap_job = new_job(2);
     swap_job.rows = 30;
     swap_job.max_iter = 4;
     swap_job.cap = 4;
-    send_job(swap_job);
+    submit(swap_job);
     while (swap_job.start_cycle == 0) @(posedge clk);
     stage_table(7);
     fork
@@ -1106,7 +1125,7 @@ module tb_dec_core #(
     s.rows = 10;
     s.max_iter = 3;
     s.cap = 3;
-    send_job(s);
+    submit(s);
 
     // invalid bank
     while (swap_grant == 0) @(posedge clk);
@@ -1117,13 +1136,13 @@ module tb_dec_core #(
     s = new_job(0);
     s.ofs_bank = 1;
     s.exp_code = ST_BANK_INVALID;
-    send_job(s);
+    submit(s);
 
     // more than 20 iterations reuse the last table iteration
     s = new_job(0);
     s.max_iter = 25;
     s.cap = 25;
-    send_job(s);
+    submit(s);
 
     drain();
     if (swap_grant <= swap_job.finish_cycle) begin
@@ -1136,82 +1155,70 @@ module tb_dec_core #(
   // ===========================================================================
   // Case et_not_confirmed
   // ===========================================================================
-  // The iteration m in which each low-noise case first meets the termination
-  // test is taken from the reference. Around it: the cap just below m with
-  // and without early termination (NOT_CONFIRMED), the cap at m (met in the
-  // last iteration, no flag), early termination off past m (flag still
-  // evaluated, clear), min_iter above m, and a capped high-noise decode.
+  // A first decode with early termination finds the iteration m in which the
+  // low-noise case first meets the termination test. Around it: the cap just
+  // below m with and without early termination (NOT_CONFIRMED), the cap at m
+  // (met in the last iteration, no flag), early termination off past m (flag
+  // still evaluated, clear), min_iter above m, and a high-noise decode.
   task automatic case_et_not_confirmed();
     int      graph_case[2] = '{0, 3};
     int      graph_rows[2] = '{46, 20};
     job_spec probe;
-    job_spec s;
+    job_spec s         [6];
     int      met;
 
-    load_standard_tables();
     for (int g = 0; g < 2; g++) begin
-      probe          = new(-1, graph_case[g]);
-      probe.rows     = graph_rows[g];
-      probe.et       = 1;
-      probe.max_iter = 20;
-      probe.cap      = 20;
-      run_reference(probe);
+      probe = fixed_job(graph_case[g], graph_rows[g], 20);
+      probe.et = 1;
+      submit(probe);
+      drain();
       met = probe.exp_iters;
       require(probe.exp_early && met >= 2, "low-noise case meets the test after iteration 1");
+      if (met < 2) met = 2;
       $display("et_not_confirmed: %s R %0d first meets the termination test in iteration %0d",
                case_name[graph_case[g]], graph_rows[g], met);
 
       // cap below m, early termination on
-      s    = fixed_job(graph_case[g], graph_rows[g], met - 1);
-      s.et = 1;
-      run_reference(s);
-      require(s.exp_not_confirmed && !s.exp_early, "cap below m leaves the test unmet");
-      send_job(s);
+      s[0]    = fixed_job(graph_case[g], graph_rows[g], met - 1);
+      s[0].et = 1;
 
       // cap at m: met in the last iteration
-      s    = fixed_job(graph_case[g], graph_rows[g], met);
-      s.et = 1;
-      run_reference(s);
-      require(!s.exp_not_confirmed && !s.exp_early && s.exp_iters == met, "cap at m meets it");
-      send_job(s);
+      s[1]    = fixed_job(graph_case[g], graph_rows[g], met);
+      s[1].et = 1;
 
-      // early termination off, cap below m
-      s = fixed_job(graph_case[g], graph_rows[g], met - 1);
-      run_reference(s);
-      require(s.exp_not_confirmed, "termination off below m leaves the test unmet");
-      send_job(s);
+      // early termination off, below and past m
+      s[2] = fixed_job(graph_case[g], graph_rows[g], met - 1);
+      s[3] = fixed_job(graph_case[g], graph_rows[g], met + 2);
 
-      // early termination off, past m
-      s = fixed_job(graph_case[g], graph_rows[g], met + 2);
-      run_reference(s);
-      require(!s.exp_not_confirmed && s.exp_iters == met + 2, "termination off past m meets it");
-      send_job(s);
-
-      // capped below max_iter without meeting the test
-      s          = fixed_job(graph_case[g], graph_rows[g], met + 3);
-      s.et       = 1;
-      s.cap      = met - 1;
-      run_reference(s);
-      require(s.exp_not_confirmed && s.exp_iters == met - 1, "capped below m");
-      send_job(s);
+      // capped below max_iter
+      s[4]     = fixed_job(graph_case[g], graph_rows[g], met + 3);
+      s[4].et  = 1;
+      s[4].cap = met - 1;
 
       // min_iter above m
-      s          = fixed_job(graph_case[g], graph_rows[g], met + 4);
-      s.et       = 1;
-      s.min_iter = met + 1;
-      run_reference(s);
-      require(s.exp_early && s.exp_iters == met + 1 && !s.exp_not_confirmed,
+      s[5]          = fixed_job(graph_case[g], graph_rows[g], met + 4);
+      s[5].et       = 1;
+      s[5].min_iter = met + 1;
+
+      foreach (s[i]) submit(s[i]);
+      drain();
+      require(s[0].exp_not_confirmed && !s[0].exp_early, "cap below m leaves the test unmet");
+      require(!s[1].exp_not_confirmed && !s[1].exp_early && s[1].exp_iters == met,
+              "cap at m meets the test in the last iteration");
+      require(s[2].exp_not_confirmed, "termination off below m leaves the test unmet");
+      require(!s[3].exp_not_confirmed && s[3].exp_iters == met + 2,
+              "termination off past m meets the test");
+      require(s[4].exp_not_confirmed && s[4].exp_iters == met - 1, "capped below m");
+      require(s[5].exp_early && s[5].exp_iters == met + 1 && !s[5].exp_not_confirmed,
               "min_iter above m stops at min_iter");
-      send_job(s);
     end
 
     // high noise, never met
-    s    = fixed_job(5, 42, 6);
-    s.et = 1;
-    run_reference(s);
-    require(s.exp_not_confirmed && s.exp_iters == 6, "high-noise case never meets the test");
-    send_job(s);
+    s[0]    = fixed_job(5, 42, 6);
+    s[0].et = 1;
+    submit(s[0]);
     drain();
+    require(s[0].exp_not_confirmed && s[0].exp_iters == 6, "high-noise case never meets the test");
   endtask
 
   // ===========================================================================
@@ -1224,22 +1231,22 @@ module tb_dec_core #(
   task automatic case_scoreboard_release();
     int      graph_case[4] = '{4, 1, 2, 6};
     int      graph_rows[4] = '{4, 4, 5, 6};
-    job_spec s;
+    job_spec s         [4];
 
-    load_standard_tables();
-    for (int g = 0; g < 4; g++) begin
-      s          = fixed_job(graph_case[g], graph_rows[g], 3);
-      s.ofs_bank = 1;
-      run_reference(s);
-      require(s.stats.busy_release > 0 && s.late_release_diff > 0,
+    foreach (s[g]) begin
+      s[g]          = fixed_job(graph_case[g], graph_rows[g], 3);
+      s[g].ofs_bank = 1;
+      submit(s[g]);
+    end
+    drain();
+    foreach (s[g]) begin
+      require(s[g].stats.busy_release > 0 && s[g].late_release_diff > 0,
               "reads released in the cycle after a write commit");
       $display(
           "scoreboard_release: %s R %0d, %0d reads released the cycle after a write commit, %0d of %0d writes move if released a cycle late, %0d if released in the same cycle",
-          case_name[graph_case[g]], graph_rows[g], s.stats.busy_release, s.late_release_diff,
-          s.writes.size(), s.same_cycle_diff);
-      send_job(s);
+          case_name[graph_case[g]], graph_rows[g], s[g].stats.busy_release,
+          s[g].late_release_diff, s[g].writes_seen, s[g].same_cycle_diff);
     end
-    drain();
   endtask
 
   // ===========================================================================
@@ -1253,21 +1260,22 @@ module tb_dec_core #(
   task automatic case_write_port_short_row();
     int      graph_case[3] = '{2, 5, 0};
     int      graph_rows[3] = '{17, 26, 12};
-    job_spec s;
+    job_spec s         [3];
 
-    load_standard_tables();
-    for (int g = 0; g < 3; g++) begin
-      s          = fixed_job(graph_case[g], graph_rows[g], 3);
-      s.ofs_bank = g % 2;
-      run_reference(s);
-      require(s.stats.port_wait > 0 && s.overlap_without_rule > 0,
+    foreach (s[g]) begin
+      s[g]          = fixed_job(graph_case[g], graph_rows[g], 3);
+      s[g].ofs_bank = g % 2;
+      submit(s[g]);
+    end
+    drain();
+    foreach (s[g]) begin
+      require(s[g].stats.port_wait > 0 && s[g].overlap_without_rule > 0,
               "a short row's last read waits for the write window");
       $display(
           "write_port_short_row: %s R %0d, %0d last reads held by a longer row's write window, %0d writes would share a cycle without the rule",
-          case_name[graph_case[g]], graph_rows[g], s.stats.port_wait, s.overlap_without_rule);
-      send_job(s);
+          case_name[graph_case[g]], graph_rows[g], s[g].stats.port_wait,
+          s[g].overlap_without_rule);
     end
-    drain();
   endtask
 
   // ===========================================================================
@@ -1278,46 +1286,34 @@ module tb_dec_core #(
   // in the same bank and graph, so scoreboard bits, rotations or row state
   // left by the cancelled reads would show in their write cycles or values.
   task automatic case_rotation_commit();
-    job_spec first;
-    job_spec s;
+    job_spec early [2];
+    job_spec same  [2];
 
-    load_standard_tables();
-    first = new_job(0);
-    first.et = 1;
-    first.max_iter = 10;
-    first.cap = 10;
-    run_reference(first);
-    require(first.exp_early && first.stats.spec_first_row,
-            "BG1 decode ends early after the next first row was read");
-    $display("rotation_commit: %s R %0d ends after %0d iterations, %0d cancelled reads",
-             case_name[first.case_id], first.rows, first.exp_iters, first.stats.spec_reads);
-    send_job(first);
-
-    s = fixed_job(2, 46, 2);
-    send_job(s);
-
-    s = fixed_job(4, 46, 2);
-    send_job(s);
-    require(s.app_bank == first.app_bank, "third job reuses the first job's APP bank");
+    early[0]    = fixed_job(0, 46, 10);
+    early[0].et = 1;
+    submit(early[0]);
+    submit(fixed_job(2, 46, 2));
+    same[0] = fixed_job(4, 46, 2);
+    submit(same[0]);
 
     // the same on BG2
-    s = new_job(6);
-    s.et = 1;
-    s.max_iter = 10;
-    s.cap = 10;
-    s.ofs_bank = 1;
-    run_reference(s);
-    require(s.exp_early && s.stats.spec_first_row,
-            "BG2 decode ends early after the next first row was read");
-    $display("rotation_commit: %s R %0d ends after %0d iterations, %0d cancelled reads",
-             case_name[s.case_id], s.rows, s.exp_iters, s.stats.spec_reads);
-    send_job(s);
-
-    s = fixed_job(1, 42, 2);
-    send_job(s);
-    s = fixed_job(5, 42, 2);
-    send_job(s);
+    early[1]          = fixed_job(6, 42, 10);
+    early[1].et       = 1;
+    early[1].ofs_bank = 1;
+    submit(early[1]);
+    submit(fixed_job(1, 42, 2));
+    same[1] = fixed_job(5, 42, 2);
+    submit(same[1]);
     drain();
+
+    foreach (early[g]) begin
+      require(early[g].exp_early && early[g].stats.spec_first_row,
+              "decode ends early after the next iteration's first row was read");
+      require(same[g].app_bank == early[g].app_bank, "third job reuses the first job's APP bank");
+      $display("rotation_commit: %s R %0d ends after %0d iterations, %0d cancelled reads",
+               case_name[early[g].case_id], early[g].rows, early[g].exp_iters,
+               early[g].stats.spec_reads);
+    end
   endtask
 
   // ===========================================================================
@@ -1333,7 +1329,6 @@ module tb_dec_core #(
     int      at;
     int      check_2;
 
-    load_standard_tables();
     period  = P_TABLE[1][10];
     at      = decode_time(1, 10, 1) + 10;
     check_2 = decode_time(1, 10, 2) - 2;
@@ -1342,7 +1337,7 @@ module tb_dec_core #(
     s.deadline     = FAR_DEADLINE;
     s.time_stop    = 2;
     s.exp_t_finish = FAR_DEADLINE + 1 - period;
-    send_job(s);
+    submit(s);
     load_time(s, at, FAR_DEADLINE + 1 - 2 - period - (check_2 - at - 1));
     drain();
     set_time(64'd0);
@@ -1351,14 +1346,14 @@ module tb_dec_core #(
     s.deadline     = FAR_DEADLINE;
     s.time_stop    = 3;
     s.exp_t_finish = FAR_DEADLINE;
-    send_job(s);
+    submit(s);
     load_time(s, at, FAR_DEADLINE - 2 - period - (check_2 - at - 1));
     drain();
     set_time(64'd0);
 
     s          = fixed_job(1, 10, 4);
     s.deadline = FAR_DEADLINE;
-    send_job(s);
+    submit(s);
     load_time(s, at, 64'd1000);
     drain();
     set_time(64'd0);
@@ -1375,7 +1370,6 @@ module tb_dec_core #(
     int      at;
     int      finish;
 
-    load_standard_tables();
     at     = decode_time(1, 10, 2) + 5;
     finish = decode_time(1, 10, 3);
 
@@ -1383,7 +1377,7 @@ module tb_dec_core #(
     s.deadline     = FAR_DEADLINE;
     s.exp_late     = 1'b1;
     s.exp_t_finish = FAR_DEADLINE + 1;
-    send_job(s);
+    submit(s);
     load_time(s, at, FAR_DEADLINE + 1 - (finish - at - 1));
     drain();
     set_time(64'd0);
@@ -1391,7 +1385,7 @@ module tb_dec_core #(
     s              = fixed_job(1, 10, 3);
     s.deadline     = FAR_DEADLINE;
     s.exp_t_finish = FAR_DEADLINE;
-    send_job(s);
+    submit(s);
     load_time(s, at, FAR_DEADLINE - (finish - at - 1));
     drain();
     set_time(64'd0);
@@ -1402,7 +1396,7 @@ module tb_dec_core #(
     s.time_stop    = 2;
     s.exp_late     = 1'b1;
     s.exp_t_finish = FAR_DEADLINE + 50 + (decode_time(1, 10, 2) - at - 1);
-    send_job(s);
+    submit(s);
     load_time(s, at, FAR_DEADLINE + 50);
     drain();
     set_time(64'd0);
@@ -1426,6 +1420,9 @@ module tb_dec_core #(
     int errors_before;
     first_job     = jobs.size();
     errors_before = errors;
+
+    // zero table in bank 0, random table in bank 1
+    load_standard_tables();
     case (name)
       "mixed_jobs":           case_mixed_jobs();
       "et_not_confirmed":     case_et_not_confirmed();
