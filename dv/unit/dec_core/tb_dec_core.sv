@@ -172,50 +172,50 @@ module tb_dec_core #(
   } replay_stats_t;
 
   class job_spec;
-    int                id;
-    int                case_id;
-    int                bg;
-    int                zc;
-    int                rows;
-    int                et;
-    int                min_iter;
-    int                max_iter;
-    int                cap;
-    int                ofs_bank;
-    int                skip;
-    int                stop_at;
-    int                time_stop;
-    logic [TIME_W-1:0] deadline;
-    status_code_e      arrival;
-    bit                with_bank;
-    bit                expect_cw;
-    int                app_bank;
+    int                         id;
+    int                         case_id;
+    int                         bg;
+    int                         zc;
+    int                         rows;
+    int                         et;
+    int                         min_iter;
+    int                         max_iter;
+    int                         cap;
+    int                         ofs_bank;
+    int                         skip;
+    int                         stop_at;
+    int                         time_stop;
+    logic          [TIME_W-1:0] deadline;
+    status_code_e               arrival;
+    bit                         with_bank;
+    bit                         expect_cw;
+    int                         app_bank;
 
     // expected results
-    int                exp_iters;
-    bit                exp_early;
-    bit                exp_not_confirmed;
-    bit                exp_late;
-    logic [TIME_W-1:0] exp_t_finish;
-    bit                ok_iter           [ITER_MAX+1];
-    status_code_e      exp_code;
-    bit                exp_hd            [     KB_MAX] [ZC_MAX];
-    exp_write_t        writes            [          $];
-    replay_stats_t     stats;
-    int                late_release_diff;
-    int                same_cycle_diff;
-    int                overlap_without_rule;
+    int                         exp_iters;
+    bit                         exp_early;
+    bit                         exp_not_confirmed;
+    bit                         exp_late;
+    logic          [TIME_W-1:0] exp_t_finish;
+    bit                         ok_iter              [ITER_MAX+1];
+    status_code_e               exp_code;
+    bit                         exp_hd               [    KB_MAX] [ZC_MAX];
+    exp_write_t                 writes               [         $];
+    replay_stats_t              stats;
+    int                         late_release_diff;
+    int                         same_cycle_diff;
+    int                         overlap_without_rule;
 
     // measured
-    longint            start_cycle;
-    longint            finish_cycle;
-    logic [TIME_W-1:0] t_start_value;
-    logic [TIME_W-1:0] t_finish_value;
-    bit                time_loaded;
-    bit                boundary_seen     [ITER_MAX+1];
-    longint            iter_end          [ITER_MAX+1];
-    int                writes_seen;
-    int                late_writes;
+    longint                     start_cycle;
+    longint                     finish_cycle;
+    logic          [TIME_W-1:0] t_start_value;
+    logic          [TIME_W-1:0] t_finish_value;
+    bit                         time_loaded;
+    bit                         boundary_seen        [ITER_MAX+1];
+    longint                     iter_end             [ITER_MAX+1];
+    int                         writes_seen;
+    int                         late_writes;
 
     function new(int id, int case_id);
       this.id           = id;
@@ -257,8 +257,7 @@ module tb_dec_core #(
 
   function automatic void replay_pipeline(input int bg, input int rows, input int iters,
                                           input int release_delay, input bit port_rule,
-                                          output int write_cycle[$],
-                                          output replay_stats_t stats);
+                                          output int write_cycle[$], output replay_stats_t stats);
     int clear[NCOL_MAX];
     int t;
     int prev_last;
@@ -373,8 +372,8 @@ module tb_dec_core #(
     bit            ok;
     bit            stop;
     bit            et_stop;
-    int            cycles        [$];
-    int            faulty        [$];
+    int            cycles       [$];
+    int            faulty       [$];
     replay_stats_t faulty_stats;
     set    = lifting_set(s.zc);
     last_q = 0;
@@ -477,7 +476,7 @@ module tb_dec_core #(
 
       s.ok_iter[k] = ok;
       et_stop = (s.et != 0) && (k >= s.min_iter) && ok;
-      stop    = (k >= s.cap) || et_stop || ((k < s.cap) && (s.stop_at == k || s.time_stop == k));
+      stop = (k >= s.cap) || et_stop || ((k < s.cap) && (s.stop_at == k || s.time_stop == k));
       if (stop) begin
         s.exp_iters         = k;
         s.exp_early         = et_stop && (k < s.cap);
@@ -496,7 +495,9 @@ module tb_dec_core #(
     // write cycles from the pipeline rules
     replay_pipeline(s.bg, s.rows, s.exp_iters, 1, 1'b1, cycles, s.stats);
     if (cycles.size() != s.writes.size() || s.stats.start_missed != 0
-        || cycles[cycles.size()-1] != decode_time(s.bg, s.rows, s.exp_iters) - 1) begin
+        || cycles[cycles.size()-1] != decode_time(
+            s.bg, s.rows, s.exp_iters
+        ) - 1) begin
       $error("job %0d: pipeline replay of BG%0d R %0d misses an iteration start or T", s.id,
              s.bg + 1, s.rows);
       errors++;
@@ -515,10 +516,10 @@ module tb_dec_core #(
   // ===========================================================================
   // Job queues
   // ===========================================================================
-  job_spec started_q      [$];
-  job_spec out_q          [$];
-  job_spec active;
-  job_spec done_list      [$];
+  job_spec              started_q       [$];
+  job_spec              out_q           [$];
+  job_spec              active;
+  job_spec              done_list       [$];
 
   // ===========================================================================
   // Time base and deadline scheduler model
@@ -527,14 +528,14 @@ module tb_dec_core #(
   // value of cycle c + 1. The decode continues past boundary k only if the
   // time was not loaded since decode start or one more iteration still fits:
   // time + 2 + P <= deadline in the boundary cycle t_s + T(k) - 2.
-  logic [TIME_W-1:0] time_value;
-  logic              time_load;
-  logic [TIME_W-1:0] time_load_value;
-  logic [TIME_W-1:0] active_deadline;
-  int                active_period;
-  int                active_stop_at;
-  logic              time_loaded;
-  logic              time_fits;
+  logic    [TIME_W-1:0] time_value;
+  logic                 time_load;
+  logic    [TIME_W-1:0] time_load_value;
+  logic    [TIME_W-1:0] active_deadline;
+  int                   active_period;
+  int                   active_stop_at;
+  logic                 time_loaded;
+  logic                 time_fits;
 
   always @(posedge clk) begin
     time_value <= time_load ? time_load_value : time_value + 1'b1;
@@ -579,8 +580,9 @@ module tb_dec_core #(
                    cap_if.deadline);
             errors++;
           end
-          if (cap_job.deadline != NO_DEADLINE && cap_job.skip == 0
-              && deadline_cap(cap_job, time_value) != cap_job.cap) begin
+          if (cap_job.deadline != NO_DEADLINE && cap_job.skip == 0 && deadline_cap(
+                  cap_job, time_value
+              ) != cap_job.cap) begin
             $error("job %0d: case setup, the deadline gives cap %0d, not %0d", cap_job.id,
                    deadline_cap(cap_job, time_value), cap_job.cap);
             errors++;
@@ -794,9 +796,8 @@ module tb_dec_core #(
         || job.status.flags[FL_NOT_CONFIRMED] != s.exp_not_confirmed
         || job.status.flags[FL_CAPPED] != (s.cap < s.max_iter)
         || job.status.flags[FL_LATE] != s.exp_late) begin
-      $error(
-          "job %0d: flags %03x, expected early %0d not confirmed %0d capped %0d late %0d",
-          s.id, job.status.flags, s.exp_early, s.exp_not_confirmed, s.cap < s.max_iter, s.exp_late);
+      $error("job %0d: flags %03x, expected early %0d not confirmed %0d capped %0d late %0d", s.id,
+             job.status.flags, s.exp_early, s.exp_not_confirmed, s.cap < s.max_iter, s.exp_late);
       errors++;
     end
     if (s.writes.size() != 0) begin
@@ -888,7 +889,9 @@ module tb_dec_core #(
   endtask
 
   task automatic load_app(job_spec s);
-    int bank;
+    int               bank;
+    int               lanes;
+    app_t [LANES-1:0] column;
     while (app_load.free == 2'b00) @(posedge clk);
     bank       = app_load.free[0] ? 0 : 1;
     s.app_bank = bank;
@@ -896,14 +899,19 @@ module tb_dec_core #(
     app_load.claim_bank <= bank[0];
     @(posedge clk);
     app_load.claim <= 1'b0;
+
+    // The lane count is read from a variable so that the loop is not
+    // unrolled at every call site of a compiled testbench.
+    lanes = LANES;
     for (int c = 0; c < NCOL_MAX; c++) begin
+      for (int lane = 0; lane < lanes; lane++) begin
+        column[lane] = (c < BG_COLS[s.bg] && lane < s.zc) ? app_t'(channel(s.case_id, c, lane)) :
+            '0;
+      end
       app_load.valid <= 1'b1;
       app_load.bank  <= bank[0];
       app_load.col   <= COL_W'(c);
-      for (int lane = 0; lane < LANES; lane++) begin
-        app_load.data[lane] <= (c < BG_COLS[s.bg] && lane < s.zc) ?
-            app_t'(channel(s.case_id, c, lane)) : '0;
-      end
+      app_load.data  <= column;
       @(posedge clk);
     end
     app_load.valid <= 1'b0;
@@ -934,28 +942,6 @@ module tb_dec_core #(
     job_in.valid <= 1'b0;
   endtask
 
-  // Every case hands its jobs to one sender process, so the loaders are
-  // elaborated once however many jobs the cases send.
-  job_spec send_q   [$];
-  int      submitted = 0;
-  int      handed = 0;
-
-  initial begin
-    forever begin
-      wait (submitted > handed);
-      send_job(send_q.pop_front());
-      handed++;
-    end
-  end
-
-  task automatic submit(job_spec s);
-    int ticket;
-    ticket = submitted;
-    send_q.push_back(s);
-    submitted++;
-    wait (handed > ticket);
-  endtask
-
   // A load strobe seen in cycle t_s + at, so the time value is value from
   // the cycle after. Called after a clock edge.
   task automatic load_time(job_spec s, input int at, input logic [TIME_W-1:0] value);
@@ -983,7 +969,7 @@ module tb_dec_core #(
   // ===========================================================================
   job_spec jobs[$];
   job_spec period_job;
-  longint  dummy_grant;
+  longint dummy_grant;
 
   function automatic job_spec new_job(input int case_id);
     job_spec s;
@@ -1037,14 +1023,14 @@ module tb_dec_core #(
     s.max_iter = 10;
     s.cap = 10;
     s.expect_cw = 1'b1;
-    submit(s);
+    send_job(s);
 
     // random table, fixed iterations
     s = new_job(1);
     s.ofs_bank = 1;
     s.max_iter = 4;
     s.cap = 4;
-    submit(s);
+    send_job(s);
 
     // full BG1 at the largest lifting size, for the period
     s = new_job(2);
@@ -1052,7 +1038,7 @@ module tb_dec_core #(
     s.cap = 3;
     s.expect_cw = 1'b1;
     period_job = s;
-    submit(s);
+    send_job(s);
 
     s = new_job(3);
     s.rows = 20;
@@ -1061,7 +1047,7 @@ module tb_dec_core #(
     s.max_iter = 10;
     s.cap = 10;
     s.ofs_bank = 1;
-    submit(s);
+    send_job(s);
 
     s = new_job(4);
     s.rows = 4;
@@ -1069,14 +1055,14 @@ module tb_dec_core #(
     s.max_iter = 6;
     s.cap = 6;
     s.expect_cw = 1'b1;
-    submit(s);
+    send_job(s);
 
     // high noise, capped below the maximum
     s = new_job(5);
     s.et = 1;
     s.max_iter = 8;
     s.cap = 5;
-    submit(s);
+    send_job(s);
 
     // smallest lifting size
     s = new_job(6);
@@ -1084,38 +1070,38 @@ module tb_dec_core #(
     s.max_iter = 30;
     s.cap = 30;
     s.ofs_bank = 1;
-    submit(s);
+    send_job(s);
 
     // deadline skip at start
     s = new_job(0);
     s.skip = 1;
     s.exp_code = ST_DEADLINE;
-    submit(s);
+    send_job(s);
 
     // boundary check stops after iteration 2
     s = new_job(3);
     s.max_iter = 6;
     s.cap = 6;
     s.stop_at = 2;
-    submit(s);
+    send_job(s);
 
     // jobs passed through without a decode
     s = new_job(1);
     s.arrival = ST_NO_DATA;
     s.exp_code = ST_NO_DATA;
     s.with_bank = 1'b0;
-    submit(s);
+    send_job(s);
     s = new_job(1);
     s.arrival = ST_DEADLINE;
     s.exp_code = ST_DEADLINE;
-    submit(s);
+    send_job(s);
 
     // offset bank swap requested while a decode holds the bank
     swap_job = new_job(2);
     swap_job.rows = 30;
     swap_job.max_iter = 4;
     swap_job.cap = 4;
-    submit(swap_job);
+    send_job(swap_job);
     while (swap_job.start_cycle == 0) @(posedge clk);
     stage_table(7);
     fork
@@ -1125,7 +1111,7 @@ module tb_dec_core #(
     s.rows = 10;
     s.max_iter = 3;
     s.cap = 3;
-    submit(s);
+    send_job(s);
 
     // invalid bank
     while (swap_grant == 0) @(posedge clk);
@@ -1136,13 +1122,13 @@ module tb_dec_core #(
     s = new_job(0);
     s.ofs_bank = 1;
     s.exp_code = ST_BANK_INVALID;
-    submit(s);
+    send_job(s);
 
     // more than 20 iterations reuse the last table iteration
     s = new_job(0);
     s.max_iter = 25;
     s.cap = 25;
-    submit(s);
+    send_job(s);
 
     drain();
     if (swap_grant <= swap_job.finish_cycle) begin
@@ -1170,7 +1156,7 @@ module tb_dec_core #(
     for (int g = 0; g < 2; g++) begin
       probe = fixed_job(graph_case[g], graph_rows[g], 20);
       probe.et = 1;
-      submit(probe);
+      send_job(probe);
       drain();
       met = probe.exp_iters;
       require(probe.exp_early && met >= 2, "low-noise case meets the test after iteration 1");
@@ -1179,28 +1165,28 @@ module tb_dec_core #(
                case_name[graph_case[g]], graph_rows[g], met);
 
       // cap below m, early termination on
-      s[0]    = fixed_job(graph_case[g], graph_rows[g], met - 1);
-      s[0].et = 1;
+      s[0]          = fixed_job(graph_case[g], graph_rows[g], met - 1);
+      s[0].et       = 1;
 
       // cap at m: met in the last iteration
-      s[1]    = fixed_job(graph_case[g], graph_rows[g], met);
-      s[1].et = 1;
+      s[1]          = fixed_job(graph_case[g], graph_rows[g], met);
+      s[1].et       = 1;
 
       // early termination off, below and past m
-      s[2] = fixed_job(graph_case[g], graph_rows[g], met - 1);
-      s[3] = fixed_job(graph_case[g], graph_rows[g], met + 2);
+      s[2]          = fixed_job(graph_case[g], graph_rows[g], met - 1);
+      s[3]          = fixed_job(graph_case[g], graph_rows[g], met + 2);
 
       // capped below max_iter
-      s[4]     = fixed_job(graph_case[g], graph_rows[g], met + 3);
-      s[4].et  = 1;
-      s[4].cap = met - 1;
+      s[4]          = fixed_job(graph_case[g], graph_rows[g], met + 3);
+      s[4].et       = 1;
+      s[4].cap      = met - 1;
 
       // min_iter above m
       s[5]          = fixed_job(graph_case[g], graph_rows[g], met + 4);
       s[5].et       = 1;
       s[5].min_iter = met + 1;
 
-      foreach (s[i]) submit(s[i]);
+      foreach (s[i]) send_job(s[i]);
       drain();
       require(s[0].exp_not_confirmed && !s[0].exp_early, "cap below m leaves the test unmet");
       require(!s[1].exp_not_confirmed && !s[1].exp_early && s[1].exp_iters == met,
@@ -1216,7 +1202,7 @@ module tb_dec_core #(
     // high noise, never met
     s[0]    = fixed_job(5, 42, 6);
     s[0].et = 1;
-    submit(s[0]);
+    send_job(s[0]);
     drain();
     require(s[0].exp_not_confirmed && s[0].exp_iters == 6, "high-noise case never meets the test");
   endtask
@@ -1236,7 +1222,7 @@ module tb_dec_core #(
     foreach (s[g]) begin
       s[g]          = fixed_job(graph_case[g], graph_rows[g], 3);
       s[g].ofs_bank = 1;
-      submit(s[g]);
+      send_job(s[g]);
     end
     drain();
     foreach (s[g]) begin
@@ -1244,8 +1230,8 @@ module tb_dec_core #(
               "reads released in the cycle after a write commit");
       $display(
           "scoreboard_release: %s R %0d, %0d reads released the cycle after a write commit, %0d of %0d writes move if released a cycle late, %0d if released in the same cycle",
-          case_name[graph_case[g]], graph_rows[g], s[g].stats.busy_release,
-          s[g].late_release_diff, s[g].writes_seen, s[g].same_cycle_diff);
+          case_name[graph_case[g]], graph_rows[g], s[g].stats.busy_release, s[g].late_release_diff,
+          s[g].writes_seen, s[g].same_cycle_diff);
     end
   endtask
 
@@ -1265,7 +1251,7 @@ module tb_dec_core #(
     foreach (s[g]) begin
       s[g]          = fixed_job(graph_case[g], graph_rows[g], 3);
       s[g].ofs_bank = g % 2;
-      submit(s[g]);
+      send_job(s[g]);
     end
     drain();
     foreach (s[g]) begin
@@ -1273,8 +1259,7 @@ module tb_dec_core #(
               "a short row's last read waits for the write window");
       $display(
           "write_port_short_row: %s R %0d, %0d last reads held by a longer row's write window, %0d writes would share a cycle without the rule",
-          case_name[graph_case[g]], graph_rows[g], s[g].stats.port_wait,
-          s[g].overlap_without_rule);
+          case_name[graph_case[g]], graph_rows[g], s[g].stats.port_wait, s[g].overlap_without_rule);
     end
   endtask
 
@@ -1286,24 +1271,24 @@ module tb_dec_core #(
   // in the same bank and graph, so scoreboard bits, rotations or row state
   // left by the cancelled reads would show in their write cycles or values.
   task automatic case_rotation_commit();
-    job_spec early [2];
-    job_spec same  [2];
+    job_spec early[2];
+    job_spec same [2];
 
     early[0]    = fixed_job(0, 46, 10);
     early[0].et = 1;
-    submit(early[0]);
-    submit(fixed_job(2, 46, 2));
+    send_job(early[0]);
+    send_job(fixed_job(2, 46, 2));
     same[0] = fixed_job(4, 46, 2);
-    submit(same[0]);
+    send_job(same[0]);
 
     // the same on BG2
     early[1]          = fixed_job(6, 42, 10);
     early[1].et       = 1;
     early[1].ofs_bank = 1;
-    submit(early[1]);
-    submit(fixed_job(1, 42, 2));
+    send_job(early[1]);
+    send_job(fixed_job(1, 42, 2));
     same[1] = fixed_job(5, 42, 2);
-    submit(same[1]);
+    send_job(same[1]);
     drain();
 
     foreach (early[g]) begin
@@ -1329,15 +1314,15 @@ module tb_dec_core #(
     int      at;
     int      check_2;
 
-    period  = P_TABLE[1][10];
-    at      = decode_time(1, 10, 1) + 10;
-    check_2 = decode_time(1, 10, 2) - 2;
+    period         = P_TABLE[1][10];
+    at             = decode_time(1, 10, 1) + 10;
+    check_2        = decode_time(1, 10, 2) - 2;
 
     s              = fixed_job(1, 10, 6);
     s.deadline     = FAR_DEADLINE;
     s.time_stop    = 2;
     s.exp_t_finish = FAR_DEADLINE + 1 - period;
-    submit(s);
+    send_job(s);
     load_time(s, at, FAR_DEADLINE + 1 - 2 - period - (check_2 - at - 1));
     drain();
     set_time(64'd0);
@@ -1346,14 +1331,14 @@ module tb_dec_core #(
     s.deadline     = FAR_DEADLINE;
     s.time_stop    = 3;
     s.exp_t_finish = FAR_DEADLINE;
-    submit(s);
+    send_job(s);
     load_time(s, at, FAR_DEADLINE - 2 - period - (check_2 - at - 1));
     drain();
     set_time(64'd0);
 
     s          = fixed_job(1, 10, 4);
     s.deadline = FAR_DEADLINE;
-    submit(s);
+    send_job(s);
     load_time(s, at, 64'd1000);
     drain();
     set_time(64'd0);
@@ -1370,14 +1355,14 @@ module tb_dec_core #(
     int      at;
     int      finish;
 
-    at     = decode_time(1, 10, 2) + 5;
-    finish = decode_time(1, 10, 3);
+    at             = decode_time(1, 10, 2) + 5;
+    finish         = decode_time(1, 10, 3);
 
     s              = fixed_job(1, 10, 3);
     s.deadline     = FAR_DEADLINE;
     s.exp_late     = 1'b1;
     s.exp_t_finish = FAR_DEADLINE + 1;
-    submit(s);
+    send_job(s);
     load_time(s, at, FAR_DEADLINE + 1 - (finish - at - 1));
     drain();
     set_time(64'd0);
@@ -1385,7 +1370,7 @@ module tb_dec_core #(
     s              = fixed_job(1, 10, 3);
     s.deadline     = FAR_DEADLINE;
     s.exp_t_finish = FAR_DEADLINE;
-    submit(s);
+    send_job(s);
     load_time(s, at, FAR_DEADLINE - (finish - at - 1));
     drain();
     set_time(64'd0);
@@ -1396,7 +1381,7 @@ module tb_dec_core #(
     s.time_stop    = 2;
     s.exp_late     = 1'b1;
     s.exp_t_finish = FAR_DEADLINE + 50 + (decode_time(1, 10, 2) - at - 1);
-    submit(s);
+    send_job(s);
     load_time(s, at, FAR_DEADLINE + 50);
     drain();
     set_time(64'd0);
