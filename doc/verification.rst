@@ -117,9 +117,10 @@ and cycle. The expected cycle of each write comes from a replay of the
 pipeline rules of the timing document ("Decode timing", section 1.1), counted
 from decode start, and every boundary check must come in cycle
 t_s + T(bg, R, k) - 2. The cases run in sequence, or one alone with
-``+case=NAME``. Each case first checks its premise on the reference and the
-replay, so a changed schedule or case file fails the case instead of
-weakening it. The cases are listed in the following table.
+``+case=NAME``. Each case also checks its premise on the reference and the
+replay, for example that a read waits for a busy column, so a changed
+schedule or case file fails the case instead of weakening it. The cases are
+listed in the following table.
 
 ====================  ===============================================  =========================
 Case                  Stimulus                                         Checks
@@ -127,12 +128,13 @@ Case                  Stimulus                                         Checks
 mixed_jobs            both graphs, Zc 2 to 32, zero and random         values, cycles, flags,
                       tables, early termination, skip, boundary        P(BG1, 46), bank swap
                       stop, bank swap, invalid bank, 25 iterations
-et_not_confirmed      BG1 at R = 46 and BG2 at R = 20 around the       NOT_CONFIRMED,
-                      iteration m that first meets the termination     EARLY_TERM, CAPPED
-                      test: cap m - 1 with and without early
-                      termination, cap m, termination off up to
-                      m + 2, capped below m, min_iter m + 1, and a
-                      high-noise decode that never meets it
+et_not_confirmed      BG1 at R = 46 and BG2 at R = 20, where a         NOT_CONFIRMED,
+                      decode with early termination finds the          EARLY_TERM, CAPPED
+                      iteration m that first meets the test. Then
+                      cap m - 1 with and without early termination,
+                      cap m, termination off up to m + 2, capped
+                      below m, min_iter m + 1, and a high-noise
+                      decode that never meets the test
 scoreboard_release    BG1 at R = 4 and 5, BG2 at R = 4 and 6, random   cycle and value of every
                       table, 3 iterations, 9 to 15 reads per decode    write
                       released in the cycle after a write commit
