@@ -153,7 +153,6 @@ module sk_ldpc_top
   );
 
   logic [     TIME_W-1:0] time_now;
-  logic [     TIME_W-1:0] time_next;
   logic                   time_loaded;
   logic                   axi_outstanding;
   logic                   pipe_busy;
@@ -199,7 +198,6 @@ module sk_ldpc_top
       .time_value (time_value),
       .time_load  (time_load),
       .time_now   (time_now),
-      .time_next  (time_next),
       .time_loaded(time_loaded)
   );
 
@@ -207,7 +205,6 @@ module sk_ldpc_top
       .clk      (clk),
       .rst_n    (rst_n),
       .time_now (time_now),
-      .time_next(time_next),
       .time_load(time_loaded),
       .cap_if   (cap_link)
   );

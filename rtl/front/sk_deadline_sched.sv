@@ -5,7 +5,6 @@ module sk_deadline_sched (
     input logic                                    clk,
     input logic                                    rst_n,
     input logic               [sk_pkg::TIME_W-1:0] time_now,
-    input logic               [sk_pkg::TIME_W-1:0] time_next,
     input logic                                    time_load,
           sk_cap_if.scheduler                      cap_if
 );
@@ -156,31 +155,23 @@ module sk_deadline_sched (
   // ---------------------------------------------------------------------------
   // Boundary and finish checks
   // ---------------------------------------------------------------------------
-  // Both compares use next cycle's time value, so the answers are ready from
-  // registers in the boundary and finish cycles.
+  // Both compares read the time counter and registers only. The time inputs
+  // reach no compare, so their hold buffering stays off these paths.
   logic loaded;
-  logic next_fits;
-  logic next_late;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      loaded    <= 1'b0;
-      next_fits <= 1'b0;
-      next_late <= 1'b0;
-    end else begin
-      if (cap_if.start) begin
-        loaded <= time_load;
-      end else if (time_load) begin
-        loaded <= 1'b1;
-      end
-      next_fits <= !limit_none && time_next <= limit;
-      next_late <= time_next > deadline;
+      loaded <= 1'b0;
+    end else if (cap_if.start) begin
+      loaded <= time_load;
+    end else if (time_load) begin
+      loaded <= 1'b1;
     end
   end
 
-  assign cap_if.proceed  = !loaded || next_fits;
+  assign cap_if.proceed  = !loaded || (!limit_none && time_now <= limit);
   assign cap_if.t_finish = time_now;
-  assign cap_if.late     = next_late;
+  assign cap_if.late     = time_now > deadline;
 
   // The answers hold in every cycle, so the strobes themselves are not needed.
   logic unused_strobes;

@@ -7,10 +7,11 @@ module sk_time_base (
     input  logic [sk_pkg::TIME_W-1:0] time_value,
     input  logic                      time_load,
     output logic [sk_pkg::TIME_W-1:0] time_now,
-    output logic [sk_pkg::TIME_W-1:0] time_next,
     output logic                      time_loaded
 );
   import sk_pkg::*;
+
+  logic [TIME_W-1:0] time_next;
 
   // A load strobe in cycle c sets the value seen in cycle c+1.
   assign time_next   = time_load ? time_value : time_now + TIME_W'(1);

@@ -16,7 +16,6 @@ module tb_deadline;
   logic [TIME_W-1:0] time_value;
   logic              time_load;
   logic [TIME_W-1:0] time_now;
-  logic [TIME_W-1:0] time_next;
   logic              time_loaded;
 
   sk_cap_if cap_if (
@@ -30,7 +29,6 @@ module tb_deadline;
       .time_value (time_value),
       .time_load  (time_load),
       .time_now   (time_now),
-      .time_next  (time_next),
       .time_loaded(time_loaded)
   );
 
@@ -38,7 +36,6 @@ module tb_deadline;
       .clk      (clk),
       .rst_n    (rst_n),
       .time_now (time_now),
-      .time_next(time_next),
       .time_load(time_load),
       .cap_if   (cap_if)
   );
