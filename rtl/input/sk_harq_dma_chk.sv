@@ -29,7 +29,9 @@ module sk_harq_dma_chk
     input logic                  in_ready,
     input logic                  release_valid,
     input logic                  claim,
-    input logic                  col_valid
+    input logic                  col_valid,
+    input logic [AXI_ADDR_W-1:0] buffer_base,
+    input logic [          15:0] buffer_beats
 );
 
   localparam int READS_MAX = 8;
@@ -155,6 +157,11 @@ module sk_harq_dma_chk
   a_read_after_writes :
   assert property (ar_fire |-> writes_open == '0 || araddr > write_high);
 
+  // no read past the last beat of the job's buffer
+  a_read_in_buffer :
+  assert property (arvalid |-> araddr + AXI_ADDR_W'({arlen, 5'd0})
+                               < buffer_base + AXI_ADDR_W'({buffer_beats, 5'd0}));
+
   a_release_once :
   assert property (release_valid |=> !release_valid);
 
@@ -186,5 +193,7 @@ bind sk_harq_dma sk_harq_dma_chk u_chk (
     .in_ready     (job_in.ready),
     .release_valid(cbuf.release_valid),
     .claim        (app.claim),
-    .col_valid    (app.valid)
+    .col_valid    (app.valid),
+    .buffer_base  (job_q.desc.sb_addr),
+    .buffer_beats (16'(buffer_beats))
 );

@@ -695,7 +695,12 @@ module tb_front_end;
     n_full  = (f.bg == 0) ? 66 * f.zc : 50 * f.zc;
     unique case (rule)
       0: f.zc = 17;
-      1: f.zc = 384;
+      // a listed size above the build's ZC_MAX, with every other field valid for it
+      1: begin
+        f.zc     = 384;
+        f.ncb    = ((f.bg == 0) ? 66 : 50) * 384;
+        f.filler = 0;
+      end
       2: f.qm = 3;
       3: f.e = 0;
       4: f.e = E_MAX + f.qm;
@@ -1294,6 +1299,27 @@ module tb_front_end;
     expect_token(a, base % DRING_SIZE, ST_NO_DATA);
     expect_token(b, (base + 1) % DRING_SIZE, ST_DECODED);
     expect_beats();
+
+    // packet held while no job awaits data, then taken by its descriptor
+    base = posted.size();
+    a = random_fields(506);
+    reg_read(REG_STRAY_COUNT, data);
+    fork
+      send_packet(a.job_id, packet_beats(a));
+      begin
+        held = 0;
+        repeat (100) begin
+          @(posedge clk);
+          if (s_llr_tvalid && s_llr_tready) held = -1000;
+          held++;
+        end
+        if (held < 0 || tokens.size() != 0) fail("packet with no job queued not held");
+        post_descriptor(a);
+      end
+    join
+    expect_token(a, base % DRING_SIZE, ST_DECODED);
+    expect_beats();
+    reg_expect(REG_STRAY_COUNT, data);
 
     // no-data timeout, counted only while a store is free
     base = posted.size();

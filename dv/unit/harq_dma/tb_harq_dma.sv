@@ -575,6 +575,12 @@ module tb_harq_dma;
     geometry_ncb[0] = 66 * 32;
     geometry_filler[0] = 40;
 
+    // 26 beats, so the last read burst is a short one at an odd burst index
+    geometry_zc[1] = 16;
+    geometry_bg[1] = 1;
+    geometry_ncb[1] = 50 * 16;
+    geometry_filler[1] = 0;
+
     // first transmissions, then plain retransmissions
     for (int b = 0; b < BUFFERS; b++)
       cases.push_back(make_case(id++, b, 1, ST_DECODED, -1, 0, -1, 0));
