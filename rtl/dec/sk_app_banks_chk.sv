@@ -64,10 +64,14 @@ module sk_app_banks_chk
                    (dec_rd_en || dec_wr_en) |-> dec_acquire || decoding[decode_bank])
   else $error("app banks: decoder access with no bank decoding");
 
-  a_access_col :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (dec_rd_en |-> dec_rd_col < COL_W'(NCOL_MAX)) and
-                   (dec_wr_en |-> dec_wr_col < COL_W'(NCOL_MAX)))
-  else $error("app banks: decoder column out of range");
+  // Two assertions rather than one with "and": Verilator evaluated the joined
+  // form outside its disable condition.
+  a_read_col :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_rd_en |-> dec_rd_col < COL_W'(NCOL_MAX))
+  else $error("app banks: decoder read column out of range");
+
+  a_write_col :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_wr_en |-> dec_wr_col < COL_W'(NCOL_MAX))
+  else $error("app banks: decoder write column out of range");
 
 endmodule
