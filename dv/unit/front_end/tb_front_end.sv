@@ -319,12 +319,12 @@ module tb_front_end;
   } soft_burst_t;
 
   bit                           soft_enable;
-  bit                           soft_written[SOFT_SLOTS];
-  int                           soft_busy   [SOFT_SLOTS];
-  logic        [AXI_DATA_W-1:0] soft_shadow [SOFT_SLOTS] [BURST_MAX];
-  soft_burst_t                  soft_w_q    [         $];
-  int                           soft_b_q    [         $];
-  soft_burst_t                  soft_r_q    [         $];
+  int                           soft_written_beats[SOFT_SLOTS];
+  int                           soft_busy         [SOFT_SLOTS];
+  logic        [AXI_DATA_W-1:0] soft_shadow       [SOFT_SLOTS] [BURST_MAX];
+  soft_burst_t                  soft_w_q          [         $];
+  int                           soft_b_q          [         $];
+  soft_burst_t                  soft_r_q          [         $];
   int                           soft_r_beat;
   int                           soft_reads;
   int                           soft_writes;
@@ -340,7 +340,7 @@ module tb_front_end;
       soft_r_q.delete();
       soft_r_beat = 0;
       foreach (soft_busy[i]) soft_busy[i] = 0;
-      foreach (soft_written[i]) soft_written[i] = 1'b0;
+      foreach (soft_written_beats[i]) soft_written_beats[i] = 0;
       soft_axi.awvalid <= 1'b0;
       soft_axi.arvalid <= 1'b0;
       soft_axi.wvalid  <= 1'b0;
@@ -360,11 +360,16 @@ module tb_front_end;
         if (soft_r_q.size() == 0 || soft_axi.rid != AXI_ID_SOFT) begin
           fail("unexpected read data at the soft-buffer port");
         end else begin
-          if (soft_axi.rdata != soft_shadow[soft_r_q[0].slot][soft_r_beat]
-              || soft_axi.rresp != AXI_RESP_OKAY
-              || soft_axi.rlast != (soft_r_beat == soft_r_q[0].len - 1)) begin
+          if (soft_axi.rdata !== soft_shadow[soft_r_q[0].slot][soft_r_beat]
+              || soft_axi.rresp !== AXI_RESP_OKAY
+              || soft_axi.rlast !== (soft_r_beat == soft_r_q[0].len - 1)) begin
             fail($sformatf(
-                 "soft-buffer read slot %0d beat %0d differs", soft_r_q[0].slot, soft_r_beat));
+                 "soft-buffer read slot %0d beat %0d differs, data %h expected %h",
+                 soft_r_q[0].slot,
+                 soft_r_beat,
+                 soft_axi.rdata,
+                 soft_shadow[soft_r_q[0].slot][soft_r_beat]
+                 ));
           end
           soft_r_beat++;
           if (soft_r_beat == soft_r_q[0].len) begin
@@ -407,7 +412,9 @@ module tb_front_end;
           burst.len  = $urandom_range(BURST_MAX, 1);
           burst.sent = 0;
           soft_busy[slot]++;
-          soft_written[slot] = 1'b1;
+          if (burst.len > soft_written_beats[slot]) begin
+            soft_written_beats[slot] = burst.len;
+          end
           soft_w_q.push_back(burst);
           soft_b_q.push_back(slot);
           soft_axi.awvalid <= 1'b1;
@@ -418,15 +425,17 @@ module tb_front_end;
       end
 
       // read back a slot with no write in flight
+      // Reads stay within the beats written so far, because the shadow holds
+      // nothing past them and the memory model returns zero there.
       if (soft_axi.arvalid && soft_axi.arready) begin
         soft_axi.arvalid <= 1'b0;
       end else if (!soft_axi.arvalid && soft_enable && chance(5)) begin
         int          slot;
         soft_burst_t burst;
         slot = $urandom_range(SOFT_SLOTS - 1, 0);
-        if (soft_busy[slot] == 0 && soft_written[slot]) begin
+        if (soft_busy[slot] == 0 && soft_written_beats[slot] != 0) begin
           burst.slot = slot;
-          burst.len  = $urandom_range(BURST_MAX, 1);
+          burst.len  = $urandom_range(soft_written_beats[slot], 1);
           burst.sent = 0;
           soft_busy[slot]++;
           soft_r_q.push_back(burst);
