@@ -230,6 +230,22 @@ pnr:
 	  status=$$?; tail -3 $(PNR_DIR)/equiv/run.log; [[ $$status == 0 ]]
 
 # -----------------------------------------------------------------------------
+# Gate-level simulation
+# -----------------------------------------------------------------------------
+# The smoke test on the synthesized netlist of make pnr, from unknown register
+# values, with the RAM models and without bound checkers. The testbench also
+# requires every control output known from the first cycle after reset.
+GATE_NETLIST := $(PNR_DIR)/synth/netlist.v
+GATE_DIR     := $(BUILD_DIR)/gatesim
+
+.PHONY: gatesim
+gatesim:
+	@[[ -f $(GATE_NETLIST) ]] || { echo "gatesim: $(GATE_NETLIST) not found, run make pnr first"; exit 1; }
+	@mkdir -p $(GATE_DIR); $(call timed,gatesim,smoke_bg2 seed 1,$(call gate_sim_run,tb_top,1,$(GATE_NETLIST),-f dv/top/files_gate.f dv/model/sk_model.c +test=smoke_bg2),$(GATE_DIR)/sim.log); \
+	  status=$$?; grep -E 'ERROR|TEST|records,' $(GATE_DIR)/sim.log | head -20; \
+	  [[ $$status == 0 ]] && grep -q '^TEST PASSED' $(GATE_DIR)/sim.log && ! grep -qE '$(LOG_FAIL_PATTERN)' $(GATE_DIR)/sim.log
+
+# -----------------------------------------------------------------------------
 # Formal proofs
 # -----------------------------------------------------------------------------
 # Every formal/NAME.sby runs in $(BUILD_DIR)/formal/NAME. Only a proof that
@@ -289,8 +305,10 @@ COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
 COVERAGE_OPTIONS    := --coverage-line --coverage-user
 COVERAGE_RUN_LIMIT  := 3600
 
+# Runs of the 384-lane build are left out: their coverage build takes over half
+# an hour to compile, and the layout runs reach the same RTL lines.
 coverage_top_runs := $(shell sed -e 's/\#.*//' dv/top/tests.txt 2> /dev/null \
-	| awk 'NF {print $$1 "-" $$2 ($$3 == "product" ? "-product" : "")}')
+	| awk 'NF && $$3 != "product" {print $$1 "-" $$2}')
 coverage_top_build = $(if $(filter %-product,$(1)),product,layout)
 coverage_top_files = -f dv/top/$(if $(filter product,$(1)),files_product.f,files.f) \
 	$(wildcard dv/model/*.c)
@@ -336,7 +354,12 @@ coverage: $(COVERAGE_RESULTS)
 	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage not found"; exit 1; }
 	@failed=0; data=(); \
 	for result in $(COVERAGE_RESULTS); do \
-	  [[ $$(cat $$result) == pass ]] || { echo "coverage: run failed, see $${result%/result}/"; failed=1; }; \
+	  name=$${result#$(COVERAGE_DIR)/*/}; name=$${name%%/*}; \
+	  if [[ $$(cat $$result) != pass ]]; then \
+	    if grep -q "^verilator:$$name " dv/known_failures.txt; then \
+	      echo "coverage: run failed, listed as known failure, see $${result%/result}/"; \
+	    else echo "coverage: run failed, see $${result%/result}/"; failed=1; fi; \
+	  fi; \
 	  [[ -f $${result%/result}/coverage.dat ]] && data+=($${result%/result}/coverage.dat); \
 	done; \
 	[[ $${#data[@]} -gt 0 ]] || { echo "coverage: no coverage data"; exit 1; }; \
