@@ -290,6 +290,7 @@ $(BUILD_DIR)/compile/top/%/result: FORCE
 mutants:
 	@command -v $(SIM_TOOL) > /dev/null || { echo "mutants: the simulator is not installed"; exit 1; }
 	python3 scripts/mutants.py run --build $(BUILD_DIR) $(MUTANT_IDS)
+	formal/mutants/run.sh $$(sed -e 's/\#.*//' dv/mutants_waivers.txt | awk 'NF {print $$1}')
 
 # -----------------------------------------------------------------------------
 # Coverage

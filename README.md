@@ -68,12 +68,13 @@ Every decode ends on a cycle given in advance by a published formula.
 The test command is
 
 ```
-make lint test elab
+make lint test elab coverage formal mutants
 ```
 
-`.ci/run` installs what the checks use and runs that command. `make model`
-runs the protocol models (outside CI). The targets and the tools behind them
-are listed in tools/README.rst.
+`.ci/run` installs what the checks use and runs that command, in about ten
+minutes on eight cores. `make model`, `make synth`, `make pnr` and
+`make gatesim` run outside CI. The targets and the tools behind them are
+listed in tools/README.rst.
 
 | target | what it does |
 | --- | --- |
@@ -81,7 +82,12 @@ are listed in tools/README.rst.
 | test | unit tests, script checks and top-level tests in the simulator |
 | elab | synthesis lint: no latch, loop, undriven or multiply driven net |
 | model | Murphi models of the soft-buffer protocol and the layer pipeline |
+| coverage | line and branch coverage of the Verilator builds of every test, gate 90% |
+| formal | proofs of the AXI arbiter, the output stage and the C2V store write buffer |
+| mutants | 30 one-line faults on copies of the RTL, each against the test that should catch it |
 | synth | synthesis and timing of the 384-lane product build |
+| pnr | synthesis, layout and equivalence of the whole 32-lane layout build |
+| gatesim | smoke test on the synthesized layout-build netlist, from unknown state |
 
 ## Measured results
 
