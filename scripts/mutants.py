@@ -332,7 +332,7 @@ def copy_tree(folder):
         source = os.path.join(REPO, item)
         if os.path.isdir(source):
             shutil.copytree(source, os.path.join(folder, item),
-                            ignore=shutil.ignore_patterns("build", ".poppy-*"))
+                            ignore=shutil.ignore_patterns("build", ".*"))
         elif os.path.exists(source):
             shutil.copy2(source, folder)
 
