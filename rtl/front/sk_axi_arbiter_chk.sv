@@ -24,20 +24,32 @@ module sk_axi_arbiter_chk
     input logic                  wlast,
     input logic                  rvalid,
     input logic                  rready,
+    input logic [  AXI_ID_W-1:0] rid,
     input logic                  rlast,
     input logic                  bvalid,
     input logic                  bready,
+    input logic [  AXI_ID_W-1:0] bid,
 
     // requester side
-    input logic [3:0] req_arvalid,
-    input logic [3:0] req_arready,
-    input logic [3:0] req_awvalid,
-    input logic [3:0] req_awready,
-    input logic [3:0] req_wvalid,
-    input logic [3:0] req_wready,
-    input logic [1:0] w_owner,
-    input logic [7:0] reads_open,
-    input logic [7:0] writes_open
+    input logic [           3:0] req_arvalid,
+    input logic [           3:0] req_arready,
+    input logic [AXI_ADDR_W-1:0] req_araddr [4],
+    input logic [ AXI_LEN_W-1:0] req_arlen  [4],
+    input logic [           3:0] req_awvalid,
+    input logic [           3:0] req_awready,
+    input logic [AXI_ADDR_W-1:0] req_awaddr [4],
+    input logic [ AXI_LEN_W-1:0] req_awlen  [4],
+    input logic [           3:0] req_wvalid,
+    input logic [           3:0] req_wready,
+    input logic [AXI_DATA_W-1:0] req_wdata  [4],
+    input logic [           3:0] req_wlast,
+    input logic [           3:0] req_rvalid,
+    input logic [           3:0] req_rready,
+    input logic [           3:0] req_bvalid,
+    input logic [           3:0] req_bready,
+    input logic [           1:0] w_owner,
+    input logic [           7:0] reads_open,
+    input logic [           7:0] writes_open
 );
 
   default clocking cb @(posedge clk);
@@ -93,46 +105,215 @@ module sk_axi_arbiter_chk
   end
 
   // ---------------------------------------------------------------------------
-  // W data in address order
+  // Address channels carry the granted requester
   // ---------------------------------------------------------------------------
-  // Model queue of presented write addresses with their lengths.
-  logic [1:0] order_id [$];
-  int         order_len[$];
-  int         w_beats;
-  logic       aw_new;
+  a_ar_request :
+  assert property (arvalid |-> arid[3:2] == '0 && req_arvalid[arid[1:0]]
+                   && araddr == req_araddr[arid[1:0]] && arlen == req_arlen[arid[1:0]])
+  else $error("AR of ID %0d does not carry its requester's address and length", arid);
 
-  assign aw_new = awvalid && !($past(awvalid) && !$past(awready));
+  a_aw_request :
+  assert property (awvalid |-> awid[3:2] == '0 && req_awvalid[awid[1:0]]
+                   && awaddr == req_awaddr[awid[1:0]] && awlen == req_awlen[awid[1:0]])
+  else $error("AW of ID %0d does not carry its requester's address and length", awid);
 
-  always @(posedge clk) begin
+  for (genvar i = 0; i < 4; i++) begin : g_handshake
+    a_ar_handshake :
+    assert property ((req_arvalid[i] && req_arready[i])
+                     == (arvalid && arready && arid == AXI_ID_W'(i)))
+    else $error("AR handshake of requester %0d without a manager AR of its ID", i);
+
+    a_aw_handshake :
+    assert property ((req_awvalid[i] && req_awready[i])
+                     == (awvalid && awready && awid == AXI_ID_W'(i)))
+    else $error("AW handshake of requester %0d without a manager AW of its ID", i);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Responses to the requester named by their ID
+  // ---------------------------------------------------------------------------
+  for (genvar i = 0; i < 4; i++) begin : g_response
+    a_r_route :
+    assert property (rid[3:2] == '0 |-> req_rvalid[i] == (rvalid && rid[1:0] == 2'(i)))
+    else $error("R valid of requester %0d does not follow RID %0d", i, rid);
+
+    a_b_route :
+    assert property (bid[3:2] == '0 |-> req_bvalid[i] == (bvalid && bid[1:0] == 2'(i)))
+    else $error("B valid of requester %0d does not follow BID %0d", i, bid);
+  end
+
+  a_r_ready :
+  assert property (rvalid |-> rready == req_rready[rid[1:0]]);
+
+  a_b_ready :
+  assert property (bvalid |-> bready == req_bready[bid[1:0]]);
+
+  // ---------------------------------------------------------------------------
+  // Quiet in reset
+  // ---------------------------------------------------------------------------
+  a_reset_quiet :
+  assert property (disable iff (1'b0) !rst_n |-> !arvalid && !awvalid && !wvalid);
+
+  // ---------------------------------------------------------------------------
+  // Reference order of presented write addresses
+  // ---------------------------------------------------------------------------
+  localparam int MODEL_DEPTH = 16;
+  localparam int MODEL_W = $clog2(MODEL_DEPTH);
+  localparam int LONG_LEN = 2;
+
+  logic [          1:0] model_id    [MODEL_DEPTH];
+  logic [AXI_LEN_W-1:0] model_len   [MODEL_DEPTH];
+  logic [  MODEL_W-1:0] model_rd;
+  logic [  MODEL_W-1:0] model_wr;
+  logic [    MODEL_W:0] model_count;
+  logic [AXI_LEN_W-1:0] w_beat;
+  logic                 aw_held;
+  logic                 aw_new;
+  logic                 w_fire;
+  logic                 model_pop;
+  logic [          1:0] head_id;
+  logic [AXI_LEN_W-1:0] head_len;
+  logic                 head_known;
+
+  assign aw_new     = awvalid && !aw_held;
+  assign w_fire     = wvalid && wready;
+  assign head_known = model_count != '0;
+  assign head_id    = model_id[model_rd];
+  assign head_len   = model_len[model_rd];
+  assign model_pop  = w_fire && wlast && head_known;
+
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
-      order_id.delete();
-      order_len.delete();
-      w_beats = 0;
+      aw_held     <= 1'b0;
+      model_rd    <= '0;
+      model_wr    <= '0;
+      model_count <= '0;
+      w_beat      <= '0;
     end else begin
+      aw_held <= awvalid && !awready;
       if (aw_new) begin
-        order_id.push_back(awid[1:0]);
-        order_len.push_back(int'(awlen) + 1);
+        model_id[model_wr]  <= awid[1:0];
+        model_len[model_wr] <= awlen;
+        model_wr            <= model_wr + 1'b1;
       end
-      if (wvalid && wready) begin
-        a_w_after_aw :
-        assert (order_id.size() != 0)
-        else $error("W beat without a presented write address");
-        if (order_id.size() != 0) begin
-          a_w_owner :
-          assert (w_owner == order_id[0])
-          else $error("W beat of requester %0d, expected %0d", w_owner, order_id[0]);
-          w_beats++;
-          a_w_last :
-          assert (wlast == (w_beats == order_len[0]))
-          else $error("WLAST at beat %0d of %0d", w_beats, order_len[0]);
-          if (wlast) begin
-            void'(order_id.pop_front());
-            void'(order_len.pop_front());
-            w_beats = 0;
-          end
-        end
+      if (model_pop) begin
+        model_rd <= model_rd + 1'b1;
+      end
+      model_count <= model_count + (MODEL_W + 1)'(aw_new) - (MODEL_W + 1)'(model_pop);
+      if (w_fire) begin
+        w_beat <= wlast ? '0 : w_beat + 1'b1;
       end
     end
+  end
+
+  a_model_room :
+  assert property (model_count < (MODEL_W + 1)'(MODEL_DEPTH));
+
+  // ---------------------------------------------------------------------------
+  // W data in write address order, each beat once
+  // ---------------------------------------------------------------------------
+  a_w_after_aw :
+  assert property (w_fire |-> head_known)
+  else $error("W beat without a presented write address");
+
+  a_w_owner :
+  assert property (w_fire && head_known |-> w_owner == head_id)
+  else $error("W beat of requester %0d, expected %0d", w_owner, head_id);
+
+  a_w_data :
+  assert property (w_fire && head_known |-> wdata == req_wdata[head_id]
+                   && wlast == req_wlast[head_id])
+  else $error("W beat differs from requester %0d's beat", head_id);
+
+  a_w_last :
+  assert property (w_fire && head_known |-> wlast == (w_beat == head_len))
+  else $error("WLAST at beat %0d of a burst with AWLEN %0d", w_beat, head_len);
+
+  for (genvar i = 0; i < 4; i++) begin : g_w_handshake
+    a_w_handshake :
+    assert property ((req_wvalid[i] && req_wready[i]) == (w_fire && head_known && head_id == 2'(i)))
+    else $error("W handshake of requester %0d does not match one manager W beat", i);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Progress within a bound
+  // ---------------------------------------------------------------------------
+  // The bounds hold where the subordinate stalls a channel one cycle at most,
+  // every requester that owes W beats offers them, and bursts are at most
+  // three beats long. A waiting count is cleared on a cycle that breaks these
+  // rules, and the AW count stays cleared until the order queue has emptied
+  // under them, since a queue filled while the rules were broken drains
+  // slower than the bound.
+  localparam int WAIT_W = 5;
+  localparam int AR_BOUND = 8;
+  localparam int AW_BOUND = 12;
+
+  logic              ar_stalled;
+  logic              aw_stalled;
+  logic              w_stalled;
+  logic [       4:0] owed       [4];
+  logic [ MODEL_W:0] long_count;
+  logic              ar_rules;
+  logic              aw_rules;
+  logic              aw_settled;
+  logic [WAIT_W-1:0] ar_wait    [4];
+  logic [WAIT_W-1:0] aw_wait    [4];
+
+  always_comb begin
+    ar_rules = !(ar_stalled && arvalid && !arready);
+    aw_rules = !(aw_stalled && awvalid && !awready) && !(w_stalled && wvalid && !wready)
+               && long_count == '0;
+    for (int i = 0; i < 4; i++) begin
+      if (owed[i] != '0 && !req_wvalid[i]) begin
+        aw_rules = 1'b0;
+      end
+      if (req_awvalid[i] && req_awlen[i] > AXI_LEN_W'(LONG_LEN)) begin
+        aw_rules = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_stalled <= 1'b0;
+      aw_stalled <= 1'b0;
+      w_stalled  <= 1'b0;
+      long_count <= '0;
+      aw_settled <= 1'b0;
+      for (int i = 0; i < 4; i++) begin
+        owed[i]    <= '0;
+        ar_wait[i] <= '0;
+        aw_wait[i] <= '0;
+      end
+    end else begin
+      ar_stalled <= arvalid && !arready;
+      aw_stalled <= awvalid && !awready;
+      w_stalled <= wvalid && !wready;
+      long_count <= long_count + (MODEL_W + 1)'(aw_new && awlen > AXI_LEN_W'(LONG_LEN))
+                    - (MODEL_W + 1)'(model_pop && head_len > AXI_LEN_W'(LONG_LEN));
+      if (!aw_rules) begin
+        aw_settled <= 1'b0;
+      end else if (!head_known) begin
+        aw_settled <= 1'b1;
+      end
+      for (int i = 0; i < 4; i++) begin
+        owed[i] <= owed[i] + 5'(aw_new && awid == AXI_ID_W'(i))
+                   - 5'(req_wvalid[i] && req_wready[i] && req_wlast[i]);
+        ar_wait[i] <= (ar_rules && req_arvalid[i] && !req_arready[i]) ? ar_wait[i] + 1'b1 : '0;
+        aw_wait[i] <= (aw_rules && aw_settled && req_awvalid[i] && !req_awready[i])
+                      ? aw_wait[i] + 1'b1 : '0;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < 4; i++) begin : g_progress
+    a_ar_progress :
+    assert property (ar_wait[i] < WAIT_W'(AR_BOUND))
+    else $error("AR request of requester %0d waits %0d cycles", i, ar_wait[i]);
+
+    a_aw_progress :
+    assert property (aw_wait[i] < WAIT_W'(AW_BOUND))
+    else $error("AW request of requester %0d waits %0d cycles", i, aw_wait[i]);
   end
 
   // ---------------------------------------------------------------------------
