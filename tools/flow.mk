@@ -31,6 +31,19 @@ sim_run = poppy sim $(3) --top $(1) --seed $(2) +seed=$(2) \
 sim_compile = poppy sim $(2) --top $(1) --lint-only
 
 # -----------------------------------------------------------------------------
+# Gate-level simulation (gatesim)
+# -----------------------------------------------------------------------------
+# The kit's cell models with their specify blocks off, so the netlist runs in
+# zero delay and in four states, every register and RAM word starting unknown.
+# SK_GATE_LEVEL leaves out the testbench's probes of RTL-only signals.
+GATE_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+# $(call gate_sim_run,TOP,SEED,NETLIST,SOURCES)
+gate_sim_run = poppy sim --timescale 1ns/1ps -nospecify +define+SK_GATE_LEVEL \
+	$(GATE_CELL_MODELS) $(3) $(4) --top $(1) --seed $(2) +seed=$(2)
+
+# -----------------------------------------------------------------------------
 # Synthesis lint (elab)
 # -----------------------------------------------------------------------------
 # $(call elab_run,TOP,FILE_LIST,MODEL_FILES): the macro models are read as
