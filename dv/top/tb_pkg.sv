@@ -965,6 +965,7 @@ package sk_tb_pkg;
     int                  app_writes = 0;
     int                  stray_writes = 0;
     bit                  check_write_cycles = 1;
+    bit                  check_app_writes = 1;
     logic [31:0]         header_mask = 0;
     longint              ofs_load_cycle[$];
     int                  ofs_load_bank[$];
@@ -1167,9 +1168,10 @@ package sk_tb_pkg;
                    $sformatf("%s finish time %0d, start %0d: decode took %0d cycles, expected T = %0d",
                              j.describe(), t_finish, t_start, longint'(t_finish - t_start),
                              sk_model_job_cycles(j.handle)));
-          tb_check(j.writes_seen == sk_model_job_writes(j.handle),
-                   $sformatf("%s %0d APP writes seen, expected %0d", j.describe(), j.writes_seen,
-                             sk_model_job_writes(j.handle)));
+          if (check_app_writes)
+            tb_check(j.writes_seen == sk_model_job_writes(j.handle),
+                     $sformatf("%s %0d APP writes seen, expected %0d", j.describe(), j.writes_seen,
+                               sk_model_job_writes(j.handle)));
           if (check_write_cycles && tsc >= 0) begin
             for (int n = 0; n < j.write_cycle.size() && n < sk_model_job_writes(j.handle); n++) begin
               if (j.write_cycle[n] - tsc != sk_model_job_write_cycle(j.handle, n)) begin

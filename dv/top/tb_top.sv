@@ -28,8 +28,19 @@ module tb_top;
   // ===========================================================================
   // Design under test
   // ===========================================================================
+  // A netlist's registers switch in the step of their clock edge. Its clock
+  // lags by 1 ns, so the testbench samples the ports before they change.
+`ifdef SK_GATE_LEVEL
+  logic clk_lagged;
+
+  assign #1 clk_lagged = clk;
+  `define SK_TB_DUT_CLOCK clk_lagged
+`else
+  `define SK_TB_DUT_CLOCK clk
+`endif
+
   sk_ldpc_top dut (
-      .clk           (clk),
+      .clk           (`SK_TB_DUT_CLOCK),
       .rst_n         (sys.rst_n),
       .apb_psel      (apb.psel),
       .apb_penable   (apb.penable),
@@ -108,13 +119,51 @@ module tb_top;
   // ===========================================================================
   // APP-write monitor on the observation points
   // ===========================================================================
+  // A netlist has no observation points, so the gate-level build leaves the
+  // monitor out and the scoreboard skips the APP-write count of each record.
   tb_env env;
 
+`ifndef SK_GATE_LEVEL
   always @(posedge clk) begin
     if (sys.rst_n === 1'b1 && dut.mon_app_wr_valid === 1'b1 && env != null)
       env.sb.app_write(int'(dut.mon_app_wr_job), int'(dut.mon_app_wr_iter),
                        int'(dut.mon_app_wr_row), int'(dut.mon_app_wr_col),
                        int'(dut.mon_app_wr_rot), dut.mon_app_wr_data, sys.cycle);
+  end
+`endif
+
+  // ===========================================================================
+  // Control outputs known from the first cycle after reset
+  // ===========================================================================
+  localparam int CONTROL_COUNT = 12;
+  localparam string CONTROL_NAMES[CONTROL_COUNT] = '{
+      "irq", "m_hd_tlast", "m_hd_tvalid", "s_llr_tready", "m_axi_rready", "m_axi_arvalid",
+      "m_axi_bready", "m_axi_wlast", "m_axi_wvalid", "m_axi_awvalid", "apb_pslverr", "apb_pready"
+  };
+
+  logic [CONTROL_COUNT-1:0] control_outputs;
+  logic [CONTROL_COUNT-1:0] control_reported = '0;
+  logic                     reset_released = 1'b0;
+  longint                   release_cycle = 0;
+
+  assign control_outputs = {apb.pready, apb.pslverr, axi.awvalid, axi.wvalid, axi.wlast, axi.bready,
+                            axi.arvalid, axi.rready, llr.tready, hd.tvalid, hd.tlast, sys.irq};
+
+  // Each output is reported once, on its first unknown cycle
+  always @(posedge clk) begin
+    if (sys.rst_n === 1'b1 && !reset_released) begin
+      reset_released = 1'b1;
+      release_cycle  = sys.cycle;
+    end
+    if (reset_released) begin
+      for (int i = 0; i < CONTROL_COUNT; i++) begin
+        if ($isunknown(control_outputs[i]) && !control_reported[i]) begin
+          tb_error($sformatf("%s unknown in cycle %0d, %0d cycles after the first reset ended",
+                             CONTROL_NAMES[i], sys.cycle, sys.cycle - release_cycle));
+          control_reported[i] = 1'b1;
+        end
+      end
+    end
   end
 
   // ===========================================================================
@@ -164,6 +213,9 @@ module tb_top;
     end
 
     env = new(sys, apb, axi, llr, hd, seed);
+`ifdef SK_GATE_LEVEL
+    env.sb.check_app_writes = 1'b0;
+`endif
     load_vectors(env, root);
     $display("test %s seed %0d build LANES %0d ZC_MAX %0d E_MAX %0d", test, seed, LANES, ZC_MAX,
              E_MAX);
