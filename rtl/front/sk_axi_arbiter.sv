@@ -194,7 +194,9 @@ module sk_axi_arbiter #(
   assign mem_axi.wvalid = rst_n && !order_empty && w_valid[w_cur];
   assign mem_axi.wdata  = w_data[w_cur];
   assign mem_axi.wstrb  = w_strb[w_cur];
-  assign mem_axi.wlast  = w_last[w_cur];
+  // WLAST is held low without valid, because the order queue's head entry is
+  // unknown while the queue is empty and the port must show known controls.
+  assign mem_axi.wlast  = mem_axi.wvalid && w_last[w_cur];
   assign w_fire         = mem_axi.wvalid && mem_axi.wready;
   assign order_pop      = w_fire && mem_axi.wlast;
 
