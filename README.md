@@ -92,7 +92,9 @@ listed in tools/README.rst.
 ## Measured results
 
 The figures below were measured on this tree. Each names the make target or
-command that produced it.
+command that produced it. The layout runs the whole 32-lane build in one
+piece (346,000 cells after synthesis) from the same config.mk and SDC, and
+make synth times the full 384-lane build.
 
 | quantity | target | measured | measured by |
 | --- | --- | --- | --- |
@@ -101,8 +103,39 @@ command that produced it.
 | completion spacing, back-to-back BG1 at Zc 384, 8 iterations | at most T + 64 (T = 2,908) | T + 8 (2,916) | make test (top-level test throughput, 384-lane build) |
 | decode finish cycle against the formula | zero deviation | zero deviation on every job of the regression | make test (top-level and dec_core tests) |
 | gap to the floating-point model at 10% BLER | at most 0.3 dB | 0.05 dB (BG2, Zc 16, QPSK, 8 iterations, 2,000 codeblocks a point) | python3 dv/tests/cases/accuracy.py |
-| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative slack | met by 3 ps (estimate), 497,816 cells | make synth |
+| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +58 ps worst setup slack after high-fanout buffering, 496,608 cells (94,237 registers) | make synth |
+| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 395,873 of 395,873 nets routed, 0 DRC violations, setup +106.5 ps (WC) and +848.9 ps (BC), hold +33.9 ps (WC) and +10.8 ps (BC) | make pnr |
+| routed netlist against the RTL | equivalent | equivalent | make pnr |
+| line and branch coverage of rtl/ | at least 90% | 96.5% of lines, 97.2% of branches (layout-build runs) | make coverage |
+| mutants killed | 30 drawn, at most 2 waived | 29 killed, 1 waived as proved equivalent | make mutants |
+
+## Verification
+
+The testbench in dv/top drives the block through its ports with models of
+the demapper, the DRAM behind AXI, the host and the frame timer, and compares
+every APP write of every iteration, every output bit, every soft buffer and
+every completion record with the bit-true C model in dv/model. Test vectors
+come from py3gpp (codewords, rate matching and rate recovery) and NumPy (the
+channel). py3gpp picks the lifting-size set of BG2 from K = 10 Zc, which is
+wrong for K up to 640, and its rate recovery always takes Ncb = N, so the
+vector scripts call its encoder and rate recovery with the set of Zc and
+with limited buffers directly (dv/tests/cases/gen_cases.py).
 
 ## Known issues
 
-- make pnr, coverage, formal and mutants are not built yet.
+- Coverage is measured on the layout-build runs only. The Verilator
+  coverage build of the 384-lane testbench takes over half an hour to
+  compile, so its runs stay in make test (in the simulator) but not in make
+  coverage.
+- The AXI arbiter proof is bounded at 20 cycles, because its write-order
+  count invariant does not close by induction. The progress assertions in
+  its checker hold only under the proof's rules for the subordinate and the
+  requesters.
+- The output-stage assertions that mirror its proof were not seen to fire
+  on a planted fault.
+- Not built (later work of the requirements): decoding two codeblocks at
+  once for Zc up to 192, per-edge multiplicative weights, transport-block
+  desegmentation and CRC, non-uniform 4-bit soft-buffer storage, and
+  layer-level early termination.
+- The formatter does not align the values of package constants in columns,
+  so rtl/sk_pkg.sv follows the formatter rather than the aligned style.
