@@ -342,8 +342,61 @@ soft-buffer protocol and the decode pipeline. Both finish in under a minute.
 What they cover and leave out is given in the Skerryn-LDPC Interface
 Specification, section 16.
 
-8. Planned Tests
-================
+8. Accuracy
+===========
 
-The accuracy run of section 4 is planned. Every other test named in this plan
-exists.
+``python3 dv/tests/cases/accuracy.py`` measures the accuracy target outside
+``make test``. It decodes the same QPSK codeblocks over AWGN with the bit-true
+model and with a floating-point model of the same layered offset min-sum
+(same schedule, same offsets in LLR units, no quantization), for BG2 at
+Zc = 16, 8 iterations and a uniform offset table, with 2,000 codeblocks per
+point, and interpolates the SNR of 10% BLER for each. The last run gave a gap
+of 0.05 dB against the 0.3 dB target. The ``--quick`` option runs a smaller
+smoke version.
+
+9. Coverage
+===========
+
+``make coverage`` builds every unit test and every top-level run of the
+layout build with Verilator line and branch coverage, merges the results and
+gates lines and branches of ``rtl/`` at 90%. Exclusions, each with its reason,
+are listed in ``dv/coverage_exclusions.txt``. Runs of the 384-lane build are
+left out, because their coverage build takes over half an hour to compile.
+The last run gave 96.5% of lines and 97.2% of branches.
+
+10. Formal Proofs
+=================
+
+``make formal`` runs SymbiYosys on the harnesses in ``formal/``. Each proved
+property is also a concurrent assertion in the unit's bound checker, where the
+simulator runs it in every test. The proofs and their depths are listed below.
+
+==================  ==========================================  ===========================
+Unit                Properties                                  Proof
+==================  ==========================================  ===========================
+sk_axi_arbiter      W data in address order, nothing lost or    bounded, 20 cycles from
+                    duplicated, responses routed by ID,         reset
+                    grant within 8 (AR) and 12 (AW) cycles
+sk_c2v_store        a read returns the last word written to     k-induction, depth 8
+                    its row, through the write buffer
+sk_out_stage        buffer ownership exclusive, stream stable   k-induction, depth 16
+                    under backpressure                          (2 lanes)
+==================  ==========================================  ===========================
+
+11. Mutants
+===========
+
+``make mutants`` applies the 30 one-line faults of ``dv/mutants.tsv`` to
+copies of the tree and runs the test named for each. The rows were drawn once
+with ``shuf`` across the units, half in control logic, and the table says
+that they are deliberate test bugs. The last run killed 29. Mutant m16
+survives and is waived because ``formal/mutants/run.sh m16`` proves it
+equivalent to the shipped RTL with eqy. The target runs that proof too.
+
+12. Gate-Level Simulation
+=========================
+
+``make gatesim`` runs smoke_bg2 on the synthesized netlist of ``make pnr``,
+with the kit's cell models and the project's macro models, from unknown
+register values. The testbench checks every port-level result and requires
+every control output to be known from the first cycle after reset.

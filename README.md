@@ -104,7 +104,7 @@ make synth times the full 384-lane build.
 | decode finish cycle against the formula | zero deviation | zero deviation on every job of the regression | make test (top-level and dec_core tests) |
 | gap to the floating-point model at 10% BLER | at most 0.3 dB | 0.05 dB (BG2, Zc 16, QPSK, 8 iterations, 2,000 codeblocks a point) | python3 dv/tests/cases/accuracy.py |
 | synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +58 ps worst setup slack after high-fanout buffering, 496,608 cells (94,237 registers) | make synth |
-| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 395,873 of 395,873 nets routed, 0 DRC violations, setup +106.5 ps (WC) and +848.9 ps (BC), hold +33.9 ps (WC) and +10.8 ps (BC) | make pnr |
+| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 398,802 of 398,802 nets routed, 0 DRC violations, setup +209.9 ps (WC) and +865.4 ps (BC), hold +9.9 ps (WC) and +2.7 ps (BC) | make pnr |
 | routed netlist against the RTL | equivalent | equivalent | make pnr |
 | synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 259 checks, every control output known | make gatesim |
 | line and branch coverage of rtl/ | at least 90% | 96.5% of lines, 97.2% of branches (layout-build runs) | make coverage |
