@@ -166,9 +166,7 @@ module sk_ldpc_top
   logic [      ROW_W-1:0] mon_app_wr_row;
   logic [      COL_W-1:0] mon_app_wr_col;
   logic [       ZC_W-1:0] mon_app_wr_rot;
-  app_t [      LANES-1:0] mon_app_wr_lanes;
   logic [LANES*APP_W-1:0] mon_app_wr_data;
-  job_t                   mon_decode_job;
 
   // ===========================================================================
   // Jobs between the front end's handoff and its completion writer
@@ -282,7 +280,7 @@ module sk_ldpc_top
       .mon_wr_rot  (mon_app_wr_rot),
       .mon_wr_row  (mon_app_wr_row),
       .mon_wr_iter (mon_app_wr_iter),
-      .mon_wr_data (mon_app_wr_lanes)
+      .mon_wr_data (mon_app_wr_data)
   );
 
   // ===========================================================================
@@ -361,13 +359,10 @@ module sk_ldpc_top
   // the job accepted last by the decoder is the one whose writes follow
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mon_decode_job <= '0;
+      mon_app_wr_job <= '0;
     end else if (decode_job.valid && decode_job.ready) begin
-      mon_decode_job <= decode_job.job;
+      mon_app_wr_job <= decode_job.job.desc.job_id;
     end
   end
-
-  assign mon_app_wr_job  = mon_decode_job.desc.job_id;
-  assign mon_app_wr_data = mon_app_wr_lanes;
 
 endmodule
