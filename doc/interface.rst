@@ -18,7 +18,8 @@ soft buffer in DRAM, decodes with a layered offset min-sum decoder, sends the
 hard decisions of the information bits on the output stream and writes a
 32-byte completion record to a second ring. Every job produces exactly one
 completion record, in descriptor order. Only a job with status DECODED sends an
-output packet.
+output packet. Two adjacent jobs whose lifting size is at most half the lanes
+can decode together in one pass of the decoder (section 17).
 
 Both base graphs and every lifting size up to the build's largest are
 supported. The two builds differ only in the parameters below.
@@ -29,6 +30,7 @@ Parameter     Product     Layout     Meaning
 LANES         384         32         decoder lanes
 ZC_MAX        384         32         largest lifting size accepted
 E_MAX         32,768      4,096      largest rate-matched length E
+H             192         16         half the lanes, largest Zc of a half job
 ============  ==========  =========  ==========================================
 
 The numeric formats, rate recovery and decoder update are specified in the
@@ -133,7 +135,9 @@ reset cycle. In every reset cycle all valid and ready outputs (``apb_pready``,
 At the end of a reset cycle all state returns to its reset value. This covers
 the registers of section 4, the descriptor queue, the job stages, the
 deinterleave stores' ownership, the soft-buffer ordering table, the offset bank
-valid bits, the hard-decision buffers, every counter and the time counter.
+valid bits, the APP half banks, the loaded queue, the hard-decision buffers,
+every counter and the time counter. A pair in mid-decode is dropped like any
+other running job.
 Queued jobs are dropped without a completion record, and a partly sent output
 packet is abandoned without TLAST.
 
@@ -182,7 +186,7 @@ Address  Name               Access  Reset        Description
 =======  =================  ======  ===========  ===================================
 0x000    ID                 RO      0x534B4C44   block identifier ("SKLD")
 0x004    CONFIG             RO      build        build parameters
-0x008    CTRL               RW/W1S  0x00000000   enable and ring reset
+0x008    CTRL               RW/W1S  0x00000004   enable, ring reset and pairing
 0x00C    STATUS             RO      0x00000001   idle, fatal and offset bank state
 0x010    INT_STATUS         W1C     0x00000000   interrupt causes
 0x014    INT_ENABLE         RW      0x00000000   interrupt enables
@@ -227,13 +231,15 @@ Bits     Field        Access  Description
 4.3 CTRL
 --------
 
-CTRL enables descriptor fetching and resets the ring pointers.
+CTRL enables descriptor fetching, resets the ring pointers and allows pair
+decoding.
 
 =====  ===========  ======  =====  ============================================
 Bit    Field        Access  Reset  Description
 =====  ===========  ======  =====  ============================================
 0      enable       RW      0      1 lets the block fetch descriptors
 1      ring_reset   W1S     0      clears the four ring pointers (see below)
+2      pair_enable  RW      1      1 lets two half jobs decode as a pair
 =====  ===========  ======  =====  ============================================
 
 Clearing enable stops the fetching of new descriptors. A descriptor read
@@ -245,6 +251,11 @@ CRING_HEAD and CRING_TAIL to 0 and clears STATUS.fatal_desc and
 STATUS.fatal_cpl. While STATUS.idle is 0 the ring reset is dropped, and the
 enable bit of the same write still takes effect. Neither case is an error. A
 write of 1 to both bits performs the ring reset first.
+
+pair_enable is sampled at every decode start (section 17.3). Clearing it keeps
+later decode starts from forming a pair and leaves a running pair untouched.
+Note that a write of CTRL with bit 2 at 0 turns pairing off, so a host that
+sets enable must also write pair_enable to keep pairing on.
 
 4.4 STATUS
 ----------
@@ -390,13 +401,13 @@ any other transfer                                 completes normally
 -------------------
 
 The host writes descriptors into the ring and then writes DRING_TAIL. The block
-holds up to four jobs in a queue of four entries. A job takes its entry when
+holds up to eight jobs in a queue of eight entries. A job takes its entry when
 its descriptor read is issued and gives it back when the write response of its
 completion record arrives, or when its record is dropped after a completion
 write error (section 7). While CTRL.enable is 1, DRING_SIZE is at least 2,
 STATUS.fatal is 0 and an entry is free, the block reads the descriptors from
 DRING_HEAD up to DRING_TAIL in ring order, one 2-beat burst (ID 0) each. Up to
-four descriptor reads can be outstanding.
+eight descriptor reads can be outstanding.
 
 When both beats of a descriptor have arrived with OKAY, the descriptor is
 checked against the rules of section 6.3. The checker takes one descriptor at
@@ -496,6 +507,7 @@ dw1      5:0     iters        iterations run
 dw1      13:8    iter_cap     iteration cap computed at decode start
 dw1      21:16   rows         active row count R
 dw1      24      bg           from the descriptor
+dw1      25      paired       1 = started as one job of a pair (section 17)
 dw2      15:0    ring_index   descriptor ring entry of the job
 dw4-5    63:0    t_start      time at decode start
 dw6-7    63:0    t_finish     time in the finish cycle
@@ -515,7 +527,9 @@ other           0      0         0     0                     0
 
 Here t_s is the cycle in which the decode control takes the job, k the number
 of iterations run, cap the iteration cap of section 11 and T the decode time
-after k iterations, as given in the timing document ("Decode timing").
+after k iterations, as given in the timing document ("Decode timing"). The
+paired bit can be 1 only with DECODED and DEADLINE_SKIP, and the two records
+of a pair are consecutive and carry the same t_start.
 
 If a record write returns an error response, STATUS.fatal_cpl and
 INT_STATUS.fatal are set and CRING_TAIL stays. Later jobs run to the end and
@@ -624,9 +638,9 @@ row of the table in section 9.2. When it reaches a nonzero NODATA_TIMEOUT, the
 ingest head ends with NO_DATA, or with INVALID for an invalid job. The count
 then starts again for the next job.
 
-The count during a held packet prevents a hang. When four jobs await data,
+The count during a held packet prevents a hang. When eight jobs await data,
 the queue is full, so the descriptor of the packet at the port cannot be read.
-The timeout ends the four jobs one by one, NODATA_TIMEOUT cycles apart, and
+The timeout ends the eight jobs one by one, NODATA_TIMEOUT cycles apart, and
 the descriptor is read once the first of their records has its write response.
 
 A passed deadline never ends a job at ingest. It only makes the decode skip
@@ -750,9 +764,11 @@ INVALID job never touches its buffer.
 11. Deadline and Iteration Cap
 ==============================
 
-The decode of a job starts when its APP bank is loaded, a hard-decision buffer
-is free, and its offset bank is not loading. If the offset bank is then
-invalid, the job ends with BANK_INVALID. Otherwise, with tau = time(t_s), the
+The decode of a job starts when its APP data is loaded, the previous decode
+has ended, a hard-decision buffer is free, and its offset bank is not loading.
+A half job can take the next job along in the same start (section 17.3), and
+each job of such a pair gets its own cap by the rules below. If the offset
+bank is then invalid, the job ends with BANK_INVALID. Otherwise, with tau = time(t_s), the
 cap is the largest I <= max_iter for which tau + T(bg, R, I) <= deadline, or 0
 if none fits. If cap < min_iter the job ends with DEADLINE_SKIP and is not
 decoded. Its soft buffer is still combined and written back. The CAPPED flag is
@@ -770,9 +786,9 @@ the timing document ("Decode timing").
 Every DECODED job sends one packet of ceil(K' / 64) beats,
 where K' = K - F. Bit i of beat b (``m_hd_tdata[i]``) is the hard decision of
 information bit 64 b + i, for 64 b + i < K'. The remaining bits of the last
-beat are 0. Packets follow job order. The block presents the TLAST beat only
-after every soft-buffer write of the job has its response, so the status in
-TUSER is final.
+beat are 0. Packets follow job order, also within a pair (section 17.4). The
+block presents the TLAST beat only after every soft-buffer write of the job
+has its response, so the status in TUSER is final.
 
 =============  ===========================================================
 TUSER bits     Contents
@@ -883,10 +899,20 @@ job naming a loading bank                the job waits before decode start until
 bank swap requested mid-decode           as for an offset load on the decode's bank: the new
                                          table applies from the next decode start after the
                                          load
+offset load on the bank of a pair        the load waits until the pair's decode ends at the
+                                         later finish, even when the first job's record is
+                                         already written
 offset load into the other bank          starts at once, the running decode is unaffected
 second load start while ofs_busy         ignored, no PSLVERR
 time load during a decode                the cap stays, later boundaries are checked as in
-                                         section 11, LATE flags a late finish
+                                         section 11, LATE flags a late finish. Each job of a
+                                         pair is checked against its own deadline
+CTRL write of pair_enable in the cycle   the decode start uses the value before the write
+a decode start is decided
+job and its retransmission adjacent on   the second job's header read waits for the first
+one soft buffer                          job's write-back as above. Both can then pair,
+                                         because each decodes its own copy in its own APP
+                                         half
 deadline already past at job start       DEADLINE_SKIP at decode start, buffer combined and
                                          written back, no output packet, never a job ended at
                                          ingest
@@ -911,7 +937,7 @@ deinterleave stores are in use
 packet for a descriptor that is read     held until the descriptor enters the queue
 but not yet checked
 packet for an unread descriptor while    held, and the no-data timeout ends the queued
-four queued jobs await data              jobs (section 9.3)
+eight queued jobs await data             jobs (section 9.3)
 two queued jobs with the same job ID     the older one is matched first
 =======================================  ======================================================
 
@@ -995,3 +1021,141 @@ Rotation registers are set to 0 at decode start, because the APP bank is
 loaded unrotated. The scoreboard bits set by cancelled reads are cleared when
 the decode ends. The model leaves out data values, the C2V and offset stores
 and the deadline check, which acts on the pipeline like an early stop.
+
+17. Pair Decoding
+=================
+
+17.1 Pairs
+----------
+
+A job whose Zc is at most H is a half job, and any other job is a full job.
+A half job needs only H lanes, so two half jobs can share the decoder. Two
+half jobs that follow each other in job order and have the same bg, zc,
+active row count R and ofs_bank decode as a pair. They start in the same
+cycle t_s and play the same schedule, shifts, offsets and rotations, each in
+its own lanes. In this section A is the first job of a pair in job order and
+B the second. One of them uses the lower half of the lanes and the other the
+upper half. A half job in the lower half uses lanes 0 to Zc - 1, and one in
+the upper half uses lanes H to H + Zc - 1.
+
+Each job of a pair produces exactly the results that it would produce alone
+from the same start cycle: the same hard decisions, iteration count, status
+and finish cycle. Pairing changes when B starts and nothing that either job
+computes. Both records of a pair carry the paired
+bit (section 7). Pairing is on after reset and is turned off with
+CTRL.pair_enable.
+
+A full job always decodes alone, as does a half job that finds no partner.
+Two half jobs are adjacent only when no other job lies between them in job
+order, including a job that ended before its load.
+
+17.2 APP half banks
+-------------------
+
+The APP memory is held as four half banks of 68 columns of H lanes each, two
+lower and two upper. Each half bank is free, loading, loaded or decoding on
+its own. A full job holds one lower and one upper half bank, and a half job
+holds one half bank. The load stage and the loaded queue between load and
+decode hold at most two jobs together, the job being loaded included.
+
+A job claims its half banks when it enters the load stage, in job order, by
+the first rule below that applies.
+
+=============================================  ================================
+Job                                            Claims
+=============================================  ================================
+full job                                       a free lower and a free upper
+                                               half bank
+half job whose previous job in job order is a  a free half bank on the side
+half job that is loaded and not yet decoding   opposite that job
+any other half job                             a free lower half bank, or a free
+                                               upper half bank if no lower one
+                                               is free
+=============================================  ================================
+
+Because at most one other job is loaded or loading, the opposite side of the
+second rule always has a free half bank. A job that cannot claim what it
+needs waits in the load stage. Half banks are freed only when the decode that
+holds them ends (section 17.4), and decodes follow job order, so a waiting
+claim always ends.
+
+17.3 Decode start
+-----------------
+
+The decode stage takes the oldest loaded job A in the first cycle in which A
+could start alone (section 11). A and the next job B start together as a pair
+when every condition below holds in that cycle:
+
+1. CTRL.pair_enable is 1.
+2. A and B are half jobs, adjacent in job order, with the same bg, zc, R and
+   ofs_bank.
+3. B is loaded in the half opposite A.
+4. The offset bank of A is valid.
+
+Otherwise A starts alone. The decode stage never waits for B, so pairing
+never delays a job's start or costs it an iteration. At decode start the
+deadline scheduler computes the cap of each job of a pair from its own
+deadline, min_iter and max_iter (section 11). A job of a pair whose minimum
+iterations do not fit ends with DEADLINE_SKIP, its lanes change nothing, and
+the other job decodes.
+
+17.4 Finish and hand-on
+-----------------------
+
+Every job of a pair finishes in its own finish cycle t_s + T(bg, R, k) for
+the k iterations it ran, whether it ran to its cap, stopped on the
+termination test or stopped on a boundary check after a time load. A skipped
+job finishes at t_s. The decode of the pair ends with the later of the two
+finishes. Until then the pair holds its half banks and its offset bank, so an
+offset load into that bank waits for the later finish (section 8.1).
+
+Each job is handed on to the output stream and the completion ring in its own
+finish cycle, in job order. A is handed on at its finish, so its packet and
+its record can leave while B still decodes, as they would for A alone. If B
+finishes first, B is handed on in A's finish cycle, after A. Packets and
+completion records keep job order (sections 7 and 12).
+
+17.5 Hard-decision buffers
+--------------------------
+
+Each of the two hard-decision buffers is split into a lower and an upper half.
+Every decode start waits for a free buffer (section 11), whether it starts a
+full job, a half job alone or a pair. A half job writes its hard decisions
+into its own side of the buffer.
+
+The start keeps the buffer when at least one of its jobs is decoded. The
+buffer is freed after the TLAST beat of the last packet of that start has
+been accepted. When no job of the start is decoded, the buffer is returned at
+once and the start sends no packet. A pair whose second job is skipped
+therefore frees its buffer after the first job's TLAST, and a pair whose first
+job is skipped frees it after the second job's TLAST.
+
+17.6 Jobs that are not paired
+-----------------------------
+
+A half job decodes alone in the cases below. The second job then becomes the
+oldest loaded job, and can pair with the job after it.
+
+=============================================  ================================
+Case                                           Result
+=============================================  ================================
+next job is a full job                         A alone, then the full job
+next job differs in bg, zc, R or ofs_bank      A alone
+next job not yet loaded when A can start       A alone, the next job is not
+                                               waited for
+next job ended INVALID, NO_DATA or             A alone, because the job after
+LENGTH_ERROR                                   it is not adjacent to A
+offset bank of A invalid at decode start       A ends BANK_INVALID alone
+CTRL.pair_enable is 0                          every job alone
+=============================================  ================================
+
+A half job that decodes alone uses the side it was loaded into, upper or
+lower, and its record has the paired bit at 0.
+
+17.7 What is not part of this interface
+---------------------------------------
+
+The assignment of half banks and of lanes to a job is not visible at the
+ports. The APP-write observation points that the testbench reads inside the
+block (Skerryn-LDPC Verification Plan, section 2.2) are not part of this
+interface and may change with the implementation.

@@ -46,6 +46,7 @@
 
 #define SK_CTRL_ENABLE           (1u << 0)
 #define SK_CTRL_RING_RESET       (1u << 1)
+#define SK_CTRL_PAIR_ENABLE      (1u << 2)
 
 #define SK_STATUS_IDLE           (1u << 0)
 #define SK_STATUS_FATAL          (1u << 1)
@@ -106,7 +107,8 @@ typedef struct {
 
 typedef struct {
     uint32_t word0;     /* job_id 15:0, status 31:16 */
-    uint32_t word1;     /* iterations 5:0, cap 13:8, rows 21:16, bg 24 */
+    uint32_t word1;     /* iterations 5:0, cap 13:8, rows 21:16, bg 24,
+                           paired 25 */
     uint32_t ring_index;
     uint32_t reserved3;
     uint32_t t_start_lo;
@@ -120,6 +122,7 @@ typedef struct {
 #define SK_CPL_ITERS(c)          ((c)->word1 & 0x3Fu)
 #define SK_CPL_CAP(c)            (((c)->word1 >> 8) & 0x3Fu)
 #define SK_CPL_ROWS(c)           (((c)->word1 >> 16) & 0x3Fu)
+#define SK_CPL_PAIRED(c)         (((c)->word1 >> 25) & 1u)
 
 /* ---------------------------------------------------------------------------
  * Status: code in 3:0, flags above
