@@ -165,7 +165,40 @@ within a row (0 to 315 for BG1, 0 to 196 for BG2). The base graphs and shift
 coefficients are those of 3GPP TS 38.212 Tables 5.3.2-2 and 5.3.2-3, and the
 lifting sizes those of Table 5.3.2-1.
 
-7 Period and tail tables
+7 Pairs
+=======
+
+Two half jobs that start together as a pair (Skerryn-LDPC Interface
+Specification, section 17) share the pipeline of section 1 and one schedule
+from the same decode start t_s. They have the same bg and R, and the formula
+of section 2 applies to each of them unchanged. Each job has its own iteration
+count k, set by its own cap, termination test and boundary checks, and
+finishes exactly at t_s + T(bg, R, k). The deadline scheduler computes both
+caps within T_START, so T_START does not change.
+
+The termination test of section 4 and the boundary check of section 5 are
+made for each job over its own lanes, against its own min_iter, cap and
+deadline. When a job stops at the boundary after its iteration k, its APP
+and hard-decision writes are masked from the first write of iteration k + 1
+on. The reads, the scoreboard and the rotation registers go on for the other
+job as in a single decode, so the other job's timeline does not change. A job
+skipped at decode start has every write masked.
+
+The decode of the pair ends with the later finish, at t_s + T(bg, R, k) for
+the larger of the two counts. The next decode start follows that cycle as it
+follows a single decode. For example, a BG1 pair at R = 46 whose first job is
+capped at 2 iterations and whose second job runs 32 iterations finishes as
+listed below.
+
+===================  ==========  ==================
+Job                  Iterations  Finish cycle
+===================  ==========  ==================
+first                2           t_s + 742
+second               32          t_s + 11,572
+decode of the pair   32          t_s + 11,572
+===================  ==========  ==================
+
+8 Period and tail tables
 ========================
 
 With the committed schedule a full BG1 iteration takes P(BG1, 46) = 361 cycles
