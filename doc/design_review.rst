@@ -13,8 +13,11 @@ Skerryn-LDPC Design Review
 The plan was reviewed against the requirements before design work began. Each
 finding below was shown with a concrete failing case. Findings 1 to 10 come
 from the first review and 11 to 15 from the second, which worked through the
-fixed plan. Finding 16 was found while writing the specification. Tests marked
-planned do not exist yet.
+fixed plan. Finding 16 was found while writing the specification. Findings P1
+and P2 come from the review of pair decoding (Skerryn-LDPC Interface
+Specification, section 17), and P3 was found while writing its specification.
+Their tests are planned for the feature's RTL. Tests marked planned do not
+exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -142,3 +145,37 @@ planned do not exist yet.
        one and the fifth descriptor is read.
      - unit test front_end (no-data timeout with a held packet and a full
        queue), top-level test stray_full_queue
+   * - P1
+     - A pair starts, and the second job is skipped by its deadline, so it
+       sends no packet. The output stage streams the first job and then waits
+       for the second job's TLAST forever. Two such pairs hold both
+       hard-decision buffers, and no decode can start again.
+     - high
+     - A decode start keeps its buffer only when at least one of its jobs is
+       decoded, and frees it after the TLAST of the last packet that the
+       start sends.
+     - top-level tests pair_skip_second (second job skipped, twice in a row,
+       then further jobs that must complete) and pair_skip_first, planned for
+       the feature's RTL
+   * - P2
+     - The first job of a pair is capped at 2 iterations (finish t_s + 742)
+       and the second runs 32 (finish t_s + 11,572). The first job's packet
+       and record leave only after the second finishes, about 10,500 cycles
+       after the first job's deadline.
+     - high
+     - Each job of a pair is handed on in its own finish cycle, in job order.
+       The first job is streamed from its half of the hard-decision buffer
+       while the second still decodes into the other half.
+     - top-level test pair_early_first (first job stopped by its cap and by
+       early termination while the second runs long, its TLAST and record
+       before the second job's finish), planned for the feature's RTL
+   * - P3
+     - A host enables the block with a CTRL write of 1, as before pairing
+       existed. The write clears pair_enable, no pair ever forms, and the
+       pair throughput target is missed without an error.
+     - medium
+     - The specification notes that every CTRL write also writes
+       pair_enable, so software and the testbench host set both bits
+       together.
+     - top-level test pair_throughput (paired bit required in every record),
+       planned for the feature's RTL
