@@ -478,3 +478,136 @@ equivalent to the shipped RTL with eqy. The target runs that proof too.
 with the kit's cell models and the project's macro models, from unknown
 register values. The testbench checks every port-level result and requires
 every control output to be known from the first cycle after reset.
+
+13. Pair Decoding (Planned)
+===========================
+
+The tests of this section are planned for the RTL of pair decoding
+(Skerryn-LDPC Interface Specification, section 17) and do not exist yet.
+
+13.1 Checks
+-----------
+
+The scoreboard checks every rule of pair decoding from the completion records
+and the output stream. A record with the paired bit must have a partner
+record with the paired bit next to it in job order. Both records must carry
+the same t_start, bg and rows, both jobs must be half jobs with the same zc
+and ofs_bank, and neither may end with a code other than DECODED or
+DEADLINE_SKIP. Every job, paired or not, must finish at t_start + T(bg, R,
+iters) exactly, and packets and records must keep job order. The model
+compare of section 2 is unchanged, because each job of a pair computes what
+it would compute alone.
+
+The APP-write compare observes each half of the lanes on its own, with a
+valid bit, a job ID and the written lanes per half, and compares each half
+with the model of its job. These observation points are internal and follow
+the implementation.
+
+Two existing parts of the testbench change with the feature. The host model
+writes CTRL with pair_enable set whenever it sets enable, and
+stray_full_queue fills the descriptor queue of eight entries before the held
+packet of the ninth job.
+
+13.2 Top-level tests
+--------------------
+
+The planned top-level tests are listed below. They run on the layout build
+unless marked as product runs.
+
+=====================  =======================================================  ======================
+Test                   Stimulus                                                 Checks
+=====================  =======================================================  ======================
+pair_sizes             pairs at several half sizes on both graphs, Zc = 2 and   pairing, model
+                       Zc = H, with all-zero, uniform and random per-edge
+                       tables
+pair_differ_bg         adjacent half jobs with different base graphs            no pair
+pair_differ_zc         adjacent half jobs with different Zc                     no pair
+pair_differ_rows       adjacent half jobs with different active row counts      no pair
+pair_differ_bank       adjacent half jobs naming different offset banks         no pair
+pair_not_loaded        the second job's packet sent late, so that its load      no pair, first start
+                       ends after the first job can start                       not delayed
+pair_partner_invalid   the job after a half job breaks a validity rule          no pair across it
+pair_partner_nodata    the job after a half job gets no packet                  no pair across it
+pair_partner_length    the job after a half job has a packet of wrong length    no pair across it
+pair_bank_invalid      two matching half jobs naming a bank with a bad CRC      BANK_INVALID, no pair
+pair_off               matching half jobs with CTRL.pair_enable 0, then set     no pair, then pairs
+                       again
+pair_stop_term         early termination of one job of a pair while the other   finish cycles, model
+                       runs on, in both orders
+pair_stop_cap          one job of a pair capped by its deadline while the       finish cycles, CAPPED
+                       other runs on, in both orders
+pair_stop_time_load    time load that stops one job of a pair at a boundary     finish cycles, LATE
+                       while the other runs on, in both orders
+pair_skip_second       second job of a pair skipped by its deadline, twice in   no hang, buffer freed
+                       a row, then further jobs
+pair_skip_first        first job of a pair skipped by its deadline, twice in    no hang, buffer freed
+                       a row, then further jobs
+pair_early_first       first job stopped at iteration 2 by its cap, and by      first TLAST and record
+                       early termination, second job running 32 iterations      before the second
+                                                                                finish
+pair_upper_alone       a half job loaded in an upper half that finds no         decoded alone
+                       partner
+pair_full_behind       a full job behind two half jobs, waiting for a lower     no deadlock, model
+                       and an upper half
+pair_mixed_random      full and half jobs of random sizes in random order,      every check above
+                       random stream and output backpressure
+pair_bank_swap         offset load into the bank of a running pair              table change after
+                                                                                the later finish
+pair_retx_outstanding  retransmission of a paired job's codeblock while its     read ordering
+                       write-back is outstanding
+pair_hd_backpressure   output held over several pair decodes, so pairs hold     decode start, packets
+                       both hard-decision buffers
+pair_reset_mid         reset in the middle of a pair decode, then an APB        reset, first cycle
+                       access in the first cycle after reset                    access
+pair_throughput        back-to-back BG1 pairs at Zc = H, 8 iterations, no       throughput
+                       early termination, full-rate stream; a product run at
+                       Zc = 192 and a layout run at Zc = 16
+=====================  =======================================================  ======================
+
+In pair_early_first the delay from the first job's finish to its TLAST must
+not exceed that of an unpaired job of the same size in the same run, with the
+sink always ready. In pair_not_loaded the first job's t_start must come
+before the write response of the second job's final soft-buffer header.
+
+The pair throughput target is measured in pair_throughput. Completions of
+consecutive pairs must come no further apart than the decode time T plus 64
+cycles, which is 2,972 cycles at T(BG1, 46, 8) = 2,908, so two codeblocks
+complete per decode time. The test prints its figures on lines starting with
+``THROUGHPUT``.
+
+13.3 Unit tests and proofs
+--------------------------
+
+The shift unit test will cover the rotation of both lane halves for every
+lifting size up to H, every shift and both directions, and check that no
+value crosses from one half to the other.
+
+A formal proof at a small size will show that no half bank is owned by two
+jobs, that the loader never writes a half bank that a decode holds, and that
+every loaded half bank is decoded or released exactly once. Each property
+will also be a concurrent assertion in the unit's checker.
+
+13.4 Cover points
+-----------------
+
+The cover points below will be added to the list of section 5. The point
+pair_upper_alone is seen from the APP-write observation, and the others from
+the ports.
+
+================================  =================================================
+Cover point                       Counted when
+================================  =================================================
+pair_formed                       two records with the paired bit are written
+pair_refused_<reason>             a half job decodes alone, once for each case of
+                                  the Skerryn-LDPC Interface Specification,
+                                  section 17.6
+pair_first_out_early              the first job's TLAST comes before the second
+                                  job's finish
+pair_one_skipped                  a pair has one DEADLINE_SKIP record
+pair_upper_alone                  a half job decodes alone in an upper half
+pair_full_behind_halves           a full job follows two half jobs that decoded
+                                  alone
+pair_hd_buffers_full              a pair starts within 16 cycles of an earlier
+                                  job's TLAST while the next earlier job also
+                                  holds its output
+================================  =================================================
