@@ -1031,9 +1031,10 @@ and the deadline check, which acts on the pipeline like an early stop.
 A job whose Zc is at most H is a half job, and any other job is a full job.
 A half job needs only H lanes, so two half jobs can share the decoder. Two
 half jobs that follow each other in job order and have the same bg, zc,
-active row count R and ofs_bank decode as a pair. They start in the same
-cycle t_s and play the same schedule, shifts, offsets and rotations, each in
-its own lanes. In this section A is the first job of a pair in job order and
+active row count R and ofs_bank decode as a pair when the second is loaded by
+the time the first can start (section 17.3). They start in the same cycle t_s
+and play the same schedule, shifts, offsets and rotations, each in its own
+lanes. In this section A is the first job of a pair in job order and
 B the second. One of them uses the lower half of the lanes and the other the
 upper half. A half job in the lower half uses lanes 0 to Zc - 1, and one in
 the upper half uses lanes H to H + Zc - 1.
@@ -1041,9 +1042,8 @@ the upper half uses lanes H to H + Zc - 1.
 Each job of a pair produces exactly the results that it would produce alone
 from the same start cycle: the same hard decisions, iteration count, status
 and finish cycle. Pairing changes when B starts and nothing that either job
-computes. Both records of a pair carry the paired
-bit (section 7). Pairing is on after reset and is turned off with
-CTRL.pair_enable.
+computes. Both records of a pair carry the paired bit (section 7). Pairing is
+on after reset and is turned off with CTRL.pair_enable.
 
 A full job always decodes alone, as does a half job that finds no partner.
 Two half jobs are adjacent only when no other job lies between them in job
@@ -1055,11 +1055,9 @@ order, including a job that ended before its load.
 The APP memory is held as four half banks of 68 columns of H lanes each, two
 lower and two upper. Each half bank is free, loading, loaded or decoding on
 its own. A full job holds one lower and one upper half bank, and a half job
-holds one half bank. The load stage and the loaded queue between load and
-decode hold at most two jobs together, the job being loaded included.
-
-A job claims its half banks when it enters the load stage, in job order, by
-the first rule below that applies.
+holds one half bank. Jobs enter the load stage in job order, and a job enters
+only while fewer than two jobs are loading or loaded and not yet decoding. On
+entry it claims its half banks by the first rule below that applies.
 
 =============================================  ================================
 Job                                            Claims
@@ -1073,9 +1071,10 @@ any other half job                             a free lower half bank, or a free
                                                is free
 =============================================  ================================
 
-Because at most one other job is loaded or loading, the opposite side of the
-second rule always has a free half bank. A job that cannot claim what it
-needs waits in the load stage. Half banks are freed only when the decode that
+When the second rule applies, the previous job is the only other job loaded,
+and a decode holds at most one half bank of each side, so the opposite side
+always has a free half bank. A job that cannot claim what it needs waits in
+the load stage. Half banks are freed only when the decode that
 holds them ends (section 17.4), and decodes follow job order, so a waiting
 claim always ends.
 
@@ -1133,8 +1132,8 @@ job is skipped frees it after the second job's TLAST.
 17.6 Jobs that are not paired
 -----------------------------
 
-A half job decodes alone in the cases below. The second job then becomes the
-oldest loaded job, and can pair with the job after it.
+A half job A decodes alone in the cases below. Once A has started, the next
+job becomes the oldest loaded job and can pair with the job after it.
 
 =============================================  ================================
 Case                                           Result
