@@ -177,5 +177,5 @@ exist yet.
      - The specification notes that every CTRL write also writes
        pair_enable, so software and the testbench host set both bits
        together.
-     - top-level test pair_throughput (paired bit required in every record),
-       planned for the feature's RTL
+     - top-level test pair_throughput (paired bit required in every record
+       after the first), planned for the feature's RTL

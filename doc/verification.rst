@@ -569,11 +569,13 @@ not exceed that of an unpaired job of the same size in the same run, with the
 sink always ready. In pair_not_loaded the first job's t_start must come
 before the write response of the second job's final soft-buffer header.
 
-The pair throughput target is measured in pair_throughput. Completions of
-consecutive pairs must come no further apart than the decode time T plus 64
-cycles, which is 2,972 cycles at T(BG1, 46, 8) = 2,908, so two codeblocks
-complete per decode time. The test prints its figures on lines starting with
-``THROUGHPUT``.
+The pair throughput target is measured in pair_throughput. The first job of
+the run starts alone, because the decoder is idle when its load ends, and
+every later job must be paired, so the run has an odd number of jobs.
+Completions of consecutive pairs must come no further apart than the decode
+time T plus 64 cycles, which is 2,972 cycles at T(BG1, 46, 8) = 2,908, so two
+codeblocks complete per decode time. The test prints its figures on lines
+starting with ``THROUGHPUT``.
 
 13.3 Unit tests and proofs
 --------------------------
