@@ -170,12 +170,13 @@ exist yet.
        early termination while the second runs long, its TLAST and record
        before the second job's finish), planned for the feature's RTL
    * - P3
-     - A host enables the block with a CTRL write of 1, as before pairing
-       existed. The write clears pair_enable, no pair ever forms, and the
-       pair throughput target is missed without an error.
+     - A host enables the block with a CTRL write of 1, as the testbench
+       host and existing drivers do. With a pairing enable bit in CTRL that
+       resets to 1, the write clears it, no pair ever forms, and the pair
+       throughput target is missed without an error.
      - medium
-     - The specification notes that every CTRL write also writes
-       pair_enable, so software and the testbench host set both bits
-       together.
-     - top-level test pair_throughput (paired bit required in every record
-       after the first), planned for the feature's RTL
+     - CTRL bit 2 is pair_disable, which resets to 0 and keeps every job
+       alone only when set. A CTRL write that sets only enable leaves pairing
+       on.
+     - top-level test pair_ctrl_enable_only (CTRL written with 1 after reset,
+       matching half jobs must pair), planned for the feature's RTL

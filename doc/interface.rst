@@ -186,7 +186,7 @@ Address  Name               Access  Reset        Description
 =======  =================  ======  ===========  ===================================
 0x000    ID                 RO      0x534B4C44   block identifier ("SKLD")
 0x004    CONFIG             RO      build        build parameters
-0x008    CTRL               RW/W1S  0x00000004   enable, ring reset and pairing
+0x008    CTRL               RW/W1S  0x00000000   enable, ring reset and pairing
 0x00C    STATUS             RO      0x00000001   idle, fatal and offset bank state
 0x010    INT_STATUS         W1C     0x00000000   interrupt causes
 0x014    INT_ENABLE         RW      0x00000000   interrupt enables
@@ -231,16 +231,16 @@ Bits     Field        Access  Description
 4.3 CTRL
 --------
 
-CTRL enables descriptor fetching, resets the ring pointers and allows pair
-decoding.
+CTRL enables descriptor fetching, resets the ring pointers and can turn pair
+decoding off.
 
-=====  ===========  ======  =====  ============================================
-Bit    Field        Access  Reset  Description
-=====  ===========  ======  =====  ============================================
-0      enable       RW      0      1 lets the block fetch descriptors
-1      ring_reset   W1S     0      clears the four ring pointers (see below)
-2      pair_enable  RW      1      1 lets two half jobs decode as a pair
-=====  ===========  ======  =====  ============================================
+=====  ============  ======  =====  ===========================================
+Bit    Field         Access  Reset  Description
+=====  ============  ======  =====  ===========================================
+0      enable        RW      0      1 lets the block fetch descriptors
+1      ring_reset    W1S     0      clears the four ring pointers (see below)
+2      pair_disable  RW      0      1 makes every job decode alone
+=====  ============  ======  =====  ===========================================
 
 Clearing enable stops the fetching of new descriptors. A descriptor read
 already issued completes and its job runs to the end. Jobs already queued
@@ -252,10 +252,10 @@ STATUS.fatal_cpl. While STATUS.idle is 0 the ring reset is dropped, and the
 enable bit of the same write still takes effect. Neither case is an error. A
 write of 1 to both bits performs the ring reset first.
 
-pair_enable is sampled at every decode start (section 17.3). Clearing it keeps
-later decode starts from forming a pair and leaves a running pair untouched.
-Note that a write of CTRL with bit 2 at 0 turns pairing off, so a host that
-sets enable must also write pair_enable to keep pairing on.
+pair_disable is sampled at every decode start (section 17.3). Setting it
+keeps later decode starts from forming a pair and leaves a running pair
+untouched. Because the bit resets to 0, pairing is on after reset, and a CTRL
+write that sets only enable leaves it on.
 
 4.4 STATUS
 ----------
@@ -907,7 +907,7 @@ second load start while ofs_busy         ignored, no PSLVERR
 time load during a decode                the cap stays, later boundaries are checked as in
                                          section 11, LATE flags a late finish. Each job of a
                                          pair is checked against its own deadline
-CTRL write of pair_enable in the cycle   the decode start uses the value before the write
+CTRL write of pair_disable in the cycle  the decode start uses the value before the write
 a decode start is decided
 job and its retransmission adjacent on   the second job's header read waits for the first
 one soft buffer                          job's write-back as above. Both can then pair,
@@ -1043,7 +1043,7 @@ Each job of a pair produces exactly the results that it would produce alone
 from the same start cycle: the same hard decisions, iteration count, status
 and finish cycle. Pairing changes when B starts and nothing that either job
 computes. Both records of a pair carry the paired bit (section 7). Pairing is
-on after reset and is turned off with CTRL.pair_enable.
+on after reset and is turned off with CTRL.pair_disable.
 
 A full job always decodes alone, as does a half job that finds no partner.
 Two half jobs are adjacent only when no other job lies between them in job
@@ -1085,7 +1085,7 @@ The decode stage takes the oldest loaded job A in the first cycle in which A
 could start alone (section 11). A and the next job B start together as a pair
 when every condition below holds in that cycle:
 
-1. CTRL.pair_enable is 1.
+1. CTRL.pair_disable is 0.
 2. A and B are half jobs, adjacent in job order, with the same bg, zc, R and
    ofs_bank.
 3. B is loaded in the half opposite A.
@@ -1145,7 +1145,7 @@ next job not yet loaded when A can start       A alone, the next job is not
 next job ended INVALID, NO_DATA or             A alone, because the job after
 LENGTH_ERROR                                   it is not adjacent to A
 offset bank of A invalid at decode start       A ends BANK_INVALID alone
-CTRL.pair_enable is 0                          every job alone
+CTRL.pair_disable is 1                         every job alone
 =============================================  ================================
 
 A half job that decodes alone uses the side it was loaded into, upper or

@@ -503,10 +503,13 @@ valid bit, a job ID and the written lanes per half, and compares each half
 with the model of its job. These observation points are internal and follow
 the implementation.
 
-Two existing parts of the testbench change with the feature. The host model
-writes CTRL with pair_enable set whenever it sets enable, and
-stray_full_queue fills the descriptor queue of eight entries before the held
-packet of the ninth job.
+Two existing tests change with the feature, because the descriptor queue
+grows to eight entries. stray_full_queue fills the queue with eight jobs
+before the held packet of the ninth, and cpl_backpressure queues eight jobs
+behind the unread completion ring to reach the queue limit. The host model
+needs no change, because pairing is on after reset and a CTRL write that sets
+only enable leaves it on. Existing tests whose adjacent half jobs match will
+decode them as pairs, and the checks above apply to them.
 
 13.2 Top-level tests
 --------------------
@@ -530,8 +533,10 @@ pair_partner_invalid   the job after a half job breaks a validity rule          
 pair_partner_nodata    the job after a half job gets no packet                  no pair across it
 pair_partner_length    the job after a half job has a packet of wrong length    no pair across it
 pair_bank_invalid      two matching half jobs naming a bank with a bad CRC      BANK_INVALID, no pair
-pair_off               matching half jobs with CTRL.pair_enable 0, then set     no pair, then pairs
-                       again
+pair_off               matching half jobs with CTRL.pair_disable 1, then        no pair, then pairs
+                       cleared again
+pair_ctrl_enable_only  CTRL written with 1 only after reset, then matching      pairs form
+                       half jobs
 pair_stop_term         early termination of one job of a pair while the other   finish cycles, model
                        runs on, in both orders
 pair_stop_cap          one job of a pair capped by its deadline while the       finish cycles, CAPPED

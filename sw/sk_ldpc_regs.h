@@ -46,7 +46,7 @@
 
 #define SK_CTRL_ENABLE           (1u << 0)
 #define SK_CTRL_RING_RESET       (1u << 1)
-#define SK_CTRL_PAIR_ENABLE      (1u << 2)
+#define SK_CTRL_PAIR_DISABLE     (1u << 2)
 
 #define SK_STATUS_IDLE           (1u << 0)
 #define SK_STATUS_FATAL          (1u << 1)
