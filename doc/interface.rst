@@ -492,11 +492,13 @@ CRING_SIZE (the ring is full), while CRING_SIZE is below 2 and while four
 record writes are outstanding. When the record's write response arrives with
 OKAY, CRING_TAIL advances, JOB_COUNT increments and INT_STATUS.completion is
 set. A job is handed from the output stage to the record writer after its
-packet, and its hard-decision buffer is freed at that hand-off. While a record
-waits, the record writer holds its job, the output stage holds the next job
-and its buffer after that job's packet, and the job decoded after it holds the
-other buffer. Its packet and every later decode start (section 11) then wait
-until the record is written. The record layout is given below.
+packet. A job decoded alone frees its hard-decision buffer at that hand-off,
+and a pair frees its buffer at the hand-off of its last job that sends a
+packet (section 17.5). While a record waits, the record writer holds its job,
+the output stage holds the next job after that job's packet together with the
+buffer of its decode start, and the decode start after it holds the other
+buffer. Its packets and every later decode start (section 11) then wait until
+the record is written. The record layout is given below.
 
 =======  ======  ===========  =====================================================
 Word     Bits    Field        Description
@@ -768,11 +770,11 @@ The decode of a job starts when its APP data is loaded, the previous decode
 has ended, a hard-decision buffer is free, and its offset bank is not loading.
 A half job can take the next job along in the same start (section 17.3), and
 each job of such a pair gets its own cap by the rules below. If the offset
-bank is then invalid, the job ends with BANK_INVALID. Otherwise, with tau = time(t_s), the
-cap is the largest I <= max_iter for which tau + T(bg, R, I) <= deadline, or 0
-if none fits. If cap < min_iter the job ends with DEADLINE_SKIP and is not
-decoded. Its soft buffer is still combined and written back. The CAPPED flag is
-set on a decoded job when cap < max_iter.
+bank is then invalid, the job ends with BANK_INVALID. Otherwise, with
+tau = time(t_s), the cap is the largest I <= max_iter for which
+tau + T(bg, R, I) <= deadline, or 0 if none fits. If cap < min_iter the job
+ends with DEADLINE_SKIP and is not decoded. Its soft buffer is still combined
+and written back. The CAPPED flag is set on a decoded job when cap < max_iter.
 
 If the time counter is loaded after t_s, the decode continues past the
 boundary after iteration k < cap only if time(t_s + T(bg, R, k) - 2) + 2 +
