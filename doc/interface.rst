@@ -136,10 +136,9 @@ At the end of a reset cycle all state returns to its reset value. This covers
 the registers of section 4, the descriptor queue, the job stages, the
 deinterleave stores' ownership, the soft-buffer ordering table, the offset bank
 valid bits, the APP half banks, the loaded queue, the hard-decision buffers,
-every counter and the time counter. A pair in mid-decode is dropped like any
-other running job.
-Queued jobs are dropped without a completion record, and a partly sent output
-packet is abandoned without TLAST.
+every counter and the time counter. Queued jobs are dropped without a
+completion record, and a partly sent output packet is abandoned without TLAST.
+A pair in mid-decode is dropped like any other running job (section 17.7).
 
 Outstanding AXI transactions are abandoned. A response that arrives after reset
 for a transaction issued before it would be taken for a new transaction, so
@@ -1067,18 +1066,23 @@ Job                                            Claims
 full job                                       a free lower and a free upper
                                                half bank
 half job whose previous job in job order is a  a free half bank on the side
-half job that is loaded and not yet decoding   opposite that job
+half job that is loading, or loaded and not    opposite that job
+yet decoding
 any other half job                             a free lower half bank, or a free
                                                upper half bank if no lower one
                                                is free
 =============================================  ================================
 
-When the second rule applies, the previous job is the only other job loaded,
-and a decode holds at most one half bank of each side, so the opposite side
-always has a free half bank. A job that cannot claim what it needs waits in
-the load stage. Half banks are freed only when the decode that
-holds them ends (section 17.4), and decodes follow job order, so a waiting
-claim always ends.
+The second rule also applies while the previous job is still loading, so two
+adjacent half jobs always sit on opposite sides, however their loads overlap.
+When it applies, the previous job is the only other job that is loading or
+loaded, and a decode holds at most one half bank of each side, so the opposite
+side always has a free half bank. A job that ended before its load is still
+the previous job in job order, so the half job after it takes the third rule.
+
+A job that cannot claim what it needs waits in the load stage. Half banks are
+freed only when the decode that holds them ends (section 17.4), and decodes
+follow job order, so a waiting claim always ends.
 
 17.3 Decode start
 -----------------
@@ -1098,7 +1102,7 @@ never delays a job's start or costs it an iteration. At decode start the
 deadline scheduler computes the cap of each job of a pair from its own
 deadline, min_iter and max_iter (section 11). A job of a pair whose minimum
 iterations do not fit ends with DEADLINE_SKIP, its lanes change nothing, and
-the other job decodes.
+the other job decodes. When neither job fits, both end with DEADLINE_SKIP.
 
 17.4 Finish and hand-on
 -----------------------
@@ -1107,13 +1111,16 @@ Every job of a pair finishes in its own finish cycle t_s + T(bg, R, k) for
 the k iterations it ran, whether it ran to its cap, stopped on the
 termination test or stopped on a boundary check after a time load. A skipped
 job finishes at t_s. The decode of the pair ends with the later of the two
-finishes. Until then the pair holds its half banks and its offset bank, so an
-offset load into that bank waits for the later finish (section 8.1).
+finishes. Until then the pair holds both its half banks, including that of a
+job that has already finished, and its offset bank. An offset load into that
+bank therefore waits for the later finish (section 8.1). Both half banks are
+freed when the decode ends, and the next decode start follows as it follows a
+single decode.
 
 Each job is handed on to the output stream and the completion ring in its own
 finish cycle, in job order. A is handed on at its finish, so its packet and
 its record can leave while B still decodes, as they would for A alone. If B
-finishes first, B is handed on in A's finish cycle, after A. Packets and
+finishes first, it waits for A and is handed on right after it. Packets and
 completion records keep job order (sections 7 and 12).
 
 17.5 Hard-decision buffers
@@ -1122,14 +1129,15 @@ completion records keep job order (sections 7 and 12).
 Each of the two hard-decision buffers is split into a lower and an upper half.
 Every decode start waits for a free buffer (section 11), whether it starts a
 full job, a half job alone or a pair. A half job writes its hard decisions
-into its own side of the buffer.
+into its own side of the buffer, and a skipped job writes none.
 
 The start keeps the buffer when at least one of its jobs is decoded. The
-buffer is freed after the TLAST beat of the last packet of that start has
-been accepted. When no job of the start is decoded, the buffer is returned at
-once and the start sends no packet. A pair whose second job is skipped
-therefore frees its buffer after the first job's TLAST, and a pair whose first
-job is skipped frees it after the second job's TLAST.
+buffer is freed when the last job of the start that sends a packet is handed
+from the output stage to the record writer after its TLAST (section 7). Both
+halves are freed together, so the half of a job whose packet has left is not
+reused until the other job's packet has left as well. When no job of the
+start is decoded, the buffer is returned at once and the start sends no
+packet.
 
 17.6 Jobs that are not paired
 -----------------------------
@@ -1153,7 +1161,62 @@ CTRL.pair_disable is 1                         every job alone
 A half job that decodes alone uses the side it was loaded into, upper or
 lower, and its record has the paired bit at 0.
 
-17.7 What is not part of this interface
+17.7 Examples
+-------------
+
+The cases below follow from sections 17.2 to 17.5. Each pair starts at t_s.
+
+If the minimum iterations of A do not fit its deadline and those of B do, A
+ends with DEADLINE_SKIP, finishes at t_s and is handed on at t_s without a
+packet. Its record (paired bit 1, t_start and t_finish both time(t_s)) can be
+written while B decodes. B decodes in its own lanes and is handed on at its
+finish. The start keeps its buffer because B is decoded and frees it when B
+is handed on after its TLAST. The half bank of A stays with the pair until
+B's finish, when both half banks are freed.
+
+If only B is skipped, B ends with DEADLINE_SKIP at t_s and waits for A. A
+decodes and is handed on at its finish, and B is handed on right after it
+without a packet. The buffer is freed when A is handed on after its TLAST,
+and both half banks are freed at A's finish. B's record follows A's and
+carries t_start and t_finish both time(t_s). The output stage never waits for
+a packet of a skipped job, so two such pairs in a row leave both buffers
+free.
+
+In a BG1 pair at R = 46 in which A stops after 2 iterations, by its cap or by
+the termination test, and B runs 32, A finishes at t_s + 742 and B at
+t_s + 11,572 ("Decode timing", section 7). A is handed on at t_s + 742, and
+the output stage streams A's packet from A's half of the buffer while B still
+writes its own half. A's record follows its packet, and both leave with the
+delay they would have without pairing. After A's hand-off the buffer stays
+held for B. Both half banks and the offset bank stay with the pair until
+t_s + 11,572, when the half banks are freed and B is handed on. The buffer is
+freed when B is handed on after its TLAST.
+
+Let two half jobs A and B be loaded on opposite sides while an earlier decode
+runs, with a full job F next in job order. F cannot enter the load stage
+while two jobs are loaded and not yet decoding, so it waits. The earlier
+decode frees its half banks when it ends, before A starts. If A and B start as
+a pair, F then claims the lower and upper half banks that the earlier decode
+freed. If they do not match, A starts alone, and F claims the free half bank
+on A's side and the one on the other side that B does not hold. B starts
+alone when A's decode ends, and F when B's ends. F therefore waits for half
+banks only until the next decode start.
+
+Let half job A be followed by job X, which ends with NO_DATA before its load,
+and X by half job C, which matches A. X is the previous job of C in job
+order, so C claims its half bank by the third rule of section 17.2. A and C
+are not adjacent and never pair. X holds no half bank and no buffer, and its
+record lies between those of A and C. A decodes alone with the paired bit 0,
+and C decodes alone or pairs with the job after it. The same holds when X
+ends INVALID or LENGTH_ERROR.
+
+A reset during a pair decode drops both jobs of the pair like any other
+running job (section 3.1). If A finished early, its record may already have
+been written, and a packet of A that was partly sent is abandoned without
+TLAST. After the reset every half bank and both buffers are free, the loaded
+queue is empty, and CTRL.pair_disable is 0, so pairing is on again.
+
+17.8 What is not part of this interface
 ---------------------------------------
 
 The assignment of half banks and of lanes to a job is not visible at the

@@ -552,6 +552,10 @@ pair_early_first       first job stopped at iteration 2 by its cap, and by      
                                                                                 finish
 pair_upper_alone       a half job loaded in an upper half that finds no         decoded alone
                        partner
+pair_load_overlap      a half job decoding alone in an upper half, then two     pairs
+                       matching half jobs whose packets come back to back, so
+                       the second enters the load stage while the first still
+                       loads
 pair_full_behind       a full job behind two half jobs, waiting for a lower     no deadlock, model
                        and an upper half
 pair_mixed_random      full and half jobs of random sizes in random order,      every check above
