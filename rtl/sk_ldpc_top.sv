@@ -152,21 +152,22 @@ module sk_ldpc_top
       .rst_n(rst_n)
   );
 
-  logic [     TIME_W-1:0] time_now;
-  logic                   time_loaded;
-  logic                   axi_outstanding;
-  logic                   pipe_busy;
-  logic [            2:0] jobs_in_flight;
-  logic                   out_busy;
+  logic   [     TIME_W-1:0]               time_now;
+  logic                                   time_loaded;
+  logic                                   axi_outstanding;
+  logic                                   pipe_busy;
+  logic   [            2:0]               jobs_in_flight;
+  logic                                   out_busy;
 
   // APP-write observation points
-  logic                   mon_app_wr_valid;
-  logic [   JOB_ID_W-1:0] mon_app_wr_job;
-  logic [     ITER_W-1:0] mon_app_wr_iter;
-  logic [      ROW_W-1:0] mon_app_wr_row;
-  logic [      COL_W-1:0] mon_app_wr_col;
-  logic [       ZC_W-1:0] mon_app_wr_rot;
-  logic [LANES*APP_W-1:0] mon_app_wr_data;
+  logic                                   pair_disable;
+  sides_t                                 mon_app_wr_valid;
+  logic   [      SIDES-1:0][JOB_ID_W-1:0] mon_app_wr_job;
+  logic   [     ITER_W-1:0]               mon_app_wr_iter;
+  logic   [      ROW_W-1:0]               mon_app_wr_row;
+  logic   [      COL_W-1:0]               mon_app_wr_col;
+  logic   [       ZC_W-1:0]               mon_app_wr_rot;
+  logic   [LANES*APP_W-1:0]               mon_app_wr_data;
 
   // ===========================================================================
   // Jobs between the front end's handoff and its completion writer
@@ -275,7 +276,9 @@ module sk_ldpc_top
       .ofs_load    (ofs_load),
       .cap_link    (cap_link),
       .hd          (hd),
+      .pair_disable(pair_disable),
       .mon_wr_valid(mon_app_wr_valid),
+      .mon_wr_job  (mon_app_wr_job),
       .mon_wr_col  (mon_app_wr_col),
       .mon_wr_rot  (mon_app_wr_rot),
       .mon_wr_row  (mon_app_wr_row),
@@ -352,17 +355,7 @@ module sk_ldpc_top
   assign mem_axi.rresp   = m_axi_rresp;
   assign mem_axi.rlast   = m_axi_rlast;
 
-  // ===========================================================================
-  // APP-write observation points
-  // ===========================================================================
-
-  // the job accepted last by the decoder is the one whose writes follow
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mon_app_wr_job <= '0;
-    end else if (decode_job.valid && decode_job.ready) begin
-      mon_app_wr_job <= decode_job.job.desc.job_id;
-    end
-  end
+  // transition: the control bit is not yet in the register file
+  assign pair_disable    = 1'b1;
 
 endmodule

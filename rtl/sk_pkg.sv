@@ -13,6 +13,37 @@ package sk_pkg;
   localparam int LANE_W = $clog2(LANES);
 
   // ---------------------------------------------------------------------------
+  // Lane halves, APP half banks and pair slots
+  // ---------------------------------------------------------------------------
+  // A job with Zc at most HALF_LANES is a half job and sits in one side: the
+  // lower side holds lanes [0, Zc), the upper side lanes [HALF_LANES,
+  // HALF_LANES + Zc). A full job uses both sides.
+  localparam int HALF_LANES = LANES / 2;
+  localparam int SIDES = 2;
+  localparam int SIDE_LOWER = 0;
+  localparam int SIDE_UPPER = 1;
+  localparam int BANKS_PER_SIDE = 2;
+  localparam int JOB_SLOTS = 2;
+
+  // one bit per side that a job's lanes use
+  typedef logic [SIDES-1:0] sides_t;
+
+  localparam sides_t SIDES_NONE = 2'b00;
+  localparam sides_t SIDES_LOWER = 2'b01;
+  localparam sides_t SIDES_UPPER = 2'b10;
+  localparam sides_t SIDES_FULL = 2'b11;
+
+  // half bank index within each side, bit s for side s
+  typedef logic [SIDES-1:0] bank_index_t;
+
+  // what a job entering the load stage claims
+  typedef enum logic [1:0] {
+    NEED_NONE = 2'd0,
+    NEED_HALF = 2'd1,
+    NEED_FULL = 2'd2
+  } claim_need_e;
+
+  // ---------------------------------------------------------------------------
   // Base graph geometry
   // ---------------------------------------------------------------------------
   localparam int NCOL_MAX = 68;
@@ -205,10 +236,13 @@ package sk_pkg;
     logic [KP_W-1:0]   kprime;
     status_t           status;
     logic              store;
-    logic              app_bank;
+    sides_t            sides;
+    bank_index_t       bank_index;
     logic [ROW_W-1:0]  rows;
+    logic              paired;
     logic              hd_valid;
     logic              hd_buf;
+    logic              hd_release;
     logic [ITER_W-1:0] iter_cap;
     logic [ITER_W-1:0] iters;
     logic [TIME_W-1:0] t_start;
@@ -230,6 +264,7 @@ package sk_pkg;
     raw[40+:6]   = job.iter_cap;
     raw[48+:6]   = job.rows;
     raw[56]      = job.desc.bg;
+    raw[57]      = job.paired;
     raw[64+:16]  = job.ring_index;
     raw[128+:64] = job.t_start;
     raw[192+:64] = job.t_finish;
@@ -333,6 +368,7 @@ package sk_pkg;
   // CTRL bits
   localparam int CTRL_ENABLE = 0;
   localparam int CTRL_RING_RESET = 1;
+  localparam int CTRL_PAIR_DISABLE = 2;
 
   // STATUS bits
   localparam int STAT_IDLE = 0;

@@ -125,8 +125,8 @@ module tb_top;
 
 `ifndef SK_GATE_LEVEL
   always @(posedge clk) begin
-    if (sys.rst_n === 1'b1 && dut.mon_app_wr_valid === 1'b1 && env != null)
-      env.sb.app_write(int'(dut.mon_app_wr_job), int'(dut.mon_app_wr_iter),
+    if (sys.rst_n === 1'b1 && dut.mon_app_wr_valid[0] === 1'b1 && env != null)
+      env.sb.app_write(int'(dut.mon_app_wr_job[0]), int'(dut.mon_app_wr_iter),
                        int'(dut.mon_app_wr_row), int'(dut.mon_app_wr_col),
                        int'(dut.mon_app_wr_rot), dut.mon_app_wr_data, sys.cycle);
   end

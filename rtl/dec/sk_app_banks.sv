@@ -97,6 +97,10 @@ module sk_app_banks
     end
   end
 
+  assign load.claim_ready = 1'b0;
+  assign load.claim_sides = SIDES_NONE;
+  assign load.claim_index = '0;
+
   // ---------------------------------------------------------------------------
   // Write port registers
   // ---------------------------------------------------------------------------

@@ -17,13 +17,17 @@ module sk_dec_core
     sk_cap_if.decoder    cap_link,
     sk_hd_if.decoder     hd,
 
-    // APP write monitor
-    output logic              mon_wr_valid,
-    output logic [ COL_W-1:0] mon_wr_col,
-    output logic [  ZC_W-1:0] mon_wr_rot,
-    output logic [ ROW_W-1:0] mon_wr_row,
-    output logic [ITER_W-1:0] mon_wr_iter,
-    output app_t [ LANES-1:0] mon_wr_data
+    // pairing off (CTRL.pair_disable)
+    input logic pair_disable,
+
+    // APP write monitor, per side
+    output sides_t                            mon_wr_valid,
+    output logic   [ SIDES-1:0][JOB_ID_W-1:0] mon_wr_job,
+    output logic   [ COL_W-1:0]               mon_wr_col,
+    output logic   [  ZC_W-1:0]               mon_wr_rot,
+    output logic   [ ROW_W-1:0]               mon_wr_row,
+    output logic   [ITER_W-1:0]               mon_wr_iter,
+    output app_t   [ LANES-1:0]               mon_wr_data
 );
 
   localparam int SEQ_W = 6;
@@ -347,7 +351,22 @@ module sk_dec_core
   // ===========================================================================
   // Monitor
   // ===========================================================================
-  assign mon_wr_valid = commit_valid;
+  logic [JOB_ID_W-1:0] decode_job_id;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decode_job_id <= '0;
+    end else if (job_in.valid && job_in.ready) begin
+      decode_job_id <= job_in.job.desc.job_id;
+    end
+  end
+
+  // transition: pairing is not yet built
+  logic unused_pair_disable;
+  assign unused_pair_disable = pair_disable;
+
+  assign mon_wr_valid = {SIDES{commit_valid}};
+  assign mon_wr_job = {SIDES{decode_job_id}};
   assign mon_wr_col = commit_col;
   assign mon_wr_rot = commit_shift;
   assign mon_wr_row = commit_row;

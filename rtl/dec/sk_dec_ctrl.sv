@@ -145,7 +145,7 @@ module sk_dec_ctrl
     end
   end
 
-  assign skip = (state == S_RUN) && cap_link.cap_valid && cap_link.skip;
+  assign skip = (state == S_RUN) && cap_link.cap_valid && cap_link.skip[0];
   assign boundary = (state == S_RUN) && cap_known && !stopping && (iter < iter_cap)
                     && (rel == iter_end - REL_W'(2));
   assign decide = (state == S_RUN) && cap_known && !stopping && (rel == iter_end - REL_W'(1));
@@ -174,7 +174,7 @@ module sk_dec_ctrl
         cap_known <= 1'b1;
       end
       if (boundary) begin
-        proceed <= cap_link.proceed;
+        proceed <= cap_link.proceed[0];
       end
       if (decide) begin
         acc_ok <= 1'b1;
@@ -198,8 +198,8 @@ module sk_dec_ctrl
       iter_end <= REL_W'(T_START) + REL_W'(period_by_rows[job.rows])
                   + REL_W'(tail_by_rows[job.rows]);
     end else begin
-      if ((state == S_RUN) && cap_link.cap_valid && !cap_link.skip) begin
-        iter_cap <= cap_link.cap;
+      if ((state == S_RUN) && cap_link.cap_valid && !cap_link.skip[0]) begin
+        iter_cap <= cap_link.cap[0];
       end
       if (decide && !stop_now) begin
         iter     <= iter + 1'b1;
@@ -278,14 +278,14 @@ module sk_dec_ctrl
       end
       if ((state == S_RUN) && cap_link.cap_valid) begin
         job.t_start  <= cap_link.t_start;
-        job.iter_cap <= cap_link.cap;
-        if (cap_link.skip) begin
+        job.iter_cap <= cap_link.cap[0];
+        if (cap_link.skip[0]) begin
           job.status.code <= ST_DEADLINE;
           job.t_finish    <= cap_link.t_start;
           job.iters       <= '0;
         end else begin
           job.hd_valid <= 1'b1;
-          job.status.flags[FL_CAPPED] <= (cap_link.cap < job.desc.max_iter);
+          job.status.flags[FL_CAPPED] <= (cap_link.cap[0] < job.desc.max_iter);
         end
       end
       if (decide && stop_now) begin
@@ -295,7 +295,7 @@ module sk_dec_ctrl
       end
       if (finish) begin
         job.t_finish <= cap_link.t_finish;
-        job.status.flags[FL_LATE] <= cap_link.late;
+        job.status.flags[FL_LATE] <= cap_link.late[0];
       end
     end
   end
@@ -310,7 +310,7 @@ module sk_dec_ctrl
   // and releases it one cycle later.
   assign dec_acquire = start || drop;
   assign dec_release = (state == S_RELEASE) || skip || finish;
-  assign dec_bank    = job.app_bank;
+  assign dec_bank    = job.bank_index[0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -324,9 +324,9 @@ module sk_dec_ctrl
 
   assign lock_bank         = job.desc.ofs_bank;
 
-  assign hd.claim          = (state == S_RUN) && cap_link.cap_valid && !cap_link.skip;
+  assign hd.claim          = (state == S_RUN) && cap_link.cap_valid && !cap_link.skip[0];
   assign hd.claim_buf      = job.hd_buf;
-  assign hd.valid          = hd_wr_valid;
+  assign hd.valid          = {SIDES{hd_wr_valid}};
   assign hd.buf_sel        = job.hd_buf;
   assign hd.col            = hd_wr_col;
   assign hd.bits           = hd_wr_bits;
@@ -335,14 +335,15 @@ module sk_dec_ctrl
   // Deadline scheduler
   // ===========================================================================
   assign cap_link.start    = start;
+  assign cap_link.pair     = 1'b0;
   assign cap_link.bg       = job.desc.bg;
   assign cap_link.rows     = job.rows;
-  assign cap_link.min_iter = job.desc.min_iter;
-  assign cap_link.max_iter = job.desc.max_iter;
-  assign cap_link.deadline = job.desc.deadline;
+  assign cap_link.min_iter = {ITER_W'(0), job.desc.min_iter};
+  assign cap_link.max_iter = {ITER_W'(0), job.desc.max_iter};
+  assign cap_link.deadline = {TIME_W'(0), job.desc.deadline};
   assign cap_link.boundary = boundary;
   assign cap_link.iter     = iter;
-  assign cap_link.finish   = finish;
+  assign cap_link.finish   = {1'b0, finish};
 
   // ===========================================================================
   // Layer scheduler

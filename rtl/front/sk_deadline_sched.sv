@@ -64,11 +64,11 @@ module sk_deadline_sched (
   always_ff @(posedge clk) begin
     if (cap_if.start) begin
       tau      <= time_now;
-      deadline <= cap_if.deadline;
+      deadline <= cap_if.deadline[0];
       bg       <= cap_if.bg;
       rows     <= cap_if.rows;
-      min_iter <= cap_if.min_iter;
-      max_iter <= cap_if.max_iter;
+      min_iter <= cap_if.min_iter[0];
+      max_iter <= cap_if.max_iter[0];
     end
   end
 
@@ -140,13 +140,13 @@ module sk_deadline_sched (
     if (!rst_n) begin
       cap_if.cap_valid <= 1'b0;
       cap_if.cap       <= '0;
-      cap_if.skip      <= 1'b0;
+      cap_if.skip      <= '0;
       cap_if.t_start   <= '0;
     end else begin
       cap_if.cap_valid <= stage_valid[2];
       if (stage_valid[2]) begin
-        cap_if.cap     <= cap_value;
-        cap_if.skip    <= cap_value < min_iter;
+        cap_if.cap     <= {ITER_W'(0), cap_value};
+        cap_if.skip    <= {1'b1, cap_value < min_iter};
         cap_if.t_start <= tau;
       end
     end
@@ -169,12 +169,14 @@ module sk_deadline_sched (
     end
   end
 
-  assign cap_if.proceed  = !loaded || (!limit_none && time_now <= limit);
+  assign cap_if.proceed  = {1'b0, !loaded || (!limit_none && time_now <= limit)};
   assign cap_if.t_finish = time_now;
-  assign cap_if.late     = time_now > deadline;
+  assign cap_if.late     = {1'b0, time_now > deadline};
 
   // The answers hold in every cycle, so the strobes themselves are not needed.
   logic unused_strobes;
-  assign unused_strobes = cap_if.boundary ^ cap_if.finish ^ (^cap_if.iter) ^ slack_wide[TIME_W];
+  assign unused_strobes = cap_if.boundary ^ (^cap_if.finish) ^ (^cap_if.iter) ^ slack_wide[TIME_W]
+                          ^ cap_if.pair ^ (^cap_if.min_iter[1]) ^ (^cap_if.max_iter[1])
+                          ^ (^cap_if.deadline[1]);
 
 endmodule

@@ -6,6 +6,6 @@ bind sk_deadline_sched sk_deadline_sched_chk u_deadline_sched_chk (
     .rst_n    (rst_n),
     .start    (cap_if.start),
     .cap_valid(cap_if.cap_valid),
-    .cap      (cap_if.cap),
-    .max_iter (cap_if.max_iter)
+    .cap      (cap_if.cap[0]),
+    .max_iter (cap_if.max_iter[0])
 );

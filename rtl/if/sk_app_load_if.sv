@@ -1,5 +1,5 @@
 // =============================================================================
-// sk_app_load_if.sv : channel column writes into the free APP bank
+// sk_app_load_if.sv : load-stage claims and column writes into APP half banks
 // =============================================================================
 interface sk_app_load_if (
     input logic clk,
@@ -7,21 +7,48 @@ interface sk_app_load_if (
 );
   import sk_pkg::*;
 
-  // bank ownership: the loader claims a free bank before its first column
-  logic [      1:0] free;
-  logic             claim;
-  logic             claim_bank;
+  // claim, one per job in job order, held until ready
+  logic                    claim_valid;
+  claim_need_e             claim_need;
+  logic                    claim_ready;
+  sides_t                  claim_sides;
+  bank_index_t             claim_index;
 
-  // one column a cycle, never back-pressured
-  logic             valid;
-  logic             bank;
-  logic [COL_W-1:0] col;
-  app_t [LANES-1:0] data;
+  // one column a cycle into the half banks being loaded, never back-pressured;
+  // a half job's lanes sit at data[Zc-1:0] whichever side it was given
+  logic                    valid;
+  logic        [COL_W-1:0] col;
+  app_t        [LANES-1:0] data;
 
-  modport loader(input free, output claim, claim_bank, output valid, bank, col, data);
+  // the loading job's last column has been written
+  logic                    done;
 
-  modport banks(output free, input claim, claim_bank, input valid, bank, col, data);
+  // transition: two-bank claim of the ping-pong banks, removed with them
+  logic        [      1:0] free;
+  logic                    claim;
+  logic                    claim_bank;
+  logic                    bank;
 
-  modport mon(input free, claim, claim_bank, valid, bank, col, data);
+  modport loader(
+      output claim_valid, claim_need,
+      input claim_ready, claim_sides, claim_index,
+      output valid, col, data, done,
+      input free,
+      output claim, claim_bank, bank
+  );
+
+  modport banks(
+      input claim_valid, claim_need,
+      output claim_ready, claim_sides, claim_index,
+      input valid, col, data, done,
+      output free,
+      input claim, claim_bank, bank
+  );
+
+  modport mon(
+      input claim_valid, claim_need, claim_ready, claim_sides, claim_index,
+      input valid, col, data, done,
+      input free, claim, claim_bank, bank
+  );
 
 endinterface

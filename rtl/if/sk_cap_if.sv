@@ -1,5 +1,5 @@
 // =============================================================================
-// sk_cap_if.sv : iteration cap and boundary checks from the deadline scheduler
+// sk_cap_if.sv : iteration caps and boundary checks from the deadline scheduler
 // =============================================================================
 interface sk_cap_if (
     input logic clk,
@@ -7,31 +7,36 @@ interface sk_cap_if (
 );
   import sk_pkg::*;
 
-  // decode start: the cap follows CAP_LATENCY cycles after start
-  logic              start;
-  logic              bg;
-  logic [ ROW_W-1:0] rows;
-  logic [ITER_W-1:0] min_iter;
-  logic [ITER_W-1:0] max_iter;
-  logic [TIME_W-1:0] deadline;
+  // Slot 0 is the job of a decode start, or the first job of a pair, and
+  // slot 1 the second job of a pair. Both slots share the start cycle, the
+  // base graph and the row count.
 
-  logic              cap_valid;
-  logic [ITER_W-1:0] cap;
-  logic              skip;
-  logic [TIME_W-1:0] t_start;
+  // decode start: both caps follow CAP_LATENCY cycles after start
+  logic                             start;
+  logic                             pair;
+  logic                             bg;
+  logic [    ROW_W-1:0]             rows;
+  logic [JOB_SLOTS-1:0][ITER_W-1:0] min_iter;
+  logic [JOB_SLOTS-1:0][ITER_W-1:0] max_iter;
+  logic [JOB_SLOTS-1:0][TIME_W-1:0] deadline;
+
+  logic                             cap_valid;
+  logic [JOB_SLOTS-1:0][ITER_W-1:0] cap;
+  logic [JOB_SLOTS-1:0]             skip;
+  logic [   TIME_W-1:0]             t_start;
 
   // iteration boundary: may iteration iter+1 run? answered in the same cycle
-  logic              boundary;
-  logic [ITER_W-1:0] iter;
-  logic              proceed;
+  logic                             boundary;
+  logic [   ITER_W-1:0]             iter;
+  logic [JOB_SLOTS-1:0]             proceed;
 
-  // decode end: the time value in the finish cycle
-  logic              finish;
-  logic [TIME_W-1:0] t_finish;
-  logic              late;
+  // finish of a slot: the time value in its finish cycle
+  logic [JOB_SLOTS-1:0]             finish;
+  logic [   TIME_W-1:0]             t_finish;
+  logic [JOB_SLOTS-1:0]             late;
 
   modport decoder(
-      output start, bg, rows, min_iter, max_iter, deadline,
+      output start, pair, bg, rows, min_iter, max_iter, deadline,
       input cap_valid, cap, skip, t_start,
       output boundary, iter,
       input proceed,
@@ -40,7 +45,7 @@ interface sk_cap_if (
   );
 
   modport scheduler(
-      input start, bg, rows, min_iter, max_iter, deadline,
+      input start, pair, bg, rows, min_iter, max_iter, deadline,
       output cap_valid, cap, skip, t_start,
       input boundary, iter,
       output proceed,
@@ -49,7 +54,7 @@ interface sk_cap_if (
   );
 
   modport mon(
-      input start, bg, rows, min_iter, max_iter, deadline, cap_valid, cap, skip, t_start,
+      input start, pair, bg, rows, min_iter, max_iter, deadline, cap_valid, cap, skip, t_start,
       input boundary, iter, proceed, finish, t_finish, late
   );
 

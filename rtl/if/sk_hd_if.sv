@@ -7,16 +7,16 @@ interface sk_hd_if (
 );
   import sk_pkg::*;
 
-  // buffer reservation at decode start
-  logic [      1:0] free;
-  logic             claim;
-  logic             claim_buf;
+  // buffer reservation for a decode start
+  logic   [      1:0] free;
+  logic               claim;
+  logic               claim_buf;
 
-  // un-rotated hard decisions of one information column
-  logic             valid;
-  logic             buf_sel;
-  logic [COL_W-1:0] col;
-  logic [LANES-1:0] bits;
+  // un-rotated hard decisions of one information column, written per side
+  sides_t             valid;
+  logic               buf_sel;
+  logic   [COL_W-1:0] col;
+  logic   [LANES-1:0] bits;
 
   modport decoder(input free, output claim, claim_buf, output valid, buf_sel, col, bits);
 

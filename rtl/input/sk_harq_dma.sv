@@ -207,7 +207,7 @@ module sk_harq_dma
       .finish   (gear_finish),
       .zc       (job_q.desc.zc),
       .columns  (columns),
-      .bank     (job_q.app_bank),
+      .bank     (job_q.bank_index[0]),
       .in_push  (gear_push),
       .in_data  (gear_data),
       .in_count (gear_count),
@@ -445,6 +445,9 @@ module sk_harq_dma
 
   assign app.claim = (state == DMA_CLAIM) && (app.free != 2'b00) && rd_idle;
   assign app.claim_bank = !app.free[0];
+  assign app.claim_valid = 1'b0;
+  assign app.claim_need = NEED_NONE;
+  assign app.done = 1'b0;
 
   assign rd_start = app.claim && !job_q.desc.new_data;
   assign cov_start = app.claim;
@@ -621,7 +624,8 @@ module sk_harq_dma
     if (state == DMA_IDLE && job_in.valid) begin
       job_q <= job_in.job;
     end else if (app.claim) begin
-      job_q.app_bank <= app.claim_bank;
+      job_q.bank_index <= {SIDES{app.claim_bank}};
+      job_q.sides      <= SIDES_FULL;
     end else if (state == DMA_RELEASE || (state == DMA_FINAL_B && wr_idle && !loaded_q)) begin
       if (loaded_q) begin
         job_q.rows <= rows;

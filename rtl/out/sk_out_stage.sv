@@ -87,7 +87,7 @@ module sk_out_stage
       .re   (rd_en),
       .raddr(rd_addr),
       .rdata(rd_data),
-      .we   (hd.valid),
+      .we   (hd.valid[SIDE_LOWER]),
       .waddr(wr_addr),
       .wdata(hd.bits)
   );

@@ -139,7 +139,7 @@ bind sk_out_stage sk_out_stage_chk u_chk (
     .reserved       (reserved),
     .hd_claim       (hd.claim),
     .hd_claim_buf   (hd.claim_buf),
-    .hd_valid       (hd.valid),
+    .hd_valid       (hd.valid[SIDE_LOWER]),
     .hd_buf_sel     (hd.buf_sel),
     .m_hd_tvalid    (m_hd_tvalid),
     .m_hd_tready    (m_hd_tready),

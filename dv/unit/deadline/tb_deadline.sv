@@ -177,11 +177,11 @@ module tb_deadline;
     if (!cap_if.cap_valid) begin
       $display("trial %0d: cap_valid missing at start + %0d", trial, CAP_LATENCY);
       errors++;
-    end else if (int'(cap_if.cap) != expect_cap || cap_if.skip != (expect_cap < min_iter)
+    end else if (int'(cap_if.cap[0]) != expect_cap || cap_if.skip[0] != (expect_cap < min_iter)
                  || cap_if.t_start != tau) begin
       $display(
           "trial %0d: bg %0d R %0d min %0d max %0d tau %0h deadline %0h: cap %0d skip %0d t_start %0h, expected %0d %0d %0h",
-          trial, bg, rows, min_iter, max_iter, tau, deadline, cap_if.cap, cap_if.skip,
+          trial, bg, rows, min_iter, max_iter, tau, deadline, cap_if.cap[0], cap_if.skip[0],
           cap_if.t_start, expect_cap, expect_cap < min_iter, tau);
       errors++;
     end
@@ -224,7 +224,7 @@ module tb_deadline;
     step();
     cap_if.start = 1'b0;
     repeat (CAP_LATENCY - 1) step();
-    cap        = cap_if.cap;
+    cap        = cap_if.cap[0];
 
     // One forward or backward load somewhere in the decode. Every other trial
     // aims the load so that one boundary check lands within a cycle of its limit.
@@ -265,10 +265,10 @@ module tb_deadline;
         #0.1;
         now = ref_time;
         expect_proceed = !loaded || (128'(now) + 2 + 128'(period) <= 128'(deadline));
-        if (cap_if.proceed != expect_proceed) begin
+        if (cap_if.proceed[0] != expect_proceed) begin
           $display(
               "decode %0d: boundary %0d proceed %0d expected %0d (loaded %0d time %0h deadline %0h)",
-              trial, k, cap_if.proceed, expect_proceed, loaded, now, deadline);
+              trial, k, cap_if.proceed[0], expect_proceed, loaded, now, deadline);
           errors++;
         end
         step();

@@ -931,7 +931,8 @@ module tb_dec_core #(
     job.desc.deadline  = s.deadline;
     job.zc_set         = SET_W'(lifting_set(s.zc));
     job.status.code    = s.arrival;
-    job.app_bank       = s.app_bank[0];
+    job.bank_index     = {SIDES{s.app_bank[0]}};
+    job.sides          = SIDES_FULL;
     job.rows           = ROW_W'(s.rows);
     if (s.arrival == ST_DECODED && s.exp_code == ST_DECODED) started_q.push_back(s);
     if (s.arrival == ST_DECODED && s.skip != 0) started_q.push_back(s);

@@ -711,16 +711,16 @@ module tb_harq_dma;
       end
       if (!released) fail($sformatf("job %0d did not release its store", c.job.desc.job_id));
       for (int col = 0; col < (c.job.desc.bg ? 52 : 68); col++) begin
-        if (!col_written[got.app_bank][col])
+        if (!col_written[got.bank_index[0]][col])
           fail($sformatf("job %0d column %0d not loaded", c.job.desc.job_id, col));
         for (int l = 0; l < LANES; l++) begin
-          if (bank_mem[got.app_bank][col][l] != expected.columns[col][l]) begin
+          if (bank_mem[got.bank_index[0]][col][l] != expected.columns[col][l]) begin
             fail($sformatf(
                  "job %0d APP column %0d lane %0d: %0d, expected %0d",
                  c.job.desc.job_id,
                  col,
                  l,
-                 bank_mem[got.app_bank][col][l],
+                 bank_mem[got.bank_index[0]][col][l],
                  expected.columns[col][l]
                  ));
           end
@@ -728,7 +728,7 @@ module tb_harq_dma;
       end
       fork
         begin
-          automatic logic bank = got.app_bank;
+          automatic logic bank = got.bank_index[0];
           repeat ($urandom_range(300, 20)) @(posedge clk);
           bank_busy[bank] <= 0;
         end
