@@ -6,7 +6,8 @@
 # draw  picks lines of the unit RTL once, through shuf with the committed
 #       random source, half in control logic and half in datapath, gives each
 #       a fault from a fixed list of operators and writes dv/mutants.tsv.
-#       A table that exists only grows (--add).
+#       A table that exists only grows (--add), and --since REV limits the
+#       draw to lines added or changed after commit REV.
 # run   applies each row to a copy of the tree in build/mutants/ID/, builds
 #       and runs the row's test there and records the outcome in the table.
 #       A survivor passes only with a waiver and its reason in
@@ -280,11 +281,30 @@ def committed(path):
                           capture_output=True, text=True).stdout.split("\n")
 
 
-def candidates():
+def changed_lines(since):
+    """Lines of the committed unit RTL that are new or changed after commit since."""
+    result = subprocess.run(["git", "diff", "--unified=0", since, "HEAD", "--", *UNIT_DIRS], cwd=REPO,
+                            check=True, capture_output=True, text=True)
+    changed = set()
+    path = None
+    for text in result.stdout.split("\n"):
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and path:
+            added = re.search(r"\+(\d+)(?:,(\d+))?", text)
+            first, count = int(added.group(1)), int(added.group(2) or 1)
+            changed.update(f"{path}:{number}" for number in range(first, first + count))
+    return changed
+
+
+def candidates(since=None):
     lines = {"control": [], "datapath": []}
+    allowed = changed_lines(since) if since else None
     for path in unit_files():
         for number, text in enumerate(committed(path), 1):
             if SKIP_LINE.search(text) or not STATEMENT.search(code_part(text)):
+                continue
+            if allowed is not None and f"{path}:{number}" not in allowed:
                 continue
             if faults_of(text):
                 lines[line_class(text)].append(f"{path}:{number}")
@@ -307,7 +327,7 @@ def draw(args):
     taken = {f"{row['file']}:{row['line']}" for row in rows}
     tests = test_files()
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
-    for kind, lines in sorted(candidates().items()):
+    for kind, lines in sorted(candidates(args.since).items()):
         picked = [line for line in shuffled(lines) if line not in taken][:per_class]
         for location in sorted(picked, key=lambda item: (item.split(":")[0], int(item.split(":")[1]))):
             path, number = location.rsplit(":", 1)
@@ -445,6 +465,7 @@ def main():
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--add", type=int, default=0, help="rows to add to a drawn table")
+    draw_parser.add_argument("--since", help="draw only lines added or changed after this commit")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--all", action="store_true", help="every row, not only enabled tests")
     run_parser.add_argument("--build", default="build")
