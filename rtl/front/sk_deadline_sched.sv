@@ -1,5 +1,5 @@
 // =============================================================================
-// sk_deadline_sched.sv : iteration cap and boundary checks against deadline
+// sk_deadline_sched.sv : iteration caps and boundary checks against deadlines
 // =============================================================================
 module sk_deadline_sched (
     input logic                                    clk,
@@ -21,6 +21,8 @@ module sk_deadline_sched (
   localparam int STAGES = 3;
   localparam int ROW_SLOTS = 2 ** ROW_W;
   localparam int ITER_SLOTS = 2 ** ITER_W;
+  localparam int SLOT_A = 0;
+  localparam int SLOT_B = 1;
 
   // Tables padded to every value of the row count, so no read passes the end.
   // Checked jobs never use the padding.
@@ -45,13 +47,13 @@ module sk_deadline_sched (
   // ---------------------------------------------------------------------------
   // Stage 0: sample at decode start
   // ---------------------------------------------------------------------------
-  logic [STAGES-1:0] stage_valid;
-  logic [TIME_W-1:0] tau;
-  logic [TIME_W-1:0] deadline;
-  logic              bg;
-  logic [ ROW_W-1:0] rows;
-  logic [ITER_W-1:0] min_iter;
-  logic [ITER_W-1:0] max_iter;
+  logic [   STAGES-1:0]             stage_valid;
+  logic [   TIME_W-1:0]             tau;
+  logic                             bg;
+  logic [    ROW_W-1:0]             rows;
+  logic [JOB_SLOTS-1:0][TIME_W-1:0] deadline;
+  logic [JOB_SLOTS-1:0][ITER_W-1:0] min_iter;
+  logic [JOB_SLOTS-1:0][ITER_W-1:0] max_iter;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -61,14 +63,20 @@ module sk_deadline_sched (
     end
   end
 
+  // A start without a pair loads slot B with deadline 0, max_iter 0 and
+  // min_iter 1, so that slot B reads cap 0 and skip 1 and none of its outputs
+  // follows the decoder's unused slot B inputs.
   always_ff @(posedge clk) begin
     if (cap_if.start) begin
-      tau      <= time_now;
-      deadline <= cap_if.deadline[0];
-      bg       <= cap_if.bg;
-      rows     <= cap_if.rows;
-      min_iter <= cap_if.min_iter[0];
-      max_iter <= cap_if.max_iter[0];
+      tau              <= time_now;
+      bg               <= cap_if.bg;
+      rows             <= cap_if.rows;
+      deadline[SLOT_A] <= cap_if.deadline[SLOT_A];
+      min_iter[SLOT_A] <= cap_if.min_iter[SLOT_A];
+      max_iter[SLOT_A] <= cap_if.max_iter[SLOT_A];
+      deadline[SLOT_B] <= cap_if.pair ? cap_if.deadline[SLOT_B] : '0;
+      min_iter[SLOT_B] <= cap_if.pair ? cap_if.min_iter[SLOT_B] : ITER_W'(1);
+      max_iter[SLOT_B] <= cap_if.pair ? cap_if.max_iter[SLOT_B] : '0;
     end
   end
 
@@ -86,30 +94,36 @@ module sk_deadline_sched (
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: slack and the multiples of the period
+  // Stage 2: slack of each slot and the shared multiples of the period
   // ---------------------------------------------------------------------------
   // The slack is kept to MULT_W bits with a flag above, since 32 periods
   // always fit below 2^MULT_W. A fixed end past 2^64 or past the deadline
   // leaves no iteration, so wrap-around never makes a late job fit.
-  logic [WIDE_W-1:0] slack_wide;
-  logic [MULT_W-1:0] slack;
-  logic              slack_big;
-  logic              none_fit;
-  logic [MULT_W-1:0] multiple   [ITER_MAX+1];
-  logic [WIDE_W-1:0] limit_wide;
-  logic [TIME_W-1:0] limit;
-  logic              limit_none;
+  logic [JOB_SLOTS-1:0][WIDE_W-1:0] slack_wide;
+  logic [JOB_SLOTS-1:0][MULT_W-1:0] slack;
+  logic [JOB_SLOTS-1:0]             slack_big;
+  logic [JOB_SLOTS-1:0]             none_fit;
+  logic [   MULT_W-1:0]             multiple   [ITER_MAX+1];
+  logic [JOB_SLOTS-1:0][WIDE_W-1:0] limit_wide;
+  logic [JOB_SLOTS-1:0][TIME_W-1:0] limit;
+  logic [JOB_SLOTS-1:0]             limit_none;
 
-  assign slack_wide = WIDE_W'(deadline) - fixed_end;
-  assign limit_wide = WIDE_W'(deadline) - WIDE_W'(period) - WIDE_W'(2);
+  always_comb begin
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      slack_wide[s] = WIDE_W'(deadline[s]) - fixed_end;
+      limit_wide[s] = WIDE_W'(deadline[s]) - WIDE_W'(period) - WIDE_W'(2);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
-      none_fit   <= fixed_end > WIDE_W'(deadline);
-      slack      <= slack_wide[MULT_W-1:0];
-      slack_big  <= slack_wide[TIME_W-1:MULT_W] != '0;
-      limit      <= limit_wide[TIME_W-1:0];
-      limit_none <= limit_wide[TIME_W];
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        none_fit[s]   <= fixed_end > WIDE_W'(deadline[s]);
+        slack[s]      <= slack_wide[s][MULT_W-1:0];
+        slack_big[s]  <= slack_wide[s][TIME_W-1:MULT_W] != '0;
+        limit[s]      <= limit_wide[s][TIME_W-1:0];
+        limit_none[s] <= limit_wide[s][TIME_W];
+      end
       for (int m = 0; m <= ITER_MAX; m++) begin
         multiple[m] <= MULT_W'(period) * MULT_W'(m);
       end
@@ -117,23 +131,25 @@ module sk_deadline_sched (
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: largest fitting count
+  // Stage 3: largest fitting count of each slot
   // ---------------------------------------------------------------------------
   // counts above ITER_MAX never fit
-  logic [ITER_SLOTS-1:0] fits;
-  logic [    ITER_W-1:0] fit_count;
-  logic [    ITER_W-1:0] cap_value;
+  logic [JOB_SLOTS-1:0][ITER_SLOTS-1:0] fits;
+  logic [JOB_SLOTS-1:0][    ITER_W-1:0] fit_count;
+  logic [JOB_SLOTS-1:0][    ITER_W-1:0] cap_value;
 
   always_comb begin
     fit_count = '0;
     fits      = '0;
-    for (int m = 0; m <= ITER_MAX; m++) begin
-      fits[m] = !none_fit && (slack_big || multiple[m] <= slack);
-      if (m != 0 && fits[m]) begin
-        fit_count = ITER_W'(m);
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      for (int m = 0; m <= ITER_MAX; m++) begin
+        fits[s][m] = !none_fit[s] && (slack_big[s] || multiple[m] <= slack[s]);
+        if (m != 0 && fits[s][m]) begin
+          fit_count[s] = ITER_W'(m);
+        end
       end
+      cap_value[s] = fits[s][max_iter[s]] ? max_iter[s] : fit_count[s];
     end
-    cap_value = fits[max_iter] ? max_iter : fit_count;
   end
 
   always_ff @(posedge clk) begin
@@ -145,8 +161,10 @@ module sk_deadline_sched (
     end else begin
       cap_if.cap_valid <= stage_valid[2];
       if (stage_valid[2]) begin
-        cap_if.cap     <= {ITER_W'(0), cap_value};
-        cap_if.skip    <= {1'b1, cap_value < min_iter};
+        for (int s = 0; s < JOB_SLOTS; s++) begin
+          cap_if.cap[s]  <= cap_value[s];
+          cap_if.skip[s] <= cap_value[s] < min_iter[s];
+        end
         cap_if.t_start <= tau;
       end
     end
@@ -155,7 +173,7 @@ module sk_deadline_sched (
   // ---------------------------------------------------------------------------
   // Boundary and finish checks
   // ---------------------------------------------------------------------------
-  // Both compares read the time counter and registers only. The time inputs
+  // The compares read the time counter and registers only. The time inputs
   // reach no compare, so their hold buffering stays off these paths.
   logic loaded;
 
@@ -169,14 +187,18 @@ module sk_deadline_sched (
     end
   end
 
-  assign cap_if.proceed  = {1'b0, !loaded || (!limit_none && time_now <= limit)};
+  always_comb begin
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      cap_if.proceed[s] = !loaded || (!limit_none[s] && time_now <= limit[s]);
+      cap_if.late[s]    = time_now > deadline[s];
+    end
+  end
+
   assign cap_if.t_finish = time_now;
-  assign cap_if.late     = {1'b0, time_now > deadline};
 
   // The answers hold in every cycle, so the strobes themselves are not needed.
   logic unused_strobes;
-  assign unused_strobes = cap_if.boundary ^ (^cap_if.finish) ^ (^cap_if.iter) ^ slack_wide[TIME_W]
-                          ^ cap_if.pair ^ (^cap_if.min_iter[1]) ^ (^cap_if.max_iter[1])
-                          ^ (^cap_if.deadline[1]);
+  assign unused_strobes = cap_if.boundary ^ (^cap_if.finish) ^ (^cap_if.iter)
+                          ^ slack_wide[SLOT_A][TIME_W] ^ slack_wide[SLOT_B][TIME_W];
 
 endmodule

@@ -9,7 +9,9 @@ module tb_deadline;
 
   localparam int TRIALS = 3000;
   localparam int DECODE_TRIALS = 200;
-  localparam int WATCHDOG = 400000;
+  localparam int WATCHDOG = 800000;
+  localparam int SLOT_A = 0;
+  localparam int SLOT_B = 1;
 
   logic              clk;
   logic              rst_n;
@@ -110,14 +112,29 @@ module tb_deadline;
     time_load = 1'b0;
   endtask
 
-  task automatic start_decode(input bit bg, input int rows, input int min_iter, input int max_iter,
-                              input longint unsigned deadline);
-    cap_if.start    = 1'b1;
-    cap_if.bg       = bg;
-    cap_if.rows     = ROW_W'(rows);
-    cap_if.min_iter = ITER_W'(min_iter);
-    cap_if.max_iter = ITER_W'(max_iter);
-    cap_if.deadline = deadline;
+  typedef int slot_int_t[JOB_SLOTS];
+  typedef longint unsigned slot_time_t[JOB_SLOTS];
+
+  // Slot B inputs are driven unknown on a single start, because the decoder
+  // leaves them unused there.
+  task automatic start_decode(input bit pair, input bit bg, input int rows,
+                              input slot_int_t min_iter, input slot_int_t max_iter,
+                              input slot_time_t deadline);
+    cap_if.start = 1'b1;
+    cap_if.pair  = pair;
+    cap_if.bg    = bg;
+    cap_if.rows  = ROW_W'(rows);
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      if (s == SLOT_A || pair) begin
+        cap_if.min_iter[s] = ITER_W'(min_iter[s]);
+        cap_if.max_iter[s] = ITER_W'(max_iter[s]);
+        cap_if.deadline[s] = deadline[s];
+      end else begin
+        cap_if.min_iter[s] = 'x;
+        cap_if.max_iter[s] = 'x;
+        cap_if.deadline[s] = 'x;
+      end
+    end
   endtask
 
   function automatic longint unsigned rand64();
@@ -127,42 +144,54 @@ module tb_deadline;
   // ---------------------------------------------------------------------------
   // Cap trials
   // ---------------------------------------------------------------------------
+  // Three trials in four start a pair, each slot with its own draw of
+  // min_iter, max_iter and deadline.
+  function automatic longint unsigned draw_deadline(input longint unsigned tau,
+                                                    input longint unsigned span);
+    unique case ($urandom_range(
+        5, 0
+    ))
+      0: return tau - longint'($urandom_range(5000, 1));
+      1: return tau + span + longint'($urandom_range(5000, 0));
+      2: return rand64();
+      3: return 64'hFFFF_FFFF_FFFF_FFFF;
+      default: return tau + longint'($urandom_range(int'(span) + 20, 0));
+    endcase
+  endfunction
+
   task automatic cap_trial(input int trial);
+    bit              pair;
     bit              bg;
     int              rows;
-    int              min_iter;
-    int              max_iter;
+    slot_int_t       min_iter;
+    slot_int_t       max_iter;
+    slot_time_t      deadline;
+    slot_int_t       expect_cap;
     longint unsigned tau;
-    longint unsigned deadline;
     longint unsigned span;
-    int              expect_cap;
     int              pick;
 
-    bg       = $urandom_range(1, 0);
-    rows     = $urandom_range(int'(BG_ROWS[bg]), ROWS_MIN);
-    max_iter = $urandom_range(ITER_MAX, 1);
-    min_iter = $urandom_range(max_iter, 1);
+    pair = ($urandom_range(3, 0) != 0);
+    bg   = $urandom_range(1, 0);
+    rows = $urandom_range(int'(BG_ROWS[bg]), ROWS_MIN);
 
     // time near zero, in the middle, or close to the 64-bit wrap
-    pick     = $urandom_range(2, 0);
+    pick = $urandom_range(2, 0);
     if (pick == 1) begin
       load_time(rand64());
     end else if (pick == 2) begin
       load_time(64'hFFFF_FFFF_FFFF_FFFF - longint'($urandom_range(20000, 0)));
     end
-    tau  = ref_time;
-    span = T_START + max_iter * period_of(bg, rows) + tail_of(bg, rows);
+    tau = ref_time;
 
-    pick = $urandom_range(5, 0);
-    unique case (pick)
-      0: deadline = tau - longint'($urandom_range(5000, 1));
-      1: deadline = tau + span + longint'($urandom_range(5000, 0));
-      2: deadline = rand64();
-      3: deadline = 64'hFFFF_FFFF_FFFF_FFFF;
-      default: deadline = tau + longint'($urandom_range(int'(span) + 20, 0));
-    endcase
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      max_iter[s] = $urandom_range(ITER_MAX, 1);
+      min_iter[s] = $urandom_range(max_iter[s], 1);
+      span        = T_START + max_iter[s] * period_of(bg, rows) + tail_of(bg, rows);
+      deadline[s] = draw_deadline(tau, span);
+    end
 
-    start_decode(bg, rows, min_iter, max_iter, deadline);
+    start_decode(pair, bg, rows, min_iter, max_iter, deadline);
     step();
     cap_if.start = 1'b0;
     repeat (CAP_LATENCY - 1) begin
@@ -173,17 +202,33 @@ module tb_deadline;
       step();
     end
 
-    expect_cap = ref_cap(bg, rows, max_iter, tau, deadline);
     if (!cap_if.cap_valid) begin
       $display("trial %0d: cap_valid missing at start + %0d", trial, CAP_LATENCY);
       errors++;
-    end else if (int'(cap_if.cap[0]) != expect_cap || cap_if.skip[0] != (expect_cap < min_iter)
-                 || cap_if.t_start != tau) begin
-      $display(
-          "trial %0d: bg %0d R %0d min %0d max %0d tau %0h deadline %0h: cap %0d skip %0d t_start %0h, expected %0d %0d %0h",
-          trial, bg, rows, min_iter, max_iter, tau, deadline, cap_if.cap[0], cap_if.skip[0],
-          cap_if.t_start, expect_cap, expect_cap < min_iter, tau);
-      errors++;
+    end else begin
+      if (cap_if.t_start != tau) begin
+        $display("trial %0d: t_start %0h, expected %0h", trial, cap_if.t_start, tau);
+        errors++;
+      end
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        if (s == SLOT_B && !pair) begin
+          if ($isunknown({cap_if.cap[s], cap_if.skip[s]})) begin
+            $display("trial %0d: single start, slot B cap %0d skip %0d not known", trial,
+                     cap_if.cap[s], cap_if.skip[s]);
+            errors++;
+          end
+          continue;
+        end
+        expect_cap[s] = ref_cap(bg, rows, max_iter[s], tau, deadline[s]);
+        if (int'(cap_if.cap[s]) != expect_cap[s]
+            || cap_if.skip[s] != (expect_cap[s] < min_iter[s])) begin
+          $display(
+              "trial %0d slot %0d (pair %0d): bg %0d R %0d min %0d max %0d tau %0h deadline %0h: cap %0d skip %0d, expected %0d %0d",
+              trial, s, pair, bg, rows, min_iter[s], max_iter[s], tau, deadline[s], cap_if.cap[s],
+              cap_if.skip[s], expect_cap[s], expect_cap[s] < min_iter[s]);
+          errors++;
+        end
+      end
     end
     step();
   endtask
@@ -191,109 +236,158 @@ module tb_deadline;
   // ---------------------------------------------------------------------------
   // Decode trials: boundaries and finish with time loads
   // ---------------------------------------------------------------------------
-  // The decoder side raises boundary k in cycle t_s + T(k) - 2 and finish in
-  // cycle t_s + T(k) of the last iteration run.
+  // The decoder side raises boundary k in cycle t_s + T(k) - 2 while a slot
+  // still runs, and finish of a slot in cycle t_s + T(k) of its last iteration.
+  // A slot stops at its cap or at a boundary check that fails.
+  longint unsigned t_s;
+  int              load_cycle;
+  longint unsigned load_target;
+  longint signed   load_jump;
+  bit              loaded;
+  bit              finish_due     [JOB_SLOTS];
+  int              finish_cycle   [JOB_SLOTS];
+  slot_time_t      trial_deadline;
+
+  // One step of the decode, with the time load and the finish checks of the
+  // cycle reached.
+  task automatic decode_step(input int trial);
+    if (int'(cycle - t_s) == load_cycle) begin
+      time_value = (load_target != 0) ? load_target : ref_time + 1 + load_jump;
+      time_load  = 1'b1;
+      loaded     = 1'b1;
+    end
+    step();
+    time_load     = 1'b0;
+    cap_if.finish = '0;
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      if (finish_due[s] && int'(cycle - t_s) == finish_cycle[s]) begin
+        finish_due[s]    = 1'b0;
+        cap_if.finish[s] = 1'b1;
+        #0.1;
+        if (cap_if.t_finish != ref_time || cap_if.late[s] != (ref_time > trial_deadline[s])) begin
+          $display("decode %0d slot %0d: finish time %0h late %0d, expected %0h %0d", trial, s,
+                   cap_if.t_finish, cap_if.late[s], ref_time, ref_time > trial_deadline[s]);
+          errors++;
+        end
+      end
+    end
+  endtask
+
   task automatic decode_trial(input int trial);
+    bit              pair;
     bit              bg;
     int              rows;
-    int              max_iter;
     int              period;
-    int              cap;
-    int              iters;
-    int              load_cycle;
-    longint unsigned t_s;
+    int              last_cap;
+    int              aim_slot;
+    slot_int_t       min_iter;
+    slot_int_t       max_iter;
+    slot_int_t       cap;
+    bit              running        [JOB_SLOTS];
     longint unsigned tau;
-    longint unsigned deadline;
-    longint signed   jump;
-    longint unsigned target;
     longint unsigned now;
-    bit              loaded;
     bit              expect_proceed;
-    int              decode_end;
 
-    bg = $urandom_range(1, 0);
-    rows = $urandom_range(int'(BG_ROWS[bg]), ROWS_MIN);
-    max_iter = $urandom_range(12, 2);
+    pair   = (trial % 4 != 3);
+    bg     = $urandom_range(1, 0);
+    rows   = $urandom_range(int'(BG_ROWS[bg]), ROWS_MIN);
     period = period_of(bg, rows);
-    tau = ref_time;
-    deadline = tau + T_START + max_iter * period + tail_of(bg, rows) +
-        longint'($urandom_range(3 * period, 0));
+    tau    = ref_time;
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      min_iter[s] = 1;
+      max_iter[s] = $urandom_range(12, 2);
+      trial_deadline[s] = tau + T_START + max_iter[s] * period + tail_of(bg, rows) +
+          longint'($urandom_range(3 * period, 0));
+    end
     t_s = cycle;
 
-    start_decode(bg, rows, 1, max_iter, deadline);
+    start_decode(pair, bg, rows, min_iter, max_iter, trial_deadline);
     step();
     cap_if.start = 1'b0;
     repeat (CAP_LATENCY - 1) step();
-    cap        = cap_if.cap[0];
+    last_cap = 0;
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      running[s]    = (s == SLOT_A || pair);
+      finish_due[s] = 1'b0;
+      cap[s]        = int'(cap_if.cap[s]);
+      if (running[s]) begin
+        if (cap[s] != max_iter[s]) begin
+          $display("decode %0d slot %0d: cap %0d, expected %0d", trial, s, cap[s], max_iter[s]);
+          errors++;
+          cap[s] = max_iter[s];
+        end
+        if (cap[s] > last_cap) last_cap = cap[s];
+      end
+    end
 
     // One forward or backward load somewhere in the decode. Every other trial
-    // aims the load so that one boundary check lands within a cycle of its limit.
-    load_cycle = $urandom_range(T_START + cap * period, CAP_LATENCY + 1);
-    jump       = longint'($urandom_range(4 * period, 0)) - longint'(period);
-    target     = 0;
-    if (trial % 2 == 1 && cap >= 2) begin
+    // aims the load so that one boundary check of one slot lands within a
+    // cycle of its limit.
+    load_cycle  = $urandom_range(T_START + last_cap * period, CAP_LATENCY + 1);
+    load_jump   = longint'($urandom_range(4 * period, 0)) - longint'(period);
+    load_target = 0;
+    aim_slot    = pair ? $urandom_range(1, 0) : SLOT_A;
+    if (trial % 2 == 1 && cap[aim_slot] >= 2) begin
       int k_target;
       int b_target;
-      k_target = $urandom_range(cap - 1, 1);
+      k_target = $urandom_range(cap[aim_slot] - 1, 1);
       b_target = T_START + k_target * period + tail_of(bg, rows) - 2;
       load_cycle = $urandom_range(b_target - 1, CAP_LATENCY + 1);
-      target = deadline - 2 - period + longint'($urandom_range(2, 0)) - 1 -
+      load_target = trial_deadline[aim_slot] - 2 - period + longint'($urandom_range(2, 0)) - 1 -
           longint'(b_target - load_cycle - 1);
     end
-    loaded     = 1'b0;
-    iters      = 0;
-    decode_end = 0;
+    loaded = 1'b0;
 
-    for (int k = 1; k <= cap && decode_end == 0; k++) begin
+    for (int k = 1; k <= last_cap && (running[SLOT_A] || running[SLOT_B]); k++) begin
       int boundary_cycle;
       boundary_cycle = T_START + k * period + tail_of(bg, rows) - 2;
-      while (int'(cycle - t_s) < boundary_cycle) begin
-        if (int'(cycle - t_s) == load_cycle) begin
-          time_value = (target != 0) ? target : ref_time + 1 + jump;
-          time_load  = 1'b1;
-          loaded     = 1'b1;
+      while (int'(cycle - t_s) < boundary_cycle) decode_step(trial);
+
+      // slots at their cap end here without a check
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        if (running[s] && k == cap[s]) begin
+          running[s]      = 1'b0;
+          finish_due[s]   = 1'b1;
+          finish_cycle[s] = boundary_cycle + 2;
         end
-        step();
-        time_load = 1'b0;
       end
-      iters = k;
-      if (k == cap) begin
-        decode_end = 1;
-      end else begin
-        cap_if.boundary = 1'b1;
-        cap_if.iter     = ITER_W'(k);
-        #0.1;
-        now = ref_time;
-        expect_proceed = !loaded || (128'(now) + 2 + 128'(period) <= 128'(deadline));
-        if (cap_if.proceed[0] != expect_proceed) begin
+      if (!(running[SLOT_A] || running[SLOT_B])) break;
+
+      cap_if.boundary = 1'b1;
+      cap_if.iter     = ITER_W'(k);
+      #0.1;
+      now = ref_time;
+      if (!pair && $isunknown(cap_if.proceed[SLOT_B])) begin
+        $display("decode %0d: boundary %0d, single start, slot B proceed not known", trial, k);
+        errors++;
+      end
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        if (!running[s]) continue;
+        expect_proceed = !loaded || (128'(now) + 2 + 128'(period) <= 128'(trial_deadline[s]));
+        if (cap_if.proceed[s] != expect_proceed) begin
           $display(
-              "decode %0d: boundary %0d proceed %0d expected %0d (loaded %0d time %0h deadline %0h)",
-              trial, k, cap_if.proceed[0], expect_proceed, loaded, now, deadline);
+              "decode %0d slot %0d: boundary %0d proceed %0d expected %0d (loaded %0d time %0h deadline %0h)",
+              trial, s, k, cap_if.proceed[s], expect_proceed, loaded, now, trial_deadline[s]);
           errors++;
         end
-        step();
-        cap_if.boundary = 1'b0;
         if (!expect_proceed) begin
-          decode_end = 1;
+          running[s]      = 1'b0;
+          finish_due[s]   = 1'b1;
+          finish_cycle[s] = boundary_cycle + 2;
         end
       end
+      decode_step(trial);
+      cap_if.boundary = 1'b0;
     end
 
-    // finish cycle
-    while (int'(cycle - t_s) < T_START + iters * period + tail_of(
-        bg, rows
-    )) begin
-      step();
-    end
-    cap_if.finish = 1'b1;
-    #0.1;
-    if (cap_if.t_finish != ref_time || cap_if.late != (ref_time > deadline)) begin
-      $display("decode %0d: finish time %0h late %0d, expected %0h %0d", trial, cap_if.t_finish,
-               cap_if.late, ref_time, ref_time > deadline);
+    // finish cycles still ahead
+    while (finish_due[SLOT_A] || finish_due[SLOT_B]) decode_step(trial);
+    if (!pair && $isunknown(cap_if.late[SLOT_B])) begin
+      $display("decode %0d: single start, slot B late not known", trial);
       errors++;
     end
     step();
-    cap_if.finish = 1'b0;
+    cap_if.finish = '0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -305,6 +399,7 @@ module tb_deadline;
     time_value      = '0;
     time_load       = 1'b0;
     cap_if.start    = 1'b0;
+    cap_if.pair     = 1'b0;
     cap_if.bg       = 1'b0;
     cap_if.rows     = '0;
     cap_if.min_iter = '0;
@@ -312,7 +407,7 @@ module tb_deadline;
     cap_if.deadline = '0;
     cap_if.boundary = 1'b0;
     cap_if.iter     = '0;
-    cap_if.finish   = 1'b0;
+    cap_if.finish   = '0;
     repeat (4) step();
     rst_n = 1'b1;
     step();
