@@ -16,14 +16,12 @@ module sk_harq_app
     input  logic                finish,
     input  logic [    ZC_W-1:0] zc,
     input  logic [   COL_W-1:0] columns,
-    input  logic                bank,
     input  logic                in_push,
     input  app_t [  LANE_N-1:0] in_data,
     output logic [IN_CNT_W-1:0] in_count,
     output logic                idle,
     output logic                done,
     output logic                col_valid,
-    output logic                col_bank,
     output logic [   COL_W-1:0] col_index,
     output app_t [   LANES-1:0] col_data
 );

@@ -18,8 +18,10 @@ module sk_harq_dma_fv
     input sum_t [LLR_PER_BEAT-1:0] rsp_sum,
     input logic [LLR_PER_BEAT-1:0] rsp_hit,
 
-    // APP banks, free
-    input logic [1:0] app_free,
+    // APP half-bank claims, free
+    input logic        claim_ready,
+    input sides_t      claim_sides,
+    input bank_index_t claim_index,
 
     // subordinate, free within the AXI rules below
     input logic                  arready,
@@ -75,25 +77,27 @@ module sk_harq_dma_fv
       .rst_n(rst_n)
   );
 
-  assign job_in.valid   = job_in_valid;
-  assign job_in.job     = job_in_job;
-  assign job_out.ready  = job_out_ready;
-  assign cbuf.req_ready = req_ready;
-  assign cbuf.rsp_valid = rsp_valid;
-  assign cbuf.rsp_sum   = rsp_sum;
-  assign cbuf.rsp_hit   = rsp_hit;
-  assign app.free       = app_free;
-  assign axi.arready    = arready;
-  assign axi.rvalid     = rvalid;
-  assign axi.rid        = AXI_ID_SOFT;
-  assign axi.rdata      = rdata;
-  assign axi.rresp      = rresp;
-  assign axi.rlast      = rlast;
-  assign axi.awready    = awready;
-  assign axi.wready     = wready;
-  assign axi.bvalid     = bvalid;
-  assign axi.bid        = AXI_ID_SOFT;
-  assign axi.bresp      = bresp;
+  assign job_in.valid    = job_in_valid;
+  assign job_in.job      = job_in_job;
+  assign job_out.ready   = job_out_ready;
+  assign cbuf.req_ready  = req_ready;
+  assign cbuf.rsp_valid  = rsp_valid;
+  assign cbuf.rsp_sum    = rsp_sum;
+  assign cbuf.rsp_hit    = rsp_hit;
+  assign app.claim_ready = claim_ready;
+  assign app.claim_sides = claim_sides;
+  assign app.claim_index = claim_index;
+  assign axi.arready     = arready;
+  assign axi.rvalid      = rvalid;
+  assign axi.rid         = AXI_ID_SOFT;
+  assign axi.rdata       = rdata;
+  assign axi.rresp       = rresp;
+  assign axi.rlast       = rlast;
+  assign axi.awready     = awready;
+  assign axi.wready      = wready;
+  assign axi.bvalid      = bvalid;
+  assign axi.bid         = AXI_ID_SOFT;
+  assign axi.bresp       = bresp;
 
   sk_harq_dma u_dut (
       .clk    (clk),

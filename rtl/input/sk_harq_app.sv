@@ -15,7 +15,6 @@ module sk_harq_app
     input  logic                finish,
     input  logic [    ZC_W-1:0] zc,
     input  logic [   COL_W-1:0] columns,
-    input  logic                bank,
     input  logic                in_push,
     input  app_t [  LANE_N-1:0] in_data,
     output logic [IN_CNT_W-1:0] in_count,
@@ -24,7 +23,6 @@ module sk_harq_app
 
     // column writes
     output logic             col_valid,
-    output logic             col_bank,
     output logic [COL_W-1:0] col_index,
     output app_t [LANES-1:0] col_data
 );
@@ -189,7 +187,6 @@ module sk_harq_app
   // The last column of the walk can be partial, so lanes at or above the
   // filled offset are zeroed on the tail write.
   always_ff @(posedge clk) begin
-    col_bank  <= bank;
     col_index <= column;
     for (int lane = 0; lane < LANES; lane++) begin
       if (state == APP_ZERO) begin

@@ -207,14 +207,12 @@ module sk_harq_dma
       .finish   (gear_finish),
       .zc       (job_q.desc.zc),
       .columns  (columns),
-      .bank     (job_q.bank_index[0]),
       .in_push  (gear_push),
       .in_data  (gear_data),
       .in_count (gear_count),
       .idle     (gear_idle),
       .done     (gear_done),
       .col_valid(app.valid),
-      .col_bank (app.bank),
       .col_index(app.col),
       .col_data (app.data)
   );
@@ -443,14 +441,38 @@ module sk_harq_dma
 
   assign job_in.ready = rst_n && (state == DMA_IDLE);
 
-  assign app.claim = (state == DMA_CLAIM) && (app.free != 2'b00) && rd_idle;
-  assign app.claim_bank = !app.free[0];
-  assign app.claim_valid = 1'b0;
-  assign app.claim_need = NEED_NONE;
-  assign app.done = 1'b0;
+  // ---------------------------------------------------------------------------
+  // Half-bank claim
+  // ---------------------------------------------------------------------------
+  // One claim per job, made while the job is in hand, keeps the claims in job
+  // order. A job that is not loaded makes its NEED_NONE claim from the cycle
+  // after it is taken, alongside any flush, and is handed on once it is granted.
+  logic claimed;
+  logic claim_fire;
+  logic load_claim;
 
-  assign rd_start = app.claim && !job_q.desc.new_data;
-  assign cov_start = app.claim;
+  assign app.claim_valid = rst_n && !claimed
+                        && (loaded_q ? (state == DMA_CLAIM) && rd_idle : (state != DMA_IDLE));
+  assign app.claim_need = !loaded_q ? NEED_NONE
+                        : (job_q.desc.zc <= ZC_W'(HALF_LANES)) ? NEED_HALF : NEED_FULL;
+  assign claim_fire = app.claim_valid && app.claim_ready;
+  assign load_claim = claim_fire && (state == DMA_CLAIM);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      claimed <= 1'b0;
+    end else if (state == DMA_IDLE && job_in.valid) begin
+      claimed <= 1'b0;
+    end else if (claim_fire) begin
+      claimed <= 1'b1;
+    end
+  end
+
+  // the gearbox ends once in each load, after its last column write
+  assign app.done = (state == DMA_WALK_END) && gear_done;
+
+  assign rd_start = load_claim && !job_q.desc.new_data;
+  assign cov_start = load_claim;
   assign gear_start = (state == DMA_PEND) && header_push;
   assign gear_restart = (state == DMA_RESTART);
   assign gear_finish = (state == DMA_WALK_END);
@@ -519,7 +541,7 @@ module sk_harq_dma
           end
         end
         DMA_CLAIM: begin
-          if (app.claim) begin
+          if (load_claim) begin
             state <= DMA_HDR_WAIT;
           end
         end
@@ -610,7 +632,7 @@ module sk_harq_dma
           state <= DMA_OUT;
         end
         DMA_OUT: begin
-          if (job_out.ready) begin
+          if (claimed && job_out.ready) begin
             state <= DMA_IDLE;
           end
         end
@@ -623,21 +645,24 @@ module sk_harq_dma
   always_ff @(posedge clk) begin
     if (state == DMA_IDLE && job_in.valid) begin
       job_q <= job_in.job;
-    end else if (app.claim) begin
-      job_q.bank_index <= {SIDES{app.claim_bank}};
-      job_q.sides      <= SIDES_FULL;
-    end else if (state == DMA_RELEASE || (state == DMA_FINAL_B && wr_idle && !loaded_q)) begin
-      if (loaded_q) begin
-        job_q.rows <= rows;
+    end else begin
+      if (claim_fire) begin
+        job_q.sides      <= app.claim_sides;
+        job_q.bank_index <= app.claim_index;
       end
-      job_q.status.flags[FL_ZERO_OLD]    <= hdr_reject || read_error;
-      job_q.status.flags[FL_READ_ERROR]  <= read_error;
-      job_q.status.flags[FL_WRITE_ERROR] <= write_error_any;
-      job_q.status.flags[FL_HDR_REJECT]  <= hdr_reject;
+      if (state == DMA_RELEASE || (state == DMA_FINAL_B && wr_idle && !loaded_q)) begin
+        if (loaded_q) begin
+          job_q.rows <= rows;
+        end
+        job_q.status.flags[FL_ZERO_OLD]    <= hdr_reject || read_error;
+        job_q.status.flags[FL_READ_ERROR]  <= read_error;
+        job_q.status.flags[FL_WRITE_ERROR] <= write_error_any;
+        job_q.status.flags[FL_HDR_REJECT]  <= hdr_reject;
+      end
     end
   end
 
-  assign job_out.valid = rst_n && (state == DMA_OUT);
+  assign job_out.valid = rst_n && (state == DMA_OUT) && claimed;
   assign job_out.job   = job_q;
 
 endmodule

@@ -4,56 +4,61 @@
 module sk_harq_dma_chk
   import sk_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  arvalid,
-    input logic                  arready,
-    input logic [AXI_ADDR_W-1:0] araddr,
-    input logic [ AXI_LEN_W-1:0] arlen,
-    input logic                  awvalid,
-    input logic                  awready,
-    input logic [AXI_ADDR_W-1:0] awaddr,
-    input logic [ AXI_LEN_W-1:0] awlen,
-    input logic                  wvalid,
-    input logic                  wready,
-    input logic [AXI_DATA_W-1:0] wdata,
-    input logic                  wlast,
-    input logic                  rvalid,
-    input logic                  rready,
-    input logic                  rlast,
-    input logic                  bvalid,
-    input logic                  bready,
-    input logic [           1:0] bresp,
-    input logic                  in_valid,
-    input logic [AXI_ADDR_W-1:0] in_buffer,
-    input logic                  out_valid,
-    input logic                  out_ready,
-    input job_t                  out_job,
-    input logic                  in_ready,
-    input logic                  release_valid,
-    input logic                  claim,
-    input logic                  col_valid,
-    input logic [AXI_ADDR_W-1:0] buffer_base,
-    input logic [          15:0] buffer_beats,
-    input logic                  aw_push,
-    input logic [AXI_ADDR_W-1:0] aw_push_addr,
-    input logic [ AXI_LEN_W-1:0] aw_push_len,
-    input logic [           2:0] aw_count,
-    input logic [           3:0] w_count,
-    input logic                  writer_idle,
-    input logic                  writer_phase,
-    input logic                  header_wait,
-    input logic                  walking,
-    input logic                  reader_quiet,
-    input logic                  read_phase,
-    input logic                  reader_idle,
-    input logic                  reader_active,
-    input logic                  old_zero,
-    input logic                  read_error,
-    input logic                  walk_behind_reads,
-    input logic [          15:0] walk_beat,
-    input logic [          15:0] data_beats,
-    input logic [          15:0] arrived
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         arvalid,
+    input logic                         arready,
+    input logic        [AXI_ADDR_W-1:0] araddr,
+    input logic        [ AXI_LEN_W-1:0] arlen,
+    input logic                         awvalid,
+    input logic                         awready,
+    input logic        [AXI_ADDR_W-1:0] awaddr,
+    input logic        [ AXI_LEN_W-1:0] awlen,
+    input logic                         wvalid,
+    input logic                         wready,
+    input logic        [AXI_DATA_W-1:0] wdata,
+    input logic                         wlast,
+    input logic                         rvalid,
+    input logic                         rready,
+    input logic                         rlast,
+    input logic                         bvalid,
+    input logic                         bready,
+    input logic        [           1:0] bresp,
+    input logic                         in_valid,
+    input logic        [AXI_ADDR_W-1:0] in_buffer,
+    input logic                         out_valid,
+    input logic                         out_ready,
+    input job_t                         out_job,
+    input logic                         in_ready,
+    input logic                         release_valid,
+    input logic                         claim_valid,
+    input logic                         claim_ready,
+    input claim_need_e                  claim_need,
+    input sides_t                       claim_sides,
+    input bank_index_t                  claim_index,
+    input logic                         col_valid,
+    input logic                         load_done,
+    input logic        [AXI_ADDR_W-1:0] buffer_base,
+    input logic        [          15:0] buffer_beats,
+    input logic                         aw_push,
+    input logic        [AXI_ADDR_W-1:0] aw_push_addr,
+    input logic        [ AXI_LEN_W-1:0] aw_push_len,
+    input logic        [           2:0] aw_count,
+    input logic        [           3:0] w_count,
+    input logic                         writer_idle,
+    input logic                         writer_phase,
+    input logic                         header_wait,
+    input logic                         walking,
+    input logic                         reader_quiet,
+    input logic                         read_phase,
+    input logic                         reader_idle,
+    input logic                         reader_active,
+    input logic                         old_zero,
+    input logic                         read_error,
+    input logic                         walk_behind_reads,
+    input logic        [          15:0] walk_beat,
+    input logic        [          15:0] data_beats,
+    input logic        [          15:0] arrived
 );
 
   localparam int READS_MAX = 8;
@@ -81,7 +86,7 @@ module sk_harq_dma_chk
 
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !arvalid && !awvalid && !wvalid && !in_ready
-                   && !out_valid && !col_valid && !claim);
+                   && !out_valid && !col_valid && !claim_valid && !load_done);
 
   // ---------------------------------------------------------------------------
   // Outstanding reads
@@ -290,6 +295,82 @@ module sk_harq_dma_chk
                    && wdata[15:0] == HDR_MAGIC && wdata[17] == (open_kind[open_w_head] == WR_PENDING));
 
   // ---------------------------------------------------------------------------
+  // Half-bank claims and column writes
+  // ---------------------------------------------------------------------------
+  logic              claim_fire;
+  logic              in_fire;
+  logic        [1:0] claims_in_job;
+  logic              load_open;
+  logic              done_seen;
+  sides_t            granted_sides;
+  bank_index_t       granted_index;
+  claim_need_e       expected_need;
+
+  assign claim_fire = claim_valid && claim_ready;
+  assign in_fire    = in_valid && in_ready;
+
+  always_comb begin
+    if (out_job.status.code != ST_DECODED) begin
+      expected_need = NEED_NONE;
+    end else if (out_job.desc.zc <= ZC_W'(HALF_LANES)) begin
+      expected_need = NEED_HALF;
+    end else begin
+      expected_need = NEED_FULL;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      claims_in_job <= '0;
+      load_open     <= 1'b0;
+      done_seen     <= 1'b0;
+    end else begin
+      if (in_fire) begin
+        claims_in_job <= '0;
+        done_seen     <= 1'b0;
+      end else if (claim_fire) begin
+        claims_in_job <= claims_in_job + 2'd1;
+        granted_sides <= claim_sides;
+        granted_index <= claim_index;
+      end
+      if (claim_fire && claim_need != NEED_NONE) begin
+        load_open <= 1'b1;
+      end else if (load_done) begin
+        load_open <= 1'b0;
+        done_seen <= 1'b1;
+      end
+    end
+  end
+
+  a_claim_held :
+  assert property (claim_valid && !claim_ready |=> claim_valid && $stable(claim_need));
+
+  a_claim_in_job :
+  assert property (claim_valid |-> job_open && !in_fire);
+
+  a_claim_need :
+  assert property (claim_valid |-> claim_need == expected_need);
+
+  a_claim_once :
+  assert property (claim_valid |-> claims_in_job == '0);
+
+  a_out_after_claim :
+  assert property (out_valid |-> claims_in_job == 2'd1);
+
+  a_out_grant :
+  assert property (out_valid |-> out_job.sides == granted_sides
+                   && out_job.bank_index == granted_index);
+
+  a_column_in_load :
+  assert property (col_valid |-> load_open);
+
+  a_done_after_columns :
+  assert property (load_done |-> load_open && !col_valid);
+
+  a_out_after_done :
+  assert property (out_valid |-> done_seen == (out_job.status.code == ST_DECODED));
+
+  // ---------------------------------------------------------------------------
   // Job phases against the queues
   // ---------------------------------------------------------------------------
   // These restate the invariants that close the induction of the soft-buffer
@@ -363,8 +444,13 @@ bind sk_harq_dma sk_harq_dma_chk u_chk (
     .out_job          (job_out.job),
     .in_ready         (job_in.ready),
     .release_valid    (cbuf.release_valid),
-    .claim            (app.claim),
+    .claim_valid      (app.claim_valid),
+    .claim_ready      (app.claim_ready),
+    .claim_need       (app.claim_need),
+    .claim_sides      (app.claim_sides),
+    .claim_index      (app.claim_index),
     .col_valid        (app.valid),
+    .load_done        (app.done),
     .buffer_base      (job_q.desc.sb_addr),
     .buffer_beats     (16'(buffer_beats)),
     .aw_push          (aw_push),

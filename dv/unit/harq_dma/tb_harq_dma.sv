@@ -291,26 +291,101 @@ module tb_harq_dma;
   end
 
   // ---------------------------------------------------------------------------
-  // APP bank model
+  // APP half-bank model
   // ---------------------------------------------------------------------------
-  app_t bank_mem[2][NCOL_MAX][LANES];
-  bit col_written[2][NCOL_MAX];
-  bit bank_busy[2];
+  // A claim is granted after a random wait, or in its first cycle when the
+  // grant is already open, with random sides and index within its need. The
+  // granted load takes the column writes until done.
+  localparam int GRANT_WAIT_MAX = 40;
 
-  // The bank flags change with nonblocking writes, because the design samples
-  // app.free through claim_bank on the same edge.
-  assign app.free = {!bank_busy[1], !bank_busy[0]} & {2{rst_n}};
+  app_t        bank_mem           [NCOL_MAX] [LANES];
+  bit          col_written        [NCOL_MAX];
+  bit          loading;
+  int          claims_of_job;
+  int          done_of_job;
+  bit          done_seen_now;
+  int          grant_wait;
+  logic        grant_open;
+  logic        grant_upper;
+  bank_index_t grant_index;
+  sides_t      granted_sides;
+  bank_index_t granted_index;
+  claim_need_e granted_need;
+  int          need_count         [       3];
+  int          first_cycle_grants;
+  bit          claim_waiting;
+
+  assign app.claim_ready = app.claim_valid && grant_open;
+  assign app.claim_index = grant_index;
+  always_comb begin
+    unique case (app.claim_need)
+      NEED_FULL: app.claim_sides = SIDES_FULL;
+      NEED_HALF: app.claim_sides = grant_upper ? SIDES_UPPER : SIDES_LOWER;
+      default:   app.claim_sides = SIDES_NONE;
+    endcase
+  end
+
+  function automatic claim_need_e need_of(input job_t job);
+    if (job.status.code != ST_DECODED) return NEED_NONE;
+    if (int'(job.desc.zc) <= HALF_LANES) return NEED_HALF;
+    return NEED_FULL;
+  endfunction
 
   always @(posedge clk) begin
-    if (rst_n && app.claim) begin
-      if (bank_busy[app.claim_bank]) fail("claim of a busy bank");
-      bank_busy[app.claim_bank] <= 1;
-      for (int c = 0; c < NCOL_MAX; c++) col_written[app.claim_bank][c] = 0;
+    if (!rst_n) begin
+      grant_open <= 1'b0;
+      grant_wait = -1;
+    end else if (app.claim_valid && app.claim_ready) begin
+      if (!have_current) fail("claim with no job in hand");
+      if (app.claim_need != need_of(current.job)) begin
+        fail($sformatf(
+             "job %0d claims need %0d, expected %0d",
+             current.job.desc.job_id,
+             app.claim_need,
+             need_of(
+                 current.job
+             )
+             ));
+      end
+      if (loading) fail("claim while the previous load has not ended");
+      claims_of_job++;
+      need_count[int'(app.claim_need)]++;
+      if (!claim_waiting) first_cycle_grants++;
+      claim_waiting = 0;
+      granted_sides = app.claim_sides;
+      granted_index = app.claim_index;
+      granted_need  = app.claim_need;
+      if (app.claim_need != NEED_NONE) begin
+        loading = 1;
+        foreach (col_written[c]) col_written[c] = 0;
+      end
+      grant_open  <= throughput;
+      grant_upper <= $urandom_range(1);
+      grant_index <= bank_index_t'($urandom_range(3));
+      grant_wait = -1;
+    end else if (app.claim_valid) begin
+      claim_waiting = 1;
+      if (grant_wait < 0) grant_wait = throughput ? 0 : $urandom_range(GRANT_WAIT_MAX);
+      if (grant_wait == 0) grant_open <= 1'b1;
+      else grant_wait--;
+    end else if (!throughput) begin
+      grant_open <= ($urandom_range(3) == 0);
+    end
+  end
+
+  always @(posedge clk) begin
+    done_seen_now = 0;
+    if (rst_n && app.done) begin
+      if (!loading) fail("done without a load in progress");
+      if (app.valid) fail("done in the cycle of a column write");
+      loading = 0;
+      done_of_job++;
+      done_seen_now = 1;
     end
     if (rst_n && app.valid) begin
-      if (!bank_busy[app.bank]) fail("column write into an unclaimed bank");
-      for (int l = 0; l < LANES; l++) bank_mem[app.bank][app.col][l] = app.data[l];
-      col_written[app.bank][app.col] = 1;
+      if (!loading && !done_seen_now) fail("column write without a granted load");
+      for (int l = 0; l < LANES; l++) bank_mem[app.col][l] = app.data[l];
+      col_written[app.col] = 1;
     end
   end
 
@@ -649,11 +724,16 @@ module tb_harq_dma;
   int load_start;
 
   initial begin : run
-    rst_n         = 1'b0;
-    job_in.valid  = 1'b0;
-    job_out.ready = 1'b0;
-    bank_busy     = '{0, 0};
-    throughput    = $test$plusargs("throughput");
+    rst_n              = 1'b0;
+    job_in.valid       = 1'b0;
+    job_out.ready      = 1'b0;
+    loading            = 0;
+    claim_waiting      = 0;
+    first_cycle_grants = 0;
+    need_count         = '{0, 0, 0};
+    grant_upper        = 0;
+    grant_index        = '0;
+    throughput         = $test$plusargs("throughput");
     void'($value$plusargs("lat_min=%d", lat_min));
     void'($value$plusargs("lat_max=%d", lat_max));
     if (throughput && ZC_MAX >= 384) build_throughput_cases();
@@ -668,14 +748,16 @@ module tb_harq_dma;
       @(posedge clk);
       while (!job_in.ready) @(posedge clk);
       job_in.valid <= 1'b0;
-      current      = cases[index];
-      have_current = 1;
-      ar_of_job    = 0;
-      aw_of_job    = 0;
-      hold_start   = cycle;
-      released     = 0;
-      load_start   = cycle;
-      expected     = reference(cases[index]);
+      current       = cases[index];
+      have_current  = 1;
+      ar_of_job     = 0;
+      aw_of_job     = 0;
+      hold_start    = cycle;
+      released      = 0;
+      claims_of_job = 0;
+      done_of_job   = 0;
+      load_start    = cycle;
+      expected      = reference(cases[index]);
       while (!(job_out.valid && job_out.ready) && cycle < WATCHDOG) @(posedge clk);
       if (cycle >= WATCHDOG) break;
       check_job(cases[index], job_out.job);
@@ -710,29 +792,39 @@ module tb_harq_dma;
              ));
       end
       if (!released) fail($sformatf("job %0d did not release its store", c.job.desc.job_id));
+      if (done_of_job != 1) begin
+        fail($sformatf("job %0d load done seen %0d times", c.job.desc.job_id, done_of_job));
+      end
       for (int col = 0; col < (c.job.desc.bg ? 52 : 68); col++) begin
-        if (!col_written[got.bank_index[0]][col])
+        if (!col_written[col])
           fail($sformatf("job %0d column %0d not loaded", c.job.desc.job_id, col));
         for (int l = 0; l < LANES; l++) begin
-          if (bank_mem[got.bank_index[0]][col][l] != expected.columns[col][l]) begin
+          if (bank_mem[col][l] != expected.columns[col][l]) begin
             fail($sformatf(
                  "job %0d APP column %0d lane %0d: %0d, expected %0d",
                  c.job.desc.job_id,
                  col,
                  l,
-                 bank_mem[got.bank_index[0]][col][l],
+                 bank_mem[col][l],
                  expected.columns[col][l]
                  ));
           end
         end
       end
-      fork
-        begin
-          automatic logic bank = got.bank_index[0];
-          repeat ($urandom_range(300, 20)) @(posedge clk);
-          bank_busy[bank] <= 0;
-        end
-      join_none
+    end else if (done_of_job != 0) begin
+      fail($sformatf("job %0d was not loaded but signalled done", c.job.desc.job_id));
+    end
+    if (claims_of_job != 1) begin
+      fail($sformatf("job %0d made %0d claims, expected one", c.job.desc.job_id, claims_of_job));
+    end else if (got.sides != granted_sides || got.bank_index != granted_index) begin
+      fail($sformatf(
+           "job %0d sides %b index %b, granted %b %b",
+           c.job.desc.job_id,
+           got.sides,
+           got.bank_index,
+           granted_sides,
+           granted_index
+           ));
     end
     if (expected.touched) begin
       if (mem_read(base) != expected.header) begin
@@ -766,6 +858,9 @@ module tb_harq_dma;
       total += load_cycles[i];
       if (load_cycles[i] > longest) longest = load_cycles[i];
     end
+    $display("claims: %0d none, %0d half, %0d full, %0d granted in their first cycle",
+             need_count[NEED_NONE], need_count[NEED_HALF], need_count[NEED_FULL],
+             first_cycle_grants);
     if (load_cycles.size() != 0)
       $display("load cycles: mean %0d, longest %0d", total / load_cycles.size(), longest);
   end
