@@ -242,12 +242,13 @@ module sk_dec_core
       .rst_n          (rst_n),
       .load           (app_load),
       .dec_acquire    (dec_acquire),
-      .dec_bank       (dec_bank),
+      .dec_sides      (SIDES_FULL),
+      .dec_index      ({SIDES{dec_bank}}),
       .dec_release    (dec_release),
       .dec_rd_en      (app_rd_en),
       .dec_rd_col     (app_rd_col),
       .dec_rd_data    (app_rd_data),
-      .dec_wr_next_en (commit_next_valid),
+      .dec_wr_next_en ({SIDES{commit_next_valid}}),
       .dec_wr_next_col(commit_next_col),
       .dec_wr_data    (app_new)
   );
