@@ -1,5 +1,5 @@
 // =============================================================================
-// sk_cyclic_shift.sv : two-stage lane rotation within Zc lanes
+// sk_cyclic_shift.sv : two-stage lane rotation within Zc-lane segments
 // =============================================================================
 module sk_cyclic_shift
   import sk_pkg::*;
@@ -67,10 +67,20 @@ module sk_cyclic_shift
     end
   end
 
+  // A size of at most HALF_LANES rotates the segments [0, Zc) and [HALF_LANES,
+  // HALF_LANES + Zc) together. The shifted vectors already hold both, because
+  // no term reaches across HALF_LANES, so only the masks count lanes from the
+  // start of their own half.
+  logic            half_size;
+  logic [ZC_W-1:0] lane_offset[LANES];
+
+  assign half_size = zc <= ZC_W'(HALF_LANES);
+
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      wrap_lane[lane] = ZC_W'(lane) >= up;
-      live_lane[lane] = ZC_W'(lane) < zc;
+      lane_offset[lane] = (half_size && lane >= HALF_LANES) ? ZC_W'(lane - HALF_LANES) : ZC_W'(lane);
+      wrap_lane[lane] = lane_offset[lane] >= up;
+      live_lane[lane] = lane_offset[lane] < zc;
     end
   end
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_shift.sv : cyclic shifter against a reference rotation
+// tb_shift.sv : cyclic shifter against a reference segment rotation
 // =============================================================================
 module tb_shift;
   import sk_pkg::*;
@@ -117,20 +117,30 @@ module tb_shift;
   // ---------------------------------------------------------------------------
   // Reference rotation
   // ---------------------------------------------------------------------------
+  // A size of at most HALF_LANES rotates the segments at lanes 0 and
+  // HALF_LANES on their own, and every other lane reads zero.
+  function automatic int segment_step(int size);
+    return (size <= HALF_LANES) ? HALF_LANES : LANES;
+  endfunction
+
   function automatic wide_t rotate_wide(wide_t data, int size, int amount, bit inv);
     wide_t result = '0;
-    for (int i = 0; i < size; i++) begin
-      if (inv) result[(i+amount)%size] = data[i];
-      else result[i] = data[(i+amount)%size];
+    for (int base = 0; base < LANES; base += segment_step(size)) begin
+      for (int i = 0; i < size; i++) begin
+        if (inv) result[base+(i+amount)%size] = data[base+i];
+        else result[base+i] = data[base+(i+amount)%size];
+      end
     end
     return result;
   endfunction
 
   function automatic narrow_t rotate_narrow(narrow_t data, int size, int amount, bit inv);
     narrow_t result = '0;
-    for (int i = 0; i < size; i++) begin
-      if (inv) result[(i+amount)%size] = data[i];
-      else result[i] = data[(i+amount)%size];
+    for (int base = 0; base < LANES; base += segment_step(size)) begin
+      for (int i = 0; i < size; i++) begin
+        if (inv) result[base+(i+amount)%size] = data[base+i];
+        else result[base+i] = data[base+(i+amount)%size];
+      end
     end
     return result;
   endfunction
@@ -192,14 +202,19 @@ module tb_shift;
   // Stimulus
   // ---------------------------------------------------------------------------
   // Every size up to ZC_MAX with every shift in both directions. Builds wider
-  // than 64 lanes take the end values and eight random shifts of each size,
-  // unless +full is given.
+  // than 64 lanes take the end values and eight random shifts of each size
+  // above HALF_LANES, unless +full is given. Every lane gets its own random
+  // value, so the two segments of a half size never hold the same data.
   bit full;
+  int half_sizes_run = 0;
 
   task automatic run_size(int size);
+    if (size <= HALF_LANES) half_sizes_run++;
     for (int dir = 0; dir < 2; dir++) begin
       for (int amount = 0; amount < size; amount++) begin
-        if (full || amount < 3 || amount > size - 3 || $urandom_range(0, size - 1) < 8) begin
+        if (full || size <= HALF_LANES || amount < 3 || amount > size - 3 || $urandom_range(
+                0, size - 1
+            ) < 8) begin
           while ($urandom_range(0, 7) == 0) step(1'b0, 0, 0, 1'b0);
           step(1'b1, size, amount, dir[0]);
         end
@@ -240,8 +255,9 @@ module tb_shift;
     step(1'b1, ZC_MAX, ZC_MAX - 1, 1'b1);
     repeat (4) step(1'b0, 0, 0, 1'b0);
 
-    $display("tb_shift: %0d sizes, %0d vectors checked, %0d errors", sizes_run, checked, errors);
-    if (errors == 0 && checked > 0) $display("TEST PASSED");
+    $display("tb_shift: %0d sizes, %0d of them half sizes, %0d vectors checked, %0d errors",
+             sizes_run, half_sizes_run, checked, errors);
+    if (errors == 0 && checked > 0 && half_sizes_run > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end
