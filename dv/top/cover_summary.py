@@ -7,6 +7,7 @@ import sys
 
 def main(logs):
     totals = {}
+    planned = {}
     failed = False
     for log in logs:
         seen = False
@@ -17,6 +18,8 @@ def main(logs):
                     if len(words) == 3 and words[0] == "COVER":
                         seen = True
                         totals[words[1]] = totals.get(words[1], 0) + int(words[2])
+                    elif len(words) == 4 and words[0] == "COVER" and words[3] == "planned":
+                        planned[words[1]] = planned.get(words[1], 0) + int(words[2])
         except OSError:
             pass
         if not seen:
@@ -28,6 +31,13 @@ def main(logs):
         print(f"{name:<{width}}  {hits:>6}{'  NOT HIT' if hits == 0 else ''}")
     missed = [name for name, hits in totals.items() if hits == 0]
     print(f"cover points: {len(totals) - len(missed)} of {len(totals)} hit")
+
+    # planned points are listed, and a miss does not fail the summary
+    for name, hits in planned.items():
+        print(f"{name:<{width}}  {hits:>6}  planned")
+    if planned:
+        reached = sum(1 for hits in planned.values() if hits > 0)
+        print(f"planned cover points: {reached} of {len(planned)} hit")
     if missed or failed or not totals:
         print("TEST FAILED")
         return 1

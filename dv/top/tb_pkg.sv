@@ -45,6 +45,15 @@ package sk_tb_pkg;
   };
   int unsigned cover_hits[string];
 
+  // Pair decoding points are reported but do not gate the summary until the
+  // tests that reach them exist.
+  string       cover_planned[$] = '{
+      "pair_formed", "pair_refused_full", "pair_refused_differ", "pair_refused_not_loaded",
+      "pair_refused_partner_error", "pair_refused_bank_invalid", "pair_refused_disabled",
+      "pair_first_out_early", "pair_one_skipped", "pair_upper_alone", "pair_full_behind_halves",
+      "pair_hd_buffers_full"
+  };
+
   function automatic void cover_hit(string name);
     if (!cover_hits.exists(name)) cover_hits[name] = 0;
     cover_hits[name]++;
@@ -54,6 +63,9 @@ package sk_tb_pkg;
     foreach (cover_names[i])
       $display("COVER %s %0d", cover_names[i],
                cover_hits.exists(cover_names[i]) ? cover_hits[cover_names[i]] : 0);
+    foreach (cover_planned[i])
+      $display("COVER %s %0d planned", cover_planned[i],
+               cover_hits.exists(cover_planned[i]) ? cover_hits[cover_planned[i]] : 0);
   endfunction
 
   // status code names and flag names by bit, for the status cover
@@ -221,6 +233,20 @@ package sk_tb_pkg;
     longint          alt_load_cycle = -1;
     bit              alt_taken = 0;
 
+    // pair decoding, as seen in the APP writes and the record
+    int              order = -1;
+    sides_t          app_sides = SIDES_NONE;
+    bit              paired = 0;
+    int              record_code = -1;
+    int              record_rows = -1;
+    longint unsigned record_t_start;
+    tb_job           partner;
+    bit              dropped = 0;
+
+    // what the test requires: paired -1 free, 0 alone, 1 paired
+    int              want_paired = -1;
+    tb_job           want_partner;
+
     function new(int job_id, int bg, int zc);
       this.job_id    = job_id;
       this.tid       = job_id;
@@ -240,6 +266,10 @@ package sk_tb_pkg;
       this.ofs_bank  = 0;
       this.deadline  = 64'hFFFF_FFFF_FFFF_FFFF;
       this.e         = 0;
+    endfunction
+
+    function bit half();
+      return zc <= HALF_LANES;
     endfunction
 
     function int k_full();
@@ -980,6 +1010,18 @@ package sk_tb_pkg;
     longint              ofs_load_cycle[$];
     int                  ofs_load_bank[$];
 
+    // pair decoding
+    tb_job               side_job[SIDES];
+    tb_job               pair_open;
+    tb_job               last_recorded;
+    tb_job               expectations[$];
+    int                  next_order = 0;
+    int                  paired_records = 0;
+    int                  pairs_formed = 0;
+    bit                  expect_no_pairs = 0;
+    longint              ctrl_cycle[$];
+    logic [31:0]         ctrl_value[$];
+
     function new(virtual sk_tb_sys_if sys, tb_timer timer, tb_dram dram);
       this.sys = sys;
       this.timer = timer;
@@ -989,27 +1031,44 @@ package sk_tb_pkg;
     endfunction
 
     function void add(tb_job j);
+      j.order = next_order++;
       pending.push_back(j);
     endfunction
 
+    // A reset drops every job in flight. The first job of a pair may already
+    // have its record, and its partner then never gets one.
     function void drop_all();
       foreach (pending[i]) begin
         if (pending[i].handle >= 0) sk_model_job_close(pending[i].handle);
         sk_model_sb_forget(pending[i].sb_addr);
+        pending[i].dropped = 1;
       end
       pending.delete();
       awaiting_packet.delete();
       packets.delete();
       decode_job = null;
+      for (int s = 0; s < SIDES; s++) side_job[s] = null;
+      pair_open = null;
+      last_recorded = null;
     endfunction
 
     // -------------------------------------------------------------------------
     // APP writes: un-rotate and compare with the model's write of that index
     // -------------------------------------------------------------------------
+    // a write of both sides with one job ID, compared on lanes [0, Zc)
     function void app_write(int job_id, int iter, int row, int col, int rot,
                             logic [LANES*APP_W-1:0] data, longint cycle);
-      tb_job j = decode_job;
-      int n;
+      app_write_side(SIDES_FULL, job_id, iter, row, col, rot, data, cycle);
+    endfunction
+
+    // A write of one side. A half job in the upper side holds its lanes at
+    // [HALF_LANES, HALF_LANES + Zc) and keeps that side for its whole decode.
+    function void app_write_side(sides_t sides, int job_id, int iter, int row, int col, int rot,
+                                 logic [LANES*APP_W-1:0] data, longint cycle);
+      int    slot = sides == SIDES_UPPER ? SIDE_UPPER : SIDE_LOWER;
+      int    base = sides == SIDES_UPPER ? HALF_LANES : 0;
+      tb_job j = side_job[slot];
+      int    n;
       app_writes++;
       if (j == null || j.job_id != job_id || j.writes_seen >= sk_model_job_writes(j.handle)) begin
         j = null;
@@ -1023,11 +1082,24 @@ package sk_tb_pkg;
       end
       if (j == null) begin
         stray_writes++;
-        tb_error($sformatf("APP write of job %0d iteration %0d row %0d column %0d matches no job",
-                           job_id, iter, row, col));
+        tb_error($sformatf("APP write of job %0d (sides %b) iteration %0d row %0d column %0d at cycle %0d matches no job",
+                           job_id, sides, iter, row, col, cycle));
         return;
       end
+      if (j.app_sides != SIDES_NONE && j.app_sides != sides) begin
+        tb_error($sformatf("%s APP write %0d at cycle %0d on sides %b, earlier writes on sides %b",
+                           j.describe(), j.writes_seen, cycle, sides, j.app_sides));
+        return;
+      end
+      if (sides != SIDES_FULL && !j.half()) begin
+        tb_error($sformatf("%s APP write %0d at cycle %0d on sides %b only, but Zc %0d exceeds %0d lanes",
+                           j.describe(), j.writes_seen, cycle, sides, j.zc, HALF_LANES));
+        return;
+      end
+      j.app_sides = sides;
       decode_job = j;
+      side_job[slot] = j;
+      if (sides == SIDES_FULL) side_job[SIDE_UPPER] = j;
       n = j.writes_seen;
       if (n == 0 && j.alt_handle >= 0) choose_table(j, cycle);
       j.writes_seen++;
@@ -1044,16 +1116,17 @@ package sk_tb_pkg;
       check_count++;
       for (int i = 0; i < j.zc; i++) begin
         int lane = (i + rot) % j.zc;
-        int seen = int'($signed(data[8*i+:8]));
+        int seen = int'($signed(data[8*(base+i)+:8]));
         int expected = sk_model_job_write_lane(j.handle, n, lane);
-        if ($isunknown(data[8*i+:8])) begin
-          tb_error($sformatf("%s APP write %0d at cycle %0d: lane %0d unknown", j.describe(), n,
-                             cycle, i));
+        if ($isunknown(data[8*(base+i)+:8])) begin
+          tb_error($sformatf("%s APP write %0d at cycle %0d: data lane %0d unknown", j.describe(),
+                             n, cycle, base + i));
           return;
         end
         if (seen != expected) begin
-          tb_error($sformatf("%s APP write %0d (iteration %0d row %0d column %0d) at cycle %0d: lane %0d is %0d, expected %0d",
-                             j.describe(), n, iter, row, col, cycle, lane, seen, expected));
+          tb_error($sformatf("%s APP write %0d (iteration %0d row %0d column %0d) at cycle %0d: data lane %0d (model lane %0d) is %0d, expected %0d",
+                             j.describe(), n, iter, row, col, cycle, base + i, lane, seen,
+                             expected));
           return;
         end
       end
@@ -1158,16 +1231,16 @@ package sk_tb_pkg;
       rows = sk_model_job_rows(j.handle);
       if (sk_model_job_decoded(j.handle) && t_finish > j.deadline) status |= 1 << 11;
       j.final_status = status;
-      tb_note($sformatf("record %s: status %h (expected %h), iterations %0d cap %0d rows %0d, t_start %0d t_finish %0d",
+      tb_note($sformatf("record %s: status %h (expected %h), iterations %0d cap %0d rows %0d, t_start %0d t_finish %0d, paired %0b, APP sides %b",
                         j.describe(), raw[31:16], status[15:0], raw[37:32], raw[45:40], raw[53:48],
-                        t_start, t_finish));
+                        t_start, t_finish, raw[57], j.app_sides));
 
       tb_check(raw[31:16] == status[15:0],
                $sformatf("%s status %h, expected %h", j.describe(), raw[31:16], status));
       tb_check(raw[79:64] == j.ring_index[15:0],
                $sformatf("%s ring index %0d, expected %0d", j.describe(), raw[79:64], j.ring_index));
       tb_check(raw[56] == (j.bg == 2), $sformatf("%s record bg bit", j.describe()));
-      tb_check(raw[127:80] == 0 && raw[63:57] == 0 && raw[55:54] == 0 && raw[47:46] == 0 &&
+      tb_check(raw[127:80] == 0 && raw[63:58] == 0 && raw[55:54] == 0 && raw[47:46] == 0 &&
                raw[39:38] == 0, $sformatf("%s record reserved bits set: %h", j.describe(), raw));
 
       // a decode start lies between the submission and the record
@@ -1230,7 +1303,229 @@ package sk_tb_pkg;
         tb_check(j.sb_checked, $sformatf("%s soft buffer not seen written back before its record",
                                          j.describe()));
       cover_record(j, status, t_start, limit);
+      pair_record(j, raw);
       match_packets();
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Pair decoding seen in the records
+    // -------------------------------------------------------------------------
+    // CTRL as written over APB, for the pair_disable bit at a decode start
+    function void ctrl_write(longint cycle, logic [31:0] value);
+      ctrl_cycle.push_back(cycle);
+      ctrl_value.push_back(value);
+    endfunction
+
+    function bit pair_disable_at(longint cycle);
+      for (int i = ctrl_cycle.size() - 1; i >= 0; i--)
+        if (ctrl_cycle[i] <= cycle) return ctrl_value[i][CTRL_PAIR_DISABLE];
+      return 0;
+    endfunction
+
+    // An APB write lands within a cycle of the host's own count, so only a
+    // bit held over the two cycles either side of the start is binding.
+    function bit pair_disable_held(longint cycle);
+      for (longint c = cycle - 2; c <= cycle + 2; c++) if (!pair_disable_at(c)) return 0;
+      return 1;
+    endfunction
+
+    // Records arrive in job order. A paired record stays open until the next
+    // record, which must be its partner.
+    function void pair_record(tb_job j, logic [255:0] raw);
+      tb_job previous = last_recorded;
+      int code = int'(raw[19:16]);
+      j.paired = raw[57];
+      j.record_code = code;
+      j.record_rows = int'(raw[53:48]);
+      j.record_t_start = raw[191:128];
+      last_recorded = j;
+
+      if (pair_open != null && !j.paired) begin
+        tb_error($sformatf("%s paired, but the next record (%s) is not", pair_open.describe(),
+                           j.describe()));
+        pair_open = null;
+      end
+
+      if (j.paired) begin
+        paired_records++;
+        tb_check(!expect_no_pairs, $sformatf("%s paired in a test that expects no pairs",
+                                             j.describe()));
+        tb_check(j.half(), $sformatf("%s paired, but Zc %0d exceeds %0d lanes", j.describe(),
+                                     j.zc, HALF_LANES));
+        tb_check(code inside {ST_DECODED, ST_DEADLINE},
+                 $sformatf("%s paired with status code %0d", j.describe(), code));
+        if (pair_open == null) pair_open = j;
+        else begin
+          check_pair(pair_open, j);
+          pair_open = null;
+        end
+      end else if (previous != null) begin
+        cover_refusal(previous, j);
+      end
+      cover_alone(j);
+    endfunction
+
+    function void check_pair(tb_job a, tb_job b);
+      longint start_cycle = timer.cycle_of(a.record_t_start, sys.cycle);
+      string  names = $sformatf("pair of %s and %s", a.describe(), b.describe());
+      a.partner = b;
+      b.partner = a;
+      pairs_formed++;
+      cover_hit("pair_formed");
+      if (a.record_code == ST_DEADLINE || b.record_code == ST_DEADLINE)
+        cover_hit("pair_one_skipped");
+      tb_note($sformatf("%s, t_start %0d", names, a.record_t_start));
+
+      tb_check(b.order == a.order + 1,
+               $sformatf("%s: jobs %0d and %0d apart in job order", names, a.order,
+                         b.order));
+      tb_check(a.record_t_start == b.record_t_start,
+               $sformatf("%s: t_start %0d and %0d", names, a.record_t_start, b.record_t_start));
+      tb_check(a.bg == b.bg && a.zc == b.zc && a.ofs_bank == b.ofs_bank,
+               $sformatf("%s: bg, Zc or ofs_bank differ", names));
+      tb_check(a.record_rows == b.record_rows,
+               $sformatf("%s: rows %0d and %0d", names, a.record_rows, b.record_rows));
+      if (a.app_sides != SIDES_NONE && b.app_sides != SIDES_NONE)
+        tb_check((a.app_sides == SIDES_LOWER && b.app_sides == SIDES_UPPER) ||
+                 (a.app_sides == SIDES_UPPER && b.app_sides == SIDES_LOWER),
+                 $sformatf("%s: APP writes on sides %b and %b", names, a.app_sides, b.app_sides));
+      if (start_cycle >= 0)
+        tb_check(!pair_disable_held(start_cycle),
+                 $sformatf("%s started in cycle %0d with CTRL.pair_disable set", names,
+                           start_cycle));
+    endfunction
+
+    // the cases of a half job that decodes alone, taken in the order of the
+    // Interface Specification, section 17.6
+    function void cover_refusal(tb_job a, tb_job next);
+      longint start_cycle;
+      if (a.paired || !a.half() || next.order != a.order + 1) return;
+      if (!(a.record_code inside {ST_DECODED, ST_DEADLINE, ST_BANK_INVALID})) return;
+      start_cycle = timer.cycle_of(a.record_t_start, sys.cycle);
+      if (!next.half()) cover_hit("pair_refused_full");
+      else if (next.record_code inside {ST_INVALID, ST_NO_DATA, ST_LENGTH_ERROR})
+        cover_hit("pair_refused_partner_error");
+      else if (next.bg != a.bg || next.zc != a.zc || next.ofs_bank != a.ofs_bank ||
+               next.record_rows != a.record_rows)
+        cover_hit("pair_refused_differ");
+      else if (a.record_code == ST_BANK_INVALID) cover_hit("pair_refused_bank_invalid");
+      else if (start_cycle >= 0 && pair_disable_held(start_cycle))
+        cover_hit("pair_refused_disabled");
+      else cover_hit("pair_refused_not_loaded");
+    endfunction
+
+    // a half job alone in the upper side, and a full job behind two such jobs
+    function void cover_alone(tb_job j);
+      tb_job earlier[$];
+      if (!j.paired && j.half() && j.app_sides == SIDES_UPPER) cover_hit("pair_upper_alone");
+      if (j.half() || j.record_code != ST_DECODED) return;
+      foreach (finished[i]) if (finished[i] != j) earlier.push_back(finished[i]);
+      if (earlier.size() < 2) return;
+      if (earlier[$-1].order + 1 != j.order || earlier[$-1].order != earlier[$-2].order + 1)
+        return;
+      if (earlier[$-1].half() && earlier[$-2].half() && !earlier[$-1].paired && !earlier[$-2].paired &&
+          earlier[$-1].record_code == ST_DECODED && earlier[$-2].record_code == ST_DECODED)
+        cover_hit("pair_full_behind_halves");
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Pair queries and requirements for tests
+    // -------------------------------------------------------------------------
+    function int paired_count();
+      return paired_records;
+    endfunction
+
+    function tb_job partner_of(tb_job j);
+      return j.partner;
+    endfunction
+
+    // job ID of the partner of the latest recorded job with this ID, -1 if none
+    function int partner_id(int job_id);
+      for (int i = finished.size() - 1; i >= 0; i--)
+        if (finished[i].job_id == job_id)
+          return finished[i].partner == null ? -1 : finished[i].partner.job_id;
+      return -1;
+    endfunction
+
+    // every listed job must end paired (or, with paired 0, alone)
+    function void expect_paired(tb_job jobs[$], bit paired = 1);
+      foreach (jobs[i]) begin
+        jobs[i].want_paired = paired;
+        expectations.push_back(jobs[i]);
+      end
+    endfunction
+
+    function void expect_partners(tb_job first, tb_job second);
+      first.want_paired = 1;
+      second.want_paired = 1;
+      first.want_partner = second;
+      second.want_partner = first;
+      expectations.push_back(first);
+      expectations.push_back(second);
+    endfunction
+
+    function void check_expectations();
+      foreach (expectations[i]) begin
+        tb_job j = expectations[i];
+        if (j.dropped) continue;
+        if (!j.recorded) begin
+          tb_error($sformatf("%s required %s, but has no record", j.describe(),
+                             j.want_paired ? "paired" : "alone"));
+          continue;
+        end
+        tb_check(j.paired == j.want_paired,
+                 $sformatf("%s %s, required %s", j.describe(), j.paired ? "paired" : "alone",
+                           j.want_paired ? "paired" : "alone"));
+        if (j.want_partner != null && j.paired)
+          tb_check(j.partner == j.want_partner,
+                   $sformatf("%s paired with job %0d, required with %s", j.describe(),
+                             j.partner == null ? -1 : j.partner.job_id,
+                             j.want_partner.describe()));
+      end
+    endfunction
+
+    // An open paired record at the end is an error, unless its partner was
+    // never to write a record.
+    function void check_pair_open();
+      bit excused = 0;
+      if (pair_open == null) return;
+      foreach (pending[i])
+        if (pending[i].order == pair_open.order + 1 && !pending[i].expect_record) excused = 1;
+      tb_check(excused, $sformatf("%s paired, but no record follows it", pair_open.describe()));
+    endfunction
+
+    // A pair starting just after an earlier start's last TLAST while the
+    // start before that still holds its output: both buffers were held.
+    function void cover_pair_buffers();
+      tb_job  first[$];
+      longint tlast[$];
+      longint finish[$];
+      foreach (finished[i]) begin
+        tb_job j = finished[i];
+        if (j.decode_cycle < 0) continue;
+        if (first.size() > 0 && first[$].decode_cycle == j.decode_cycle && j.partner != null) begin
+          if (j.tlast_cycle > tlast[$]) tlast[$] = j.tlast_cycle;
+          if (j.finish_cycle > finish[$]) finish[$] = j.finish_cycle;
+          continue;
+        end
+        first.push_back(j);
+        tlast.push_back(j.tlast_cycle);
+        finish.push_back(j.finish_cycle);
+      end
+      for (int k = 2; k < first.size(); k++) begin
+        if (first[k].partner == null || tlast[k-2] < 0 || tlast[k-1] < 0) continue;
+        if (first[k].decode_cycle >= tlast[k-2] && first[k].decode_cycle <= tlast[k-2] + 16 &&
+            first[k-1].decode_cycle <= tlast[k-2] && tlast[k-1] > tlast[k-2] &&
+            first[k].decode_cycle > finish[k-1] + 16)
+          cover_hit("pair_hd_buffers_full");
+      end
+      foreach (finished[i]) begin
+        tb_job a = finished[i];
+        if (a.partner == null || a.partner.order != a.order + 1) continue;
+        if (a.tlast_cycle >= 0 && a.partner.finish_cycle >= 0 &&
+            a.tlast_cycle < a.partner.finish_cycle)
+          cover_hit("pair_first_out_early");
+      end
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1351,6 +1646,10 @@ package sk_tb_pkg;
     function void final_check();
       drain_write_events();
       cover_hd_buffers();
+      cover_pair_buffers();
+      check_pair_open();
+      check_expectations();
+      tb_note($sformatf("pairs: %0d formed, %0d paired records", pairs_formed, paired_records));
       tb_check(outstanding() == 0, $sformatf("%0d jobs without a completion record", outstanding()));
       foreach (pending[i])
         if (pending[i].expect_record) tb_note($sformatf("  no record: %s", pending[i].describe()));
@@ -1381,6 +1680,10 @@ package sk_tb_pkg;
     int                  int_seen = 0;
     logic [31:0]         int_causes = 0;
     longint              access_cycle = -1;
+    bit                  pair_disable = 0;
+    logic [31:0]         ctrl_value = 0;
+    bit                  check_ctrl = 1;
+    bit                  check_ctrl_write = 0;
 
     function new(virtual sk_tb_apb_if apb, virtual sk_tb_sys_if sys, tb_dram dram,
                  tb_scoreboard sb, tb_rng rng);
@@ -1389,6 +1692,7 @@ package sk_tb_pkg;
       this.dram = dram;
       this.sb = sb;
       this.rng = rng;
+      if ($test$plusargs("check_ctrl_write")) check_ctrl_write = 1;
     endfunction
 
     function void idle_bus();
@@ -1424,6 +1728,10 @@ package sk_tb_pkg;
       rdata = apb.prdata;
       slverr = apb.pslverr;
       access_cycle = sys.cycle;
+      if (write && addr == REG_CTRL && !slverr && strb[0] && sys.rst_n === 1'b1) begin
+        ctrl_value = wdata & ((1 << CTRL_ENABLE) | (1 << CTRL_PAIR_DISABLE));
+        sb.ctrl_write(access_cycle, ctrl_value);
+      end
       @(negedge apb.clk);
       apb.psel = 0;
       apb.penable = 0;
@@ -1431,9 +1739,12 @@ package sk_tb_pkg;
       if (wait_cycles >= 1000) tb_error($sformatf("APB access to %h never completed", addr));
     endtask
 
+    // A CTRL write carries the pair_disable bit that the test asked for, so a
+    // write of enable alone keeps it. access() writes CTRL as given.
     task write(logic [11:0] addr, logic [31:0] data);
       logic [31:0] rdata;
       bit err;
+      if (addr == REG_CTRL) data[CTRL_PAIR_DISABLE] = pair_disable;
       access(1, addr, data, 4'hF, rdata, err);
       tb_check(!err, $sformatf("APB write %h = %h gave PSLVERR", addr, data));
     endtask
@@ -1453,6 +1764,7 @@ package sk_tb_pkg;
       chead = 0;
       read(REG_ID, value);
       tb_check(value == ID_VALUE, $sformatf("ID register %h", value));
+      if (check_ctrl) check_ctrl_register();
       write(REG_DRING_BASE_LO, dring_base[31:0]);
       write(REG_DRING_BASE_HI, 32'(dring_base[39:32]));
       write(REG_DRING_SIZE, dring_size);
@@ -1462,6 +1774,48 @@ package sk_tb_pkg;
       write(REG_NODATA_TIMEOUT, nodata_timeout);
       write(REG_INT_ENABLE, 32'hF);
       write(REG_CTRL, 32'h1);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // CTRL and pair decoding
+    // -------------------------------------------------------------------------
+    // CTRL reads back its RW bits, 0 after reset. With check_ctrl_write set,
+    // pair_disable is also toggled and restored, only while enable is 0, so
+    // no decode start can see it.
+    task check_ctrl_register();
+      logic [31:0] value;
+      logic [31:0] toggled;
+      logic [31:0] rdata;
+      bit          err;
+      read(REG_CTRL, value);
+      tb_check(value == ctrl_value, $sformatf("CTRL reads %h, expected %h", value, ctrl_value));
+      if (!check_ctrl_write || ctrl_value[CTRL_ENABLE]) return;
+      toggled = ctrl_value ^ (1 << CTRL_PAIR_DISABLE);
+      access(1, REG_CTRL, toggled, 4'hF, rdata, err);
+      tb_check(!err, "APB write of CTRL gave PSLVERR");
+      read(REG_CTRL, value);
+      tb_check(value == toggled, $sformatf("CTRL reads %h after a write of %h", value, toggled));
+      access(1, REG_CTRL, toggled ^ (1 << CTRL_PAIR_DISABLE), 4'hF, rdata, err);
+      read(REG_CTRL, value);
+      tb_check(value == ctrl_value, $sformatf("CTRL reads %h after a write of %h", value,
+                                              ctrl_value));
+    endtask
+
+    // sets or clears pair_disable, keeping enable as it is
+    task set_pair_disable(bit value);
+      pair_disable = value;
+      write(REG_CTRL, ctrl_value & (1 << CTRL_ENABLE));
+    endtask
+
+    // CTRL returns to 0 in every reset, including a reset driven by a test
+    task watch_reset();
+      forever begin
+        @(posedge apb.clk);
+        if (sys.rst_n !== 1'b1 && ctrl_value != 0) begin
+          ctrl_value = 0;
+          sb.ctrl_write(sys.cycle, 0);
+        end
+      end
     endtask
 
     // image into DRAM, load started over APB, model bank updated at the end
@@ -1548,6 +1902,9 @@ package sk_tb_pkg;
     task service();
       logic [31:0] causes;
       service_on = 1;
+      fork
+        watch_reset();
+      join_none
       forever begin
         int waited = 0;
         while (!sys.irq && waited < 3000) begin

@@ -124,11 +124,33 @@ module tb_top;
   tb_env env;
 
 `ifndef SK_GATE_LEVEL
+  sides_t monitor_sides;
+  bit     monitor_unknown_seen = 1'b0;
+
+  assign monitor_sides = dut.mon_app_wr_valid;
+
+  // A full job writes both sides with one job ID. Each side of a pair is
+  // compared with the model of its own job.
   always @(posedge clk) begin
-    if (sys.rst_n === 1'b1 && dut.mon_app_wr_valid[0] === 1'b1 && env != null)
-      env.sb.app_write(int'(dut.mon_app_wr_job[0]), int'(dut.mon_app_wr_iter),
-                       int'(dut.mon_app_wr_row), int'(dut.mon_app_wr_col),
-                       int'(dut.mon_app_wr_rot), dut.mon_app_wr_data, sys.cycle);
+    if (sys.rst_n === 1'b1 && env != null) begin
+      if ($isunknown(monitor_sides) && !monitor_unknown_seen) begin
+        tb_error($sformatf("APP-write valid unknown in cycle %0d", sys.cycle));
+        monitor_unknown_seen = 1'b1;
+      end
+      if (monitor_sides === SIDES_FULL && dut.mon_app_wr_job[SIDE_LOWER] ===
+          dut.mon_app_wr_job[SIDE_UPPER]) begin
+        env.sb.app_write(int'(dut.mon_app_wr_job[SIDE_LOWER]), int'(dut.mon_app_wr_iter),
+                         int'(dut.mon_app_wr_row), int'(dut.mon_app_wr_col),
+                         int'(dut.mon_app_wr_rot), dut.mon_app_wr_data, sys.cycle);
+      end else begin
+        for (int side = 0; side < SIDES; side++)
+          if (monitor_sides[side] === 1'b1)
+            env.sb.app_write_side(side == SIDE_UPPER ? SIDES_UPPER : SIDES_LOWER,
+                                  int'(dut.mon_app_wr_job[side]), int'(dut.mon_app_wr_iter),
+                                  int'(dut.mon_app_wr_row), int'(dut.mon_app_wr_col),
+                                  int'(dut.mon_app_wr_rot), dut.mon_app_wr_data, sys.cycle);
+      end
+    end
   end
 `endif
 
