@@ -1086,17 +1086,14 @@ package sk_tb_pkg;
                            job_id, sides, iter, row, col, cycle));
         return;
       end
-      if (j.app_sides != SIDES_NONE && j.app_sides != sides) begin
+      // the compare goes on after a side error, so one error is reported once
+      if (j.app_sides != SIDES_NONE && j.app_sides != sides)
         tb_error($sformatf("%s APP write %0d at cycle %0d on sides %b, earlier writes on sides %b",
                            j.describe(), j.writes_seen, cycle, sides, j.app_sides));
-        return;
-      end
-      if (sides != SIDES_FULL && !j.half()) begin
+      else if (sides != SIDES_FULL && !j.half())
         tb_error($sformatf("%s APP write %0d at cycle %0d on sides %b only, but Zc %0d exceeds %0d lanes",
                            j.describe(), j.writes_seen, cycle, sides, j.zc, HALF_LANES));
-        return;
-      end
-      j.app_sides = sides;
+      if (j.app_sides == SIDES_NONE) j.app_sides = sides;
       decode_job = j;
       side_job[slot] = j;
       if (sides == SIDES_FULL) side_job[SIDE_UPPER] = j;
