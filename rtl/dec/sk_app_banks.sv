@@ -50,9 +50,7 @@ module sk_app_banks
   logic        half_held   [SIDES][BANKS_PER_SIDE];
   logic        half_full   [SIDES][BANKS_PER_SIDE];
   logic        half_waiting[SIDES][BANKS_PER_SIDE];
-  logic        half_legacy [SIDES][BANKS_PER_SIDE];
   logic        grant       [SIDES][BANKS_PER_SIDE];
-  logic        legacy_grant[SIDES][BANKS_PER_SIDE];
   logic        acquire_hit [SIDES][BANKS_PER_SIDE];
 
   always_comb begin
@@ -90,8 +88,7 @@ module sk_app_banks
       jobs_waiting += JOB_COUNT_W'(half_held[SIDE_LOWER][index]);
       jobs_waiting += JOB_COUNT_W'(half_held[SIDE_UPPER][index] && !half_full[SIDE_UPPER][index]);
       for (int side = 0; side < SIDES; side++) begin
-        loading_busy |= (state[side][index] == HALF_LOADING) && !half_waiting[side][index]
-            && !half_legacy[side][index];
+        loading_busy |= (state[side][index] == HALF_LOADING) && !half_waiting[side][index];
       end
     end
   end
@@ -149,24 +146,14 @@ module sk_app_banks
       prev_half_valid <= load.claim_need == NEED_HALF;
       prev_side       <= claim_sides[SIDE_UPPER];
       prev_index      <= side_pick[claim_sides[SIDE_UPPER]];
-    end else if (load.claim) begin
-      prev_half_valid <= 1'b0;
     end
   end
 
-  // transition: the two-bank claim takes index claim_bank on both sides
   always_comb begin
     for (int side = 0; side < SIDES; side++) begin
       for (int index = 0; index < BANKS_PER_SIDE; index++) begin
         grant[side][index] = claim_take && claim_sides[side] && (side_pick[side] == 1'(index));
-        legacy_grant[side][index] = load.claim && (load.claim_bank == 1'(index));
       end
-    end
-  end
-
-  always_comb begin
-    for (int index = 0; index < BANKS_PER_SIDE; index++) begin
-      load.free[index] = rst_n && half_free[SIDE_LOWER][index] && half_free[SIDE_UPPER][index];
     end
   end
 
@@ -181,14 +168,12 @@ module sk_app_banks
         state_next[side][index] = state[side][index];
         case (state[side][index])
           HALF_FREE: begin
-            if (grant[side][index] || legacy_grant[side][index]) begin
+            if (grant[side][index]) begin
               state_next[side][index] = HALF_LOADING;
             end
           end
           HALF_LOADING: begin
-            if (acquire_hit[side][index] && half_legacy[side][index]) begin
-              state_next[side][index] = HALF_DECODING;
-            end else if (load.done && !half_waiting[side][index] && !half_legacy[side][index]) begin
+            if (load.done && !half_waiting[side][index]) begin
               state_next[side][index] = HALF_LOADED;
             end
           end
@@ -213,22 +198,15 @@ module sk_app_banks
   // half flags
   logic full_next   [SIDES][BANKS_PER_SIDE];
   logic waiting_next[SIDES][BANKS_PER_SIDE];
-  logic legacy_next [SIDES][BANKS_PER_SIDE];
 
   always_comb begin
     for (int side = 0; side < SIDES; side++) begin
       for (int index = 0; index < BANKS_PER_SIDE; index++) begin
         full_next[side][index]    = half_full[side][index];
         waiting_next[side][index] = half_waiting[side][index] && !load.done;
-        legacy_next[side][index]  = half_legacy[side][index];
         if (half_free[side][index] && grant[side][index]) begin
           full_next[side][index]    = load.claim_need == NEED_FULL;
           waiting_next[side][index] = loading_busy && !load.done;
-          legacy_next[side][index]  = 1'b0;
-        end else if (half_free[side][index] && legacy_grant[side][index]) begin
-          full_next[side][index]    = 1'b1;
-          waiting_next[side][index] = 1'b0;
-          legacy_next[side][index]  = 1'b1;
         end
       end
     end
@@ -241,12 +219,10 @@ module sk_app_banks
           state[side][index]        <= HALF_FREE;
           half_full[side][index]    <= 1'b0;
           half_waiting[side][index] <= 1'b0;
-          half_legacy[side][index]  <= 1'b0;
         end else begin
           state[side][index]        <= state_next[side][index];
           half_full[side][index]    <= full_next[side][index];
           half_waiting[side][index] <= waiting_next[side][index];
-          half_legacy[side][index]  <= legacy_next[side][index];
         end
       end
     end
@@ -267,16 +243,14 @@ module sk_app_banks
   (* keep *)logic [SIDES-1:0][BANKS_PER_SIDE-1:0][SLICES-1:0]            slice_dec_we;
   (* keep *)logic [SIDES-1:0][BANKS_PER_SIDE-1:0][SLICES-1:0][COL_W-1:0] slice_dec_col;
   (* keep *)logic [SIDES-1:0][BANKS_PER_SIDE-1:0][SLICES-1:0]            slice_load_take;
-  (* keep *)logic [SIDES-1:0][BANKS_PER_SIDE-1:0][SLICES-1:0]            slice_load_legacy;
   (* keep *)logic [SIDES-1:0][BANKS_PER_SIDE-1:0][SLICES-1:0]            slice_load_upper;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slice_owned       <= '0;
-      slice_dec_we      <= '0;
-      slice_load_take   <= '0;
-      slice_load_legacy <= '0;
-      slice_load_upper  <= '0;
+      slice_owned      <= '0;
+      slice_dec_we     <= '0;
+      slice_load_take  <= '0;
+      slice_load_upper <= '0;
     end else begin
       for (int side = 0; side < SIDES; side++) begin
         for (int index = 0; index < BANKS_PER_SIDE; index++) begin
@@ -285,8 +259,6 @@ module sk_app_banks
             slice_dec_we[side][index][slice] <= dec_wr_next_en[side];
             slice_load_take[side][index][slice] <= (state_next[side][index] == HALF_LOADING)
                 && !waiting_next[side][index];
-            slice_load_legacy[side][index][slice] <= (state_next[side][index] == HALF_LOADING)
-                && legacy_next[side][index];
             slice_load_upper[side][index][slice] <= (side == SIDE_UPPER) && full_next[side][index];
           end
         end
@@ -319,13 +291,7 @@ module sk_app_banks
         localparam int LANE_LOW = slice * SLICE_LANES;
         localparam int LANE_SIDE = side * HALF_LANES + LANE_LOW;
 
-        logic load_we;
-
         assign ram_re[side][index][slice] = dec_rd_en && (state[side][index] == HALF_DECODING);
-
-        // transition: the two-bank loader names its bank with each column
-        assign load_we = load.valid && (slice_load_legacy[side][index][slice] ?
-            load.bank == 1'(index) : slice_load_take[side][index][slice]);
 
         always_comb begin
           if (slice_owned[side][index][slice]) begin
@@ -333,7 +299,7 @@ module sk_app_banks
             ram_waddr[side][index][slice] = slice_dec_col[side][index][slice];
             ram_wdata[side][index][slice] = dec_wr_data[LANE_SIDE+:SLICE_LANES];
           end else begin
-            ram_we[side][index][slice]    = load_we;
+            ram_we[side][index][slice]    = load.valid && slice_load_take[side][index][slice];
             ram_waddr[side][index][slice] = load.col;
             if (slice_load_upper[side][index][slice]) begin
               ram_wdata[side][index][slice] = load.data[HALF_LANES+LANE_LOW+:SLICE_LANES];

@@ -23,32 +23,21 @@ interface sk_app_load_if (
   // the loading job's last column has been written
   logic                    done;
 
-  // transition: two-bank claim of the ping-pong banks, removed with them
-  logic        [      1:0] free;
-  logic                    claim;
-  logic                    claim_bank;
-  logic                    bank;
-
   modport loader(
       output claim_valid, claim_need,
       input claim_ready, claim_sides, claim_index,
-      output valid, col, data, done,
-      input free,
-      output claim, claim_bank, bank
+      output valid, col, data, done
   );
 
   modport banks(
       input claim_valid, claim_need,
       output claim_ready, claim_sides, claim_index,
-      input valid, col, data, done,
-      output free,
-      input claim, claim_bank, bank
+      input valid, col, data, done
   );
 
   modport mon(
       input claim_valid, claim_need, claim_ready, claim_sides, claim_index,
-      input valid, col, data, done,
-      input free, claim, claim_bank, bank
+      input valid, col, data, done
   );
 
 endinterface
