@@ -5,7 +5,6 @@ module tb_dec_mem;
   import sk_pkg::*;
 
   localparam int CYCLE_LIMIT = 400_000;
-  localparam int LEGACY_JOBS = 6;
   localparam int JOBS = 400;
   localparam int RESET_JOB = 200;
   localparam int C2V_OPS = 20_000;
@@ -123,8 +122,7 @@ module tb_dec_mem;
   // ---------------------------------------------------------------------------
   // Jobs are claimed in order, loaded one at a time and decoded alone or two
   // half jobs together, with random gaps on every side. The reference holds
-  // the state of each half bank and its words. The first jobs use the
-  // two-bank claim that the loader still sends, as full jobs.
+  // the state of each half bank and its words.
   typedef enum int {
     REF_FREE,
     REF_LOADING,
@@ -133,7 +131,6 @@ module tb_dec_mem;
   } ref_state_e;
 
   typedef enum int {
-    JOB_LEGACY,
     JOB_NONE,
     JOB_HALF,
     JOB_FULL
@@ -147,7 +144,6 @@ module tb_dec_mem;
   ref_state_e                 ref_state              [SIDES] [BANKS_PER_SIDE];
   bit                         ref_full               [SIDES] [BANKS_PER_SIDE];
   bit                         ref_waiting            [SIDES] [BANKS_PER_SIDE];
-  bit                         ref_legacy             [SIDES] [BANKS_PER_SIDE];
   logic        [  HALF_W-1:0] ref_mem                [SIDES] [BANKS_PER_SIDE] [NCOL_MAX];
   bit                         ref_prev_half;
   int                         ref_prev_side;
@@ -192,7 +188,6 @@ module tb_dec_mem;
   int                         cov_drop;
   int                         cov_unheld_write;
   int                         cov_done_with_last;
-  int                         cov_legacy;
   int                         cov_reset_claim;
 
   function automatic bit ref_held(int side, int index);
@@ -254,7 +249,6 @@ module tb_dec_mem;
         ref_state[side][index]   = REF_FREE;
         ref_full[side][index]    = 1'b0;
         ref_waiting[side][index] = 1'b0;
-        ref_legacy[side][index]  = 1'b0;
       end
     end
     ref_prev_half  = 1'b0;
@@ -279,8 +273,6 @@ module tb_dec_mem;
     bit          release_now;
     bit          acquire_now;
     bit          load_now;
-    bit          legacy_claim;
-    int          legacy_bank;
     sides_t      acquire_sides;
     bank_index_t acquire_index;
     bit          fits;
@@ -322,10 +314,7 @@ module tb_dec_mem;
     // idle values
     load.claim_valid = 1'b0;
     load.claim_need  = claim_need_e'($urandom_range(0, 2));
-    load.claim       = 1'b0;
-    load.claim_bank  = 1'($urandom);
     load.valid       = 1'b0;
-    load.bank        = 1'($urandom);
     load.col         = COL_W'($urandom_range(0, NCOL_MAX - 1));
     load.data        = random_column();
     load.done        = 1'b0;
@@ -341,8 +330,6 @@ module tb_dec_mem;
     release_now      = 1'b0;
     acquire_now      = 1'b0;
     load_now         = 1'b0;
-    legacy_claim     = 1'b0;
-    legacy_bank      = 0;
     acquire_sides    = SIDES_NONE;
     acquire_index    = '0;
 
@@ -409,8 +396,7 @@ module tb_dec_mem;
       for (int side = 0; side < SIDES; side++) begin
         if (acquire_sides[side]) begin
           automatic ref_state_e held = ref_state[side][acquire_index[side]];
-          if (held != REF_LOADED && !(held == REF_LOADING && ref_legacy[side][acquire_index[side]]))
-          begin
+          if (held != REF_LOADED) begin
             fail($sformatf(
                  "testbench: acquire of side %0d half %0d in state %s",
                  side,
@@ -431,7 +417,6 @@ module tb_dec_mem;
         if ($urandom_range(0, 3) != 0) begin
           load.valid = 1'b1;
           load.col   = COL_W'(load_col);
-          if (job_kind[head] == JOB_LEGACY) load.bank = job_index[head][0];
           load_col++;
           load_now = 1'b1;
           if (load_col == NCOL_MAX) begin
@@ -443,7 +428,7 @@ module tb_dec_mem;
         done_wait--;
       end
       if (load_col == NCOL_MAX && done_wait == 0) begin
-        if (job_kind[head] != JOB_LEGACY) load.done = 1'b1;
+        load.done = 1'b1;
         void'(load_q.pop_front());
         ready_q.push_back(head);
         load_col      = 0;
@@ -459,19 +444,9 @@ module tb_dec_mem;
     end else if (!claim_active && claim_job < JOBS) begin
       if (claim_delay > 0) begin
         claim_delay--;
-      end else if (job_kind[claim_job] == JOB_LEGACY) begin
-        for (int index = BANKS_PER_SIDE - 1; index >= 0; index--) begin
-          if (ref_state[SIDE_LOWER][index] == REF_FREE && ref_state[SIDE_UPPER][index] == REF_FREE)
-          begin
-            legacy_claim = 1'b1;
-            legacy_bank  = index;
-          end
-        end
-        load.claim      = legacy_claim;
-        load.claim_bank = 1'(legacy_bank);
       end else if (claim_at_done && load_q.size() > 0 && !load.done) begin
         claim_active = 1'b0;
-      end else if (claim_job > LEGACY_JOBS || (ref_all_free() && load_q.size() == 0)) begin
+      end else begin
         claim_active = 1'b1;
       end
     end
@@ -512,20 +487,13 @@ module tb_dec_mem;
         else if (job_kind[claim_job] == JOB_FULL) cov_full_wait++;
       end
     end
-    for (int index = 0; index < BANKS_PER_SIDE; index++) begin
-      if (load.free[index] !== (bank_rst_n && ref_state[SIDE_LOWER][index] == REF_FREE
-                                && ref_state[SIDE_UPPER][index] == REF_FREE)) begin
-        fail($sformatf("app banks: free[%0d] is %b", index, load.free[index]));
-      end
-    end
 
     // reference update: words first, from the state before the edge
     pre_state    = ref_state;
     loading_busy = 1'b0;
     for (int side = 0; side < SIDES; side++) begin
       for (int index = 0; index < BANKS_PER_SIDE; index++) begin
-        if (pre_state[side][index] == REF_LOADING && !ref_waiting[side][index]
-            && !ref_legacy[side][index]) begin
+        if (pre_state[side][index] == REF_LOADING && !ref_waiting[side][index]) begin
           loading_busy = 1'b1;
         end
       end
@@ -552,8 +520,7 @@ module tb_dec_mem;
       taken = SIDES_NONE;
       for (int side = 0; side < SIDES; side++) begin
         for (int index = 0; index < BANKS_PER_SIDE; index++) begin
-          if (pre_state[side][index] == REF_LOADING && (ref_legacy[side][index] ?
-              load.bank == 1'(index) : !ref_waiting[side][index])) begin
+          if (pre_state[side][index] == REF_LOADING && !ref_waiting[side][index]) begin
             ref_mem[side][index][load.col] = (side == SIDE_UPPER && ref_full[side][index]) ?
                 load.data[HALF_LANES+:HALF_LANES] : load.data[0+:HALF_LANES];
             taken[side] = 1'b1;
@@ -569,10 +536,7 @@ module tb_dec_mem;
       for (int index = 0; index < BANKS_PER_SIDE; index++) begin
         case (pre_state[side][index])
           REF_LOADING: begin
-            if (dec_acquire && dec_sides[side] && dec_index[side] == 1'(index)
-                && ref_legacy[side][index]) begin
-              ref_state[side][index] = REF_DECODING;
-            end else if (load.done && !ref_legacy[side][index]) begin
+            if (load.done) begin
               if (ref_waiting[side][index]) ref_waiting[side][index] = 1'b0;
               else ref_state[side][index] = REF_LOADED;
             end
@@ -588,23 +552,6 @@ module tb_dec_mem;
           default: ;
         endcase
       end
-    end
-
-    if (legacy_claim) begin
-      for (int side = 0; side < SIDES; side++) begin
-        ref_state[side][legacy_bank]   = REF_LOADING;
-        ref_full[side][legacy_bank]    = 1'b1;
-        ref_waiting[side][legacy_bank] = 1'b0;
-        ref_legacy[side][legacy_bank]  = 1'b1;
-      end
-      ref_prev_half = 1'b0;
-      job_sides[claim_job] = SIDES_FULL;
-      job_index[claim_job] = {SIDES{1'(legacy_bank)}};
-      job_grant_cycle[claim_job] = cycle;
-      load_q.push_back(claim_job);
-      claim_job++;
-      claim_delay = $urandom_range(0, 20);
-      cov_legacy++;
     end
 
     if (granted) begin
@@ -630,7 +577,6 @@ module tb_dec_mem;
             ref_state[side][index]   = REF_LOADING;
             ref_full[side][index]    = kind == JOB_FULL;
             ref_waiting[side][index] = loading_busy && !load.done;
-            ref_legacy[side][index]  = 1'b0;
           end
         end
         if (loading_busy && !load.done) cov_load_behind++;
@@ -657,8 +603,7 @@ module tb_dec_mem;
     int kind_draw;
     for (int job = 0; job < JOBS; job++) begin
       kind_draw = $urandom_range(0, 99);
-      if (job < LEGACY_JOBS) job_kind[job] = JOB_LEGACY;
-      else if (kind_draw < 15) job_kind[job] = JOB_NONE;
+      if (kind_draw < 15) job_kind[job] = JOB_NONE;
       else if (kind_draw < 70) job_kind[job] = JOB_HALF;
       else job_kind[job] = JOB_FULL;
       job_grant_cycle[job] = 0;
@@ -681,10 +626,6 @@ module tb_dec_mem;
     repeat (3) bank_step();
 
     if (!ref_all_free()) fail("testbench: half banks still held at the end");
-    for (int index = 0; index < BANKS_PER_SIDE; index++) begin
-      if (load.free[index] !== 1'b1)
-        fail($sformatf("app banks: bank %0d not free at the end", index));
-    end
 
     $display("tb_dec_mem: claims full %0d, half opposite %0d, half lower %0d, half upper %0d",
              cov_full, cov_half_opposite, cov_half_lower, cov_half_upper);
@@ -694,13 +635,13 @@ module tb_dec_mem;
              cov_load_behind, cov_grant_at_done, cov_done_with_last);
     $display("tb_dec_mem: pairs %0d, upper alone %0d, acquire at release %0d, dropped %0d",
              cov_pair, cov_upper_alone, cov_acquire_at_release, cov_drop);
-    $display("tb_dec_mem: unheld side writes %0d, two-bank claims %0d, claims in reset %0d",
-             cov_unheld_write, cov_legacy, cov_reset_claim);
+    $display("tb_dec_mem: unheld side writes %0d, claims in reset %0d", cov_unheld_write,
+             cov_reset_claim);
     if (cov_full == 0 || cov_half_opposite == 0 || cov_half_lower == 0 || cov_half_upper == 0
         || cov_none_break == 0 || cov_room_wait == 0 || cov_full_wait == 0 || cov_load_behind == 0
         || cov_grant_at_done == 0 || cov_done_with_last == 0 || cov_pair == 0
         || cov_upper_alone == 0 || cov_acquire_at_release == 0 || cov_drop == 0
-        || cov_unheld_write == 0 || cov_legacy == 0 || cov_reset_claim == 0) begin
+        || cov_unheld_write == 0 || cov_reset_claim == 0) begin
       fail("testbench: a half bank case was not reached");
     end
   endtask
