@@ -20,6 +20,7 @@ rtl/dec/sk_cnu_array.sv
 rtl/dec/sk_cnu_lane.sv
 rtl/dec/sk_cyclic_shift.sv
 rtl/dec/sk_dec_core.sv
+rtl/dec/sk_dec_slot.sv
 rtl/dec/sk_dec_ctrl.sv
 rtl/dec/sk_layer_sched.sv
 rtl/dec/sk_ofs_banks.sv

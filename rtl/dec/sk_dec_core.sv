@@ -48,8 +48,11 @@ module sk_dec_core
   logic                   sched_busy;
 
   logic                   dec_acquire;
+  sides_t                 dec_sides;
+  bank_index_t            dec_index;
   logic                   dec_release;
-  logic                   dec_bank;
+  sides_t                 wr_sides;
+  sides_t                 wr_next_en;
   logic      [       1:0] ofs_valid;
   logic      [       1:0] ofs_pending;
   logic                   lock_valid;
@@ -112,12 +115,15 @@ module sk_dec_core
   // verilator lint_on UNUSEDSIGNAL
   app_t      [ LANES-1:0] app_new;
   logic                   row_done;
-  logic                   row_parity_ok;
-  logic                   row_no_flip;
+  sides_t                 row_parity_ok;
+  sides_t                 row_no_flip;
 
   logic                   hd_wr_valid;
+  sides_t                 hd_wr_sides;
   logic      [ COL_W-1:0] hd_wr_col;
   logic      [ LANES-1:0] hd_wr_bits;
+
+  logic      [ SIDES-1:0][JOB_ID_W-1:0] side_job_id;
 
   // ===========================================================================
   // Control
@@ -127,14 +133,18 @@ module sk_dec_core
       .rst_n          (rst_n),
       .job_in         (job_in),
       .job_out        (job_out),
+      .pair_disable   (pair_disable),
       .cap_link       (cap_link),
       .hd             (hd),
       .hd_wr_valid    (hd_wr_valid),
+      .hd_wr_sides    (hd_wr_sides),
       .hd_wr_col      (hd_wr_col),
       .hd_wr_bits     (hd_wr_bits),
       .dec_acquire    (dec_acquire),
+      .dec_sides      (dec_sides),
+      .dec_index      (dec_index),
       .dec_release    (dec_release),
-      .dec_bank       (dec_bank),
+      .wr_sides       (wr_sides),
       .ofs_valid      (ofs_valid),
       .ofs_pending    (ofs_pending),
       .lock_valid     (lock_valid),
@@ -151,7 +161,8 @@ module sk_dec_core
       .sched_busy     (sched_busy),
       .row_done       (row_done),
       .row_parity_ok  (row_parity_ok),
-      .row_no_flip    (row_no_flip)
+      .row_no_flip    (row_no_flip),
+      .side_job_id    (side_job_id)
   );
 
   sk_layer_sched u_sched (
@@ -237,17 +248,21 @@ module sk_dec_core
   // ===========================================================================
   // APP banks and forward rotation
   // ===========================================================================
+  // a side whose job has stopped, or was skipped, is not written
+  assign wr_next_en = {SIDES{commit_next_valid}} & wr_sides;
+
   sk_app_banks u_app_banks (
       .clk            (clk),
       .rst_n          (rst_n),
       .load           (app_load),
       .dec_acquire    (dec_acquire),
-      .dec_bank       (dec_bank),
+      .dec_sides      (dec_sides),
+      .dec_index      (dec_index),
       .dec_release    (dec_release),
       .dec_rd_en      (app_rd_en),
       .dec_rd_col     (app_rd_col),
       .dec_rd_data    (app_rd_data),
-      .dec_wr_next_en (commit_next_valid),
+      .dec_wr_next_en (wr_next_en),
       .dec_wr_next_col(commit_next_col),
       .dec_wr_data    (app_new)
   );
@@ -313,9 +328,20 @@ module sk_dec_core
   // ===========================================================================
   localparam int HD_DELAY = 2;
 
+  sides_t           commit_sides;
   logic             hd_in_valid;
   logic [LANES-1:0] hd_in_bits;
   logic [COL_W-1:0] hd_col      [HD_DELAY];
+  sides_t           hd_sides    [HD_DELAY];
+
+  // the sides written in the commit cycle, as requested one cycle before
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_sides <= SIDES_NONE;
+    end else begin
+      commit_sides <= wr_next_en;
+    end
+  end
 
   assign hd_in_valid = commit_valid && (commit_col < sk_sched_pkg::KB[job_bg]);
 
@@ -346,31 +372,31 @@ module sk_dec_core
     end
   end
 
-  assign hd_wr_col = hd_col[HD_DELAY-1];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int d = 0; d < HD_DELAY; d++) begin
+        hd_sides[d] <= SIDES_NONE;
+      end
+    end else begin
+      hd_sides[0] <= commit_sides;
+      for (int d = 1; d < HD_DELAY; d++) begin
+        hd_sides[d] <= hd_sides[d-1];
+      end
+    end
+  end
+
+  assign hd_wr_col   = hd_col[HD_DELAY-1];
+  assign hd_wr_sides = hd_sides[HD_DELAY-1];
 
   // ===========================================================================
   // Monitor
   // ===========================================================================
-  logic [JOB_ID_W-1:0] decode_job_id;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      decode_job_id <= '0;
-    end else if (job_in.valid && job_in.ready) begin
-      decode_job_id <= job_in.job.desc.job_id;
-    end
-  end
-
-  // transition: pairing is not yet built
-  logic unused_pair_disable;
-  assign unused_pair_disable = pair_disable;
-
-  assign mon_wr_valid = {SIDES{commit_valid}};
-  assign mon_wr_job = {SIDES{decode_job_id}};
-  assign mon_wr_col = commit_col;
-  assign mon_wr_rot = commit_shift;
-  assign mon_wr_row = commit_row;
-  assign mon_wr_iter = commit_iter;
-  assign mon_wr_data = app_new;
+  assign mon_wr_valid = commit_sides;
+  assign mon_wr_job   = side_job_id;
+  assign mon_wr_col   = commit_col;
+  assign mon_wr_rot   = commit_shift;
+  assign mon_wr_row   = commit_row;
+  assign mon_wr_iter  = commit_iter;
+  assign mon_wr_data  = app_new;
 
 endmodule

@@ -17,5 +17,5 @@ bind sk_dec_core sk_dec_core_chk u_chk (
     .commit_valid     (commit_valid),
     .commit_col       (commit_col),
     .finish_next      (sched_stop_next),
-    .finish           (u_ctrl.finish)
+    .finish           (u_ctrl.decode_finish)
 );

@@ -1,5 +1,5 @@
 // =============================================================================
-// sk_dec_ctrl.sv : decode job control, iterations and termination
+// sk_dec_ctrl.sv : decode job control, pairing and hand-on
 // =============================================================================
 module sk_dec_ctrl
   import sk_pkg::*;
@@ -13,19 +13,25 @@ module sk_dec_ctrl
     sk_job_if.dst job_in,
     sk_job_if.src job_out,
 
+    // pairing off (CTRL.pair_disable)
+    input logic pair_disable,
+
     // deadline scheduler
     sk_cap_if.decoder cap_link,
 
     // hard-decision buffers
           sk_hd_if.decoder             hd,
     input logic                        hd_wr_valid,
+    input sides_t                      hd_wr_sides,
     input logic            [COL_W-1:0] hd_wr_col,
     input logic            [LANES-1:0] hd_wr_bits,
 
-    // APP bank ownership
-    output logic dec_acquire,
-    output logic dec_release,
-    output logic dec_bank,
+    // APP half banks
+    output logic        dec_acquire,
+    output sides_t      dec_sides,
+    output bank_index_t dec_index,
+    output logic        dec_release,
+    output sides_t      wr_sides,
 
     // offset banks
     input  logic [1:0] ofs_valid,
@@ -45,17 +51,20 @@ module sk_dec_ctrl
     output logic [ REL_W-1:0] job_period,
     input  logic              sched_busy,
 
-    // row flags
-    input logic row_done,
-    input logic row_parity_ok,
-    input logic row_no_flip
+    // row flags, per side
+    input logic   row_done,
+    input sides_t row_parity_ok,
+    input sides_t row_no_flip,
+
+    // job on each side, for the write monitor
+    output logic [SIDES-1:0][JOB_ID_W-1:0] side_job_id
 );
   import sk_sched_pkg::*;
 
-  // Cycles after the finish cycle for the last hard decisions to land; the
-  // scheduler may need longer to close a row it had started
-  localparam int DRAIN_CYCLES = 4;
-  localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
+  localparam int QUEUE_DEPTH = 2;
+  localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int SLOT_A = 0;
+  localparam int SLOT_B = 1;
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -67,57 +76,189 @@ module sk_dec_ctrl
   } state_e;
 
   state_e state;
-  job_t   job;
 
   // ===========================================================================
-  // Job intake
+  // Loaded queue
   // ===========================================================================
-  logic   take;
-  logic   pass;
-  logic   drop;
-  logic   holds_bank;
-  logic   bank_wait;
-  logic   bank_bad;
-  logic   hd_any;
-  logic   hd_pick;
-  logic   start;
-  logic   skip;
-  logic   finish;
-  logic   finish_next;
+  // Every job from the load stage passes through here in job order, loaded
+  // or not, so the entry behind the head is always the next job.
+  job_t               queue      [QUEUE_DEPTH];
+  logic [COUNT_W-1:0] count;
+  logic               push;
+  logic               pop_one;
+  logic               pop_two;
+  job_t               head;
+  job_t               next;
 
-  assign take = (state == S_IDLE) && job_in.valid;
-  assign job_in.ready = rst_n && (state == S_IDLE);
+  assign job_in.ready = rst_n && (count < COUNT_W'(QUEUE_DEPTH));
+  assign push         = job_in.valid && job_in.ready;
+  assign head         = queue[0];
+  assign next         = queue[1];
 
-  assign pass = (job.status.code != ST_DECODED);
-  assign holds_bank = (job.status.code == ST_DEADLINE) || (job.status.code == ST_BANK_INVALID);
-  assign bank_wait = ofs_pending[job.desc.ofs_bank];
-  assign bank_bad = !ofs_valid[job.desc.ofs_bank];
-  assign hd_any = |hd.free;
-  assign hd_pick = !hd.free[0];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count <= '0;
+    end else begin
+      count <= count + COUNT_W'(push) - COUNT_W'(pop_one) - COUNT_W'({pop_two, 1'b0});
+    end
+  end
+
+  // entry 0 is the oldest
+  always_ff @(posedge clk) begin
+    if (pop_two) begin
+      queue[0] <= job_in.job;
+    end else if (pop_one) begin
+      queue[0] <= (count == COUNT_W'(2) || !push) ? queue[1] : job_in.job;
+      queue[1] <= job_in.job;
+    end else if (push) begin
+      if (count == '0) begin
+        queue[0] <= job_in.job;
+      end else begin
+        queue[1] <= job_in.job;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Decode start and pair decision
+  // ===========================================================================
+  logic take;
+  logic pass;
+  logic bank_wait;
+  logic bank_bad;
+  logic hd_any;
+  logic hd_pick;
+  logic start;
+  logic drop;
+  logic half_head;
+  logic pair_match;
+  logic pair;
+
+  assign pass      = (head.status.code != ST_DECODED);
+  assign bank_wait = ofs_pending[head.desc.ofs_bank];
+  assign bank_bad  = !ofs_valid[head.desc.ofs_bank];
+  assign hd_any    = |hd.free;
+  assign hd_pick   = !hd.free[0];
 
   assign start = (state == S_CHECK) && !pass && !bank_wait && !bank_bad && hd_any;
 
-  // a job that is not decoded gives its loaded bank back without a decode
-  assign drop = (state == S_CHECK) && ((pass && holds_bank) || (!pass && !bank_wait && bank_bad));
+  // a job that is not decoded gives its loaded halves back without a decode
+  assign drop = (state == S_CHECK)
+                && ((pass && (head.sides != SIDES_NONE)) || (!pass && !bank_wait && bank_bad));
+  assign take = (state == S_CHECK) && (pass || drop || start);
+
+  // B is never waited for: it pairs only if it is already queued
+  assign half_head = (head.sides == SIDES_LOWER) || (head.sides == SIDES_UPPER);
+  assign pair_match = (count == COUNT_W'(2)) && (next.status.code == ST_DECODED)
+                      && half_head && (next.sides == ~head.sides)
+                      && (head.desc.zc <= ZC_W'(HALF_LANES))
+                      && (next.desc.bg == head.desc.bg) && (next.desc.zc == head.desc.zc)
+                      && (next.rows == head.rows) && (next.desc.ofs_bank == head.desc.ofs_bank);
+  assign pair = start && !pair_disable && pair_match;
+
+  assign pop_one = take && !pair;
+  assign pop_two = pair;
+
+  // ===========================================================================
+  // Job slots
+  // ===========================================================================
+  logic [JOB_SLOTS-1:0]             slot_start;
+  job_t                             slot_load_job [JOB_SLOTS];
+  logic [JOB_SLOTS-1:0]             used;
+  logic [JOB_SLOTS-1:0]             live;
+  logic [JOB_SLOTS-1:0]             below_cap;
+  logic [JOB_SLOTS-1:0][ITER_W-1:0] slot_cap;
+  logic [JOB_SLOTS-1:0]             stop_now;
+  logic [JOB_SLOTS-1:0]             writes;
+  logic [JOB_SLOTS-1:0]             finish_next;
+  logic [JOB_SLOTS-1:0]             finish;
+  logic [JOB_SLOTS-1:0]             skipped;
+  logic [JOB_SLOTS-1:0]             drained;
+  job_t                             slot_job      [JOB_SLOTS];
+
+  logic                             hd_buf;
+  logic                             paired;
+  logic [  REL_W-1:0]               rel;
+  logic [  REL_W-1:0]               period;
+  logic [  REL_W-1:0]               iter_end;
+  logic [ ITER_W-1:0]               iter;
+  logic                             cap_known;
+  logic                             boundary;
+  logic                             decide;
+  logic                             decode_finish_next;
+  logic                             decode_finish;
+  logic                             decode_skip;
+  logic                             decode_end;
+
+  // a job found with an invalid offset bank ends here with the current time
+  always_comb begin
+    slot_load_job[SLOT_A] = head;
+    if (!pass && bank_bad) begin
+      slot_load_job[SLOT_A].status.code = ST_BANK_INVALID;
+      slot_load_job[SLOT_A].t_start     = cap_link.t_finish;
+      slot_load_job[SLOT_A].t_finish    = cap_link.t_finish;
+    end
+    slot_load_job[SLOT_B] = next;
+  end
+
+  assign slot_start[SLOT_A] = start;
+  assign slot_start[SLOT_B] = pair;
+
+  for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_slot
+    sk_dec_slot u_slot (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .load       (take),
+        .load_job   (slot_load_job[s]),
+        .load_paired(pair),
+        .load_hd_buf(hd_pick),
+        .start      (slot_start[s]),
+        .running    (state == S_RUN),
+        .cap_valid  (cap_link.cap_valid),
+        .cap        (cap_link.cap[s]),
+        .skip       (cap_link.skip[s]),
+        .t_start    (cap_link.t_start),
+        .boundary   (boundary),
+        .proceed    (cap_link.proceed[s]),
+        .t_finish   (cap_link.t_finish),
+        .late       (cap_link.late[s]),
+        .decide     (decide),
+        .iter       (iter),
+        .row_done   (row_done),
+        .row_ok     (row_parity_ok & row_no_flip),
+        .used       (used[s]),
+        .live       (live[s]),
+        .below_cap  (below_cap[s]),
+        .iter_cap   (slot_cap[s]),
+        .stop_now   (stop_now[s]),
+        .writes     (writes[s]),
+        .finish_next(finish_next[s]),
+        .finish     (finish[s]),
+        .skipped    (skipped[s]),
+        .drained    (drained[s]),
+        .job        (slot_job[s])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      paired <= 1'b0;
+    end else if (take) begin
+      paired <= pair;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      hd_buf <= hd_pick;
+    end
+  end
 
   // ===========================================================================
   // Decode timing
   // ===========================================================================
-  logic [  REL_W-1:0] rel;
-  logic [  REL_W-1:0] period;
-  logic [  REL_W-1:0] iter_end;
-  logic [ ITER_W-1:0] iter;
-  logic [ ITER_W-1:0] iter_cap;
-  logic               cap_known;
-  logic               acc_ok;
-  logic               iter_pass;
-  logic               proceed;
-  logic               boundary;
-  logic               decide;
-  logic               et_stop;
-  logic               stop_now;
-  logic               stopping;
-  logic [DRAIN_W-1:0] drain;
+  // Both slots run the same iterations from the same start, so the iteration
+  // count and its end cycle are common until the later slot stops.
 
   // The cycle tables are read through copies padded with zero entries to
   // every value of R, so no row count can read past their end.
@@ -126,12 +267,12 @@ module sk_dec_ctrl
   row_cycles_t period_by_rows;
   row_cycles_t tail_by_rows;
 
-  assign period_by_rows = row_cycles_t'(P_TABLE[job.desc.bg]);
-  assign tail_by_rows   = row_cycles_t'(T_TAIL_TABLE[job.desc.bg]);
+  assign period_by_rows = row_cycles_t'(P_TABLE[head.desc.bg]);
+  assign tail_by_rows   = row_cycles_t'(T_TAIL_TABLE[head.desc.bg]);
 
   always_ff @(posedge clk) begin
     if (state == S_CHECK) begin
-      period <= REL_W'(period_by_rows[job.rows]);
+      period <= REL_W'(period_by_rows[head.rows]);
     end
   end
 
@@ -145,44 +286,25 @@ module sk_dec_ctrl
     end
   end
 
-  assign skip = (state == S_RUN) && cap_link.cap_valid && cap_link.skip[0];
-  assign boundary = (state == S_RUN) && cap_known && !stopping && (iter < iter_cap)
-                    && (rel == iter_end - REL_W'(2));
-  assign decide = (state == S_RUN) && cap_known && !stopping && (rel == iter_end - REL_W'(1));
-  assign iter_pass = acc_ok && (!row_done || (row_parity_ok && row_no_flip));
-  assign et_stop = job.desc.et_enable && (iter >= job.desc.min_iter) && iter_pass;
-  assign stop_now = (iter >= iter_cap) || et_stop || !proceed;
-  assign finish = (state == S_RUN) && stopping && (rel == iter_end);
+  assign boundary = (state == S_RUN) && cap_known && (|below_cap) && (rel == iter_end - REL_W'(2));
+  assign decide = (state == S_RUN) && cap_known && (|live) && (rel == iter_end - REL_W'(1));
 
-  // The finish is announced one cycle ahead for the APP bank write requests.
-  // A skip needs no notice: it comes with the cap, before the first write.
-  assign finish_next = decide && stop_now;
+  // the decode ends with the later of the two finishes
+  assign decode_finish_next = decide && (&(stop_now | ~live));
+  assign decode_skip = (state == S_RUN) && cap_link.cap_valid && (&(cap_link.skip | ~used));
+  assign decode_end = decode_skip || decode_finish;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cap_known <= 1'b0;
-      stopping  <= 1'b0;
-      proceed   <= 1'b1;
-      acc_ok    <= 1'b1;
+      cap_known     <= 1'b0;
+      decode_finish <= 1'b0;
     end else if (start) begin
-      cap_known <= 1'b0;
-      stopping  <= 1'b0;
-      proceed   <= 1'b1;
-      acc_ok    <= 1'b1;
+      cap_known     <= 1'b0;
+      decode_finish <= 1'b0;
     end else begin
+      decode_finish <= decode_finish_next;
       if ((state == S_RUN) && cap_link.cap_valid) begin
         cap_known <= 1'b1;
-      end
-      if (boundary) begin
-        proceed <= cap_link.proceed[0];
-      end
-      if (decide) begin
-        acc_ok <= 1'b1;
-        if (stop_now) begin
-          stopping <= 1'b1;
-        end
-      end else if (row_done && !(row_parity_ok && row_no_flip)) begin
-        acc_ok <= 1'b0;
       end
     end
   end
@@ -190,35 +312,33 @@ module sk_dec_ctrl
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       iter     <= '0;
-      iter_cap <= '0;
       iter_end <= '0;
     end else if (start) begin
       iter <= ITER_W'(1);
-      iter_cap <= '0;
-      iter_end <= REL_W'(T_START) + REL_W'(period_by_rows[job.rows])
-                  + REL_W'(tail_by_rows[job.rows]);
-    end else begin
-      if ((state == S_RUN) && cap_link.cap_valid && !cap_link.skip[0]) begin
-        iter_cap <= cap_link.cap[0];
-      end
-      if (decide && !stop_now) begin
-        iter     <= iter + 1'b1;
-        iter_end <= iter_end + period;
-      end
+      iter_end <= REL_W'(T_START) + REL_W'(period_by_rows[head.rows])
+                  + REL_W'(tail_by_rows[head.rows]);
+    end else if (decide && !decode_finish_next) begin
+      iter     <= iter + 1'b1;
+      iter_end <= iter_end + period;
     end
   end
 
   // ===========================================================================
   // State machine
   // ===========================================================================
+  logic [JOB_SLOTS-1:0] handed;
+  logic                 early_out;
+  logic                 out_slot;
+  logic                 out_fire;
+  logic                 out_last;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= S_IDLE;
-      drain <= '0;
     end else begin
       case (state)
         S_IDLE: begin
-          if (take) begin
+          if ((count != '0) || push) begin
             state <= S_CHECK;
           end
         end
@@ -235,20 +355,17 @@ module sk_dec_ctrl
           state <= S_OUT;
         end
         S_RUN: begin
-          if (skip || finish) begin
+          if (decode_end) begin
             state <= S_DRAIN;
-            drain <= '0;
           end
         end
         S_DRAIN: begin
-          if (drain != DRAIN_W'(DRAIN_CYCLES)) begin
-            drain <= drain + 1'b1;
-          end else if (!sched_busy) begin
+          if ((&(drained | ~used)) && !sched_busy) begin
             state <= S_OUT;
           end
         end
         S_OUT: begin
-          if (job_out.ready) begin
+          if (out_last) begin
             state <= S_IDLE;
           end
         end
@@ -260,102 +377,135 @@ module sk_dec_ctrl
   end
 
   // ===========================================================================
-  // Job token
+  // Hand-on in job order
   // ===========================================================================
+  // The first job of a pair goes on at its own finish once its hard
+  // decisions have landed, while the second still decodes. Every other
+  // token waits for the end of the decode.
+  assign out_slot = handed[SLOT_A];
+  assign out_fire = job_out.valid && job_out.ready;
+  assign out_last = out_fire && (out_slot || !paired);
+
   always_ff @(posedge clk) begin
-    if (take) begin
-      job          <= job_in.job;
-      job.hd_valid <= 1'b0;
+    if (!rst_n || take) begin
+      handed    <= '0;
+      early_out <= 1'b0;
     end else begin
-      // the scheduler's finish time is the current time in every cycle
-      if ((state == S_CHECK) && !pass && !bank_wait && bank_bad) begin
-        job.status.code <= ST_BANK_INVALID;
-        job.t_start     <= cap_link.t_finish;
-        job.t_finish    <= cap_link.t_finish;
+      if ((state == S_RUN) && paired && drained[SLOT_A] && !handed[SLOT_A]) begin
+        early_out <= 1'b1;
       end
-      if (start) begin
-        job.hd_buf <= hd_pick;
-      end
-      if ((state == S_RUN) && cap_link.cap_valid) begin
-        job.t_start  <= cap_link.t_start;
-        job.iter_cap <= cap_link.cap[0];
-        if (cap_link.skip[0]) begin
-          job.status.code <= ST_DEADLINE;
-          job.t_finish    <= cap_link.t_start;
-          job.iters       <= '0;
-        end else begin
-          job.hd_valid <= 1'b1;
-          job.status.flags[FL_CAPPED] <= (cap_link.cap[0] < job.desc.max_iter);
-        end
-      end
-      if (decide && stop_now) begin
-        job.iters <= iter;
-        job.status.flags[FL_EARLY_TERM]    <= et_stop && (iter < iter_cap);
-        job.status.flags[FL_NOT_CONFIRMED] <= !iter_pass;
-      end
-      if (finish) begin
-        job.t_finish <= cap_link.t_finish;
-        job.status.flags[FL_LATE] <= cap_link.late[0];
+      if (out_fire) begin
+        handed[out_slot] <= 1'b1;
+        early_out        <= 1'b0;
       end
     end
   end
 
-  assign job_out.valid = rst_n && (state == S_OUT);
-  assign job_out.job   = job;
+  always_comb begin
+    job_out.job = slot_job[out_slot];
+    if (out_slot == 1'(SLOT_A)) begin
+      job_out.job.hd_release = slot_job[SLOT_A].hd_valid
+                               && !(paired && slot_job[SLOT_B].hd_valid);
+    end else begin
+      job_out.job.hd_release = slot_job[SLOT_B].hd_valid;
+    end
+  end
+
+  assign job_out.valid = rst_n && ((state == S_OUT) || early_out);
 
   // ===========================================================================
   // Resources
   // ===========================================================================
-  // The banks free only a bank in decode, so a dropped job acquires its bank
-  // and releases it one cycle later.
+  // The banks free only halves in decode, so a dropped job acquires its
+  // halves and releases them one cycle later.
   assign dec_acquire = start || drop;
-  assign dec_release = (state == S_RELEASE) || skip || finish;
-  assign dec_bank    = job.bank_index[0];
+  assign dec_release = (state == S_RELEASE) || decode_end;
+
+  always_comb begin
+    dec_sides = head.sides;
+    dec_index = head.bank_index;
+    if (pair) begin
+      dec_sides = head.sides | next.sides;
+      for (int side = 0; side < SIDES; side++) begin
+        if (next.sides[side]) begin
+          dec_index[side] = next.bank_index[side];
+        end
+      end
+    end
+  end
+
+  // write requests of the sides whose job still runs
+  always_comb begin
+    wr_sides = SIDES_NONE;
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      if (writes[s]) begin
+        wr_sides = wr_sides | slot_job[s].sides;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int side = 0; side < SIDES; side++) begin
+      side_job_id[side] = slot_job[SLOT_A].sides[side] ? slot_job[SLOT_A].desc.job_id :
+          slot_job[SLOT_B].desc.job_id;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lock_valid <= 1'b0;
     end else if (start) begin
       lock_valid <= 1'b1;
-    end else if (skip || finish) begin
+    end else if (decode_end) begin
       lock_valid <= 1'b0;
     end
   end
 
-  assign lock_bank         = job.desc.ofs_bank;
+  assign lock_bank   = slot_job[SLOT_A].desc.ofs_bank;
 
-  assign hd.claim          = (state == S_RUN) && cap_link.cap_valid && !cap_link.skip[0];
-  assign hd.claim_buf      = job.hd_buf;
-  assign hd.valid          = {SIDES{hd_wr_valid}};
-  assign hd.buf_sel        = job.hd_buf;
-  assign hd.col            = hd_wr_col;
-  assign hd.bits           = hd_wr_bits;
+  assign hd.claim    = (state == S_RUN) && cap_link.cap_valid && (|(used & ~cap_link.skip));
+  assign hd.claim_buf = hd_buf;
+  assign hd.valid    = hd_wr_sides & {SIDES{hd_wr_valid}};
+  assign hd.buf_sel  = hd_buf;
+  assign hd.col      = hd_wr_col;
+  assign hd.bits     = hd_wr_bits;
 
   // ===========================================================================
   // Deadline scheduler
   // ===========================================================================
-  assign cap_link.start    = start;
-  assign cap_link.pair     = 1'b0;
-  assign cap_link.bg       = job.desc.bg;
-  assign cap_link.rows     = job.rows;
-  assign cap_link.min_iter = {ITER_W'(0), job.desc.min_iter};
-  assign cap_link.max_iter = {ITER_W'(0), job.desc.max_iter};
-  assign cap_link.deadline = {TIME_W'(0), job.desc.deadline};
+  // Sampled in the start cycle, from the queue
+  assign cap_link.start = start;
+  assign cap_link.pair = pair;
+  assign cap_link.bg = head.desc.bg;
+  assign cap_link.rows = head.rows;
+  assign cap_link.min_iter = {pair ? next.desc.min_iter : ITER_W'(0), head.desc.min_iter};
+  assign cap_link.max_iter = {pair ? next.desc.max_iter : ITER_W'(0), head.desc.max_iter};
+  assign cap_link.deadline = {pair ? next.desc.deadline : TIME_W'(0), head.desc.deadline};
   assign cap_link.boundary = boundary;
-  assign cap_link.iter     = iter;
-  assign cap_link.finish   = {1'b0, finish};
+  assign cap_link.iter = iter;
+  assign cap_link.finish = finish;
 
   // ===========================================================================
   // Layer scheduler
   // ===========================================================================
-  assign sched_start       = start;
-  assign sched_stop        = skip || finish;
-  assign sched_stop_next   = finish_next;
-  assign job_bg            = job.desc.bg;
-  assign job_set           = job.zc_set;
-  assign job_zc            = job.desc.zc;
-  assign job_rows          = job.rows;
-  assign job_cap           = iter_cap;
-  assign job_period        = period;
+  // The schedule runs until both slots have stopped. Its job fields are
+  // sampled at start and read from the first slot afterwards.
+  always_comb begin
+    job_cap = '0;
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      if (slot_cap[s] > job_cap) begin
+        job_cap = slot_cap[s];
+      end
+    end
+  end
+
+  assign sched_start     = start;
+  assign sched_stop      = decode_end;
+  assign sched_stop_next = decode_finish_next;
+  assign job_bg          = (state == S_CHECK) ? head.desc.bg : slot_job[SLOT_A].desc.bg;
+  assign job_set         = (state == S_CHECK) ? head.zc_set : slot_job[SLOT_A].zc_set;
+  assign job_zc          = (state == S_CHECK) ? head.desc.zc : slot_job[SLOT_A].desc.zc;
+  assign job_rows        = (state == S_CHECK) ? head.rows : slot_job[SLOT_A].rows;
+  assign job_period      = period;
 
 endmodule

@@ -1,28 +1,38 @@
 // =============================================================================
-// sk_dec_ctrl_chk.sv : job handshakes and exact finish cycle checks
+// sk_dec_ctrl_chk.sv : job handshakes, pairing and exact finish cycle checks
 // =============================================================================
 module sk_dec_ctrl_chk
   import sk_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              in_valid,
-    input logic              in_ready,
-    input job_t              in_job,
-    input logic              out_valid,
-    input logic              out_ready,
-    input job_t              out_job,
-    input logic              start,
-    input logic              finish,
-    input logic              running,
-    input logic              bg,
-    input logic [ ROW_W-1:0] rows,
-    input logic [ITER_W-1:0] iter,
-    input logic [ITER_W-1:0] iter_cap,
-    input logic              cap_known,
-    input logic [      15:0] rel,
-    input logic              dec_acquire,
-    input logic              dec_release
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             in_valid,
+    input logic                             in_ready,
+    input job_t                             in_job,
+    input logic                             out_valid,
+    input logic                             out_ready,
+    input job_t                             out_job,
+    input logic                             out_slot,
+    input logic [             1:0]          count,
+    input logic                             start,
+    input logic                             pair,
+    input job_t                             head,
+    input job_t                             next,
+    input logic                             running,
+    input logic                             bg,
+    input logic [       ROW_W-1:0]          rows,
+    input logic [JOB_SLOTS-1:0]             used,
+    input logic [JOB_SLOTS-1:0]             live,
+    input logic [JOB_SLOTS-1:0]             finish,
+    input logic [JOB_SLOTS-1:0][ITER_W-1:0] iters,
+    input logic [JOB_SLOTS-1:0]             handed,
+    input logic [      ITER_W-1:0]          job_cap,
+    input logic                             cap_known,
+    input logic                             decode_finish,
+    input logic [            15:0]          rel,
+    input logic                             dec_acquire,
+    input logic                             dec_release,
+    input logic                             hd_claim
 );
   import sk_sched_pkg::*;
 
@@ -47,37 +57,69 @@ module sk_dec_ctrl_chk
   assert property (@(posedge clk) !rst_n |-> !out_valid && !in_ready)
   else $error("decode control: handshake active in reset");
 
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= 2'd2)
+  else $error("decode control: loaded queue holds more than two jobs");
+
+  // ---------------------------------------------------------------------------
+  // Pairing
+  // ---------------------------------------------------------------------------
+  a_pair_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair |-> start && (head.desc.zc <= ZC_W'(HALF_LANES)) && (head.sides != next.sides)
+      && (head.sides != SIDES_NONE) && (next.sides != SIDES_NONE)
+      && (head.sides != SIDES_FULL) && (next.sides != SIDES_FULL)
+      && (head.desc.bg == next.desc.bg) && (head.desc.zc == next.desc.zc)
+      && (head.rows == next.rows) && (head.desc.ofs_bank == next.desc.ofs_bank))
+  else $error("decode control: pair of jobs that do not match");
+
+  a_second_after_first :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_slot |-> handed[0])
+  else $error("decode control: second job of a pair handed on before the first");
+
+  a_one_claim :
+  assert property (@(posedge clk) disable iff (!rst_n) hd_claim |=> !hd_claim)
+  else $error("decode control: two hard-decision claims for one decode start");
+
   // ---------------------------------------------------------------------------
   // Exact timing
   // ---------------------------------------------------------------------------
   // T(bg, R, k) is formed here with a multiply, apart from the design's
   // running sum.
   function automatic int decode_time(input logic graph, input logic [ROW_W-1:0] active_rows,
-                                     input logic [ITER_W-1:0] iters);
-    return T_START + int'(iters) * int'(P_TABLE[graph][active_rows])
+                                     input logic [ITER_W-1:0] count_of_iters);
+    return T_START + int'(count_of_iters) * int'(P_TABLE[graph][active_rows])
         + int'(T_TAIL_TABLE[graph][active_rows]);
   endfunction
 
-  a_finish_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) finish |-> int'(rel) == decode_time(
-      bg, rows, iter
-  ))
-  else
-    $error(
-        "decode control: finish at %0d, T(%0d, %0d, %0d) = %0d",
-        rel,
-        bg,
-        rows,
-        iter,
-        decode_time(
-            bg, rows, iter
-        )
-    );
+  for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_slot
+    a_finish_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        finish[s] |-> used[s] && int'(rel) == decode_time(
+        bg, rows, iters[s]
+    ))
+    else
+      $error(
+          "decode control: slot %0d finish at %0d, T(%0d, %0d, %0d) = %0d",
+          s,
+          rel,
+          bg,
+          rows,
+          iters[s],
+          decode_time(
+              bg, rows, iters[s]
+          )
+      );
+  end
+
+  a_decode_ends_last :
+  assert property (@(posedge clk) disable iff (!rst_n) decode_finish |-> live == '0)
+  else $error("decode control: decode ended while a slot still runs");
 
   a_no_stall :
   assert property (@(posedge clk) disable iff (!rst_n)
       running && cap_known |-> int'(rel) <= decode_time(
-      bg, rows, iter_cap
+      bg, rows, job_cap
   ))
   else $error("decode control: decode runs past T at its cap");
 
@@ -88,6 +130,6 @@ module sk_dec_ctrl_chk
 
   a_acquire_release :
   assert property (@(posedge clk) disable iff (!rst_n) !(dec_acquire && dec_release))
-  else $error("decode control: APP bank acquired and released in one cycle");
+  else $error("decode control: APP halves acquired and released in one cycle");
 
 endmodule

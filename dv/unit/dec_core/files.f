@@ -19,6 +19,7 @@ rtl/dec/sk_c2v_store.sv
 rtl/dec/sk_ofs_side_store.sv
 rtl/dec/sk_ofs_banks.sv
 rtl/dec/sk_layer_sched.sv
+rtl/dec/sk_dec_slot.sv
 rtl/dec/sk_dec_ctrl.sv
 rtl/dec/sk_dec_core.sv
 rtl/dec/sk_cyclic_shift_chk.sv
