@@ -178,6 +178,7 @@ module sk_dec_ctrl
 
   logic                             hd_buf;
   logic                             paired;
+  job_t                             decode_job;
   logic [  REL_W-1:0]               rel;
   logic [  REL_W-1:0]               period;
   logic [  REL_W-1:0]               iter_end;
@@ -239,6 +240,11 @@ module sk_dec_ctrl
         .job        (slot_job[s])
     );
   end
+
+  // The job fields common to both slots come from the queue in the start
+  // cycle, where the scheduler and the offset banks sample them, and from the
+  // first slot afterwards.
+  assign decode_job = (state == S_CHECK) ? head : slot_job[SLOT_A];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -461,7 +467,7 @@ module sk_dec_ctrl
     end
   end
 
-  assign lock_bank   = slot_job[SLOT_A].desc.ofs_bank;
+  assign lock_bank   = decode_job.desc.ofs_bank;
 
   assign hd.claim    = (state == S_RUN) && cap_link.cap_valid && (|(used & ~cap_link.skip));
   assign hd.claim_buf = hd_buf;
@@ -488,8 +494,7 @@ module sk_dec_ctrl
   // ===========================================================================
   // Layer scheduler
   // ===========================================================================
-  // The schedule runs until both slots have stopped. Its job fields are
-  // sampled at start and read from the first slot afterwards.
+  // The schedule runs until both slots have stopped.
   always_comb begin
     job_cap = '0;
     for (int s = 0; s < JOB_SLOTS; s++) begin
@@ -502,10 +507,10 @@ module sk_dec_ctrl
   assign sched_start     = start;
   assign sched_stop      = decode_end;
   assign sched_stop_next = decode_finish_next;
-  assign job_bg          = (state == S_CHECK) ? head.desc.bg : slot_job[SLOT_A].desc.bg;
-  assign job_set         = (state == S_CHECK) ? head.zc_set : slot_job[SLOT_A].zc_set;
-  assign job_zc          = (state == S_CHECK) ? head.desc.zc : slot_job[SLOT_A].desc.zc;
-  assign job_rows        = (state == S_CHECK) ? head.rows : slot_job[SLOT_A].rows;
+  assign job_bg          = decode_job.desc.bg;
+  assign job_set         = decode_job.zc_set;
+  assign job_zc          = decode_job.desc.zc;
+  assign job_rows        = decode_job.rows;
   assign job_period      = period;
 
 endmodule

@@ -62,7 +62,9 @@ module tb_dec_core #(
       .rst_n(rst_n)
   );
 
-  logic              mon_wr_valid;
+  logic              pair_disable;
+  sides_t            mon_wr_valid;
+  logic [ SIDES-1:0][JOB_ID_W-1:0] mon_wr_job;
   logic [ COL_W-1:0] mon_wr_col;
   logic [  ZC_W-1:0] mon_wr_rot;
   logic [ ROW_W-1:0] mon_wr_row;
@@ -78,7 +80,9 @@ module tb_dec_core #(
       .ofs_load    (ofs_load),
       .cap_link    (cap_if),
       .hd          (hd_if),
+      .pair_disable(pair_disable),
       .mon_wr_valid(mon_wr_valid),
+      .mon_wr_job  (mon_wr_job),
       .mon_wr_col  (mon_wr_col),
       .mon_wr_rot  (mon_wr_rot),
       .mon_wr_row  (mon_wr_row),
@@ -126,6 +130,12 @@ module tb_dec_core #(
     int value;
     value = case_ch[id][col*case_zc[id]+lane];
     return (value >= 128) ? value - 256 : value;
+  endfunction
+
+  // a job may take the case's channel values negated, so that the two jobs
+  // of a pair hold different data
+  function automatic int job_channel(input int id, input bit negate, input int col, input int lane);
+    return negate ? -channel(id, col, lane) : channel(id, col, lane);
   endfunction
 
   function automatic int decode_time(input int bg, input int rows, input int iters);
@@ -189,7 +199,13 @@ module tb_dec_core #(
     status_code_e               arrival;
     bit                         with_bank;
     bit                         expect_cw;
-    int                         app_bank;
+    bit                         negate;
+    sides_t                     sides;
+    bank_index_t                bank_index;
+    bit                         exp_paired;
+    job_spec                    partner;
+    int                         seq;
+    longint                     in_cycle;
 
     // expected results
     int                         exp_iters;
@@ -209,6 +225,9 @@ module tb_dec_core #(
     // measured
     longint                     start_cycle;
     longint                     finish_cycle;
+    longint                     end_cycle;
+    longint                     offer_cycle;
+    longint                     handoff_cycle;
     logic          [TIME_W-1:0] t_start_value;
     logic          [TIME_W-1:0] t_finish_value;
     bit                         time_loaded;
@@ -235,6 +254,13 @@ module tb_dec_core #(
       this.arrival      = ST_DECODED;
       this.with_bank    = 1'b1;
       this.expect_cw    = 1'b0;
+      this.negate       = 1'b0;
+      this.sides        = SIDES_NONE;
+      this.bank_index   = '0;
+      this.exp_paired   = 1'b0;
+      this.partner      = null;
+      this.seq          = -1;
+      this.in_cycle     = 0;
       this.exp_code     = ST_DECODED;
       this.exp_late     = 1'b0;
       this.exp_t_finish = '0;
@@ -382,7 +408,7 @@ module tb_dec_core #(
     end
     for (int c = 0; c < NCOL_MAX; c++) begin
       for (int i = 0; i < ZC_MAX; i++) begin
-        app_ref[c][i] = (c < BG_COLS[s.bg] && i < s.zc) ? channel(s.case_id, c, i) : 0;
+        app_ref[c][i] = (c < BG_COLS[s.bg] && i < s.zc) ? job_channel(s.case_id, s.negate, c, i) : 0;
       end
     end
     foreach (c2v_ref[e, i]) c2v_ref[e][i] = 0;
@@ -518,33 +544,39 @@ module tb_dec_core #(
   // ===========================================================================
   job_spec              started_q       [$];
   job_spec              out_q           [$];
-  job_spec              active;
+  job_spec              active          [JOB_SLOTS];
   job_spec              done_list       [$];
+  job_spec              sent            [$];
+  job_spec              jobs            [$];
 
   // ===========================================================================
   // Time base and deadline scheduler model
   // ===========================================================================
   // The time value counts every cycle, and a load strobe in cycle c sets the
-  // value of cycle c + 1. The decode continues past boundary k only if the
-  // time was not loaded since decode start or one more iteration still fits:
-  // time + 2 + P <= deadline in the boundary cycle t_s + T(k) - 2.
+  // value of cycle c + 1. A slot continues past boundary k only if the time
+  // was not loaded since decode start or one more iteration still fits its
+  // own deadline: time + 2 + P <= deadline in the boundary cycle
+  // t_s + T(k) - 2. Slot 0 is the job of a start alone or the first of a pair.
   logic    [TIME_W-1:0] time_value;
   logic                 time_load;
   logic    [TIME_W-1:0] time_load_value;
-  logic    [TIME_W-1:0] active_deadline;
+  logic    [TIME_W-1:0] active_deadline [JOB_SLOTS];
   int                   active_period;
-  int                   active_stop_at;
+  int                   active_stop_at  [JOB_SLOTS];
   logic                 time_loaded;
-  logic                 time_fits;
+  logic    [JOB_SLOTS-1:0] time_fits;
+  logic    [JOB_SLOTS-1:0] late_now;
 
   always @(posedge clk) begin
     time_value <= time_load ? time_load_value : time_value + 1'b1;
   end
 
-  job_spec cap_job;
+  job_spec cap_job          [JOB_SLOTS];
   int      cap_count;
   longint  last_finish;
   longint  min_gap;
+  longint  decode_end_cycle;
+  int      pair_starts;
 
   function automatic int deadline_cap(job_spec s, logic [TIME_W-1:0] tau);
     int cap;
@@ -555,6 +587,20 @@ module tb_dec_core #(
     return cap;
   endfunction
 
+  function automatic void check_start_slot(input int slot, job_spec s);
+    if (int'(cap_if.min_iter[slot]) != s.min_iter || int'(cap_if.max_iter[slot]) != s.max_iter
+        || cap_if.deadline[slot] != s.deadline) begin
+      $error("job %0d: decode start slot %0d carries iterations %0d to %0d deadline %0h", s.id,
+             slot, cap_if.min_iter[slot], cap_if.max_iter[slot], cap_if.deadline[slot]);
+      errors++;
+    end
+    if (s.deadline != NO_DEADLINE && s.skip == 0 && deadline_cap(s, time_value) != s.cap) begin
+      $error("job %0d: case setup, the deadline gives cap %0d, not %0d", s.id,
+             deadline_cap(s, time_value), s.cap);
+      errors++;
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cap_if.cap_valid <= 1'b0;
@@ -563,36 +609,57 @@ module tb_dec_core #(
     end else begin
       cap_if.cap_valid <= 1'b0;
       if (cap_if.start) begin
-        if (started_q.size() == 0) begin
+        int slots;
+        slots = cap_if.pair ? 2 : 1;
+        if (started_q.size() < slots) begin
           $error("decode start without an expected job at cycle %0d", cycle);
           errors++;
         end else begin
-          cap_job = started_q.pop_front();
-          cap_job.start_cycle = cycle;
-          cap_job.t_start_value = time_value;
-          if (last_finish != 0 && cycle - last_finish < min_gap) min_gap = cycle - last_finish;
-          if (cap_if.bg != cap_job.bg[0] || int'(cap_if.rows) != cap_job.rows
-              || int'(cap_if.min_iter) != cap_job.min_iter
-              || int'(cap_if.max_iter) != cap_job.max_iter || cap_if.deadline != cap_job.deadline)
-          begin
-            $error("job %0d: decode start carries bg %0d R %0d iterations %0d to %0d deadline %0h",
-                   cap_job.id, cap_if.bg, cap_if.rows, cap_if.min_iter, cap_if.max_iter,
-                   cap_if.deadline);
+          job_spec second;
+          second = expected_partner(started_q[0]);
+          if (cap_if.pair != (second != null)) begin
+            $error("job %0d: decode start with pair %0d, expected %0d", started_q[0].id,
+                   cap_if.pair, second != null);
+            errors++;
+          end else if (second != null && started_q[1] != second) begin
+            $error("job %0d: pair partner %0d is not the next started job", started_q[0].id,
+                   second.id);
             errors++;
           end
-          if (cap_job.deadline != NO_DEADLINE && cap_job.skip == 0 && deadline_cap(
-                  cap_job, time_value
-              ) != cap_job.cap) begin
-            $error("job %0d: case setup, the deadline gives cap %0d, not %0d", cap_job.id,
-                   deadline_cap(cap_job, time_value), cap_job.cap);
+          for (int slot = 0; slot < JOB_SLOTS; slot++) cap_job[slot] = null;
+          for (int slot = 0; slot < slots; slot++) begin
+            cap_job[slot] = started_q.pop_front();
+            cap_job[slot].start_cycle = cycle;
+            cap_job[slot].t_start_value = time_value;
+          end
+          if (cap_if.pair) begin
+            pair_starts++;
+            cap_job[0].exp_paired = 1'b1;
+            cap_job[1].exp_paired = 1'b1;
+            cap_job[0].partner    = cap_job[1];
+            cap_job[1].partner    = cap_job[0];
+          end
+          if (last_finish != 0 && cycle - decode_end_cycle < min_gap)
+            min_gap = cycle - decode_end_cycle;
+          if (cap_if.bg != cap_job[0].bg[0] || int'(cap_if.rows) != cap_job[0].rows) begin
+            $error("job %0d: decode start carries bg %0d R %0d", cap_job[0].id, cap_if.bg,
+                   cap_if.rows);
             errors++;
           end
-          run_reference(cap_job);
-          active = cap_job;
-          active_stop_at  <= cap_job.stop_at;
-          active_deadline <= cap_job.deadline;
-          active_period   <= P_TABLE[cap_job.bg][cap_job.rows];
-          time_loaded     <= 1'b0;
+          for (int slot = 0; slot < slots; slot++) begin
+            check_start_slot(slot, cap_job[slot]);
+            run_reference(cap_job[slot]);
+            active[slot] = cap_job[slot];
+            active_stop_at[slot]  <= cap_job[slot].stop_at;
+            active_deadline[slot] <= cap_job[slot].deadline;
+          end
+          if (slots == 1) begin
+            active[1] = null;
+            active_stop_at[1]  <= 0;
+            active_deadline[1] <= NO_DEADLINE;
+          end
+          active_period <= P_TABLE[cap_job[0].bg][cap_job[0].rows];
+          time_loaded   <= 1'b0;
           cap_count = CAP_LATENCY - 2;
           cap_if.t_start <= time_value;
         end
@@ -601,92 +668,151 @@ module tb_dec_core #(
       end else if (cap_count == 0) begin
         cap_count        <= -1;
         cap_if.cap_valid <= 1'b1;
-        cap_if.cap       <= ITER_W'(cap_job.cap);
-        cap_if.skip      <= (cap_job.skip != 0);
+        for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+          if (cap_job[slot] != null) begin
+            cap_if.cap[slot]  <= ITER_W'(cap_job[slot].cap);
+            cap_if.skip[slot] <= (cap_job[slot].skip != 0);
+            if (cap_job[slot].skip != 0) begin
+              cap_job[slot].end_cycle = cycle + 1;
+              cap_job[slot].writes.delete();
+            end
+          end else begin
+            cap_if.cap[slot]  <= '0;
+            cap_if.skip[slot] <= 1'b1;
+          end
+        end
       end
 
       // loads after decode start arm the boundary check
-      if (time_load && active != null && active.finish_cycle == 0) begin
+      if (time_load && active[0] != null && active[0].end_cycle == 0) begin
         time_loaded <= 1'b1;
-        active.time_loaded = 1'b1;
+        foreach (active[slot]) if (active[slot] != null) active[slot].time_loaded = 1'b1;
       end
 
-      if (cap_if.boundary && active != null) begin
+      if (cap_if.boundary && active[0] != null) begin
         int k;
         int expected;
         k = int'(cap_if.iter);
-        expected = decode_time(active.bg, active.rows, k) - 2;
-        if (k >= 1 && k <= ITER_MAX) active.boundary_seen[k] = 1'b1;
-        if (cycle - active.start_cycle != expected) begin
+        expected = decode_time(active[0].bg, active[0].rows, k) - 2;
+        foreach (active[slot]) begin
+          if (active[slot] != null && k >= 1 && k <= ITER_MAX) active[slot].boundary_seen[k] = 1'b1;
+        end
+        if (cycle - active[0].start_cycle != expected) begin
           $error("job %0d: boundary %0d raised at t_s + %0d, expected t_s + T(%0d) - 2 = %0d",
-                 active.id, k, cycle - active.start_cycle, k, expected);
+                 active[0].id, k, cycle - active[0].start_cycle, k, expected);
           errors++;
         end
       end
 
-      if (cap_if.finish) begin
-        active.finish_cycle   = cycle;
-        active.t_finish_value = time_value;
-        last_finish           = cycle;
+      for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+        if (cap_if.finish[slot]) begin
+          if (active[slot] == null || active[slot].finish_cycle != 0) begin
+            $error("finish of slot %0d without a running job at cycle %0d", slot, cycle);
+            errors++;
+          end else begin
+            active[slot].finish_cycle   = cycle;
+            active[slot].end_cycle      = cycle;
+            active[slot].t_finish_value = time_value;
+            last_finish                 = cycle;
+          end
+        end
       end
+      if (u_dut.sched_stop) decode_end_cycle = cycle;
     end
   end
 
-  assign time_fits = !time_loaded
-      || ({1'b0, time_value} + (TIME_W + 1)'(2 + active_period) <= {1'b0, active_deadline});
-  assign cap_if.proceed = (active_stop_at != int'(cap_if.iter)) && time_fits;
+  always_comb begin
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      time_fits[slot] = !time_loaded || ({1'b0, time_value} + (TIME_W + 1)'(2 + active_period)
+          <= {1'b0, active_deadline[slot]});
+      cap_if.proceed[slot] = (active_stop_at[slot] != int'(cap_if.iter)) && time_fits[slot];
+      late_now[slot] = time_value > active_deadline[slot];
+    end
+  end
 
   // the finish time is the time value in the finish cycle
   assign cap_if.t_finish = time_value;
-  assign cap_if.late = (time_value > active_deadline);
+  assign cap_if.late     = late_now;
 
   // ===========================================================================
   // APP write comparison
   // ===========================================================================
-  // Every write is compared with the reference values and with the cycle the
-  // pipeline replay gives for it, counted from decode start.
+  // Every write of each side is compared with the reference values of the
+  // job on that side and with the cycle the pipeline replay gives for it,
+  // counted from decode start. A full job shows both sides with its ID and
+  // is compared once over all lanes; a half job on side s shows its lanes
+  // from s x H on.
+  function automatic int side_of(job_spec s);
+    return (s.sides == SIDES_UPPER) ? 1 : 0;
+  endfunction
+
+  task automatic check_write(job_spec s);
+    exp_write_t x;
+    bit         bad;
+    longint     at;
+    int         base;
+    int         width;
+    x = s.writes.pop_front();
+    at = cycle - s.start_cycle;
+    base = (s.sides == SIDES_FULL) ? 0 : side_of(s) * HALF_LANES;
+    width = (s.sides == SIDES_FULL) ? LANES : HALF_LANES;
+    bad = (int'(mon_wr_col) != x.col) || (int'(mon_wr_row) != x.row)
+          || (int'(mon_wr_iter) != x.iter) || (int'(mon_wr_rot) != x.rot);
+    for (int lane = 0; lane < width; lane++) begin
+      int expect_value;
+      expect_value = (lane < s.zc) ? x.data[(lane+int'(mon_wr_rot))%s.zc] : 0;
+      if (int'($signed(mon_wr_data[base+lane])) != expect_value) bad = 1'b1;
+    end
+    if (bad) begin
+      if (errors < 10) begin
+        $display(
+            "job %0d: APP write mismatch at cycle %0d: seen iter %0d row %0d col %0d rot %0d, expected iter %0d row %0d col %0d rot %0d",
+            s.id, cycle, mon_wr_iter, mon_wr_row, mon_wr_col, mon_wr_rot, x.iter, x.row, x.col,
+            x.rot);
+        for (int lane = 0; lane < s.zc; lane++) begin
+          $display("  lane %0d: seen %0d expected %0d", base + lane,
+                   $signed(mon_wr_data[base+lane]), x.data[(lane+int'(mon_wr_rot))%s.zc]);
+        end
+      end
+      errors++;
+    end
+    if (at != x.cycle) begin
+      if (s.late_writes < 5) begin
+        $display(
+            "job %0d: APP write of iteration %0d row %0d column %0d at t_s + %0d, expected t_s + %0d",
+            s.id, x.iter, x.row, x.col, at, x.cycle);
+      end
+      s.late_writes++;
+      errors++;
+    end
+    if (x.iter_last) s.iter_end[x.iter] = cycle;
+    s.writes_seen++;
+  endtask
+
   always @(posedge clk) begin
-    if (rst_n && mon_wr_valid) begin
-      if (active == null || active.writes.size() == 0) begin
-        $error("unexpected APP write of column %0d at cycle %0d", mon_wr_col, cycle);
-        errors++;
-      end else begin
-        exp_write_t x;
-        bit         bad;
-        longint     at;
-        x = active.writes.pop_front();
-        at = cycle - active.start_cycle;
-        bad = (int'(mon_wr_col) != x.col) || (int'(mon_wr_row) != x.row)
-              || (int'(mon_wr_iter) != x.iter) || (int'(mon_wr_rot) != x.rot);
-        for (int lane = 0; lane < LANES; lane++) begin
-          int expect_value;
-          expect_value = (lane < active.zc) ? x.data[(lane+int'(mon_wr_rot))%active.zc] : 0;
-          if (int'($signed(mon_wr_data[lane])) != expect_value) bad = 1'b1;
-        end
-        if (bad) begin
-          if (errors < 10) begin
-            $display(
-                "job %0d: APP write mismatch at cycle %0d: seen iter %0d row %0d col %0d rot %0d, expected iter %0d row %0d col %0d rot %0d",
-                active.id, cycle, mon_wr_iter, mon_wr_row, mon_wr_col, mon_wr_rot, x.iter, x.row,
-                x.col, x.rot);
-            for (int lane = 0; lane < active.zc; lane++) begin
-              $display("  lane %0d: seen %0d expected %0d", lane, $signed(mon_wr_data[lane]),
-                       x.data[(lane+int'(mon_wr_rot))%active.zc]);
-            end
+    if (rst_n && mon_wr_valid != SIDES_NONE) begin
+      for (int side = 0; side < SIDES; side++) begin
+        job_spec s;
+        int      id;
+        if (!mon_wr_valid[side]) continue;
+        id = int'(mon_wr_job[side]);
+        s  = (id < jobs.size()) ? jobs[id] : null;
+        if (s != null && s.sides == SIDES_FULL && side == SIDE_UPPER) begin
+          if (!mon_wr_valid[SIDE_LOWER] || int'(mon_wr_job[SIDE_LOWER]) != id) begin
+            $error("job %0d: upper half of a full job written alone at cycle %0d", id, cycle);
+            errors++;
           end
+        end else if (s == null || s.start_cycle == 0 || s.writes.size() == 0 || !s.sides[side]) begin
+          $error("unexpected APP write of side %0d, job %0d, column %0d at cycle %0d", side, id,
+                 mon_wr_col, cycle);
           errors++;
-        end
-        if (at != x.cycle) begin
-          if (active.late_writes < 5) begin
-            $display(
-                "job %0d: APP write of iteration %0d row %0d column %0d at t_s + %0d, expected t_s + %0d",
-                active.id, x.iter, x.row, x.col, at, x.cycle);
+        end else begin
+          if (s.sides == SIDES_FULL && !mon_wr_valid[SIDE_UPPER]) begin
+            $error("job %0d: lower half of a full job written alone at cycle %0d", id, cycle);
+            errors++;
           end
-          active.late_writes++;
-          errors++;
+          check_write(s);
         end
-        if (x.iter_last) active.iter_end[x.iter] = cycle;
-        active.writes_seen++;
       end
     end
   end
@@ -713,13 +839,58 @@ module tb_dec_core #(
         hd_reserved[hd_if.claim_buf] <= 1'b1;
       end
       if (hd_release) hd_reserved[hd_release_buf] <= 1'b0;
-      if (hd_if.valid) hd_mem[hd_if.buf_sel][hd_if.col] <= hd_if.bits;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (hd_if.valid[lane/HALF_LANES]) hd_mem[hd_if.buf_sel][hd_if.col][lane] <= hd_if.bits[lane];
+      end
     end
   end
 
   // ===========================================================================
   // Output stage
   // ===========================================================================
+  // Hand-on: in job order; the first job of a pair that ends well before the
+  // second is offered exactly six cycles after its end (finish, or the cap
+  // cycle of a skip), and no job is offered earlier than that.
+  always @(posedge clk) begin
+    if (rst_n && job_out.valid) begin
+      int id;
+      id = int'(job_out.job.desc.job_id);
+      if (id < jobs.size() && jobs[id].offer_cycle == 0) jobs[id].offer_cycle = cycle;
+    end
+  end
+
+  task automatic check_handoff(job_spec s, job_t job);
+    bit exp_release;
+    if (job.paired != s.exp_paired || job.sides != s.sides || job.bank_index != s.bank_index) begin
+      $error("job %0d: token paired %0d sides %b index %b, expected %0d %b %b", s.id, job.paired,
+             job.sides, job.bank_index, s.exp_paired, s.sides, s.bank_index);
+      errors++;
+    end
+    exp_release = (s.exp_code == ST_DECODED) && !(s.exp_paired && s.partner != null
+        && s.partner.id > s.id && s.partner.exp_code == ST_DECODED);
+    if (job.hd_release != exp_release) begin
+      $error("job %0d: hd_release %0d, expected %0d", s.id, job.hd_release, exp_release);
+      errors++;
+    end
+    if (s.end_cycle != 0 && s.offer_cycle < s.end_cycle + 6) begin
+      $error("job %0d: offered at %0d, before its end at %0d plus the drain", s.id, s.offer_cycle,
+             s.end_cycle);
+      errors++;
+    end
+    if (s.exp_paired && s.partner != null && s.partner.id > s.id && s.partner.end_cycle != 0
+        && s.partner.end_cycle > s.end_cycle + 6 && s.offer_cycle != s.end_cycle + 6) begin
+      $error("job %0d: first job of a pair offered at t_end + %0d, expected t_end + 6", s.id,
+             s.offer_cycle - s.end_cycle);
+      errors++;
+    end
+    if (s.exp_paired && s.partner != null && s.partner.id < s.id
+        && s.offer_cycle <= s.partner.handoff_cycle) begin
+      $error("job %0d: offered at %0d, not after the first job's hand-on at %0d", s.id,
+             s.offer_cycle, s.partner.handoff_cycle);
+      errors++;
+    end
+  endtask
+
   task automatic check_job(job_spec s, job_t job);
     int period;
     int expected_t;
@@ -733,12 +904,23 @@ module tb_dec_core #(
       $error("job %0d: status code %0d, expected %0d", s.id, job.status.code, s.exp_code);
       errors++;
     end
+    check_handoff(s, job);
     if (s.exp_code != ST_DECODED) begin
       if (job.hd_valid) begin
         $error("job %0d: holds a hard-decision buffer without a decode", s.id);
         errors++;
       end
-      $display("job %0d: %s, status %0d", s.id, case_name[s.case_id], job.status.code);
+      if (s.skip != 0 && (job.t_start != s.t_start_value || job.t_finish != s.t_start_value)) begin
+        $error("job %0d: skipped with times %0h to %0h, expected both %0h", s.id, job.t_start,
+               job.t_finish, s.t_start_value);
+        errors++;
+      end
+      if (s.skip != 0 && s.writes_seen != 0) begin
+        $error("job %0d: skipped, yet %0d APP writes seen", s.id, s.writes_seen);
+        errors++;
+      end
+      $display("job %0d: %s, status %0d%s", s.id, case_name[s.case_id], job.status.code,
+               s.exp_paired ? ", paired" : "");
       return;
     end
 
@@ -805,13 +987,15 @@ module tb_dec_core #(
       errors++;
     end
 
-    // hard decisions, un-rotated
+    // hard decisions, un-rotated, in the job's own side
     for (int c = 0; c < KB[s.bg]; c++) begin
       for (int i = 0; i < s.zc; i++) begin
-        if (hd_mem[job.hd_buf][c][i] != s.exp_hd[c][i]) begin
+        int lane;
+        lane = (s.sides == SIDES_UPPER) ? HALF_LANES + i : i;
+        if (hd_mem[job.hd_buf][c][lane] != s.exp_hd[c][i]) begin
           if (errors < 10) begin
-            $display("job %0d: hard decision col %0d lane %0d is %0d, expected %0d", s.id, c, i,
-                     hd_mem[job.hd_buf][c][i], s.exp_hd[c][i]);
+            $display("job %0d: hard decision col %0d lane %0d is %0d, expected %0d", s.id, c, lane,
+                     hd_mem[job.hd_buf][c][lane], s.exp_hd[c][i]);
           end
           errors++;
         end
@@ -825,9 +1009,9 @@ module tb_dec_core #(
     end
 
     $display(
-        "job %0d: %s R %0d, %0d iterations (cap %0d), T = %0d cycles, flags %03x, %0d writes at exact cycles",
+        "job %0d: %s R %0d, %0d iterations (cap %0d), T = %0d cycles, flags %03x, %0d writes at exact cycles, sides %b%s",
         s.id, case_name[s.case_id], s.rows, job.iters, job.iter_cap, expected_t, job.status.flags,
-        s.writes_seen - s.late_writes);
+        s.writes_seen - s.late_writes, s.sides, s.exp_paired ? ", paired" : "");
   endtask
 
   initial begin
@@ -848,9 +1032,11 @@ module tb_dec_core #(
           errors++;
         end else begin
           s = out_q.pop_front();
+          s.handoff_cycle = cycle;
+          if (s.offer_cycle == 0) s.offer_cycle = cycle;
           check_job(s, job);
           done_list.push_back(s);
-          if (job.hd_valid) begin
+          if (job.hd_release) begin
             hd_release     <= 1'b1;
             hd_release_buf <= job.hd_buf;
           end
@@ -888,37 +1074,44 @@ module tb_dec_core #(
     for (int n = 0; n < NIBBLES; n++) staged[n] = 4'($urandom_range(0, max_offset));
   endtask
 
+  // One claim per job in job order: a half job (Zc <= H) claims one half
+  // bank, any other loaded job both, and a job without data none. A half
+  // job's lanes go at data[Zc-1:0] whichever side it was given.
+  task automatic claim_app(job_spec s);
+    app_load.claim_valid <= 1'b1;
+    app_load.claim_need  <= !s.with_bank ? NEED_NONE : (s.zc <= HALF_LANES) ? NEED_HALF : NEED_FULL;
+    do @(posedge clk); while (!app_load.claim_ready);
+    s.sides      = app_load.claim_sides;
+    s.bank_index = app_load.claim_index;
+    app_load.claim_valid <= 1'b0;
+  endtask
+
   task automatic load_app(job_spec s);
-    int               bank;
     int               lanes;
     app_t [LANES-1:0] column;
-    while (app_load.free == 2'b00) @(posedge clk);
-    bank       = app_load.free[0] ? 0 : 1;
-    s.app_bank = bank;
-    app_load.claim      <= 1'b1;
-    app_load.claim_bank <= bank[0];
-    @(posedge clk);
-    app_load.claim <= 1'b0;
 
     // The lane count is read from a variable so that the loop is not
     // unrolled at every call site of a compiled testbench.
     lanes = LANES;
     for (int c = 0; c < NCOL_MAX; c++) begin
       for (int lane = 0; lane < lanes; lane++) begin
-        column[lane] = (c < BG_COLS[s.bg] && lane < s.zc) ? app_t'(channel(s.case_id, c, lane)) :
-            '0;
+        column[lane] = (c < BG_COLS[s.bg] && lane < s.zc) ?
+            app_t'(job_channel(s.case_id, s.negate, c, lane)) : '0;
       end
       app_load.valid <= 1'b1;
-      app_load.bank  <= bank[0];
       app_load.col   <= COL_W'(c);
       app_load.data  <= column;
       @(posedge clk);
     end
     app_load.valid <= 1'b0;
+    app_load.done  <= 1'b1;
+    @(posedge clk);
+    app_load.done <= 1'b0;
   endtask
 
   task automatic send_job(job_spec s);
     job_t job;
+    claim_app(s);
     if (s.with_bank) load_app(s);
     job                = '0;
     job.desc.job_id    = JOB_ID_W'(s.id);
@@ -931,17 +1124,38 @@ module tb_dec_core #(
     job.desc.deadline  = s.deadline;
     job.zc_set         = SET_W'(lifting_set(s.zc));
     job.status.code    = s.arrival;
-    job.bank_index     = {SIDES{s.app_bank[0]}};
-    job.sides          = SIDES_FULL;
+    job.bank_index     = s.bank_index;
+    job.sides          = s.sides;
     job.rows           = ROW_W'(s.rows);
     if (s.arrival == ST_DECODED && s.exp_code == ST_DECODED) started_q.push_back(s);
     if (s.arrival == ST_DECODED && s.skip != 0) started_q.push_back(s);
     out_q.push_back(s);
+    s.seq = sent.size();
+    sent.push_back(s);
     job_in.valid <= 1'b1;
     job_in.job   <= job;
     do @(posedge clk); while (!job_in.ready);
+    s.in_cycle = cycle;
     job_in.valid <= 1'b0;
   endtask
+
+  // The pairing rule, from the jobs as sent: the next job in job order pairs
+  // with the first when it was handed to the decoder before the first one's
+  // start, is a loaded half job of the same bg, Zc, R and offset bank, and
+  // sits in the other side.
+  function automatic job_spec expected_partner(job_spec first);
+    job_spec second;
+    if (pair_disable || first.seq + 1 >= sent.size()) return null;
+    second = sent[first.seq+1];
+    if (second.in_cycle == 0 || second.in_cycle >= cycle) return null;
+    if (second.arrival != ST_DECODED || !second.with_bank) return null;
+    if (first.zc > HALF_LANES || second.zc != first.zc || second.bg != first.bg
+        || second.rows != first.rows || second.ofs_bank != first.ofs_bank)
+      return null;
+    if (first.sides == SIDES_FULL || first.sides == SIDES_NONE || second.sides != ~first.sides)
+      return null;
+    return second;
+  endfunction
 
   // A load strobe seen in cycle t_s + at, so the time value is value from
   // the cycle after. Called after a clock edge.
@@ -968,7 +1182,6 @@ module tb_dec_core #(
   // ===========================================================================
   // Case helpers
   // ===========================================================================
-  job_spec jobs[$];
   job_spec period_job;
   longint dummy_grant;
 
@@ -1295,7 +1508,8 @@ module tb_dec_core #(
     foreach (early[g]) begin
       require(early[g].exp_early && early[g].stats.spec_first_row,
               "decode ends early after the next iteration's first row was read");
-      require(same[g].app_bank == early[g].app_bank, "third job reuses the first job's APP bank");
+      require(same[g].bank_index[side_of(early[g])] == early[g].bank_index[side_of(early[g])],
+              "third job reuses the first job's APP half bank");
       $display("rotation_commit: %s R %0d ends after %0d iterations, %0d cancelled reads",
                case_name[early[g].case_id], early[g].rows, early[g].exp_iters,
                early[g].stats.spec_reads);
@@ -1437,6 +1651,10 @@ module tb_dec_core #(
     rst_n               = 1'b0;
     job_in.valid        = 1'b0;
     job_in.job          = '0;
+    pair_disable        = 1'b0;
+    app_load.claim_valid = 1'b0;
+    app_load.claim_need = NEED_NONE;
+    app_load.done       = 1'b0;
     app_load.claim      = 1'b0;
     app_load.claim_bank = 1'b0;
     app_load.valid      = 1'b0;
@@ -1451,12 +1669,15 @@ module tb_dec_core #(
     ofs_load.done       = 1'b0;
     ofs_load.ok         = 1'b0;
     cap_if.cap          = '0;
-    cap_if.skip         = 1'b0;
+    cap_if.skip         = '0;
     cap_if.t_start      = '0;
-    active              = null;
+    foreach (active[slot]) active[slot] = null;
+    foreach (cap_job[slot]) cap_job[slot] = null;
+    pair_starts         = 0;
+    decode_end_cycle    = 0;
     period_job          = null;
-    active_stop_at      = 0;
-    active_deadline     = NO_DEADLINE;
+    foreach (active_stop_at[slot]) active_stop_at[slot] = 0;
+    foreach (active_deadline[slot]) active_deadline[slot] = NO_DEADLINE;
     active_period       = 0;
     last_finish         = 0;
     min_gap             = WATCHDOG;
@@ -1505,7 +1726,7 @@ module tb_dec_core #(
   longint read_last [ITER_MAX+1];
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_sched.issue && active != null && active == period_job) begin
+    if (rst_n && u_dut.u_sched.issue && active[0] != null && active[0] == period_job) begin
       if (read_first[u_dut.u_sched.head.iter] == 0) read_first[u_dut.u_sched.head.iter] = cycle;
       read_last[u_dut.u_sched.head.iter] = cycle;
     end
