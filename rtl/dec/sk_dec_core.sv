@@ -36,94 +36,94 @@ module sk_dec_core
   // ===========================================================================
   // Nets
   // ===========================================================================
-  logic                   sched_start;
-  logic                   sched_stop;
-  logic                   sched_stop_next;
-  logic                   job_bg;
-  logic      [ SET_W-1:0] job_set;
-  logic      [  ZC_W-1:0] job_zc;
-  logic      [ ROW_W-1:0] job_rows;
-  logic      [ITER_W-1:0] job_cap;
-  logic      [ REL_W-1:0] job_period;
-  logic                   sched_busy;
+  logic                                   sched_start;
+  logic                                   sched_stop;
+  logic                                   sched_stop_next;
+  logic                                   job_bg;
+  logic        [ SET_W-1:0]               job_set;
+  logic        [  ZC_W-1:0]               job_zc;
+  logic        [ ROW_W-1:0]               job_rows;
+  logic        [ITER_W-1:0]               job_cap;
+  logic        [ REL_W-1:0]               job_period;
+  logic                                   sched_busy;
 
-  logic                   dec_acquire;
-  sides_t                 dec_sides;
-  bank_index_t            dec_index;
-  logic                   dec_release;
-  sides_t                 wr_sides;
-  sides_t                 wr_next_en;
-  logic      [       1:0] ofs_valid;
-  logic      [       1:0] ofs_pending;
-  logic                   lock_valid;
-  logic                   lock_bank;
+  logic                                   dec_acquire;
+  sides_t                                 dec_sides;
+  bank_index_t                            dec_index;
+  logic                                   dec_release;
+  sides_t                                 wr_sides;
+  sides_t                                 wr_next_en;
+  logic        [       1:0]               ofs_valid;
+  logic        [       1:0]               ofs_pending;
+  logic                                   lock_valid;
+  logic                                   lock_bank;
 
-  logic                   app_rd_en;
-  logic      [ COL_W-1:0] app_rd_col;
-  app_t      [ LANES-1:0] app_rd_data;
-  logic                   rot_valid;
-  logic      [  ZC_W-1:0] rot_shift;
-  app_t      [ LANES-1:0] rot_data;
+  logic                                   app_rd_en;
+  logic        [ COL_W-1:0]               app_rd_col;
+  app_t        [ LANES-1:0]               app_rd_data;
+  logic                                   rot_valid;
+  logic        [  ZC_W-1:0]               rot_shift;
+  app_t        [ LANES-1:0]               rot_data;
 
-  logic                   rd_valid;
-  logic                   rd_first;
-  logic                   rd_last;
-  logic      [ IDX_W-1:0] rd_pos;
-  logic      [ SEQ_W-1:0] rd_seq;
-  logic                   rd_first_iter;
+  logic                                   rd_valid;
+  logic                                   rd_first;
+  logic                                   rd_last;
+  logic        [ IDX_W-1:0]               rd_pos;
+  logic        [ SEQ_W-1:0]               rd_seq;
+  logic                                   rd_first_iter;
 
-  logic                   c2v_rd_en;
-  logic      [ ROW_W-1:0] c2v_rd_row;
-  c2v_word_t [ LANES-1:0] c2v_rd_word;
-  logic                   cnu_c2v_wr_valid;
-  c2v_word_t [ LANES-1:0] cnu_c2v_wr_word;
-  logic                   c2v_wr_en;
-  logic      [ ROW_W-1:0] c2v_wr_row;
+  logic                                   c2v_rd_en;
+  logic        [ ROW_W-1:0]               c2v_rd_row;
+  c2v_word_t   [ LANES-1:0]               c2v_rd_word;
+  logic                                   cnu_c2v_wr_valid;
+  c2v_word_t   [ LANES-1:0]               cnu_c2v_wr_word;
+  logic                                   c2v_wr_en;
+  logic        [ ROW_W-1:0]               c2v_wr_row;
 
-  logic      [EDGE_W-1:0] side_rd_edge;
-  ofs_t                   side_rd_ofs;
-  logic                   side_wr_en;
-  logic      [EDGE_W-1:0] side_wr_edge;
-  ofs_t                   side_wr_ofs;
+  logic        [EDGE_W-1:0]               side_rd_edge;
+  ofs_t                                   side_rd_ofs;
+  logic                                   side_wr_en;
+  logic        [EDGE_W-1:0]               side_wr_edge;
+  ofs_t                                   side_wr_ofs;
 
-  logic                   ofs_rd_en;
-  logic      [ITER_W-1:0] ofs_rd_iter;
-  logic      [EDGE_W-1:0] ofs_rd_edge;
-  ofs_t                   ofs_rd_data;
+  logic                                   ofs_rd_en;
+  logic        [ITER_W-1:0]               ofs_rd_iter;
+  logic        [EDGE_W-1:0]               ofs_rd_edge;
+  ofs_t                                   ofs_rd_data;
 
-  logic                   wr_valid;
-  logic                   wr_first;
-  logic                   wr_last;
-  logic      [ IDX_W-1:0] wr_pos;
-  logic      [ SEQ_W-1:0] wr_seq;
-  ofs_t                   wr_ofs;
+  logic                                   wr_valid;
+  logic                                   wr_first;
+  logic                                   wr_last;
+  logic        [ IDX_W-1:0]               wr_pos;
+  logic        [ SEQ_W-1:0]               wr_seq;
+  ofs_t                                   wr_ofs;
 
-  logic                   commit_next_valid;
-  logic      [ COL_W-1:0] commit_next_col;
-  logic                   commit_valid;
-  logic      [ COL_W-1:0] commit_col;
-  logic      [  ZC_W-1:0] commit_shift;
-  logic      [ ROW_W-1:0] commit_row;
-  logic      [ITER_W-1:0] commit_iter;
+  logic                                   commit_next_valid;
+  logic        [ COL_W-1:0]               commit_next_col;
+  logic                                   commit_valid;
+  logic        [ COL_W-1:0]               commit_col;
+  logic        [  ZC_W-1:0]               commit_shift;
+  logic        [ ROW_W-1:0]               commit_row;
+  logic        [ITER_W-1:0]               commit_iter;
 
   // The write valid and the flip flag of the check nodes repeat what the
   // schedule already knows, and only the bound checker reads them.
   // verilator lint_off UNUSEDSIGNAL
-  logic                   app_valid;
-  logic                   app_sign_flip_any;
-  logic                   rot_valid_out;
+  logic                                   app_valid;
+  logic                                   app_sign_flip_any;
+  logic                                   rot_valid_out;
   // verilator lint_on UNUSEDSIGNAL
-  app_t      [ LANES-1:0] app_new;
-  logic                   row_done;
-  sides_t                 row_parity_ok;
-  sides_t                 row_no_flip;
+  app_t        [ LANES-1:0]               app_new;
+  logic                                   row_done;
+  sides_t                                 row_parity_ok;
+  sides_t                                 row_no_flip;
 
-  logic                   hd_wr_valid;
-  sides_t                 hd_wr_sides;
-  logic      [ COL_W-1:0] hd_wr_col;
-  logic      [ LANES-1:0] hd_wr_bits;
+  logic                                   hd_wr_valid;
+  sides_t                                 hd_wr_sides;
+  logic        [ COL_W-1:0]               hd_wr_col;
+  logic        [ LANES-1:0]               hd_wr_bits;
 
-  logic      [ SIDES-1:0][JOB_ID_W-1:0] side_job_id;
+  logic        [ SIDES-1:0][JOB_ID_W-1:0] side_job_id;
 
   // ===========================================================================
   // Control
@@ -328,11 +328,11 @@ module sk_dec_core
   // ===========================================================================
   localparam int HD_DELAY = 2;
 
-  sides_t           commit_sides;
-  logic             hd_in_valid;
-  logic [LANES-1:0] hd_in_bits;
-  logic [COL_W-1:0] hd_col      [HD_DELAY];
-  sides_t           hd_sides    [HD_DELAY];
+  sides_t             commit_sides;
+  logic               hd_in_valid;
+  logic   [LANES-1:0] hd_in_bits;
+  logic   [COL_W-1:0] hd_col       [HD_DELAY];
+  sides_t             hd_sides     [HD_DELAY];
 
   // the sides written in the commit cycle, as requested one cycle before
   always_ff @(posedge clk) begin
@@ -385,18 +385,18 @@ module sk_dec_core
     end
   end
 
-  assign hd_wr_col   = hd_col[HD_DELAY-1];
+  assign hd_wr_col = hd_col[HD_DELAY-1];
   assign hd_wr_sides = hd_sides[HD_DELAY-1];
 
   // ===========================================================================
   // Monitor
   // ===========================================================================
   assign mon_wr_valid = commit_sides;
-  assign mon_wr_job   = side_job_id;
-  assign mon_wr_col   = commit_col;
-  assign mon_wr_rot   = commit_shift;
-  assign mon_wr_row   = commit_row;
-  assign mon_wr_iter  = commit_iter;
-  assign mon_wr_data  = app_new;
+  assign mon_wr_job = side_job_id;
+  assign mon_wr_col = commit_col;
+  assign mon_wr_rot = commit_shift;
+  assign mon_wr_row = commit_row;
+  assign mon_wr_iter = commit_iter;
+  assign mon_wr_data = app_new;
 
 endmodule

@@ -17,5 +17,10 @@ bind sk_dec_core sk_dec_core_chk u_chk (
     .commit_valid     (commit_valid),
     .commit_col       (commit_col),
     .finish_next      (sched_stop_next),
-    .finish           (u_ctrl.decode_finish)
+    .finish           (u_ctrl.decode_finish),
+    .wr_next_en       (wr_next_en),
+    .held_sides       (u_ctrl.held_sides),
+    .commit_sides     (commit_sides),
+    .hd_valid         (hd.valid),
+    .hd_wr_valid      (hd_wr_valid)
 );

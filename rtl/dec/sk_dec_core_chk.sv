@@ -19,7 +19,12 @@ module sk_dec_core_chk
     input logic commit_valid,
     input logic [COL_W-1:0] commit_col,
     input logic finish_next,
-    input logic finish
+    input logic finish,
+    input sides_t wr_next_en,
+    input sides_t held_sides,
+    input sides_t commit_sides,
+    input sides_t hd_valid,
+    input logic hd_wr_valid
 );
 
   a_app_aligned :
@@ -70,5 +75,18 @@ module sk_dec_core_chk
   a_finish_announced :
   assert property (@(posedge clk) disable iff (!rst_n) finish == announced)
   else $error("decoder core: finish and its notice one cycle earlier differ");
+
+  // per-side writes only to halves the decode holds, and only with a commit
+  a_write_held_side :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_next_en & ~held_sides) == SIDES_NONE)
+  else $error("decoder core: write request on side %b, which the decode does not hold", wr_next_en);
+
+  a_side_with_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_sides != SIDES_NONE |-> commit_valid)
+  else $error("decoder core: side write without an APP commit");
+
+  a_hd_with_write :
+  assert property (@(posedge clk) disable iff (!rst_n) hd_valid != SIDES_NONE |-> hd_wr_valid)
+  else $error("decoder core: hard-decision side write without its column");
 
 endmodule

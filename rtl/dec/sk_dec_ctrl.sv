@@ -75,20 +75,20 @@ module sk_dec_ctrl
     S_OUT
   } state_e;
 
-  state_e state;
+  state_e               state;
 
   // ===========================================================================
   // Loaded queue
   // ===========================================================================
   // Every job from the load stage passes through here in job order, loaded
   // or not, so the entry behind the head is always the next job.
-  job_t               queue      [QUEUE_DEPTH];
-  logic [COUNT_W-1:0] count;
-  logic               push;
-  logic               pop_one;
-  logic               pop_two;
-  job_t               head;
-  job_t               next;
+  job_t                 queue   [QUEUE_DEPTH];
+  logic   [COUNT_W-1:0] count;
+  logic                 push;
+  logic                 pop_one;
+  logic                 pop_two;
+  job_t                 head;
+  job_t                 next;
 
   assign job_in.ready = rst_n && (count < COUNT_W'(QUEUE_DEPTH));
   assign push         = job_in.valid && job_in.ready;
@@ -134,11 +134,11 @@ module sk_dec_ctrl
   logic pair_match;
   logic pair;
 
-  assign pass      = (head.status.code != ST_DECODED);
+  assign pass = (head.status.code != ST_DECODED);
   assign bank_wait = ofs_pending[head.desc.ofs_bank];
-  assign bank_bad  = !ofs_valid[head.desc.ofs_bank];
-  assign hd_any    = |hd.free;
-  assign hd_pick   = !hd.free[0];
+  assign bank_bad = !ofs_valid[head.desc.ofs_bank];
+  assign hd_any = |hd.free;
+  assign hd_pick = !hd.free[0];
 
   assign start = (state == S_CHECK) && !pass && !bank_wait && !bank_bad && hd_any;
 
@@ -163,7 +163,7 @@ module sk_dec_ctrl
   // Job slots
   // ===========================================================================
   logic [JOB_SLOTS-1:0]             slot_start;
-  job_t                             slot_load_job [JOB_SLOTS];
+  job_t                             slot_load_job      [JOB_SLOTS];
   logic [JOB_SLOTS-1:0]             used;
   logic [JOB_SLOTS-1:0]             live;
   logic [JOB_SLOTS-1:0]             below_cap;
@@ -174,15 +174,15 @@ module sk_dec_ctrl
   logic [JOB_SLOTS-1:0]             finish;
   logic [JOB_SLOTS-1:0]             skipped;
   logic [JOB_SLOTS-1:0]             drained;
-  job_t                             slot_job      [JOB_SLOTS];
+  job_t                             slot_job           [JOB_SLOTS];
 
   logic                             hd_buf;
   logic                             paired;
   job_t                             decode_job;
-  logic [  REL_W-1:0]               rel;
-  logic [  REL_W-1:0]               period;
-  logic [  REL_W-1:0]               iter_end;
-  logic [ ITER_W-1:0]               iter;
+  logic [    REL_W-1:0]             rel;
+  logic [    REL_W-1:0]             period;
+  logic [    REL_W-1:0]             iter_end;
+  logic [   ITER_W-1:0]             iter;
   logic                             cap_known;
   logic                             boundary;
   logic                             decide;
@@ -207,37 +207,37 @@ module sk_dec_ctrl
 
   for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_slot
     sk_dec_slot u_slot (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .load       (take),
-        .load_job   (slot_load_job[s]),
-        .load_paired(pair),
-        .load_hd_buf(hd_pick),
-        .start      (slot_start[s]),
-        .running    (state == S_RUN),
-        .cap_valid  (cap_link.cap_valid),
-        .cap        (cap_link.cap[s]),
-        .skip       (cap_link.skip[s]),
-        .t_start    (cap_link.t_start),
-        .boundary   (boundary),
-        .proceed    (cap_link.proceed[s]),
-        .t_finish   (cap_link.t_finish),
-        .late       (cap_link.late[s]),
-        .decide     (decide),
-        .iter       (iter),
-        .row_done   (row_done),
-        .row_ok     (row_parity_ok & row_no_flip),
-        .used       (used[s]),
-        .live       (live[s]),
-        .below_cap  (below_cap[s]),
-        .iter_cap   (slot_cap[s]),
-        .stop_now   (stop_now[s]),
-        .writes     (writes[s]),
-        .finish_next(finish_next[s]),
-        .finish     (finish[s]),
-        .skipped    (skipped[s]),
-        .drained    (drained[s]),
-        .job        (slot_job[s])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .load            (take),
+        .load_job        (slot_load_job[s]),
+        .load_paired     (pair),
+        .load_hd_buf     (hd_pick),
+        .start           (slot_start[s]),
+        .running         (state == S_RUN),
+        .cap_valid       (cap_link.cap_valid),
+        .cap             (cap_link.cap[s]),
+        .skip            (cap_link.skip[s]),
+        .t_start         (cap_link.t_start),
+        .boundary        (boundary),
+        .boundary_proceed(cap_link.proceed[s]),
+        .t_finish        (cap_link.t_finish),
+        .late            (cap_link.late[s]),
+        .decide          (decide),
+        .iter            (iter),
+        .row_done        (row_done),
+        .row_ok          (row_parity_ok & row_no_flip),
+        .used            (used[s]),
+        .live            (live[s]),
+        .below_cap       (below_cap[s]),
+        .iter_cap        (slot_cap[s]),
+        .stop_now        (stop_now[s]),
+        .writes          (writes[s]),
+        .finish_next     (finish_next[s]),
+        .finish          (finish[s]),
+        .skipped         (skipped[s]),
+        .drained         (drained[s]),
+        .job             (slot_job[s])
     );
   end
 
@@ -410,8 +410,7 @@ module sk_dec_ctrl
   always_comb begin
     job_out.job = slot_job[out_slot];
     if (out_slot == 1'(SLOT_A)) begin
-      job_out.job.hd_release = slot_job[SLOT_A].hd_valid
-                               && !(paired && slot_job[SLOT_B].hd_valid);
+      job_out.job.hd_release = slot_job[SLOT_A].hd_valid && !(paired && slot_job[SLOT_B].hd_valid);
     end else begin
       job_out.job.hd_release = slot_job[SLOT_B].hd_valid;
     end
@@ -424,8 +423,8 @@ module sk_dec_ctrl
   // ===========================================================================
   // The banks free only halves in decode, so a dropped job acquires its
   // halves and releases them one cycle later.
-  assign dec_acquire = start || drop;
-  assign dec_release = (state == S_RELEASE) || decode_end;
+  assign dec_acquire   = start || drop;
+  assign dec_release   = (state == S_RELEASE) || decode_end;
 
   always_comb begin
     dec_sides = head.sides;
@@ -441,11 +440,17 @@ module sk_dec_ctrl
   end
 
   // write requests of the sides whose job still runs
+  sides_t held_sides;
+
   always_comb begin
-    wr_sides = SIDES_NONE;
+    wr_sides   = SIDES_NONE;
+    held_sides = SIDES_NONE;
     for (int s = 0; s < JOB_SLOTS; s++) begin
       if (writes[s]) begin
         wr_sides = wr_sides | slot_job[s].sides;
+      end
+      if (used[s]) begin
+        held_sides = held_sides | slot_job[s].sides;
       end
     end
   end
@@ -467,29 +472,29 @@ module sk_dec_ctrl
     end
   end
 
-  assign lock_bank   = decode_job.desc.ofs_bank;
+  assign lock_bank         = decode_job.desc.ofs_bank;
 
-  assign hd.claim    = (state == S_RUN) && cap_link.cap_valid && (|(used & ~cap_link.skip));
-  assign hd.claim_buf = hd_buf;
-  assign hd.valid    = hd_wr_sides & {SIDES{hd_wr_valid}};
-  assign hd.buf_sel  = hd_buf;
-  assign hd.col      = hd_wr_col;
-  assign hd.bits     = hd_wr_bits;
+  assign hd.claim          = (state == S_RUN) && cap_link.cap_valid && (|(used & ~cap_link.skip));
+  assign hd.claim_buf      = hd_buf;
+  assign hd.valid          = hd_wr_sides & {SIDES{hd_wr_valid}};
+  assign hd.buf_sel        = hd_buf;
+  assign hd.col            = hd_wr_col;
+  assign hd.bits           = hd_wr_bits;
 
   // ===========================================================================
   // Deadline scheduler
   // ===========================================================================
   // Sampled in the start cycle, from the queue
-  assign cap_link.start = start;
-  assign cap_link.pair = pair;
-  assign cap_link.bg = head.desc.bg;
-  assign cap_link.rows = head.rows;
+  assign cap_link.start    = start;
+  assign cap_link.pair     = pair;
+  assign cap_link.bg       = head.desc.bg;
+  assign cap_link.rows     = head.rows;
   assign cap_link.min_iter = {pair ? next.desc.min_iter : ITER_W'(0), head.desc.min_iter};
   assign cap_link.max_iter = {pair ? next.desc.max_iter : ITER_W'(0), head.desc.max_iter};
   assign cap_link.deadline = {pair ? next.desc.deadline : TIME_W'(0), head.desc.deadline};
   assign cap_link.boundary = boundary;
-  assign cap_link.iter = iter;
-  assign cap_link.finish = finish;
+  assign cap_link.iter     = iter;
+  assign cap_link.finish   = finish;
 
   // ===========================================================================
   // Layer scheduler

@@ -21,15 +21,15 @@ module sk_dec_slot
     input logic              skip,
     input logic [TIME_W-1:0] t_start,
     input logic              boundary,
-    input logic              proceed,
+    input logic              boundary_proceed,
     input logic [TIME_W-1:0] t_finish,
     input logic              late,
 
     // common iteration state and row flags
-    input logic              decide,
-    input logic [ITER_W-1:0] iter,
-    input logic              row_done,
-    input sides_t            row_ok,
+    input logic                decide,
+    input logic   [ITER_W-1:0] iter,
+    input logic                row_done,
+    input sides_t              row_ok,
 
     // stop and finish
     output logic              used,
@@ -50,7 +50,7 @@ module sk_dec_slot
   localparam int DRAIN_CYCLES = 4;
   localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
 
-  logic               proceed_held;
+  logic               proceed;
   logic               acc_ok;
   logic               flags_ok;
   logic               iter_pass;
@@ -63,11 +63,14 @@ module sk_dec_slot
   // Termination test
   // ===========================================================================
   // A full job needs both sides to pass, a half job only its own.
-  assign flags_ok  = &(row_ok | ~job.sides);
-  assign iter_pass = acc_ok && (!row_done || flags_ok);
-  assign et_stop   = job.desc.et_enable && (iter >= job.desc.min_iter) && iter_pass;
-  assign stop_now  = (iter >= iter_cap) || et_stop || !proceed_held;
-  assign below_cap = live && (iter < iter_cap);
+  assign flags_ok    = &(row_ok | ~job.sides);
+  assign iter_pass   = acc_ok && (!row_done || flags_ok);
+  assign et_stop     = job.desc.et_enable && (iter >= job.desc.min_iter) && iter_pass;
+
+  // stop at the cap, on the test, or on a failed boundary check
+  assign stop_now    = (iter >= iter_cap) || et_stop || !proceed;
+
+  assign below_cap   = live && (iter < iter_cap);
 
   // The stop decision masks the write request of the next cycle, which is
   // the first write of the following iteration at the earliest.
@@ -78,19 +81,19 @@ module sk_dec_slot
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      used         <= 1'b0;
-      live         <= 1'b0;
-      proceed_held <= 1'b1;
-      acc_ok       <= 1'b1;
-      iter_cap     <= '0;
-      finish       <= 1'b0;
+      used     <= 1'b0;
+      live     <= 1'b0;
+      proceed  <= 1'b1;
+      acc_ok   <= 1'b1;
+      iter_cap <= '0;
+      finish   <= 1'b0;
     end else if (load) begin
-      used         <= start;
-      live         <= start;
-      proceed_held <= 1'b1;
-      acc_ok       <= 1'b1;
-      iter_cap     <= '0;
-      finish       <= 1'b0;
+      used     <= start;
+      live     <= start;
+      proceed  <= 1'b1;
+      acc_ok   <= 1'b1;
+      iter_cap <= '0;
+      finish   <= 1'b0;
     end else begin
       finish <= finish_next;
       if (skipped) begin
@@ -100,7 +103,7 @@ module sk_dec_slot
         iter_cap <= cap;
       end
       if (boundary && live) begin
-        proceed_held <= proceed;
+        proceed <= boundary_proceed;
       end
       if (decide && live) begin
         acc_ok <= 1'b1;

@@ -62,14 +62,14 @@ module tb_dec_core #(
       .rst_n(rst_n)
   );
 
-  logic              pair_disable;
-  sides_t            mon_wr_valid;
-  logic [ SIDES-1:0][JOB_ID_W-1:0] mon_wr_job;
-  logic [ COL_W-1:0] mon_wr_col;
-  logic [  ZC_W-1:0] mon_wr_rot;
-  logic [ ROW_W-1:0] mon_wr_row;
-  logic [ITER_W-1:0] mon_wr_iter;
-  app_t [ LANES-1:0] mon_wr_data;
+  logic                              pair_disable;
+  sides_t                            mon_wr_valid;
+  logic   [ SIDES-1:0][JOB_ID_W-1:0] mon_wr_job;
+  logic   [ COL_W-1:0]               mon_wr_col;
+  logic   [  ZC_W-1:0]               mon_wr_rot;
+  logic   [ ROW_W-1:0]               mon_wr_row;
+  logic   [ITER_W-1:0]               mon_wr_iter;
+  app_t   [ LANES-1:0]               mon_wr_data;
 
   sk_dec_core u_dut (
       .clk         (clk),
@@ -408,7 +408,8 @@ module tb_dec_core #(
     end
     for (int c = 0; c < NCOL_MAX; c++) begin
       for (int i = 0; i < ZC_MAX; i++) begin
-        app_ref[c][i] = (c < BG_COLS[s.bg] && i < s.zc) ? job_channel(s.case_id, s.negate, c, i) : 0;
+        app_ref[c][i] = (c < BG_COLS[s.bg] && i < s.zc) ? job_channel(s.case_id, s.negate, c, i) :
+            0;
       end
     end
     foreach (c2v_ref[e, i]) c2v_ref[e][i] = 0;
@@ -542,12 +543,12 @@ module tb_dec_core #(
   // ===========================================================================
   // Job queues
   // ===========================================================================
-  job_spec              started_q       [$];
-  job_spec              out_q           [$];
-  job_spec              active          [JOB_SLOTS];
-  job_spec              done_list       [$];
-  job_spec              sent            [$];
-  job_spec              jobs            [$];
+  job_spec                 started_q       [        $];
+  job_spec                 out_q           [        $];
+  job_spec                 active          [JOB_SLOTS];
+  job_spec                 done_list       [        $];
+  job_spec                 sent            [        $];
+  job_spec                 jobs            [        $];
 
   // ===========================================================================
   // Time base and deadline scheduler model
@@ -557,13 +558,13 @@ module tb_dec_core #(
   // was not loaded since decode start or one more iteration still fits its
   // own deadline: time + 2 + P <= deadline in the boundary cycle
   // t_s + T(k) - 2. Slot 0 is the job of a start alone or the first of a pair.
-  logic    [TIME_W-1:0] time_value;
-  logic                 time_load;
-  logic    [TIME_W-1:0] time_load_value;
-  logic    [TIME_W-1:0] active_deadline [JOB_SLOTS];
-  int                   active_period;
-  int                   active_stop_at  [JOB_SLOTS];
-  logic                 time_loaded;
+  logic    [   TIME_W-1:0] time_value;
+  logic                    time_load;
+  logic    [   TIME_W-1:0] time_load_value;
+  logic    [   TIME_W-1:0] active_deadline [JOB_SLOTS];
+  int                      active_period;
+  int                      active_stop_at  [JOB_SLOTS];
+  logic                    time_loaded;
   logic    [JOB_SLOTS-1:0] time_fits;
   logic    [JOB_SLOTS-1:0] late_now;
 
@@ -595,8 +596,8 @@ module tb_dec_core #(
       errors++;
     end
     if (s.deadline != NO_DEADLINE && s.skip == 0 && deadline_cap(s, time_value) != s.cap) begin
-      $error("job %0d: case setup, the deadline gives cap %0d, not %0d", s.id,
-             deadline_cap(s, time_value), s.cap);
+      $error("job %0d: case setup, the deadline gives cap %0d, not %0d", s.id, deadline_cap(
+             s, time_value), s.cap);
       errors++;
     end
   endfunction
@@ -840,7 +841,8 @@ module tb_dec_core #(
       end
       if (hd_release) hd_reserved[hd_release_buf] <= 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
-        if (hd_if.valid[lane/HALF_LANES]) hd_mem[hd_if.buf_sel][hd_if.col][lane] <= hd_if.bits[lane];
+        if (hd_if.valid[lane/HALF_LANES])
+          hd_mem[hd_if.buf_sel][hd_if.col][lane] <= hd_if.bits[lane];
       end
     end
   end
@@ -1183,7 +1185,7 @@ module tb_dec_core #(
   // Case helpers
   // ===========================================================================
   job_spec period_job;
-  longint dummy_grant;
+  longint  dummy_grant;
 
   function automatic job_spec new_job(input int case_id);
     job_spec s;
@@ -1481,9 +1483,10 @@ module tb_dec_core #(
   // Case rotation_commit
   // ===========================================================================
   // Early termination after the next iteration's first row was read. The job
-  // after it runs back to back in the other APP bank, and the one after that
-  // in the same bank and graph, so scoreboard bits, rotations or row state
-  // left by the cancelled reads would show in their write cycles or values.
+  // after it is a full job in other half banks, and the one after that a full
+  // job of the same graph in the first job's half bank, so scoreboard bits,
+  // rotations or row state left by the cancelled reads would show in their
+  // write cycles or values.
   task automatic case_rotation_commit();
     job_spec early[2];
     job_spec same [2];
@@ -1500,7 +1503,7 @@ module tb_dec_core #(
     early[1].et       = 1;
     early[1].ofs_bank = 1;
     send_job(early[1]);
-    send_job(fixed_job(1, 42, 2));
+    send_job(fixed_job(3, 42, 2));
     same[1] = fixed_job(5, 42, 2);
     send_job(same[1]);
     drain();
@@ -1603,6 +1606,173 @@ module tb_dec_core #(
   endtask
 
   // ===========================================================================
+  // Case pairs
+  // ===========================================================================
+  // Two half jobs behind a full job load while it decodes, so they are both
+  // queued when the first can start. Each group drains before the next, and
+  // the second job of a pair takes the case's values negated.
+  function automatic job_spec blocker();
+    return fixed_job(3, 42, 2);
+  endfunction
+
+  function automatic job_spec half_job(input int case_id, input int rows, input int iters,
+                                       input bit negate);
+    job_spec s;
+    s        = fixed_job(case_id, rows, iters);
+    s.negate = negate;
+    return s;
+  endfunction
+
+  task automatic send_group(job_spec group[$]);
+    send_job(blocker());
+    foreach (group[n]) send_job(group[n]);
+    drain();
+  endtask
+
+  function automatic bit is_pair(job_spec first, job_spec second);
+    return first.exp_paired && second.exp_paired && first.partner == second
+        && second.partner == first;
+  endfunction
+
+  task automatic case_pairs();
+    job_spec a;
+    job_spec b;
+    job_spec c;
+
+    // same iteration count
+    a = half_job(1, 42, 3, 1'b0);
+    b = half_job(1, 42, 3, 1'b1);
+    send_group('{a, b});
+    require(is_pair(a, b) && a.sides != b.sides, "matching half jobs pair");
+
+    // first job ends early by the termination test, second runs on
+    a = half_job(0, 46, 10, 1'b0);
+    a.et = 1;
+    b = half_job(0, 46, 6, 1'b1);
+    send_group('{a, b});
+    require(is_pair(a, b) && a.exp_early && a.exp_iters < b.exp_iters,
+            "first job terminates early while the second runs");
+    $display(
+        "pairs: first job ends after %0d iterations, second after %0d, first handed on at %0d, second finishes at %0d",
+        a.exp_iters, b.exp_iters, a.handoff_cycle, b.finish_cycle);
+
+    // second job ends early and waits for the first
+    a = half_job(0, 46, 6, 1'b1);
+    b = half_job(0, 46, 10, 1'b0);
+    b.et = 1;
+    send_group('{a, b});
+    require(is_pair(a, b) && b.exp_early && b.exp_iters < a.exp_iters,
+            "second job terminates early while the first runs");
+
+    // different caps, the first one below max_iter
+    a = half_job(6, 42, 5, 1'b0);
+    a.cap = 2;
+    b = half_job(6, 42, 5, 1'b1);
+    send_group('{a, b});
+    require(is_pair(a, b) && a.exp_iters == 2 && b.exp_iters == 5, "caps differ within a pair");
+
+    // boundary check stops the first job after iteration 2
+    a = half_job(1, 20, 4, 1'b0);
+    a.stop_at = 2;
+    b = half_job(1, 20, 4, 1'b1);
+    send_group('{a, b});
+    require(is_pair(a, b) && a.exp_iters == 2 && b.exp_iters == 4,
+            "boundary check stops one job of a pair");
+
+    // first job skipped
+    a = half_job(6, 42, 4, 1'b0);
+    a.skip = 1;
+    a.exp_code = ST_DEADLINE;
+    b = half_job(6, 42, 4, 1'b1);
+    send_group('{a, b});
+    require(is_pair(a, b), "pair with the first job skipped");
+
+    // second job skipped
+    a = half_job(6, 42, 4, 1'b0);
+    b = half_job(6, 42, 4, 1'b1);
+    b.skip = 1;
+    b.exp_code = ST_DEADLINE;
+    send_group('{a, b});
+    require(is_pair(a, b), "pair with the second job skipped");
+
+    // both skipped, then a pair that must still start
+    a = half_job(1, 42, 2, 1'b0);
+    a.skip = 1;
+    a.exp_code = ST_DEADLINE;
+    b = half_job(1, 42, 2, 1'b1);
+    b.skip = 1;
+    b.exp_code = ST_DEADLINE;
+    send_group('{a, b});
+    require(is_pair(a, b), "pair with both jobs skipped");
+  endtask
+
+  // ===========================================================================
+  // Case pair_refused
+  // ===========================================================================
+  // Half jobs that decode alone, in the lower or the upper half.
+  task automatic case_pair_refused();
+    job_spec a;
+    job_spec b;
+    job_spec x;
+
+    // pairing off: both alone, the second in the upper half
+    pair_disable = 1'b1;
+    a = half_job(1, 42, 2, 1'b0);
+    b = half_job(1, 42, 2, 1'b1);
+    send_group('{a, b});
+    pair_disable = 1'b0;
+    require(!a.exp_paired && !b.exp_paired && b.sides == SIDES_UPPER,
+            "pairing off leaves the second job alone in the upper half");
+
+    // different lifting size
+    a = half_job(1, 42, 2, 1'b0);
+    b = half_job(6, 42, 2, 1'b0);
+    send_group('{a, b});
+    require(!a.exp_paired && !b.exp_paired && b.sides == SIDES_UPPER,
+            "half jobs of different Zc decode alone");
+
+    // different row count
+    a = half_job(1, 42, 2, 1'b0);
+    b = half_job(1, 20, 2, 1'b1);
+    send_group('{a, b});
+    require(!a.exp_paired && !b.exp_paired, "half jobs of different R decode alone");
+
+    // different offset bank
+    a = half_job(6, 42, 2, 1'b0);
+    b = half_job(6, 42, 2, 1'b1);
+    b.ofs_bank = 1;
+    send_group('{a, b});
+    require(!a.exp_paired && !b.exp_paired, "half jobs of different offset banks decode alone");
+
+    // a job without data between two matching half jobs
+    a = half_job(1, 42, 2, 1'b0);
+    x = new_job(1);
+    x.arrival = ST_NO_DATA;
+    x.exp_code = ST_NO_DATA;
+    x.with_bank = 1'b0;
+    b = half_job(1, 42, 2, 1'b1);
+    send_group('{a, x, b});
+    require(!a.exp_paired && !b.exp_paired, "no pair across a job without data");
+
+    // the second job arrives after the first has started
+    a = half_job(6, 42, 2, 1'b0);
+    send_job(a);
+    while (a.start_cycle == 0) @(posedge clk);
+    b = half_job(6, 42, 2, 1'b1);
+    send_job(b);
+    drain();
+    require(!a.exp_paired && !b.exp_paired, "the second job is not waited for");
+
+    // a full job behind two half jobs that decode alone
+    a = half_job(1, 42, 2, 1'b0);
+    b = half_job(6, 42, 2, 1'b0);
+    x = fixed_job(2, 46, 2);
+    send_group('{a, b, x});
+    require(!a.exp_paired && !b.exp_paired && x.sides == SIDES_FULL,
+            "full job behind two half jobs");
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
   string all_cases[$] = '{
@@ -1612,7 +1782,9 @@ module tb_dec_core #(
       "write_port_short_row",
       "rotation_commit",
       "time_load_stop",
-      "late_flag"
+      "late_flag",
+      "pairs",
+      "pair_refused"
   };
 
   task automatic run_case(input string name);
@@ -1631,6 +1803,8 @@ module tb_dec_core #(
       "rotation_commit":      case_rotation_commit();
       "time_load_stop":       case_time_load_stop();
       "late_flag":            case_late_flag();
+      "pairs":                case_pairs();
+      "pair_refused":         case_pair_refused();
       default: begin
         $error("no case named %s", name);
         errors++;
@@ -1643,44 +1817,44 @@ module tb_dec_core #(
   initial begin
     string selected;
 
-    errors              = 0;
-    cycle               = 0;
-    time_value          = '0;
-    time_load           = 1'b0;
-    time_load_value     = '0;
-    rst_n               = 1'b0;
-    job_in.valid        = 1'b0;
-    job_in.job          = '0;
-    pair_disable        = 1'b0;
+    errors               = 0;
+    cycle                = 0;
+    time_value           = '0;
+    time_load            = 1'b0;
+    time_load_value      = '0;
+    rst_n                = 1'b0;
+    job_in.valid         = 1'b0;
+    job_in.job           = '0;
+    pair_disable         = 1'b0;
     app_load.claim_valid = 1'b0;
-    app_load.claim_need = NEED_NONE;
-    app_load.done       = 1'b0;
-    app_load.claim      = 1'b0;
-    app_load.claim_bank = 1'b0;
-    app_load.valid      = 1'b0;
-    app_load.bank       = 1'b0;
-    app_load.col        = '0;
-    app_load.data       = '0;
-    ofs_load.req        = 1'b0;
-    ofs_load.req_bank   = 1'b0;
-    ofs_load.wr_valid   = 1'b0;
-    ofs_load.wr_addr    = '0;
-    ofs_load.wr_data    = '0;
-    ofs_load.done       = 1'b0;
-    ofs_load.ok         = 1'b0;
-    cap_if.cap          = '0;
-    cap_if.skip         = '0;
-    cap_if.t_start      = '0;
+    app_load.claim_need  = NEED_NONE;
+    app_load.done        = 1'b0;
+    app_load.claim       = 1'b0;
+    app_load.claim_bank  = 1'b0;
+    app_load.valid       = 1'b0;
+    app_load.bank        = 1'b0;
+    app_load.col         = '0;
+    app_load.data        = '0;
+    ofs_load.req         = 1'b0;
+    ofs_load.req_bank    = 1'b0;
+    ofs_load.wr_valid    = 1'b0;
+    ofs_load.wr_addr     = '0;
+    ofs_load.wr_data     = '0;
+    ofs_load.done        = 1'b0;
+    ofs_load.ok          = 1'b0;
+    cap_if.cap           = '0;
+    cap_if.skip          = '0;
+    cap_if.t_start       = '0;
     foreach (active[slot]) active[slot] = null;
     foreach (cap_job[slot]) cap_job[slot] = null;
-    pair_starts         = 0;
-    decode_end_cycle    = 0;
-    period_job          = null;
+    pair_starts      = 0;
+    decode_end_cycle = 0;
+    period_job       = null;
     foreach (active_stop_at[slot]) active_stop_at[slot] = 0;
     foreach (active_deadline[slot]) active_deadline[slot] = NO_DEADLINE;
-    active_period       = 0;
-    last_finish         = 0;
-    min_gap             = WATCHDOG;
+    active_period = 0;
+    last_finish   = 0;
+    min_gap       = WATCHDOG;
 
     for (int id = 0; id < CASES; id++) begin
       int length;
