@@ -30,12 +30,12 @@ module sk_cnu_array
     input ofs_t                  wr_ofs,
 
     // APP write (cycle w)
-    output logic             app_valid,
-    output app_t [LANES-1:0] app_new,
-    output logic             app_sign_flip_any,
-    output logic             row_done,
-    output logic             row_parity_ok,
-    output logic             row_no_flip,
+    output logic               app_valid,
+    output app_t   [LANES-1:0] app_new,
+    output logic               app_sign_flip_any,
+    output logic               row_done,
+    output sides_t             row_parity_ok,
+    output sides_t             row_no_flip,
 
     // compressed C2V of a finished row (cycle r_last + 2)
     output logic                  c2v_wr_valid,
@@ -184,14 +184,23 @@ module sk_cnu_array
   // ---------------------------------------------------------------------------
   // Row flags
   // ---------------------------------------------------------------------------
-  logic flip_any;
-  logic parity_odd_any;
-  logic row_flip;
-  logic row_flip_next;
+  // Each side reduces over its own lanes, so the two jobs of a pair terminate
+  // on their own. A full job takes both sides.
+  logic   flip_any;
+  sides_t side_flip;
+  sides_t side_parity_odd;
+  sides_t row_flip;
+  sides_t row_flip_next;
 
-  assign flip_any       = |lane_flip;
-  assign parity_odd_any = |lane_parity;
-  assign row_flip_next  = (out_first ? 1'b0 : row_flip) | flip_any;
+  assign flip_any = |lane_flip;
+
+  always_comb begin
+    for (int side = 0; side < SIDES; side++) begin
+      side_flip[side]       = |lane_flip[side*HALF_LANES+:HALF_LANES];
+      side_parity_odd[side] = |lane_parity[side*HALF_LANES+:HALF_LANES];
+      row_flip_next[side]   = (out_first ? 1'b0 : row_flip[side]) | side_flip[side];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (out_valid) begin
@@ -211,8 +220,8 @@ module sk_cnu_array
 
   always_ff @(posedge clk) begin
     app_sign_flip_any <= flip_any;
-    row_parity_ok     <= !parity_odd_any;
-    row_no_flip       <= !row_flip_next;
+    row_parity_ok     <= ~side_parity_odd;
+    row_no_flip       <= ~row_flip_next;
   end
 
 endmodule

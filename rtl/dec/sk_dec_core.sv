@@ -114,6 +114,8 @@ module sk_dec_core
   logic                   row_done;
   logic                   row_parity_ok;
   logic                   row_no_flip;
+  sides_t                 side_parity_ok;
+  sides_t                 side_no_flip;
 
   logic                   hd_wr_valid;
   logic      [ COL_W-1:0] hd_wr_col;
@@ -292,11 +294,15 @@ module sk_dec_core
       .app_new          (app_new),
       .app_sign_flip_any(app_sign_flip_any),
       .row_done         (row_done),
-      .row_parity_ok    (row_parity_ok),
-      .row_no_flip      (row_no_flip),
+      .row_parity_ok    (side_parity_ok),
+      .row_no_flip      (side_no_flip),
       .c2v_wr_valid     (cnu_c2v_wr_valid),
       .c2v_wr_word      (cnu_c2v_wr_word)
   );
+
+  // transition: one job at a time terminates on both sides
+  assign row_parity_ok = &side_parity_ok;
+  assign row_no_flip   = &side_no_flip;
 
   sk_c2v_store u_c2v_store (
       .clk    (clk),

@@ -37,8 +37,8 @@ module tb_cnu;
   app_t      [LANES-1:0] app_new;
   logic                  app_sign_flip_any;
   logic                  row_done;
-  logic                  row_parity_ok;
-  logic                  row_no_flip;
+  sides_t                row_parity_ok;
+  sides_t                row_no_flip;
   logic                  c2v_wr_valid;
   c2v_word_t [LANES-1:0] c2v_wr_word;
 
@@ -107,8 +107,8 @@ module tb_cnu;
     app_t [LANES-1:0] app;
     bit               flip_any;
     bit               done;
-    bit               parity_ok;
-    bit               no_flip;
+    sides_t           parity_ok;
+    sides_t           no_flip;
   } out_plan_t;
 
   wr_plan_t              wr_plan             [int];
@@ -132,6 +132,8 @@ module tb_cnu;
   int                    cov_deg19 = 0;
   int                    cov_flip = 0;
   int                    cov_parity_bad = 0;
+  int                    cov_parity_alone    [SIDES] = '{0, 0};
+  int                    cov_no_flip_alone   [SIDES] = '{0, 0};
 
   // ---------------------------------------------------------------------------
   // Lane reference
@@ -214,7 +216,7 @@ module tb_cnu;
     int c2v_out[LANES][DEG_MAX];
     c2v_word_t [LANES-1:0] words;
     bit parity[LANES];
-    bit row_flip;
+    sides_t row_flip;
     int deg;
     deg = row_deg[row];
     if (deg == 3) cov_deg3++;
@@ -243,7 +245,7 @@ module tb_cnu;
     end
 
     word_plan[last_cycle+2] = words;
-    row_flip = 1'b0;
+    row_flip = SIDES_NONE;
     for (int i = 0; i < deg; i++) begin
       int j;
       wr_plan_t wp;
@@ -256,23 +258,30 @@ module tb_cnu;
       wp.ofs                  = ofs_new[j];
       wr_plan[last_cycle+2+i] = wp;
 
+      // flags per side of the lanes
       op.flip_any             = 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
         bit new_sign;
         op.app[lane] = app_t'(app_out[lane][j]);
         new_sign     = app_out[lane][j] < 0;
-        if (new_sign != (app_read[j][lane] < 0)) op.flip_any = 1'b1;
+        if (new_sign != (app_read[j][lane] < 0)) begin
+          op.flip_any = 1'b1;
+          row_flip[lane/HALF_LANES] = 1'b1;
+        end
         parity[lane] ^= new_sign;
       end
-      row_flip |= op.flip_any;
       op.done      = wp.last;
-      op.parity_ok = 1'b1;
+      op.parity_ok = SIDES_FULL;
       for (int lane = 0; lane < LANES; lane++) begin
-        if (parity[lane]) op.parity_ok = 1'b0;
+        if (parity[lane]) op.parity_ok[lane/HALF_LANES] = 1'b0;
       end
-      op.no_flip = !row_flip;
+      op.no_flip = ~row_flip;
       if (op.flip_any) cov_flip++;
-      if (op.done && !op.parity_ok) cov_parity_bad++;
+      if (op.done && op.parity_ok != SIDES_FULL) cov_parity_bad++;
+      for (int side = 0; side < SIDES; side++) begin
+        if (op.done && op.parity_ok == sides_t'(1 << side)) cov_parity_alone[side]++;
+        if (op.done && op.no_flip == sides_t'(1 << side)) cov_no_flip_alone[side]++;
+      end
       out_plan[last_cycle+5+i] = op;
 
       // column state after the write
@@ -324,7 +333,7 @@ module tb_cnu;
         rows_checked++;
         if (row_parity_ok !== op.parity_ok || row_no_flip !== op.no_flip) begin
           errors++;
-          $error("cycle %0d: row_parity_ok %b row_no_flip %b, expected %b %b", cycle,
+          $error("cycle %0d: row_parity_ok %b row_no_flip %b per side, expected %b %b", cycle,
                  row_parity_ok, row_no_flip, op.parity_ok, op.no_flip);
         end
       end
@@ -495,6 +504,17 @@ module tb_cnu;
     end
   endtask
 
+  // One side's lanes start steady at +range and the other side's at random
+  // values, so that the flags of the two sides differ.
+  task automatic init_app_steady(int range, int steady_side);
+    for (int c = 0; c < COLS; c++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane / HALF_LANES == steady_side) app_mem[c][lane] = range;
+        else app_mem[c][lane] = $signed($urandom_range(0, 62)) - 31;
+      end
+    end
+  endtask
+
   task automatic run_job(string name, int iterations, ofs_mode_e mode, int bubble_pct);
     int rows_before;
     rows_before = rows_checked;
@@ -546,6 +566,13 @@ module tb_cnu;
     init_app(127, 1'b0);
     run_job("random-wide", 6, OFS_SMALL, 5);
 
+    // one side steady, the other side random
+    for (int side = 0; side < SIDES; side++) begin
+      make_rows(ROWS, 3, DEG_MAX);
+      init_app_steady(60, side);
+      run_job(side == SIDE_LOWER ? "steady-lower" : "steady-upper", 3, OFS_SMALL, 10);
+    end
+
     // reset in mid-traffic, then a row right after it
     make_rows(4, 8, 12);
     init_app(31, 1'b0);
@@ -572,9 +599,14 @@ module tb_cnu;
              cov_all_max, cov_ofs_over);
     $display("tb_cnu: coverage degree-3 rows %0d, degree-19 rows %0d, flips %0d, odd rows %0d",
              cov_deg3, cov_deg19, cov_flip, cov_parity_bad);
+    $display("tb_cnu: coverage rows even on one side only %0d lower, %0d upper",
+             cov_parity_alone[0], cov_parity_alone[1]);
+    $display("tb_cnu: coverage rows without flips on one side only %0d lower, %0d upper",
+             cov_no_flip_alone[0], cov_no_flip_alone[1]);
     if (cov_v2c_max == 0 || cov_v2c_min == 0 || cov_sat_pos == 0 || cov_sat_neg == 0 ||
         cov_tie_min1 == 0 || cov_all_max == 0 || cov_ofs_over == 0 || cov_deg3 == 0 ||
-        cov_deg19 == 0 || cov_flip == 0 || cov_parity_bad == 0) begin
+        cov_deg19 == 0 || cov_flip == 0 || cov_parity_bad == 0 || cov_parity_alone[0] == 0 ||
+        cov_parity_alone[1] == 0 || cov_no_flip_alone[0] == 0 || cov_no_flip_alone[1] == 0) begin
       errors++;
       $error("tb_cnu: a coverage corner was not reached");
     end
