@@ -170,15 +170,12 @@ module sk_dec_ctrl
   logic [JOB_SLOTS-1:0][ITER_W-1:0] slot_cap;
   logic [JOB_SLOTS-1:0]             stop_now;
   logic [JOB_SLOTS-1:0]             writes;
-  logic [JOB_SLOTS-1:0]             finish_next;
   logic [JOB_SLOTS-1:0]             finish;
-  logic [JOB_SLOTS-1:0]             skipped;
   logic [JOB_SLOTS-1:0]             drained;
   job_t                             slot_job           [JOB_SLOTS];
 
   logic                             hd_buf;
   logic                             paired;
-  job_t                             decode_job;
   logic [    REL_W-1:0]             rel;
   logic [    REL_W-1:0]             period;
   logic [    REL_W-1:0]             iter_end;
@@ -233,9 +230,7 @@ module sk_dec_ctrl
         .iter_cap        (slot_cap[s]),
         .stop_now        (stop_now[s]),
         .writes          (writes[s]),
-        .finish_next     (finish_next[s]),
         .finish          (finish[s]),
-        .skipped         (skipped[s]),
         .drained         (drained[s]),
         .job             (slot_job[s])
     );
@@ -244,6 +239,10 @@ module sk_dec_ctrl
   // The job fields common to both slots come from the queue in the start
   // cycle, where the scheduler and the offset banks sample them, and from the
   // first slot afterwards.
+  // verilator lint_off UNUSEDSIGNAL
+  job_t decode_job;
+  // verilator lint_on UNUSEDSIGNAL
+
   assign decode_job = (state == S_CHECK) ? head : slot_job[SLOT_A];
 
   always_ff @(posedge clk) begin

@@ -23,7 +23,7 @@ bind sk_dec_ctrl sk_dec_ctrl_chk u_chk (
     .live         (live),
     .finish       (finish),
     .iters        ({slot_job[1].iters, slot_job[0].iters}),
-    .handed       (handed),
+    .first_handed (handed[0]),
     .job_cap      (job_cap),
     .cap_known    (cap_known),
     .decode_finish(decode_finish),

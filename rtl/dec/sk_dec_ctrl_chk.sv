@@ -16,8 +16,10 @@ module sk_dec_ctrl_chk
     input logic [          1:0]             count,
     input logic                             start,
     input logic                             pair,
+    // verilator lint_off UNUSEDSIGNAL
     input job_t                             head,
     input job_t                             next,
+    // verilator lint_on UNUSEDSIGNAL
     input logic                             running,
     input logic                             bg,
     input logic [    ROW_W-1:0]             rows,
@@ -25,7 +27,7 @@ module sk_dec_ctrl_chk
     input logic [JOB_SLOTS-1:0]             live,
     input logic [JOB_SLOTS-1:0]             finish,
     input logic [JOB_SLOTS-1:0][ITER_W-1:0] iters,
-    input logic [JOB_SLOTS-1:0]             handed,
+    input logic                             first_handed,
     input logic [   ITER_W-1:0]             job_cap,
     input logic                             cap_known,
     input logic                             decode_finish,
@@ -74,7 +76,7 @@ module sk_dec_ctrl_chk
   else $error("decode control: pair of jobs that do not match");
 
   a_second_after_first :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_slot |-> handed[0])
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_slot |-> first_handed)
   else $error("decode control: second job of a pair handed on before the first");
 
   a_one_claim :

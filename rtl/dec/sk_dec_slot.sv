@@ -38,9 +38,7 @@ module sk_dec_slot
     output logic [ITER_W-1:0] iter_cap,
     output logic              stop_now,
     output logic              writes,
-    output logic              finish_next,
     output logic              finish,
-    output logic              skipped,
     output logic              drained,
 
     output job_t job
@@ -55,6 +53,8 @@ module sk_dec_slot
   logic               flags_ok;
   logic               iter_pass;
   logic               et_stop;
+  logic               finish_next;
+  logic               skipped;
   logic               ended;
   logic               ended_seen;
   logic [DRAIN_W-1:0] drain;
@@ -63,21 +63,21 @@ module sk_dec_slot
   // Termination test
   // ===========================================================================
   // A full job needs both sides to pass, a half job only its own.
-  assign flags_ok    = &(row_ok | ~job.sides);
-  assign iter_pass   = acc_ok && (!row_done || flags_ok);
-  assign et_stop     = job.desc.et_enable && (iter >= job.desc.min_iter) && iter_pass;
+  assign flags_ok = &(row_ok | ~job.sides);
+  assign iter_pass = acc_ok && (!row_done || flags_ok);
+  assign et_stop = job.desc.et_enable && (iter >= job.desc.min_iter) && iter_pass;
 
   // stop at the cap, on the test, or on a failed boundary check
-  assign stop_now    = (iter >= iter_cap) || et_stop || !proceed;
+  assign stop_now = (iter >= iter_cap) || et_stop || !proceed;
 
-  assign below_cap   = live && (iter < iter_cap);
+  assign below_cap = live && (iter < iter_cap);
 
   // The stop decision masks the write request of the next cycle, which is
   // the first write of the following iteration at the earliest.
   assign finish_next = decide && live && stop_now;
-  assign writes      = live && !(decide && stop_now);
-  assign skipped     = running && used && cap_valid && skip;
-  assign ended       = finish || skipped;
+  assign writes = live && !(decide && stop_now);
+  assign skipped = running && used && cap_valid && skip;
+  assign ended = finish || skipped;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
