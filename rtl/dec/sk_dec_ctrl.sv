@@ -147,7 +147,7 @@ module sk_dec_ctrl
                 && ((pass && (head.sides != SIDES_NONE)) || (!pass && !bank_wait && bank_bad));
   assign take = (state == S_CHECK) && (pass || drop || start);
 
-  // B is never waited for: it pairs only if it is already queued
+  // B pairs only if it is already queued, so A never waits for it
   assign half_head = (head.sides == SIDES_LOWER) || (head.sides == SIDES_UPPER);
   assign pair_match = (count == COUNT_W'(2)) && (next.status.code == ST_DECODED)
                       && half_head && (next.sides == ~head.sides)
