@@ -1,29 +1,30 @@
 // =============================================================================
-// sk_app_banks_bind.sv : checker binding for the APP banks
+// sk_app_banks_bind.sv : checker binding for the APP half banks
 // =============================================================================
-bind sk_app_banks sk_app_banks_chk #(
-    .SLICES(SLICES)
-) u_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .free           (load.free),
-    .claim          (load.claim),
-    .claim_bank     (load.claim_bank),
-    .load_valid     (load.valid),
-    .load_bank      (load.bank),
-    .load_col       (load.col),
-    .loading        ({state[1] == BANK_LOADING, state[0] == BANK_LOADING}),
-    .decoding       ({state[1] == BANK_DECODING, state[0] == BANK_DECODING}),
-    .dec_acquire    (dec_acquire),
-    .dec_bank       (dec_bank),
-    .dec_release    (dec_release),
-    .decode_bank    (decode_bank),
-    .dec_rd_en      (dec_rd_en),
-    .dec_rd_col     (dec_rd_col),
-    .dec_wr_next_en (dec_wr_next_en),
-    .dec_wr_next_col(dec_wr_next_col),
-    .slice_owned    (slice_owned),
-    .ram_we         (ram_we),
-    .ram_from_loader(~slice_owned),
-    .ram_waddr      (ram_waddr)
+bind sk_app_banks sk_app_banks_chk u_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .claim_valid      (load.claim_valid),
+    .claim_need       (load.claim_need),
+    .claim_ready      (load.claim_ready),
+    .claim_sides      (load.claim_sides),
+    .claim_index      (load.claim_index),
+    .load_valid       (load.valid),
+    .load_col         (load.col),
+    .load_data        (load.data),
+    .load_done        (load.done),
+    .legacy_claim     (load.claim),
+    .legacy_claim_bank(load.claim_bank),
+    .legacy_bank      (load.bank),
+    .dec_acquire      (dec_acquire),
+    .dec_sides        (dec_sides),
+    .dec_index        (dec_index),
+    .dec_release      (dec_release),
+    .dec_rd_en        (dec_rd_en),
+    .dec_rd_col       (dec_rd_col),
+    .dec_rd_data      (dec_rd_data),
+    .dec_wr_next_en   (dec_wr_next_en),
+    .dec_wr_next_col  (dec_wr_next_col),
+    .dec_wr_data      (dec_wr_data),
+    .half_state       ({2'(state[1][1]), 2'(state[1][0]), 2'(state[0][1]), 2'(state[0][0])})
 );

@@ -1,213 +1,493 @@
 // =============================================================================
-// sk_app_banks_chk.sv : APP bank ownership checks
+// sk_app_banks_chk.sv : APP half-bank ownership checks
 // =============================================================================
 module sk_app_banks_chk
   import sk_pkg::*;
 #(
-    parameter int SLICES = 1
+    // cycles a grantable claim may wait for its grant
+    parameter int GRANT_WAIT = 1
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic [      1:0]                        free,
-    input logic                                    claim,
-    input logic                                    claim_bank,
-    input logic                                    load_valid,
-    input logic                                    load_bank,
-    input logic [COL_W-1:0]                        load_col,
-    input logic [      1:0]                        loading,
-    input logic [      1:0]                        decoding,
-    input logic                                    dec_acquire,
-    input logic                                    dec_bank,
-    input logic                                    dec_release,
-    input logic                                    decode_bank,
-    input logic                                    dec_rd_en,
-    input logic [COL_W-1:0]                        dec_rd_col,
-    input logic                                    dec_wr_next_en,
-    input logic [COL_W-1:0]                        dec_wr_next_col,
-    input logic [      1:0][SLICES-1:0]            slice_owned,
-    input logic [      1:0][SLICES-1:0]            ram_we,
-    input logic [      1:0][SLICES-1:0]            ram_from_loader,
-    input logic [      1:0][SLICES-1:0][COL_W-1:0] ram_waddr
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    claim_valid,
+    input claim_need_e             claim_need,
+    input logic                    claim_ready,
+    input sides_t                  claim_sides,
+    input bank_index_t             claim_index,
+    input logic                    load_valid,
+    input logic        [COL_W-1:0] load_col,
+    input app_t        [LANES-1:0] load_data,
+    input logic                    load_done,
+    input logic                    legacy_claim,
+    input logic                    legacy_claim_bank,
+    input logic                    legacy_bank,
+    input logic                    dec_acquire,
+    input sides_t                  dec_sides,
+    input bank_index_t             dec_index,
+    input logic                    dec_release,
+    input logic                    dec_rd_en,
+    input logic        [COL_W-1:0] dec_rd_col,
+    input app_t        [LANES-1:0] dec_rd_data,
+    input sides_t                  dec_wr_next_en,
+    input logic        [COL_W-1:0] dec_wr_next_col,
+    input app_t        [LANES-1:0] dec_wr_data,
+    input logic        [      7:0] half_state
 );
 
-  // ---------------------------------------------------------------------------
-  // Loader
-  // ---------------------------------------------------------------------------
-  a_claim_free :
-  assert property (@(posedge clk) disable iff (!rst_n) claim |-> free[claim_bank])
-  else $error("app banks: claim of bank %0d, which is not free", claim_bank);
+  localparam int HALVES = SIDES * BANKS_PER_SIDE;
+  localparam int INDEX_W = $clog2(BANKS_PER_SIDE);
+  localparam int HALF_W = HALF_LANES * APP_W;
 
-  a_load_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> loading[load_bank])
-  else $error("app banks: column write to bank %0d, which is not loading", load_bank);
+  typedef enum logic [1:0] {
+    TOKEN_FREE,
+    TOKEN_LOADING,
+    TOKEN_LOADED,
+    TOKEN_DECODING
+  } token_e;
 
-  a_load_not_decoding :
-  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> !decoding[load_bank])
-  else $error("app banks: column write to bank %0d while it decodes", load_bank);
-
-  // the write port turns to the decoder only after the acquire cycle
-  a_load_not_acquired :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   load_valid && dec_acquire |-> load_bank != dec_bank)
-  else $error("app banks: column write to bank %0d in its acquire cycle", load_bank);
-
-  a_load_col :
-  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> load_col < COL_W'(NCOL_MAX))
-  else $error("app banks: load column %0d out of range", load_col);
-
-  // ---------------------------------------------------------------------------
-  // Decoder
-  // ---------------------------------------------------------------------------
-  a_acquire_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_acquire |-> loading[dec_bank])
-  else $error("app banks: acquire of bank %0d, which is not loading", dec_bank);
-
-  a_acquire_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   dec_acquire |-> decoding == 2'b00 || (dec_release && decoding[decode_bank]))
-  else $error("app banks: acquire while another bank still decodes");
-
-  a_release_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_release |-> decoding[decode_bank])
-  else $error("app banks: release with no bank decoding");
-
-  a_read_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   dec_rd_en |-> decoding[decode_bank] && !dec_acquire)
-  else $error("app banks: decoder read with no bank decoding, or in the acquire cycle");
-
-  // a request is for the next cycle, in which the bank must still decode
-  a_write_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   dec_wr_next_en |-> decoding[decode_bank] && !dec_acquire && !dec_release)
-  else $error("app banks: decoder write request with no bank decoding in the next cycle");
-
-  // Two assertions rather than one with "and": Verilator evaluated the joined
-  // form outside its disable condition.
-  a_read_col :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_rd_en |-> dec_rd_col < COL_W'(NCOL_MAX))
-  else $error("app banks: decoder read column out of range");
-
-  a_write_col :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   dec_wr_next_en |-> dec_wr_next_col < COL_W'(NCOL_MAX))
-  else $error("app banks: decoder write column out of range");
-
-  // ---------------------------------------------------------------------------
-  // Bank tokens
-  // ---------------------------------------------------------------------------
-  // A bank leaves each state only by its own event, so every claimed bank is
-  // acquired once and released once before the loader can claim it again.
-  // These checks wait for the first cycle after reset, because the simulator
+  // The checks wait for the first cycle after reset, because the simulator
   // may evaluate the reset cycle's values against a disable condition that
   // is already false.
-  logic       settled;
-  logic [1:0] idle;
+  logic settled;
 
   always_ff @(posedge clk) begin
     settled <= rst_n;
   end
 
-  assign idle = ~(loading | decoding);
+  // ---------------------------------------------------------------------------
+  // Half-bank tokens
+  // ---------------------------------------------------------------------------
+  // Half (side s, index i) is token s * BANKS_PER_SIDE + i, moved by the port
+  // events alone. A half of a full job keeps the index of its partner on the
+  // other side. A job granted while another still loads waits behind it and
+  // takes no column until that job's done. A job of the two-bank claim takes
+  // both halves of one index, loads by load.bank, has no done and is acquired
+  // while LOADING.
+  token_e               token          [HALVES];
+  logic                 token_full     [HALVES];
+  logic                 token_waiting  [HALVES];
+  logic                 token_legacy   [HALVES];
+  logic   [INDEX_W-1:0] token_partner  [HALVES];
+  logic                 prev_half;
+  logic                 prev_side;
+  logic   [INDEX_W-1:0] prev_index;
 
-  a_one_decoding :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> decoding != 2'b11)
-  else $error("app banks: both banks decode");
+  logic                 grant;
+  logic                 grant_half;
+  logic                 grant_full;
+  logic                 grant_side;
+  logic   [ HALVES-1:0] granted;
+  logic   [ HALVES-1:0] acquired;
+  logic   [ HALVES-1:0] legacy_granted;
 
-  a_free_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> free == idle)
-  else $error("app banks: free flags differ from the bank states");
+  logic   [ HALVES-1:0] is_free;
+  logic   [ HALVES-1:0] is_loading;
+  logic   [ HALVES-1:0] active_loading;
+  logic   [ HALVES-1:0] is_loaded;
+  logic   [ HALVES-1:0] is_pending;
+  logic   [ HALVES-1:0] is_decoding;
+  logic   [ HALVES-1:0] load_target;
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_token
-    a_claim_step :
-    assert property (@(posedge clk) disable iff (!rst_n) settled && loading[bank] && !$past(
-        loading[bank]
-    ) |-> $past(
-        idle[bank] && claim && claim_bank == 1'(bank)
-    ))
-    else $error("app banks: bank %0d loads without a claim", bank);
+  assign grant      = claim_valid && claim_ready;
+  assign grant_half = grant && claim_need == NEED_HALF;
+  assign grant_full = grant && claim_need == NEED_FULL;
+  assign grant_side = claim_sides[SIDE_UPPER];
 
-    a_acquire_step :
-    assert property (@(posedge clk) disable iff (!rst_n) settled && decoding[bank] && !$past(
-        decoding[bank]
-    ) |-> $past(
-        loading[bank] && dec_acquire && dec_bank == 1'(bank)
-    ))
-    else $error("app banks: bank %0d decodes without an acquire", bank);
+  for (genvar side = 0; side < SIDES; side++) begin : g_name_side
+    for (genvar index = 0; index < BANKS_PER_SIDE; index++) begin : g_name_index
+      localparam int HALF = side * BANKS_PER_SIDE + index;
 
-    a_release_step :
-    assert property (@(posedge clk) disable iff (!rst_n) settled && idle[bank] && !$past(
-        idle[bank]
-    ) |-> $past(
-        decoding[bank] && dec_release && decode_bank == 1'(bank)
-    ))
-    else $error("app banks: bank %0d freed without a release", bank);
+      assign granted[HALF] = (grant_half || grant_full) && claim_sides[side]
+          && claim_index[side] == INDEX_W'(index);
+      assign acquired[HALF] = dec_acquire && dec_sides[side] && dec_index[side] == INDEX_W'(index);
+      assign legacy_granted[HALF] = legacy_claim && legacy_claim_bank == 1'(index);
+      assign load_target[HALF] = load_valid && is_loading[HALF]
+          && (token_legacy[HALF] ? legacy_bank == 1'(index) : !token_waiting[HALF]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int half = 0; half < HALVES; half++) begin
+        token[half] <= TOKEN_FREE;
+      end
+      prev_half  <= 1'b0;
+      prev_side  <= 1'b0;
+      prev_index <= '0;
+    end else begin
+      for (int half = 0; half < HALVES; half++) begin
+        if (granted[half]) begin
+          token[half]         <= TOKEN_LOADING;
+          token_full[half]    <= grant_full;
+          token_waiting[half] <= (active_loading & ~legacy_mask()) != '0 && !load_done;
+          token_legacy[half]  <= 1'b0;
+          token_partner[half] <= claim_index[1-half/BANKS_PER_SIDE];
+        end
+        if (legacy_granted[half]) begin
+          token[half]         <= TOKEN_LOADING;
+          token_full[half]    <= 1'b1;
+          token_waiting[half] <= 1'b0;
+          token_legacy[half]  <= 1'b1;
+          token_partner[half] <= legacy_claim_bank;
+        end
+        if (load_done && is_loading[half] && !token_legacy[half]) begin
+          if (token_waiting[half]) begin
+            token_waiting[half] <= 1'b0;
+          end else begin
+            token[half] <= TOKEN_LOADED;
+          end
+        end
+        if (acquired[half]) begin
+          token[half] <= TOKEN_DECODING;
+        end
+        if (dec_release && token[half] == TOKEN_DECODING) begin
+          token[half] <= TOKEN_FREE;
+        end
+      end
+      if (grant) begin
+        prev_half  <= grant_half;
+        prev_side  <= grant_side;
+        prev_index <= claim_index[grant_side];
+      end
+      if (legacy_claim) begin
+        prev_half <= 1'b0;
+      end
+    end
+  end
+
+  function automatic logic [HALVES-1:0] legacy_mask();
+    logic [HALVES-1:0] mask;
+    for (int half = 0; half < HALVES; half++) begin
+      mask[half] = token_legacy[half];
+    end
+    return mask;
+  endfunction
+
+  // token summaries
+  logic [SIDES-1:0] free_on_side;
+  logic [SIDES-1:0] held_side;
+  logic [      2:0] pending_halves;
+  logic [      2:0] pending_full_halves;
+  logic [      2:0] pending_jobs;
+  logic             opposite_rule;
+  logic             grantable;
+
+  always_comb begin
+    free_on_side        = '0;
+    held_side           = '0;
+    pending_halves      = '0;
+    pending_full_halves = '0;
+    for (int half = 0; half < HALVES; half++) begin
+      is_free[half]        = token[half] == TOKEN_FREE;
+      is_loading[half]     = token[half] == TOKEN_LOADING;
+      active_loading[half] = is_loading[half] && !token_waiting[half];
+      is_loaded[half]      = token[half] == TOKEN_LOADED;
+      is_pending[half]     = is_loading[half] || is_loaded[half];
+      is_decoding[half]    = token[half] == TOKEN_DECODING;
+      free_on_side[half/BANKS_PER_SIDE] |= is_free[half];
+      held_side[half/BANKS_PER_SIDE] |= is_decoding[half];
+      if (is_pending[half] && token_full[half]) begin
+        pending_full_halves += 3'd1;
+      end else if (is_pending[half]) begin
+        pending_halves += 3'd1;
+      end
+    end
+    pending_jobs  = pending_halves + (pending_full_halves >> 1);
+    opposite_rule = prev_half && is_pending[int'(prev_side)*BANKS_PER_SIDE+int'(prev_index)];
+
+    grantable     = 1'b0;
+    if (pending_jobs < 3'd2) begin
+      if (claim_need == NEED_FULL) begin
+        grantable = free_on_side == 2'b11;
+      end else if (opposite_rule) begin
+        grantable = free_on_side[!prev_side];
+      end else begin
+        grantable = free_on_side != 2'b00;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
-  // Write ports
+  // Loader rules
   // ---------------------------------------------------------------------------
-  // every slice copy of the port owner follows the bank state
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
-      a_owner_copy :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       slice_owned[bank][slice] == decoding[bank])
-      else $error("app banks: write port owner of bank %0d slice %0d differs", bank, slice);
+  a_claim_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   claim_valid && !claim_ready |=> claim_valid && $stable(
+      claim_need
+  ))
+  else $error("app banks: claim withdrawn or changed before its grant");
 
-      // a loader column lands in its bank
-      a_load_lands :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       load_valid && load_bank == 1'(bank) |->
-                           ram_we[bank][slice] && ram_from_loader[bank][slice]
-                           && ram_waddr[bank][slice] == load_col)
-      else $error("app banks: loader column lost in bank %0d slice %0d", bank, slice);
+  a_claim_need :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   claim_valid |-> claim_need inside {NEED_NONE, NEED_HALF, NEED_FULL})
+  else $error("app banks: claim with need %0d", claim_need);
 
-      // a decoder request lands in its bank one cycle later
-      a_dec_lands :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       dec_wr_next_en && decode_bank == 1'(bank) |=>
-                           ram_we[bank][slice] && !ram_from_loader[bank][slice]
-                           && ram_waddr[bank][slice] == $past(
-          dec_wr_next_col
-      ))
-      else $error("app banks: decoder column lost in bank %0d slice %0d", bank, slice);
+  a_load_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && load_valid |-> load_target != '0)
+  else $error("app banks: column write with no job loading");
 
-      // the loader and the decoder never write one bank together
-      a_exclusive :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       dec_wr_next_en && decode_bank == 1'(bank) |=>
-                           !(load_valid && load_bank == 1'(bank)))
-      else $error("app banks: loader and decoder write bank %0d together", bank);
+  a_load_col :
+  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> load_col < COL_W'(NCOL_MAX))
+  else $error("app banks: load column %0d out of range", load_col);
 
-      // nothing else writes
-      a_load_requested :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       ram_we[bank][slice] && ram_from_loader[bank][slice] |->
-                           load_valid && load_bank == 1'(bank))
-      else $error("app banks: bank %0d slice %0d written with no loader column", bank, slice);
+  a_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   settled && load_done |-> (active_loading & ~legacy_mask()) != '0)
+  else $error("app banks: done with no job loading");
 
-      a_dec_requested :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       settled && ram_we[bank][slice] && !ram_from_loader[bank][slice] |->
-                           $past(
-          dec_wr_next_en && decode_bank == 1'(bank)
-      ))
-      else $error("app banks: bank %0d slice %0d written with no decoder request", bank, slice);
+  for (genvar half = 0; half < HALVES; half++) begin : g_legacy
+    a_legacy_claim_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     settled && legacy_granted[half] |-> is_free[half])
+    else $error("app banks: two-bank claim of half %0d, which is not FREE", half);
+  end
 
-      // nothing else writes: a write comes from the bank's owner
-      a_write_source :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       ram_we[bank][slice] |->
-                           (ram_from_loader[bank][slice] ? loading[bank] : decoding[bank]))
-      else
-        $error("app banks: bank %0d slice %0d written by a unit that does not own it", bank, slice);
+  // ---------------------------------------------------------------------------
+  // Decoder rules
+  // ---------------------------------------------------------------------------
+  a_acquire_sides :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_acquire |-> dec_sides != SIDES_NONE)
+  else $error("app banks: acquire of no side");
 
-      a_write_col_range :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       ram_we[bank][slice] |-> ram_waddr[bank][slice] < COL_W'(NCOL_MAX))
-      else $error("app banks: bank %0d slice %0d write column out of range", bank, slice);
+  // a release frees every DECODING half, so decodes must not overlap
+  a_acquire_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   settled && dec_acquire |-> is_decoding == '0 || dec_release)
+  else $error("app banks: acquire while a decode still holds halves");
+
+  for (genvar half = 0; half < HALVES; half++) begin : g_acquire
+    a_acquire_loaded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     settled && acquired[half] |->
+                         is_loaded[half] || (is_loading[half] && token_legacy[half]))
+    else $error("app banks: acquire of half %0d, which is not LOADED", half);
+
+    a_acquire_whole :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     settled && acquired[half] && token_full[half] |->
+                         dec_sides == SIDES_FULL
+                         && dec_index[1-half/BANKS_PER_SIDE] == token_partner[half])
+    else $error("app banks: acquire of one half of a full job (half %0d)", half);
+  end
+
+  a_release_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && dec_release |-> is_decoding != '0)
+  else $error("app banks: release with no half decoding");
+
+  a_read_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && dec_rd_en |-> is_decoding != '0)
+  else $error("app banks: decoder read with no half decoding");
+
+  a_read_col :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_rd_en |-> dec_rd_col < COL_W'(NCOL_MAX))
+  else $error("app banks: decoder read column out of range");
+
+  // A request is for the next cycle, in which its half must still decode. A
+  // request for a side the decode does not hold is allowed and writes nothing.
+  a_write_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   settled && dec_wr_next_en != SIDES_NONE |-> is_decoding != '0 && !dec_release)
+  else $error("app banks: decoder write request with no half decoding in the next cycle");
+
+  a_write_col :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dec_wr_next_en != SIDES_NONE |-> dec_wr_next_col < COL_W'(NCOL_MAX))
+  else $error("app banks: decoder write column out of range");
+
+  // ---------------------------------------------------------------------------
+  // Claims
+  // ---------------------------------------------------------------------------
+  a_none_at_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   claim_valid && claim_need == NEED_NONE |-> claim_ready && claim_sides == SIDES_NONE)
+  else $error("app banks: NEED_NONE claim not granted at once with no sides");
+
+  a_half_one_side :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grant_half |-> claim_sides inside {SIDES_LOWER, SIDES_UPPER})
+  else $error("app banks: half claim granted sides %b", claim_sides);
+
+  a_full_both_sides :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_full |-> claim_sides == SIDES_FULL)
+  else $error("app banks: full claim granted sides %b", claim_sides);
+
+  a_grant_two_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   settled && (grant_half || grant_full) |-> pending_jobs < 3'd2)
+  else $error("app banks: claim granted while two jobs load or wait to decode");
+
+  for (genvar half = 0; half < HALVES; half++) begin : g_grant
+    a_grant_free :
+    assert property (@(posedge clk) disable iff (!rst_n) settled && granted[half] |-> is_free[half])
+    else $error("app banks: grant of half %0d, which is not FREE", half);
+  end
+
+  a_rule_opposite :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   settled && grant_half && opposite_rule |-> grant_side != prev_side)
+  else $error("app banks: half job after a pending half job granted the same side");
+
+  a_rule_lower_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   settled && grant_half && !opposite_rule && free_on_side[SIDE_LOWER] |->
+                       grant_side == 1'(SIDE_LOWER))
+  else $error("app banks: half job granted the upper side while a lower half is free");
+
+  a_two_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> pending_jobs <= 3'd2)
+  else $error("app banks: more than two jobs load or wait to decode");
+
+  // a claim that can be granted waits at most GRANT_WAIT cycles
+  logic [3:0] grantable_run;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grantable_run <= '0;
+    end else if (claim_valid && claim_need != NEED_NONE && grantable && !claim_ready) begin
+      grantable_run <= grantable_run + 1'b1;
+    end else begin
+      grantable_run <= '0;
     end
+  end
+
+  a_grant_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> grantable_run < 4'(GRANT_WAIT))
+  else $error("app banks: grantable claim waited %0d cycles", grantable_run);
+
+  // ---------------------------------------------------------------------------
+  // Data
+  // ---------------------------------------------------------------------------
+  // A copy of every half bank follows its owners through the ports. A write
+  // that reaches another half, or a write that misses its own, shows as a
+  // read that differs from the copy.
+  logic   [HALF_W-1:0] copy       [HALVES][NCOL_MAX];
+  logic                copy_valid [HALVES][NCOL_MAX];
+  sides_t              write_due;
+  logic   [ COL_W-1:0] write_col;
+  logic   [HALVES-1:0] write_half;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_due <= SIDES_NONE;
+    end else begin
+      write_due <= dec_wr_next_en;
+    end
+    write_col  <= dec_wr_next_col;
+    write_half <= is_decoding;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int half = 0; half < HALVES; half++) begin
+        for (int col = 0; col < NCOL_MAX; col++) begin
+          copy_valid[half][col] <= 1'b0;
+        end
+      end
+    end else begin
+      for (int half = 0; half < HALVES; half++) begin
+        if (granted[half]) begin
+          for (int col = 0; col < NCOL_MAX; col++) begin
+            copy_valid[half][col] <= 1'b0;
+          end
+        end else if (load_target[half] && load_col < COL_W'(NCOL_MAX)) begin
+          copy_valid[half][load_col] <= 1'b1;
+          if (token_full[half] && half >= BANKS_PER_SIDE) begin
+            copy[half][load_col] <= load_data[HALF_LANES+:HALF_LANES];
+          end else begin
+            copy[half][load_col] <= load_data[0+:HALF_LANES];
+          end
+        end else if (write_due[half/BANKS_PER_SIDE] && write_half[half]
+                     && write_col < COL_W'(NCOL_MAX)) begin
+          copy_valid[half][write_col] <= 1'b1;
+          copy[half][write_col] <= dec_wr_data[(half/BANKS_PER_SIDE)*HALF_LANES+:HALF_LANES];
+        end
+      end
+    end
+  end
+
+  // the read of the last cycle, against the copy as it stood then
+  logic              read_due;
+  logic [ SIDES-1:0] read_held;
+  logic [HALF_W-1:0] read_expect       [SIDES];
+  logic [ SIDES-1:0] read_expect_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_due <= 1'b0;
+    end else begin
+      read_due <= dec_rd_en && dec_rd_col < COL_W'(NCOL_MAX);
+    end
+    read_held <= held_side;
+    for (int side = 0; side < SIDES; side++) begin
+      read_expect_valid[side] <= 1'b0;
+      read_expect[side]       <= '0;
+      for (int index = 0; index < BANKS_PER_SIDE; index++) begin
+        if (is_decoding[side*BANKS_PER_SIDE+index] && dec_rd_col < COL_W'(NCOL_MAX)) begin
+          read_expect_valid[side] <= copy_valid[side*BANKS_PER_SIDE+index][dec_rd_col];
+          read_expect[side]       <= copy[side*BANKS_PER_SIDE+index][dec_rd_col];
+        end
+      end
+    end
+  end
+
+  for (genvar side = 0; side < SIDES; side++) begin : g_read
+    a_read_unheld_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     settled && read_due && !read_held[side] |->
+                         dec_rd_data[side*HALF_LANES+:HALF_LANES] == '0)
+    else
+      $error(
+          "app banks: read lanes of side %0d, which the decode does not hold, are not zero", side
+      );
+
+    a_read_data :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     settled && read_due && read_held[side] && read_expect_valid[side] |->
+                         dec_rd_data[side*HALF_LANES+:HALF_LANES] == read_expect[side])
+    else $error("app banks: read of side %0d differs from the last word its owner wrote", side);
+  end
+
+
+  // ---------------------------------------------------------------------------
+  // Half-bank state of the design
+  // ---------------------------------------------------------------------------
+  // Each half is in the state of its token, and moves only along FREE,
+  // LOADING, LOADED, DECODING and back to FREE. A half of the two-bank claim
+  // goes from LOADING to DECODING.
+  function automatic logic step_allowed(input logic [1:0] last, input logic [1:0] now,
+                                        input logic legacy);
+    case (token_e'(last))
+      TOKEN_FREE:    return now == 2'(TOKEN_LOADING);
+      TOKEN_LOADING: return now == 2'(TOKEN_LOADED) || (legacy && now == 2'(TOKEN_DECODING));
+      TOKEN_LOADED:  return now == 2'(TOKEN_DECODING);
+      default:       return now == 2'(TOKEN_FREE);
+    endcase
+  endfunction
+
+  for (genvar half = 0; half < HALVES; half++) begin : g_state
+    a_state_token :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     settled |-> half_state[2*half+:2] == 2'(token[half]))
+    else
+      $error(
+          "app banks: half %0d in state %0d, expected %0d", half, half_state[2*half+:2], token[half]
+      );
+
+    a_state_step :
+    assert property (@(posedge clk) disable iff (!rst_n) settled && half_state[2*half+:2] != $past(
+        half_state[2*half+:2]
+    ) |-> step_allowed(
+        $past(half_state[2*half+:2]), half_state[2*half+:2], token_legacy[half]
+    ))
+    else
+      $error(
+          "app banks: half %0d moved from state %0d to %0d",
+          half,
+          $past(
+              half_state[2*half+:2]
+          ),
+          half_state[2*half+:2]
+      );
   end
 
 endmodule
