@@ -1,7 +1,8 @@
 # =============================================================================
-# sk_app_banks.sby : APP bank ownership and write steering
+# sk_app_banks.sby : APP half-bank ownership, claim rule and data
 # =============================================================================
-# Unbounded proof by k-induction of depth 4.
+# Unbounded proof by k-induction of depth 4. sk_app_banks_reach.sby shows that
+# the cases the proof covers are reached.
 [options]
 mode prove
 depth 4
@@ -12,6 +13,8 @@ smtbmc bitwuzla
 [script]
 read_slang sk_cfg_formal.sv sk_pkg.sv sk_ram_pkg.sv sk_ram_1r1w_macro.sv sk_ram_1r1w.sv sk_app_load_if.sv sk_app_banks.sv sk_app_banks_fv.sv --top sk_app_banks_fv
 prep -top sk_app_banks_fv
+memory_map
+opt -fast
 
 [files]
 sk_cfg_formal.sv

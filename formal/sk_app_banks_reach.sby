@@ -1,0 +1,26 @@
+# =============================================================================
+# sk_app_banks_reach.sby : reach of the APP half-bank proof
+# =============================================================================
+# Every cover point of sk_app_banks_fv is reached within 24 cycles of reset.
+[options]
+mode cover
+depth 24
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang sk_cfg_formal.sv sk_pkg.sv sk_ram_pkg.sv sk_ram_1r1w_macro.sv sk_ram_1r1w.sv sk_app_load_if.sv sk_app_banks.sv sk_app_banks_fv.sv --top sk_app_banks_fv
+prep -top sk_app_banks_fv
+memory_map
+opt -fast
+
+[files]
+sk_cfg_formal.sv
+../rtl/sk_pkg.sv
+../rtl/ram/sk_ram_pkg.sv
+../rtl/ram/sk_ram_1r1w_macro.sv
+../rtl/ram/sk_ram_1r1w.sv
+../rtl/if/sk_app_load_if.sv
+../rtl/dec/sk_app_banks.sv
+sk_app_banks_fv.sv
