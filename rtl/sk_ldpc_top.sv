@@ -84,6 +84,14 @@ module sk_ldpc_top
 );
 
   // ===========================================================================
+  // Constants
+  // ===========================================================================
+  // Every job between the front end's handoff and its completion holds one of
+  // the eight descriptor queue entries.
+  localparam int JOBS_MAX = 8;
+  localparam int JOBS_IN_FLIGHT_W = $clog2(JOBS_MAX + 1);
+
+  // ===========================================================================
   // Unit links
   // ===========================================================================
   sk_axi_if desc_axi (
@@ -152,22 +160,22 @@ module sk_ldpc_top
       .rst_n(rst_n)
   );
 
-  logic   [     TIME_W-1:0]               time_now;
-  logic                                   time_loaded;
-  logic                                   axi_outstanding;
-  logic                                   pipe_busy;
-  logic   [            2:0]               jobs_in_flight;
-  logic                                   out_busy;
+  logic   [          TIME_W-1:0]               time_now;
+  logic                                        time_loaded;
+  logic                                        axi_outstanding;
+  logic                                        pipe_busy;
+  logic   [JOBS_IN_FLIGHT_W-1:0]               jobs_in_flight;
+  logic                                        out_busy;
 
   // APP-write observation points
-  logic                                   pair_disable;
-  sides_t                                 mon_app_wr_valid;
-  logic   [      SIDES-1:0][JOB_ID_W-1:0] mon_app_wr_job;
-  logic   [     ITER_W-1:0]               mon_app_wr_iter;
-  logic   [      ROW_W-1:0]               mon_app_wr_row;
-  logic   [      COL_W-1:0]               mon_app_wr_col;
-  logic   [       ZC_W-1:0]               mon_app_wr_rot;
-  logic   [LANES*APP_W-1:0]               mon_app_wr_data;
+  logic                                        pair_disable;
+  sides_t                                      mon_app_wr_valid;
+  logic   [           SIDES-1:0][JOB_ID_W-1:0] mon_app_wr_job;
+  logic   [          ITER_W-1:0]               mon_app_wr_iter;
+  logic   [           ROW_W-1:0]               mon_app_wr_row;
+  logic   [           COL_W-1:0]               mon_app_wr_col;
+  logic   [            ZC_W-1:0]               mon_app_wr_rot;
+  logic   [     LANES*APP_W-1:0]               mon_app_wr_data;
 
   // ===========================================================================
   // Jobs between the front end's handoff and its completion writer
@@ -179,8 +187,8 @@ module sk_ldpc_top
       case ({
         ingest_job.valid && ingest_job.ready, done_job.valid && done_job.ready
       })
-        2'b10:   jobs_in_flight <= jobs_in_flight + 3'd1;
-        2'b01:   jobs_in_flight <= jobs_in_flight - 3'd1;
+        2'b10:   jobs_in_flight <= jobs_in_flight + 1'b1;
+        2'b01:   jobs_in_flight <= jobs_in_flight - 1'b1;
         default: jobs_in_flight <= jobs_in_flight;
       endcase
     end
@@ -239,6 +247,7 @@ module sk_ldpc_top
       .beat_out       (ingest_beat),
       .done_in        (done_job),
       .ofs_load       (ofs_load),
+      .pair_disable   (pair_disable),
       .irq            (irq)
   );
 
@@ -354,8 +363,5 @@ module sk_ldpc_top
   assign mem_axi.rdata   = m_axi_rdata;
   assign mem_axi.rresp   = m_axi_rresp;
   assign mem_axi.rlast   = m_axi_rlast;
-
-  // transition: the control bit is not yet in the register file
-  assign pair_disable    = 1'b1;
 
 endmodule

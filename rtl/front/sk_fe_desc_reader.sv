@@ -1,7 +1,10 @@
 // =============================================================================
 // sk_fe_desc_reader.sv : descriptor ring prefetch over AXI
 // =============================================================================
-module sk_fe_desc_reader (
+module sk_fe_desc_reader #(
+    parameter  int QUEUE_DEPTH = 8,
+    localparam int COUNT_W     = $clog2(QUEUE_DEPTH + 1)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -29,9 +32,7 @@ module sk_fe_desc_reader (
 );
   import sk_pkg::*;
 
-  localparam int QUEUE_DEPTH = 4;
   localparam int DESC_BEATS = DESC_BYTES / BEAT_BYTES;
-  localparam int COUNT_W = 3;
   localparam int RING_MIN = 2;
 
   // ---------------------------------------------------------------------------
@@ -53,8 +54,8 @@ module sk_fe_desc_reader (
   assign head_next = (dring_head == dring_size - 1'b1) ? '0 : dring_head + 1'b1;
 
   // A queue entry is taken with the read address and given back when the
-  // job's completion record has its response, so at most four jobs are held
-  // between fetch and completion.
+  // job's completion record has its response, so at most QUEUE_DEPTH jobs are
+  // held between fetch and completion.
   assign ar_room = 32'(entries) < QUEUE_DEPTH;
   assign fetch_go = enable && !fatal && !halted && !clear && 32'(dring_size) >= RING_MIN
       && (fetch_ptr != dring_tail) && ar_room;

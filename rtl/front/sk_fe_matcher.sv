@@ -1,14 +1,17 @@
 // =============================================================================
 // sk_fe_matcher.sv : job queue and stream packet matching
 // =============================================================================
-module sk_fe_matcher (
+module sk_fe_matcher #(
+    parameter  int DEPTH   = 8,
+    localparam int COUNT_W = $clog2(DEPTH + 1)
+) (
     input logic clk,
     input logic rst_n,
 
     // checked descriptors
-    input  logic               push_valid,
-    input  sk_pkg::job_t       push_job,
-    output logic         [2:0] queue_count,
+    input  logic                       push_valid,
+    input  sk_pkg::job_t               push_job,
+    output logic         [COUNT_W-1:0] queue_count,
 
     // ring state for the stray rule
     input logic        ring_drained,
@@ -30,9 +33,7 @@ module sk_fe_matcher (
 );
   import sk_pkg::*;
 
-  localparam int DEPTH = 4;
-  localparam int PTR_W = 2;
-  localparam int COUNT_W = 3;
+  localparam int PTR_W = $clog2(DEPTH);
   localparam int TIMER_W = 32;
 
   typedef enum logic [1:0] {

@@ -33,6 +33,7 @@ module sk_fe_regs (
 
     // ring control
     output logic                      enable,
+    output logic                      pair_disable,
     output logic                      fatal,
     output logic                      dring_clear,
     output logic                      cring_clear,
@@ -205,6 +206,7 @@ module sk_fe_regs (
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       enable         <= 1'b0;
+      pair_disable   <= 1'b0;
       dring_base_q   <= '0;
       dring_size     <= '0;
       dring_tail     <= '0;
@@ -225,7 +227,10 @@ module sk_fe_regs (
       end
       if (wr_ok) begin
         case (reg_addr)
-          REG_CTRL:           enable <= wr_value[CTRL_ENABLE];
+          REG_CTRL: begin
+            enable       <= wr_value[CTRL_ENABLE];
+            pair_disable <= wr_value[CTRL_PAIR_DISABLE];
+          end
           REG_INT_ENABLE:     int_enable <= wr_value[INT_BITS-1:0];
           REG_DRING_BASE_LO:  dring_base_q[31:DRING_LSB] <= wr_value[31:DRING_LSB];
           REG_DRING_BASE_HI:  dring_base_q[ADDR_W-1:32] <= wr_value[ADDR_HI_W-1:0];
@@ -312,6 +317,7 @@ module sk_fe_regs (
   // Read data
   // ---------------------------------------------------------------------------
   logic [DATA_W-1:0] status_word;
+  logic [DATA_W-1:0] ctrl_word;
 
   always_comb begin
     status_word                   = '0;
@@ -325,11 +331,17 @@ module sk_fe_regs (
   end
 
   always_comb begin
+    ctrl_word                    = '0;
+    ctrl_word[CTRL_ENABLE]       = enable;
+    ctrl_word[CTRL_PAIR_DISABLE] = pair_disable;
+  end
+
+  always_comb begin
     reg_value = '0;
     case (reg_addr)
       REG_ID:             reg_value = ID_VALUE;
       REG_CONFIG:         reg_value = CONFIG_VALUE;
-      REG_CTRL:           reg_value = 32'(enable);
+      REG_CTRL:           reg_value = ctrl_word;
       REG_STATUS:         reg_value = status_word;
       REG_INT_STATUS:     reg_value = 32'(int_status);
       REG_INT_ENABLE:     reg_value = 32'(int_enable);

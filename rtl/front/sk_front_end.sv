@@ -40,49 +40,53 @@ module sk_front_end (
     sk_job_if.dst         done_in,
     sk_ofs_load_if.loader ofs_load,
 
+    output logic pair_disable,
     output logic irq
 );
   import sk_pkg::*;
 
-  logic              enable;
-  logic              fatal;
-  logic              dring_clear;
-  logic              cring_clear;
-  logic [ADDR_W-1:0] dring_base;
-  logic [RING_W-1:0] dring_size;
-  logic [RING_W-1:0] dring_tail;
-  logic [RING_W-1:0] dring_head;
-  logic [ADDR_W-1:0] cring_base;
-  logic [RING_W-1:0] cring_size;
-  logic [RING_W-1:0] cring_head;
-  logic [RING_W-1:0] cring_tail;
-  logic [      31:0] nodata_timeout;
-  logic              ofs_start;
-  logic [ADDR_W-1:0] ofs_addr;
-  logic [      31:0] ofs_crc;
-  logic              ofs_bank;
-  logic              ofs_busy;
-  logic              ofs_done;
+  localparam int QUEUE_DEPTH = 8;
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
-  logic              desc_error;
-  logic              cpl_error;
-  logic              record_written;
-  logic [       1:0] jobs_released;
-  logic              stray_drained;
+  logic                     enable;
+  logic                     fatal;
+  logic                     dring_clear;
+  logic                     cring_clear;
+  logic [       ADDR_W-1:0] dring_base;
+  logic [       RING_W-1:0] dring_size;
+  logic [       RING_W-1:0] dring_tail;
+  logic [       RING_W-1:0] dring_head;
+  logic [       ADDR_W-1:0] cring_base;
+  logic [       RING_W-1:0] cring_size;
+  logic [       RING_W-1:0] cring_head;
+  logic [       RING_W-1:0] cring_tail;
+  logic [             31:0] nodata_timeout;
+  logic                     ofs_start;
+  logic [       ADDR_W-1:0] ofs_addr;
+  logic [             31:0] ofs_crc;
+  logic                     ofs_bank;
+  logic                     ofs_busy;
+  logic                     ofs_done;
 
-  logic              raw_valid;
-  logic              raw_ready;
-  logic [DESC_W-1:0] raw_desc;
-  logic              push_valid;
-  job_t              push_job;
-  logic [       2:0] queue_count;
+  logic                     desc_error;
+  logic                     cpl_error;
+  logic                     record_written;
+  logic [              1:0] jobs_released;
+  logic                     stray_drained;
 
-  logic              reader_busy;
-  logic              check_busy;
-  logic              matcher_busy;
-  logic              writer_busy;
-  logic              block_idle;
-  logic              ring_drained;
+  logic                     raw_valid;
+  logic                     raw_ready;
+  logic [       DESC_W-1:0] raw_desc;
+  logic                     push_valid;
+  job_t                     push_job;
+  logic [QUEUE_COUNT_W-1:0] queue_count;
+
+  logic                     reader_busy;
+  logic                     check_busy;
+  logic                     matcher_busy;
+  logic                     writer_busy;
+  logic                     block_idle;
+  logic                     ring_drained;
 
   // ---------------------------------------------------------------------------
   // Idle
@@ -118,6 +122,7 @@ module sk_front_end (
       .stray_drained (stray_drained),
       .ofs_done      (ofs_done),
       .enable        (enable),
+      .pair_disable  (pair_disable),
       .fatal         (fatal),
       .dring_clear   (dring_clear),
       .cring_clear   (cring_clear),
@@ -138,7 +143,9 @@ module sk_front_end (
   // ---------------------------------------------------------------------------
   // Descriptor ring
   // ---------------------------------------------------------------------------
-  sk_fe_desc_reader u_desc_reader (
+  sk_fe_desc_reader #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_desc_reader (
       .clk          (clk),
       .rst_n        (rst_n),
       .enable       (enable),
@@ -173,7 +180,9 @@ module sk_front_end (
   // ---------------------------------------------------------------------------
   // Stream matching
   // ---------------------------------------------------------------------------
-  sk_fe_matcher u_matcher (
+  sk_fe_matcher #(
+      .DEPTH(QUEUE_DEPTH)
+  ) u_matcher (
       .clk           (clk),
       .rst_n         (rst_n),
       .push_valid    (push_valid),

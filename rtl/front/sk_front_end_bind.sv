@@ -1,7 +1,9 @@
 // =============================================================================
 // sk_front_end_bind.sv : checker binding for the job front end
 // =============================================================================
-bind sk_front_end sk_front_end_chk u_chk (
+bind sk_front_end sk_front_end_chk #(
+    .QUEUE_DEPTH(QUEUE_DEPTH)
+) u_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .psel           (psel),

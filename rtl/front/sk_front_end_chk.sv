@@ -3,7 +3,10 @@
 // =============================================================================
 module sk_front_end_chk
   import sk_pkg::*;
-(
+#(
+    parameter  int QUEUE_DEPTH = 8,
+    localparam int COUNT_W     = $clog2(QUEUE_DEPTH + 1)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -28,17 +31,17 @@ module sk_front_end_chk
     input logic               done_valid,
     input logic               done_ready,
 
-    input logic [RING_W-1:0] dring_size,
-    input logic [RING_W-1:0] dring_head,
-    input logic [RING_W-1:0] cring_size,
-    input logic [RING_W-1:0] cring_tail,
-    input logic [RING_W-1:0] cring_write_ptr,
-    input logic [       2:0] open_writes,
-    input logic              cpl_halted,
-    input logic [       2:0] queue_count,
-    input logic [       2:0] pending,
-    input logic [       2:0] entries,
-    input logic              irq
+    input logic [ RING_W-1:0] dring_size,
+    input logic [ RING_W-1:0] dring_head,
+    input logic [ RING_W-1:0] cring_size,
+    input logic [ RING_W-1:0] cring_tail,
+    input logic [ RING_W-1:0] cring_write_ptr,
+    input logic [        2:0] open_writes,
+    input logic               cpl_halted,
+    input logic [COUNT_W-1:0] queue_count,
+    input logic [COUNT_W-1:0] pending,
+    input logic [COUNT_W-1:0] entries,
+    input logic               irq
 );
 
   default clocking cb @(posedge clk);
@@ -101,7 +104,7 @@ module sk_front_end_chk
 
   // queue entries cover the reads in flight and the jobs awaiting data
   a_queue_bound :
-  assert property (entries <= 3'd4 && 32'(queue_count) + 32'(pending) <= 32'(entries));
+  assert property (32'(entries) <= QUEUE_DEPTH && 32'(queue_count) + 32'(pending) <= 32'(entries));
 
   a_cpl_open_bound :
   assert property (open_writes <= 3'd4);

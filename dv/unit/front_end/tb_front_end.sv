@@ -14,7 +14,8 @@ module tb_front_end;
   localparam longint unsigned DRING_BASE = 40'h12_3400_1000;
   localparam longint unsigned CRING_BASE = 40'h12_3400_8000;
   localparam longint unsigned OFS_BASE = 40'h05_0000_0000;
-  localparam int DRING_SIZE = 8;
+  localparam int DRING_SIZE = 16;
+  localparam int QUEUE_DEPTH = 8;
   localparam int CRING_SIZE = 4;
 
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -49,6 +50,7 @@ module tb_front_end;
   logic [    TIME_W-1:0] time_now;
   logic                  pipe_busy;
   logic                  axi_outstanding;
+  logic                  pair_disable;
   logic                  irq;
 
   sk_axi_if desc_axi (
@@ -116,6 +118,7 @@ module tb_front_end;
       .beat_out       (beat_out),
       .done_in        (done_in),
       .ofs_load       (ofs_load),
+      .pair_disable   (pair_disable),
       .irq            (irq)
   );
 
@@ -703,24 +706,24 @@ module tb_front_end;
     k_punct = (f.bg == 0) ? 20 * f.zc : 8 * f.zc;
     n_full  = (f.bg == 0) ? 66 * f.zc : 50 * f.zc;
     unique case (rule)
-      0: f.zc = 17;
+      0:       f.zc = 17;
       // a listed size above the build's ZC_MAX, with every other field valid for it
       1: begin
         f.zc     = 384;
         f.ncb    = ((f.bg == 0) ? 66 : 50) * 384;
         f.filler = 0;
       end
-      2: f.qm = 3;
-      3: f.e = 0;
-      4: f.e = E_MAX + f.qm;
+      2:       f.qm = 3;
+      3:       f.e = 0;
+      4:       f.e = E_MAX + f.qm;
       5: begin
         f.qm = 6;
         f.e  = 6 * $urandom_range(E_MAX / 6 - 1, 1) + 2;
       end
-      6: f.ncb = k_punct;
-      7: f.ncb = n_full + 1;
-      8: f.filler = k_punct;
-      9: f.min_iter = 0;
+      6:       f.ncb = k_punct;
+      7:       f.ncb = n_full + 1;
+      8:       f.filler = k_punct;
+      9:       f.min_iter = 0;
       10: begin
         f.min_iter = 5;
         f.max_iter = 4;
@@ -729,7 +732,7 @@ module tb_front_end;
         f.min_iter = 1;
         f.max_iter = 33;
       end
-      12: f.sb_addr = f.sb_addr + 64;
+      12:      f.sb_addr = f.sb_addr + 64;
       default: f.qm = 0;
     endcase
     return f;
@@ -1154,6 +1157,24 @@ module tb_front_end;
     reg_expect(REG_CRING_HEAD, 32'd0);
     reg_write(REG_CTRL, 32'h0);
 
+    // pair_disable is plain RW, and a write of enable alone clears it
+    if (pair_disable !== 1'b0) fail("pair_disable not 0 after reset");
+    reg_write(REG_CTRL, 32'h4);
+    reg_expect(REG_CTRL, 32'h4);
+    if (pair_disable !== 1'b1) fail("pair_disable output low after CTRL write of 4");
+    reg_write(REG_CTRL, 32'hFFFF_FFF8);
+    reg_expect(REG_CTRL, 32'h0);
+    if (pair_disable !== 1'b0) fail("pair_disable output high after CTRL write of 0");
+    reg_write(REG_CTRL, 32'h7);
+    reg_expect(REG_CTRL, 32'h5);
+    if (pair_disable !== 1'b1) fail("pair_disable output low after CTRL write of 7");
+    reg_write(REG_CTRL, 32'h0, 1'b0, 4'b1110);
+    reg_expect(REG_CTRL, 32'h5);
+    reg_write(REG_CTRL, 32'h1);
+    reg_expect(REG_CTRL, 32'h1);
+    if (pair_disable !== 1'b0) fail("pair_disable kept by a CTRL write of enable alone");
+    reg_write(REG_CTRL, 32'h0);
+
     // time, high word latched by the low read
     reg_read(REG_TIME_LO, data);
     begin
@@ -1369,38 +1390,41 @@ module tb_front_end;
     reg_expect(REG_STATUS, 32'h1, 32'h3);
   endtask
 
-  // Four jobs await data and hold the queue, and the packet for the fifth,
-  // unfetched descriptor is held. The no-data timeout ends the four one after
-  // the other, and the fifth is fetched after the first record's response.
+  // Eight jobs await data and hold the queue, and the packet for the ninth,
+  // unfetched descriptor is held. The no-data timeout ends the eight one after
+  // the other, and the ninth is fetched after the first record's response.
   task automatic test_timer_full_queue();
     localparam int TIMEOUT = 50;
-    fields_t f        [5];
+    localparam int LAST = QUEUE_DEPTH;
+    fields_t f        [QUEUE_DEPTH + 1];
     int      base;
     int      previous;
-    bit      accepted;
     job_t    job;
     $display("no-data timeout with a held packet and a full queue");
     wait_idle();
     set_auto(1'b0);
     base = posted.size();
-    for (int i = 0; i < 5; i++) begin
+    for (int i = 0; i <= LAST; i++) begin
       f[i] = random_fields(550 + i);
-      if (i == 1) f[i] = break_field(f[i], $urandom_range(RULES - 1, 0));
-      post_descriptor(f[i], i == 4);
+      if (i == 1 || i == LAST - 2) f[i] = break_field(f[i], $urandom_range(RULES - 1, 0));
+      post_descriptor(f[i], i == LAST);
     end
-    wait_head((base + 4) % DRING_SIZE);
+    wait_head((base + LAST) % DRING_SIZE);
     wait_cycles(100);
-    reg_expect(REG_DRING_HEAD, (base + 4) % DRING_SIZE);
+    reg_expect(REG_DRING_HEAD, (base + LAST) % DRING_SIZE);
+    if (u_dut.u_desc_reader.entries != QUEUE_DEPTH) begin
+      fail($sformatf(
+           "%0d queue entries held, expected %0d", u_dut.u_desc_reader.entries, QUEUE_DEPTH));
+    end
 
-    accepted = 1'b0;
     fork
-      send_packet(f[4].job_id, 1);
+      send_packet(f[LAST].job_id, 1);
       begin
         wait_cycles(30);
         if (tokens.size() != 0) fail("token before the timeout");
         reg_write(REG_NODATA_TIMEOUT, TIMEOUT);
         previous = cycle;
-        for (int i = 0; i < 4; i++) begin
+        for (int i = 0; i < LAST; i++) begin
           expect_token(f[i], (base + i) % DRING_SIZE, ref_valid(f[i]) ? ST_NO_DATA : ST_INVALID);
           if (i == 0 && last_token_cycle - previous > TIMEOUT + 4) begin
             fail($sformatf("first timeout %0d cycles after the write", last_token_cycle - previous
@@ -1418,14 +1442,14 @@ module tb_front_end;
         end
         expect_no_token(3 * TIMEOUT);
         if (beats.size() != 0 || sent_beats.size() != 0) fail("held packet accepted");
-        reg_expect(REG_DRING_HEAD, (base + 4) % DRING_SIZE);
+        reg_expect(REG_DRING_HEAD, (base + LAST) % DRING_SIZE);
         reg_write(REG_NODATA_TIMEOUT, 32'd0);
 
-        // one record frees an entry for the fifth descriptor
+        // one record frees an entry for the ninth descriptor
         complete_next(job);
-        expect_token(f[4], (base + 4) % DRING_SIZE, ST_DECODED);
+        expect_token(f[LAST], (base + LAST) % DRING_SIZE, ST_DECODED);
         if (last_desc_ar_cycle <= last_cpl_b_cycle) begin
-          fail("fifth descriptor read before the first record's response");
+          fail("ninth descriptor read before the first record's response");
         end
       end
     join
@@ -1713,6 +1737,7 @@ module tb_front_end;
     job_t           job;
     $display("reset in mid-traffic");
     soft_enable = 1'b1;
+    reg_write(REG_CTRL, 32'h5);
     reg_write(REG_OFS_CTRL, 32'h1);
     ofs_word_count = 0;
     if (!irq) fail("irq low before reset with causes enabled");
@@ -1738,6 +1763,7 @@ module tb_front_end;
     apb_access(1'b0, REG_ID, '0, 4'h0, data, error);
     if (data != ID_VALUE || error) fail("first access after reset");
     reg_expect(REG_CTRL, 32'h0);
+    if (pair_disable !== 1'b0) fail("pair_disable not cleared by reset");
     reg_expect(REG_DRING_SIZE, 32'd0);
     reg_expect(REG_CRING_SIZE, 32'd0);
     reg_expect(REG_DRING_HEAD, 32'd0);
