@@ -23,14 +23,16 @@ module sk_out_stage
   // ===========================================================================
   // Constants
   // ===========================================================================
-  localparam int HD_DEPTH = 2 * KB_MAX;
+  localparam int BUFFERS = 2;
+  localparam int TOKENS = 2;
+  localparam int HD_DEPTH = BUFFERS * KB_MAX;
   localparam int HD_ADDR_W = $clog2(HD_DEPTH);
   localparam int ACC_W = OUT_DATA_W + LANES;
   localparam int CNT_W = $clog2(ACC_W + 1);
   localparam int CRC_W = 24;
 
-  // A job is accepted a few cycles after its last hard-decision write can still
-  // be in the inverse shifter, so its first column read waits SETTLE cycles.
+  // A token can arrive while the last hard-decision writes of its job are
+  // still in the inverse shifter, so the first column read waits SETTLE cycles.
   localparam int SETTLE = 4;
 
   localparam logic [CRC_W-1:0] POLY_24A = 24'h864CFB;
@@ -49,9 +51,9 @@ module sk_out_stage
   // ===========================================================================
   // Buffer reservation
   // ===========================================================================
-  logic [1:0] reserved;
-  logic       release_valid;
-  logic       release_buf;
+  logic [BUFFERS-1:0] reserved;
+  logic               release_valid;
+  logic               release_buf;
 
   assign hd.free = ~reserved;
 
@@ -59,7 +61,7 @@ module sk_out_stage
     if (!rst_n) begin
       reserved <= '0;
     end else begin
-      for (int b = 0; b < 2; b++) begin
+      for (int b = 0; b < BUFFERS; b++) begin
         if (hd.claim && hd.claim_buf == b[0]) begin
           reserved[b] <= 1'b1;
         end else if (release_valid && release_buf == b[0]) begin
@@ -70,54 +72,106 @@ module sk_out_stage
   end
 
   // ===========================================================================
-  // Hard-decision store
+  // Token queue
   // ===========================================================================
-  logic                 rd_en;
-  logic [HD_ADDR_W-1:0] rd_addr;
-  logic [    LANES-1:0] rd_data;
-  logic [HD_ADDR_W-1:0] wr_addr;
+  // Slot 0 holds the job being streamed or handed on, slot 1 the job after it,
+  // so the second job of a pair can be handed on while the first streams.
+  job_t                 token         [TOKENS];
+  logic    [TOKENS-1:0] token_valid;
+  logic                 token_push;
+  logic                 token_pop;
+  logic                 status_update;
+  job_t                 head;
+  status_t              final_status;
+
+  assign head         = token[0];
+  assign job_in.ready = rst_n && !token_valid[TOKENS-1];
+  assign token_push   = job_in.valid && job_in.ready;
+  assign token_pop    = job_out.valid && job_out.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      token_valid <= '0;
+    end else begin
+      case ({
+        token_push, token_pop
+      })
+        2'b10:   token_valid <= {token_valid[0], 1'b1};
+        2'b01:   token_valid <= {1'b0, token_valid[1]};
+        default: token_valid <= token_valid;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (token_pop) begin
+      token[0] <= token_valid[1] ? token[1] : job_in.job;
+    end else if (token_push && !token_valid[0]) begin
+      token[0] <= job_in.job;
+    end else if (status_update) begin
+      token[0].status <= final_status;
+    end
+    if (token_push && token_valid[0] && !token_pop) begin
+      token[1] <= job_in.job;
+    end
+  end
+
+  // ===========================================================================
+  // Hard-decision store, one RAM per side
+  // ===========================================================================
+  logic                                 rd_en;
+  logic [    SIDES-1:0]                 side_rd_en;
+  logic [HD_ADDR_W-1:0]                 rd_addr;
+  logic [    SIDES-1:0][HALF_LANES-1:0] side_rd_data;
+  logic [    LANES-1:0]                 rd_data;
+  logic [HD_ADDR_W-1:0]                 wr_addr;
 
   assign wr_addr = hd.buf_sel ? HD_ADDR_W'(KB_MAX) + HD_ADDR_W'(hd.col) : HD_ADDR_W'(hd.col);
 
-  sk_ram_1r1w #(
-      .DEPTH(HD_DEPTH),
-      .WIDTH(LANES)
-  ) u_store (
-      .clk  (clk),
-      .re   (rd_en),
-      .raddr(rd_addr),
-      .rdata(rd_data),
-      .we   (hd.valid[SIDE_LOWER]),
-      .waddr(wr_addr),
-      .wdata(hd.bits)
-  );
+  for (genvar s = 0; s < SIDES; s++) begin : g_side
+    assign side_rd_en[s] = rd_en && head.sides[s];
+
+    sk_ram_1r1w #(
+        .DEPTH(HD_DEPTH),
+        .WIDTH(HALF_LANES)
+    ) u_store (
+        .clk  (clk),
+        .re   (side_rd_en[s]),
+        .raddr(rd_addr),
+        .rdata(side_rd_data[s]),
+        .we   (hd.valid[s]),
+        .waddr(wr_addr),
+        .wdata(hd.bits[s*HALF_LANES+:HALF_LANES])
+    );
+  end
+
+  // An upper half job reads lanes H to H + Zc - 1 as its bits 0 to Zc - 1.
+  assign rd_data = (head.sides == SIDES_UPPER) ? LANES'(side_rd_data[SIDE_UPPER]) : side_rd_data;
 
   // ===========================================================================
   // Packing state
   // ===========================================================================
-  state_e                   state;
-  job_t                     job;
-  logic    [     ACC_W-1:0] acc;
-  logic    [     CNT_W-1:0] cnt;
-  logic    [      KP_W-1:0] load_left;
-  logic    [     COL_W-1:0] col_next;
-  logic    [           2:0] settle_count;
-  logic    [     CRC_W-1:0] crc;
-  logic    [      ZC_W-1:0] col_bits;
-  logic    [     LANES-1:0] col_mask;
-  logic    [     ACC_W-1:0] merged;
+  state_e                  state;
+  logic   [     ACC_W-1:0] acc;
+  logic   [     CNT_W-1:0] cnt;
+  logic   [      KP_W-1:0] load_left;
+  logic   [     COL_W-1:0] col_next;
+  logic   [           2:0] settle_count;
+  logic   [     CRC_W-1:0] crc;
+  logic   [      ZC_W-1:0] col_bits;
+  logic   [     LANES-1:0] col_mask;
+  logic   [     ACC_W-1:0] merged;
 
   // output register
-  logic                     o_valid;
-  logic    [OUT_DATA_W-1:0] o_data;
-  logic                     o_last;
-  logic    [OUT_USER_W-1:0] o_user;
+  logic                    o_valid;
+  logic   [OUT_DATA_W-1:0] o_data;
+  logic                    o_last;
+  logic   [OUT_USER_W-1:0] o_user;
 
-  logic                     beat_avail;
-  logic                     beat_last;
-  logic                     beat_take;
-  logic    [     CRC_W-1:0] crc_next;
-  status_t                  final_status;
+  logic                    beat_avail;
+  logic                    beat_last;
+  logic                    beat_take;
+  logic   [     CRC_W-1:0] crc_next;
 
   // ===========================================================================
   // CRC over one beat, first bit in bit 0
@@ -200,7 +254,7 @@ module sk_out_stage
   // ===========================================================================
   // Beat formation
   // ===========================================================================
-  assign col_bits = (load_left < KP_W'(job.desc.zc)) ? ZC_W'(load_left) : job.desc.zc;
+  assign col_bits = (load_left < KP_W'(head.desc.zc)) ? ZC_W'(load_left) : head.desc.zc;
 
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
@@ -214,17 +268,18 @@ module sk_out_stage
                         && ((cnt >= CNT_W'(OUT_DATA_W)) || (load_left == '0 && cnt != '0));
   assign beat_last = (load_left == '0) && (cnt <= CNT_W'(OUT_DATA_W));
   assign beat_take = beat_avail && (!o_valid || m_hd_tready);
-  assign crc_next = crc_beat(crc, acc[OUT_DATA_W-1:0], job.desc.crc_type);
+  assign crc_next = crc_beat(crc, acc[OUT_DATA_W-1:0], head.desc.crc_type);
+  assign status_update = beat_take && beat_last;
 
   always_comb begin
-    final_status = job.status;
-    if (job.desc.crc_type != CRC_NONE && crc_next != '0) begin
+    final_status = head.status;
+    if (head.desc.crc_type != CRC_NONE && crc_next != '0) begin
       final_status.flags[FL_CRC_FAIL] = 1'b1;
     end
   end
 
   assign rd_en   = (state == S_PACK) && !beat_avail && (load_left != '0);
-  assign rd_addr = job.hd_buf ? HD_ADDR_W'(KB_MAX) + HD_ADDR_W'(col_next) : HD_ADDR_W'(col_next);
+  assign rd_addr = head.hd_buf ? HD_ADDR_W'(KB_MAX) + HD_ADDR_W'(col_next) : HD_ADDR_W'(col_next);
 
   // ===========================================================================
   // Control
@@ -232,7 +287,6 @@ module sk_out_stage
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state        <= S_IDLE;
-      job          <= '0;
       acc          <= '0;
       cnt          <= '0;
       load_left    <= '0;
@@ -241,16 +295,16 @@ module sk_out_stage
       crc          <= '0;
     end else begin
       case (state)
+        // a job without hard decisions sends no packet
         S_IDLE: begin
-          if (job_in.valid) begin
-            job          <= job_in.job;
+          if (token_valid[0]) begin
             acc          <= '0;
             cnt          <= '0;
-            load_left    <= job_in.job.kprime;
+            load_left    <= head.kprime;
             col_next     <= '0;
             crc          <= '0;
             settle_count <= '0;
-            state        <= (job_in.job.status.code == ST_DECODED) ? S_SETTLE : S_HANDOFF;
+            state        <= head.hd_valid ? S_SETTLE : S_HANDOFF;
           end
         end
 
@@ -267,8 +321,7 @@ module sk_out_stage
             cnt <= (cnt >= CNT_W'(OUT_DATA_W)) ? cnt - CNT_W'(OUT_DATA_W) : '0;
             crc <= crc_next;
             if (beat_last) begin
-              job.status <= final_status;
-              state      <= S_DRAIN;
+              state <= S_DRAIN;
             end
           end else if (rd_en) begin
             state <= S_MERGE;
@@ -314,7 +367,7 @@ module sk_out_stage
       o_valid <= 1'b1;
       o_data  <= acc[OUT_DATA_W-1:0];
       o_last  <= beat_last;
-      o_user  <= {beat_last ? final_status : status_t'('0), job.desc.job_id};
+      o_user  <= {beat_last ? final_status : status_t'('0), head.desc.job_id};
     end else if (m_hd_tready) begin
       o_valid <= 1'b0;
     end
@@ -328,13 +381,15 @@ module sk_out_stage
   // ===========================================================================
   // Handoff and release
   // ===========================================================================
-  assign job_in.ready  = rst_n && (state == S_IDLE);
+  // A job decoded alone frees its buffer at its handoff, after its TLAST. Of a
+  // pair only the job marked hd_release frees it, so the buffer stays held for
+  // the second packet.
   assign job_out.valid = (state == S_HANDOFF);
-  assign job_out.job   = job;
+  assign job_out.job   = head;
 
-  assign release_valid = (state == S_HANDOFF) && job_out.ready && job.hd_valid;
-  assign release_buf   = job.hd_buf;
+  assign release_valid = token_pop && head.hd_valid && (head.hd_release || !head.paired);
+  assign release_buf   = head.hd_buf;
 
-  assign busy          = (state != S_IDLE) || o_valid;
+  assign busy          = (|token_valid) || o_valid;
 
 endmodule

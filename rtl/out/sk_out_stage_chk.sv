@@ -4,27 +4,35 @@
 module sk_out_stage_chk
   import sk_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [           1:0] reserved,
-    input logic                  hd_claim,
-    input logic                  hd_claim_buf,
-    input logic                  hd_valid,
-    input logic                  hd_buf_sel,
-    input logic                  m_hd_tvalid,
-    input logic                  m_hd_tready,
-    input logic [OUT_DATA_W-1:0] m_hd_tdata,
-    input logic                  m_hd_tlast,
-    input logic [OUT_USER_W-1:0] m_hd_tuser,
-    input logic [           1:0] hd_free,
-    input logic                  job_in_valid,
-    input logic                  job_in_ready,
-    input logic                  job_in_hd_valid,
-    input logic                  job_in_hd_buf,
-    input logic                  job_out_valid,
-    input logic                  job_out_ready,
-    input job_t                  job_out_job
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic   [           1:0] reserved,
+    input logic   [           1:0] token_valid,
+    input logic                    engine_active,
+    input logic                    hd_claim,
+    input logic                    hd_claim_buf,
+    input sides_t                  hd_valid,
+    input logic                    hd_buf_sel,
+    input logic                    m_hd_tvalid,
+    input logic                    m_hd_tready,
+    input logic   [OUT_DATA_W-1:0] m_hd_tdata,
+    input logic                    m_hd_tlast,
+    input logic   [OUT_USER_W-1:0] m_hd_tuser,
+    input logic   [           1:0] hd_free,
+    input logic                    job_in_valid,
+    input logic                    job_in_ready,
+    input logic                    job_in_hd_valid,
+    input logic                    job_in_hd_buf,
+    input logic                    job_in_hd_release,
+    input logic                    job_in_paired,
+    input logic   [  JOB_ID_W-1:0] job_in_job_id,
+    input logic                    job_out_valid,
+    input logic                    job_out_ready,
+    input job_t                    job_out_job,
+    input logic                    busy
 );
+
+  localparam int TOKENS = 2;
 
   // stream held stable under backpressure
   a_stream_stable :
@@ -39,7 +47,7 @@ module sk_out_stage_chk
 
   // hard decisions only into a reserved buffer
   a_write_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) hd_valid |-> reserved[hd_buf_sel]);
+  assert property (@(posedge clk) disable iff (!rst_n) (|hd_valid) |-> reserved[hd_buf_sel]);
 
   // job held until the next stage takes it
   a_job_out_stable :
@@ -56,49 +64,68 @@ module sk_out_stage_chk
   assert property (@(posedge clk) !rst_n |-> !job_in_ready);
 
   // ---------------------------------------------------------------------------
-  // Buffer ownership model
+  // Buffer ownership and token order model
   // ---------------------------------------------------------------------------
-  // A buffer is owned from its claim until the job that carries it is handed
-  // on, and pending until that job enters the stage.
-  logic [1:0] owned;
-  logic [1:0] pending;
-  logic       in_fire;
-  logic       out_fire;
-  logic       in_stage;
-  logic       stage_hd_valid;
-  logic       stage_hd_buf;
+  // A buffer is owned from its claim until the job that releases it is handed
+  // on, and pending until that job enters the stage. A job with a packet
+  // releases when it decoded alone or carries hd_release. The other job of a
+  // pair can pass through the stage in between without touching either bit.
+  typedef struct packed {
+    logic                hd_valid;
+    logic                hd_buf;
+    logic                frees;
+    logic [JOB_ID_W-1:0] job_id;
+  } mark_t;
 
-  assign in_fire  = job_in_valid && job_in_ready;
+  logic  [1:0] owned;
+  logic  [1:0] pending;
+  logic        in_fire;
+  logic        out_fire;
+  logic        in_frees;
+  logic        out_frees;
+  mark_t       in_mark;
+  mark_t       out_mark;
+  mark_t       queue     [TOKENS];
+  logic  [1:0] count;
+  logic  [1:0] in_slot;
+
+  assign in_fire = job_in_valid && job_in_ready;
   assign out_fire = job_out_valid && job_out_ready;
+  assign in_frees = job_in_hd_valid && (job_in_hd_release || !job_in_paired);
+  assign out_frees = job_out_job.hd_valid && (job_out_job.hd_release || !job_out_job.paired);
+  assign in_mark = '{job_in_hd_valid, job_in_hd_buf, in_frees, job_in_job_id};
+  assign out_mark = '{job_out_job.hd_valid, job_out_job.hd_buf, out_frees, job_out_job.desc.job_id};
+  assign in_slot = count - 2'(out_fire);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      owned          <= '0;
-      pending        <= '0;
-      in_stage       <= 1'b0;
-      stage_hd_valid <= 1'b0;
-      stage_hd_buf   <= 1'b0;
+      owned   <= '0;
+      pending <= '0;
+      count   <= '0;
     end else begin
       for (int b = 0; b < 2; b++) begin
         if (hd_claim && hd_claim_buf == b[0]) begin
           owned[b]   <= 1'b1;
           pending[b] <= 1'b1;
         end else begin
-          if (out_fire && job_out_job.hd_valid && job_out_job.hd_buf == b[0]) begin
+          if (out_fire && out_frees && job_out_job.hd_buf == b[0]) begin
             owned[b] <= 1'b0;
           end
-          if (in_fire && job_in_hd_valid && job_in_hd_buf == b[0]) begin
+          if (in_fire && in_frees && job_in_hd_buf == b[0]) begin
             pending[b] <= 1'b0;
           end
         end
       end
-      if (in_fire) begin
-        in_stage       <= 1'b1;
-        stage_hd_valid <= job_in_hd_valid;
-        stage_hd_buf   <= job_in_hd_buf;
-      end else if (out_fire) begin
-        in_stage <= 1'b0;
-      end
+      count <= count + 2'(in_fire) - 2'(out_fire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_fire) begin
+      queue[0] <= queue[1];
+    end
+    if (in_fire && in_slot < 2'(TOKENS)) begin
+      queue[in_slot[0]] <= in_mark;
     end
   end
 
@@ -114,44 +141,90 @@ module sk_out_stage_chk
 
   a_release_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_fire && job_out_job.hd_valid |-> owned[job_out_job.hd_buf] && !pending[job_out_job.hd_buf])
+    out_fire && out_frees |-> owned[job_out_job.hd_buf] && !pending[job_out_job.hd_buf])
   else
     $error(
         "out stage: release of buffer %0d that is not held by an accepted job", job_out_job.hd_buf
     );
 
-  a_stage_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) in_stage == !job_in_ready);
-
-  a_stage_keeps_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    in_stage |-> job_out_job.hd_valid == stage_hd_valid && job_out_job.hd_buf == stage_hd_buf);
-
+  // Every queued job with a packet has its buffer held, and a job behind a
+  // releasing job holds the other buffer.
   a_stage_buffer_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-    in_stage && stage_hd_valid |-> owned[stage_hd_buf] && !pending[stage_hd_buf]);
+    (count >= 2'd1 && queue[0].hd_valid |-> owned[queue[0].hd_buf])
+    and (count >= 2'd2 && queue[1].hd_valid |-> owned[queue[1].hd_buf])
+    and (count >= 2'd2 && queue[0].frees && queue[1].hd_valid
+         |-> queue[1].hd_buf != queue[0].hd_buf));
+
+  // a queued releasing job has taken its buffer out of pending
+  a_stage_release_entered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (count >= 2'd1 && queue[0].hd_valid && queue[0].frees |-> !pending[queue[0].hd_buf])
+    and (count >= 2'd2 && queue[1].hd_valid && queue[1].frees
+         |-> !pending[queue[1].hd_buf]));
+
+  // ---------------------------------------------------------------------------
+  // Token queue properties
+  // ---------------------------------------------------------------------------
+  // Tokens are accepted while fewer than two are held.
+  a_queue_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) job_in_ready == (count < 2'(TOKENS)))
+  else $error("out stage: ready %b with %0d tokens held", job_in_ready, count);
+
+  // the token slots follow the model, and only a held job with a packet is packed
+  a_queue_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    count <= 2'(TOKENS)
+    && token_valid == ((count == 2'd0) ? 2'b00 : (count == 2'd1) ? 2'b01 : 2'b11)
+    && (engine_active -> count != '0)
+    && (engine_active && !job_out_valid -> queue[0].hd_valid));
+
+  a_handoff_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) job_out_valid |-> count != '0);
+
+  // the oldest token leaves first, with the buffer marks it came with
+  a_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n) count != '0 |-> out_mark == queue[0])
+  else
+    $error("out stage: job %0d offered ahead of job %0d", job_out_job.desc.job_id, queue[0].job_id);
+
+  // A packet belongs to the oldest token, which has hard decisions and is
+  // handed on only after the packet's last beat has left.
+  a_packet_of_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_hd_tvalid |-> count != '0 && queue[0].hd_valid
+                    && m_hd_tuser[JOB_ID_W-1:0] == queue[0].job_id && !job_out_valid);
+
+  a_busy_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) count != '0 |-> busy);
 
 endmodule
 
 bind sk_out_stage sk_out_stage_chk u_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .reserved       (reserved),
-    .hd_claim       (hd.claim),
-    .hd_claim_buf   (hd.claim_buf),
-    .hd_valid       (hd.valid[SIDE_LOWER]),
-    .hd_buf_sel     (hd.buf_sel),
-    .m_hd_tvalid    (m_hd_tvalid),
-    .m_hd_tready    (m_hd_tready),
-    .m_hd_tdata     (m_hd_tdata),
-    .m_hd_tlast     (m_hd_tlast),
-    .m_hd_tuser     (m_hd_tuser),
-    .hd_free        (hd.free),
-    .job_in_valid   (job_in.valid),
-    .job_in_ready   (job_in.ready),
-    .job_in_hd_valid(job_in.job.hd_valid),
-    .job_in_hd_buf  (job_in.job.hd_buf),
-    .job_out_valid  (job_out.valid),
-    .job_out_ready  (job_out.ready),
-    .job_out_job    (job_out.job)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .reserved         (reserved),
+    .token_valid      (token_valid),
+    .engine_active    (state != S_IDLE),
+    .hd_claim         (hd.claim),
+    .hd_claim_buf     (hd.claim_buf),
+    .hd_valid         (hd.valid),
+    .hd_buf_sel       (hd.buf_sel),
+    .m_hd_tvalid      (m_hd_tvalid),
+    .m_hd_tready      (m_hd_tready),
+    .m_hd_tdata       (m_hd_tdata),
+    .m_hd_tlast       (m_hd_tlast),
+    .m_hd_tuser       (m_hd_tuser),
+    .hd_free          (hd.free),
+    .job_in_valid     (job_in.valid),
+    .job_in_ready     (job_in.ready),
+    .job_in_hd_valid  (job_in.job.hd_valid),
+    .job_in_hd_buf    (job_in.job.hd_buf),
+    .job_in_hd_release(job_in.job.hd_release),
+    .job_in_paired    (job_in.job.paired),
+    .job_in_job_id    (job_in.job.desc.job_id),
+    .job_out_valid    (job_out.valid),
+    .job_out_ready    (job_out.ready),
+    .job_out_job      (job_out.job),
+    .busy             (busy)
 );
