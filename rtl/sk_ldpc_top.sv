@@ -166,9 +166,9 @@ module sk_ldpc_top
   logic                                        pipe_busy;
   logic   [JOBS_IN_FLIGHT_W-1:0]               jobs_in_flight;
   logic                                        out_busy;
+  logic                                        pair_disable;
 
   // APP-write observation points
-  logic                                        pair_disable;
   sides_t                                      mon_app_wr_valid;
   logic   [           SIDES-1:0][JOB_ID_W-1:0] mon_app_wr_job;
   logic   [          ITER_W-1:0]               mon_app_wr_iter;
