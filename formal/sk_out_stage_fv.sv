@@ -118,7 +118,7 @@ module sk_out_stage_fv
   // a job with a packet frees its buffer when it decoded alone or carries
   // hd_release
   function automatic logic frees(input job_t job);
-    return job.hd_valid && (job.hd_release || !job.paired);
+    return job.hd_valid && job.hd_release;
   endfunction
 
   assign in_mark   = '{job_in_job.hd_valid, job_in_job.hd_buf, frees(job_in_job)};

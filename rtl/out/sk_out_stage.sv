@@ -387,7 +387,7 @@ module sk_out_stage
   assign job_out.valid = (state == S_HANDOFF);
   assign job_out.job   = head;
 
-  assign release_valid = token_pop && head.hd_valid && (head.hd_release || !head.paired);
+  assign release_valid = token_pop && head.hd_valid && head.hd_release;
   assign release_buf   = head.hd_buf;
 
   assign busy          = (|token_valid) || o_valid;

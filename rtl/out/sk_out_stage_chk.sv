@@ -24,7 +24,6 @@ module sk_out_stage_chk
     input logic                    job_in_hd_valid,
     input logic                    job_in_hd_buf,
     input logic                    job_in_hd_release,
-    input logic                    job_in_paired,
     input logic   [  JOB_ID_W-1:0] job_in_job_id,
     input logic                    job_out_valid,
     input logic                    job_out_ready,
@@ -91,8 +90,8 @@ module sk_out_stage_chk
 
   assign in_fire = job_in_valid && job_in_ready;
   assign out_fire = job_out_valid && job_out_ready;
-  assign in_frees = job_in_hd_valid && (job_in_hd_release || !job_in_paired);
-  assign out_frees = job_out_job.hd_valid && (job_out_job.hd_release || !job_out_job.paired);
+  assign in_frees = job_in_hd_valid && job_in_hd_release;
+  assign out_frees = job_out_job.hd_valid && job_out_job.hd_release;
   assign in_mark = '{job_in_hd_valid, job_in_hd_buf, in_frees, job_in_job_id};
   assign out_mark = '{job_out_job.hd_valid, job_out_job.hd_buf, out_frees, job_out_job.desc.job_id};
   assign in_slot = count - 2'(out_fire);
@@ -221,7 +220,6 @@ bind sk_out_stage sk_out_stage_chk u_chk (
     .job_in_hd_valid  (job_in.job.hd_valid),
     .job_in_hd_buf    (job_in.job.hd_buf),
     .job_in_hd_release(job_in.job.hd_release),
-    .job_in_paired    (job_in.job.paired),
     .job_in_job_id    (job_in.job.desc.job_id),
     .job_out_valid    (job_out.valid),
     .job_out_ready    (job_out.ready),
