@@ -29,6 +29,9 @@ package sk_tb_tests;
   // buffer spacing: a product buffer spans up to 793 beats
   localparam longint unsigned SB_STRIDE = ZC_MAX > 32 ? 64'h8000 : 64'h1000;
 
+  // descriptor queue entries, Interface Specification section 6.1
+  localparam int QUEUE_ENTRIES = 8;
+
   class tb_env;
     virtual sk_tb_sys_if sys;
     tb_rng               rng;
@@ -298,6 +301,33 @@ package sk_tb_tests;
         "all_zc":             t_all_zc();
         "cpl_backpressure":   t_cpl_backpressure();
         "bank_swap_start":    t_bank_swap_start();
+        "pair_sizes":         t_pair_sizes();
+        "pair_differ_bg":     t_pair_differ("bg");
+        "pair_differ_zc":     t_pair_differ("zc");
+        "pair_differ_rows":   t_pair_differ("rows");
+        "pair_differ_bank":   t_pair_differ("bank");
+        "pair_not_loaded":    t_pair_not_loaded();
+        "pair_partner_invalid": t_pair_partner("invalid");
+        "pair_partner_nodata": t_pair_partner("nodata");
+        "pair_partner_length": t_pair_partner("length");
+        "pair_bank_invalid":  t_pair_bank_invalid();
+        "pair_off":           t_pair_off();
+        "pair_ctrl_enable_only": t_pair_ctrl_enable_only();
+        "pair_stop_term":     t_pair_stop_term();
+        "pair_stop_cap":      t_pair_stop_cap();
+        "pair_stop_time_load": t_pair_stop_time_load();
+        "pair_skip_second":   t_pair_skip(0);
+        "pair_skip_first":    t_pair_skip(1);
+        "pair_early_first":   t_pair_early_first();
+        "pair_upper_alone":   t_pair_upper_alone();
+        "pair_full_behind":   t_pair_full_behind();
+        "pair_mixed_random":  t_pair_mixed_random();
+        "pair_load_overlap":  t_pair_load_overlap();
+        "pair_bank_swap":     t_pair_bank_swap();
+        "pair_retx_outstanding": t_pair_retx_outstanding();
+        "pair_hd_backpressure": t_pair_hd_backpressure();
+        "pair_reset_mid":     t_pair_reset_mid();
+        "pair_throughput":    t_pair_throughput();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
       finish_test();
@@ -773,13 +803,14 @@ package sk_tb_tests;
     // -------------------------------------------------------------------------
     // Packet matching and flow control
     // -------------------------------------------------------------------------
-    // Four queued jobs wait for data while the fifth job's packet, whose
+    // A full queue of jobs waits for data while the next job's packet, whose
     // descriptor cannot be fetched yet, is held at the port.
     task t_stray_full_queue();
-      tb_job waiting[4];
+      tb_job waiting[QUEUE_ENTRIES];
       tb_job last;
       logic [31:0] value;
       longint presented;
+      host.dring_size = 16;
       host.init(2000);
       load_table(0, "zero");
       foreach (waiting[i]) begin
@@ -789,7 +820,10 @@ package sk_tb_tests;
         waiting[i].name = "no packet";
         host.submit(waiting[i]);
       end
-      wait_head(4);
+      wait_head(QUEUE_ENTRIES);
+      host.read(REG_JOB_COUNT, value);
+      tb_check(value == 0, $sformatf("JOB_COUNT %0d when the queue filled, expected 0 with %0d jobs queued at once",
+                                     value, QUEUE_ENTRIES));
       last = from_vector(V_SMOKE_BG1);
       host.submit(last);
       source.send(last);
@@ -1575,17 +1609,19 @@ package sk_tb_tests;
         end
         if (reads - responses > max_entries) max_entries = reads - responses;
         if (writes - responses > max_records) max_records = writes - responses;
-        tb_check(reads - responses <= 4,
-                 $sformatf("cycle %0d: %0d descriptor reads issued against %0d record responses, more than four queue entries",
-                           cycle, reads, responses));
+        tb_check(reads - responses <= QUEUE_ENTRIES,
+                 $sformatf("cycle %0d: %0d descriptor reads issued against %0d record responses, more than %0d queue entries",
+                           cycle, reads, responses, QUEUE_ENTRIES));
         tb_check(writes - responses <= 4,
                  $sformatf("cycle %0d: %0d record writes outstanding", cycle, writes - responses));
       end
     endfunction
 
     task t_cpl_backpressure();
-      int order[14] = '{V_SMOKE_BG2, V_ZC2, V_BG2_RV3, V_BG2_ZC32, V_SMOKE_BG2, V_ZC2, V_BG2_RV3,
-                        V_SMOKE_BG1, V_ZC2, V_BG2_RV3, V_SMOKE_BG2, V_ZC2, V_BG2_ZC32, V_BG2_RV3};
+      int order[18] = '{V_SMOKE_BG2, V_ZC2, V_BG2_RV3, V_BG2_ZC32, V_SMOKE_BG2, V_ZC2, V_BG2_RV3,
+                        V_SMOKE_BG1, V_BG2_ZC32, V_SMOKE_BG2, V_ZC2, V_BG2_RV3, V_SMOKE_BG1,
+                        V_ZC2, V_BG2_RV3, V_SMOKE_BG2, V_ZC2, V_BG2_ZC32};
+      int held = 3 + QUEUE_ENTRIES;
       tb_job jobs[$];
       tb_axi_event_t records[$];
       logic [31:0] value;
@@ -1600,16 +1636,16 @@ package sk_tb_tests;
       load_table(0, "uniform", 1);
       source.gap_pct = 5;
 
-      // ring of four entries, never read: three records, then the fourth waits
+      // ring of four entries, never read: three records, then a full queue behind
       host.service_on = 0;
       cycles(200);
-      for (int i = 0; i < 8; i++) begin
+      for (int i = 0; i < held + 1; i++) begin
         tb_job j = from_vector(order[i]);
         j.et_enable = i % 2;
         jobs.push_back(j);
         submit_and_send(j);
       end
-      wait_head(7, 60000);
+      wait_head(held, 60000);
       hold_start = sys.cycle;
       cycles(6000);
       host.read(REG_CRING_TAIL, value);
@@ -1617,8 +1653,8 @@ package sk_tb_tests;
       host.read(REG_JOB_COUNT, value);
       tb_check(value == 3, $sformatf("JOB_COUNT %0d with the ring full, expected 3", value));
       host.read(REG_DRING_HEAD, value);
-      tb_check(value == 7, $sformatf("DRING_HEAD %0d with four jobs queued behind a full ring, expected 7",
-                                     value));
+      tb_check(value == held, $sformatf("DRING_HEAD %0d with %0d jobs queued behind a full ring, expected %0d",
+                                        value, QUEUE_ENTRIES, held));
       host.read(REG_STATUS, value);
       tb_check(!value[STAT_IDLE], "STATUS.idle set with a record waiting for ring space");
       log_at(LOG_AW, host.cring_base, ring_hi, records);
@@ -1636,7 +1672,7 @@ package sk_tb_tests;
 
       // record responses held for 2,500 cycles, four jobs queued behind
       dram.latency_at(host.cring_base, ring_hi, 1, 2500, 4);
-      for (int i = 8; i < 11; i++) begin
+      for (int i = held + 1; i < held + 4; i++) begin
         tb_job j = from_vector(order[i]);
         jobs.push_back(j);
         submit_and_send(j);
@@ -1646,7 +1682,7 @@ package sk_tb_tests;
       // record AW of ID 3 refused for 2,000 cycles
       dram.aw_hold_id = AXI_ID_CPL;
       dram.aw_hold_until = sys.cycle + 2000;
-      for (int i = 11; i < 14; i++) begin
+      for (int i = held + 4; i < held + 7; i++) begin
         tb_job j = from_vector(order[i]);
         j.et_enable = 1;
         jobs.push_back(j);
@@ -1844,6 +1880,964 @@ package sk_tb_tests;
       tb_check(same_cycle > 0 && cycle_before > 0,
                "no load requested in the decode start cycle or the cycle before");
       wait_records();
+    endtask
+
+    // =========================================================================
+    // Pair decoding
+    // =========================================================================
+    tb_job pair_jobs[$];
+    int    pair_expect[int];
+
+    function bit is_half(tb_job j);
+      return j.zc <= HALF_LANES;
+    endfunction
+
+    // E as a multiple of 24, so that every Qm divides it
+    function int qm_multiple(int length);
+      int e = 24 * ((length + 23) / 24);
+      return e > E_MAX ? 24 * (E_MAX / 24) : e;
+    endfunction
+
+    // every row active: E covers the whole circular buffer
+    function tb_job half_job(int bg, int zc, int bank = 0);
+      tb_job j = new(next_id++, bg, zc);
+      int qms[5] = '{1, 2, 4, 6, 8};
+      j.e = qm_multiple(j.ncb + j.ncb / 8);
+      j.qm = qms[rng.range(0, 4)];
+      j.crc_type = rng.range(0, 3);
+      j.llr_scale = rng.chance(50) ? 16 : rng.range(8, 40);
+      j.min_iter = 1;
+      j.max_iter = rng.range(5, 8);
+      j.et_enable = 0;
+      j.ofs_bank = bank;
+      j.name = "half";
+      j.sb_addr = new_buffer();
+      noisy_zero_codeword(j);
+      return j;
+    endfunction
+
+    // same bg, zc, coverage and bank as first, so the model gives the same R
+    function tb_job partner(tb_job first);
+      tb_job j = half_job(first.bg, first.zc, first.ofs_bank);
+      j.e = first.e;
+      j.rv = first.rv;
+      j.ncb = first.ncb;
+      j.filler = first.filler;
+      if (j.e % j.qm != 0) j.qm = first.qm;
+      j.name = "partner";
+      noisy_zero_codeword(j);
+      return j;
+    endfunction
+
+    function tb_job full_job(int bg, int iterations);
+      int sizes[$];
+      tb_job j;
+      for (int z = HALF_LANES + 1; z <= ZC_MAX; z++) if (sk_model_zc_set(z) >= 0) sizes.push_back(z);
+      j = new(next_id++, bg, sizes[rng.range(0, sizes.size() - 1)]);
+      j.e = qm_multiple(j.ncb);
+      j.qm = 2;
+      j.min_iter = 1;
+      j.max_iter = iterations;
+      j.et_enable = 0;
+      j.name = "full";
+      j.sb_addr = new_buffer();
+      noisy_zero_codeword(j);
+      return j;
+    endfunction
+
+    // A long full decode in front, so that the half jobs behind it load in
+    // its shadow and the first of them can find its partner loaded.
+    function tb_job leader_job(int iterations = 10);
+      tb_job j = new(next_id++, 1, ZC_MAX);
+      j.e = qm_multiple(j.ncb);
+      j.qm = 2;
+      j.min_iter = 1;
+      j.max_iter = iterations;
+      j.et_enable = 0;
+      j.name = "leader";
+      j.sb_addr = new_buffer();
+      noisy_zero_codeword(j);
+      return j;
+    endfunction
+
+    // every LLR strong and right, so the termination test passes at once
+    function void clean_codeword(tb_job j);
+      j.llr.delete();
+      for (int i = 0; i < j.e; i++) j.llr.push_back(byte'(rng.range(20, 40)));
+    endfunction
+
+    task pair_setup(int nodata_timeout = 0);
+      host.dring_size = 32;
+      host.cring_size = 64;
+      host.init(nodata_timeout);
+      load_table(0, "zero");
+      load_table(1, "uniform", 1, 1, 1);
+    endtask
+
+    task set_pair_disable(bit off);
+      logic [31:0] value;
+      host.write(REG_CTRL, (32'(off) << CTRL_PAIR_DISABLE) | (32'h1 << CTRL_ENABLE));
+      host.read(REG_CTRL, value);
+      tb_check(value[CTRL_PAIR_DISABLE] == off,
+               $sformatf("CTRL %h after writing pair_disable %0b", value, off));
+    endtask
+
+    task pair_submit(tb_job j, bit send = 1);
+      if (j.handle < 0) j.prepare();
+      pair_jobs.push_back(j);
+      host.submit(j);
+      if (send && j.send_packet) source.send(j);
+    endtask
+
+    function void expect_pair(tb_job first, tb_job second);
+      pair_expect[first.job_id] = second.job_id;
+      pair_expect[second.job_id] = first.job_id;
+      tb_check(first.handle >= 0 && second.handle >= 0 &&
+               sk_model_job_rows(first.handle) == sk_model_job_rows(second.handle),
+               $sformatf("stimulus: %s and %s meant to pair differ in R", first.describe(),
+                         second.describe()));
+    endfunction
+
+    function void expect_alone(tb_job j);
+      pair_expect[j.job_id] = 0;
+    endfunction
+
+    // decode start of a job, from its first APP write
+    task wait_decoding(tb_job j, output longint start, input int limit = 100000);
+      int waited = 0;
+      while (j.writes_seen == 0 && waited < limit) begin
+        @(posedge sys.clk);
+        waited++;
+      end
+      tb_check(j.writes_seen > 0, $sformatf("%s no APP write within %0d cycles", j.describe(),
+                                            limit));
+      if (j.writes_seen > 0) start = j.write_cycle[0] - sk_model_job_write_cycle(j.handle, 0);
+      else start = sys.cycle;
+    endtask
+
+    function longint decode_time(tb_job j, int iterations);
+      return sk_model_decode_time(j.bg - 1, sk_model_job_rows(j.handle), iterations);
+    endfunction
+
+    // cycle of the last soft-buffer header write response of a job
+    function longint header_response(tb_job j);
+      tb_axi_event_t responses[$];
+      log_at(LOG_B, j.sb_addr, j.sb_addr, responses);
+      return responses.size() > 0 ? responses[responses.size()-1].cycle : -1;
+    endfunction
+
+    // cycle of the write response of a job's completion record
+    function longint record_response(tb_job j);
+      foreach (dram.log[i])
+        if (dram.log[i].kind == LOG_B && dram.log[i].id == AXI_ID_CPL &&
+            dram.log[i].word0[15:0] == j.job_id[15:0])
+          return dram.log[i].cycle;
+      return -1;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Pair rules, checked on the records read back from the ring in memory
+    // -------------------------------------------------------------------------
+    function void check_pair_records(tb_job a, logic [255:0] ra, tb_job b, logic [255:0] rb);
+      int code_a = int'(ra[19:16]);
+      int code_b = int'(rb[19:16]);
+      string both = $sformatf("paired records of %s and %s", a.describe(), b.describe());
+      tb_check(ra[191:128] == rb[191:128],
+               $sformatf("%s: t_start %0d and %0d", both, ra[191:128], rb[191:128]));
+      tb_check(ra[56] == rb[56] && ra[53:48] == rb[53:48],
+               $sformatf("%s: bg %0b/%0b rows %0d/%0d", both, ra[56], rb[56], ra[53:48],
+                         rb[53:48]));
+      tb_check(is_half(a) && is_half(b) && a.zc == b.zc && a.bg == b.bg,
+               $sformatf("%s: not two half jobs of the same size", both));
+      tb_check(a.ofs_bank == b.ofs_bank, $sformatf("%s: offset banks %0d and %0d", both,
+                                                   a.ofs_bank, b.ofs_bank));
+      tb_check(code_a inside {ST_DECODED, ST_DEADLINE} && code_b inside {ST_DECODED, ST_DEADLINE},
+               $sformatf("%s: status codes %0d and %0d", both, code_a, code_b));
+      tb_check(b.ring_index == (a.ring_index + 1) % host.dring_size,
+               $sformatf("%s: descriptor entries %0d and %0d not adjacent", both, a.ring_index,
+                         b.ring_index));
+    endfunction
+
+    function void check_pairs();
+      tb_job        by_id[int];
+      tb_job        seen[$];
+      logic [255:0] raws[$];
+      int           entries[$];
+      int           formed = 0;
+      int           expected = 0;
+      int           i = 0;
+
+      foreach (pair_jobs[k]) by_id[pair_jobs[k].job_id] = pair_jobs[k];
+      for (int e = 0; e < host.cring_size; e++) begin
+        logic [255:0] raw = dram.read_beat(host.cring_base + 32 * e);
+        int id = int'(raw[15:0]);
+        if (!by_id.exists(id) || !by_id[id].recorded) continue;
+        seen.push_back(by_id[id]);
+        raws.push_back(raw);
+        entries.push_back(e);
+      end
+
+      // the paired bit of every job with an expectation
+      foreach (seen[k]) begin
+        int id = seen[k].job_id;
+        if (!pair_expect.exists(id)) continue;
+        if (pair_expect[id] != 0) expected++;
+        tb_check(raws[k][57] == (pair_expect[id] != 0),
+                 $sformatf("%s record in cycle %0d: paired bit %0b, expected %0b%s",
+                           seen[k].describe(), seen[k].record_cycle, raws[k][57],
+                           pair_expect[id] != 0,
+                           pair_expect[id] != 0 ? $sformatf(" with job %0d", pair_expect[id]) : ""));
+      end
+      foreach (pair_expect[id])
+        if (!by_id.exists(id) || !by_id[id].recorded)
+          tb_error($sformatf("job %0d with a pair expectation has no record", id));
+
+      // paired records come two by two, next to each other
+      while (i < seen.size()) begin
+        if (!raws[i][57]) begin
+          i++;
+          continue;
+        end
+        if (i + 1 >= seen.size() || !raws[i+1][57] || entries[i+1] != entries[i] + 1) begin
+          tb_error($sformatf("%s record at ring entry %0d has the paired bit without a paired record after it",
+                             seen[i].describe(), entries[i]));
+          i++;
+          continue;
+        end
+        check_pair_records(seen[i], raws[i], seen[i+1], raws[i+1]);
+        if (pair_expect.exists(seen[i].job_id) && pair_expect[seen[i].job_id] != 0)
+          tb_check(pair_expect[seen[i].job_id] == seen[i+1].job_id,
+                   $sformatf("%s paired with job %0d, expected job %0d", seen[i].describe(),
+                             seen[i+1].job_id, pair_expect[seen[i].job_id]));
+        tb_note($sformatf("PAIR jobs %0d and %0d, t_start %0d, status %h and %h",
+                          seen[i].job_id, seen[i+1].job_id, raws[i][191:128], raws[i][31:16],
+                          raws[i+1][31:16]));
+        formed++;
+        i += 2;
+      end
+      tb_note($sformatf("PAIRS %0d formed, %0d expected, %0d records", formed, expected / 2,
+                        seen.size()));
+    endfunction
+
+    task pair_finish(int limit = 300000);
+      wait_records(limit);
+      check_pairs();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Pairs at several sizes and tables
+    // -------------------------------------------------------------------------
+    task pair_group(int bgs[], int sizes[], int banks[]);
+      pair_submit(leader_job());
+      expect_alone(pair_jobs[pair_jobs.size()-1]);
+      foreach (sizes[k]) begin
+        tb_job a = half_job(bgs[k], sizes[k], banks[k]);
+        tb_job b = partner(a);
+        pair_submit(a);
+        pair_submit(b);
+        expect_pair(a, b);
+      end
+      wait_records();
+    endtask
+
+    task t_pair_sizes();
+      pair_setup();
+      pair_group('{1, 2, 1, 2, 1}, '{2, HALF_LANES, HALF_LANES, 2, 12}, '{0, 1, 0, 1, 1});
+      load_table(0, "random");
+      pair_group('{2, 1, 2, 1}, '{5, 8, HALF_LANES, 2}, '{0, 0, 0, 1});
+      pair_finish();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Adjacent half jobs that must not pair
+    // -------------------------------------------------------------------------
+    // A decodes alone, then B pairs with C behind it
+    task t_pair_differ(string what);
+      tb_job a, b, c;
+      pair_setup();
+      pair_submit(leader_job());
+      a = half_job(1, 8);
+      case (what)
+        "bg": b = half_job(2, 8);
+        "zc": b = half_job(1, 4);
+        "bank": begin
+          b = partner(a);
+          b.ofs_bank = 1;
+        end
+        default: begin
+          b = partner(a);
+          b.e = qm_multiple(b.ncb / 3);
+          noisy_zero_codeword(b);
+        end
+      endcase
+      b.name = $sformatf("differs in %s", what);
+      c = partner(b);
+      pair_submit(a);
+      pair_submit(b);
+      pair_submit(c);
+      tb_check(sk_model_job_rows(a.handle) != sk_model_job_rows(b.handle) || what != "rows",
+               "stimulus: rows of the two jobs alike");
+      expect_alone(a);
+      expect_pair(b, c);
+      pair_finish();
+    endtask
+
+    // The partner's packet comes only once A decodes. B then pairs with C.
+    task t_pair_not_loaded();
+      tb_job a, b, c;
+      longint start, response;
+      pair_setup();
+      pair_submit(leader_job());
+      a = half_job(1, 8);
+      b = partner(a);
+      b.name = "late packet";
+      c = partner(b);
+      pair_submit(a);
+      pair_submit(b, 0);
+      pair_submit(c, 0);
+      wait_decoding(a, start);
+      source.send(b);
+      source.send(c);
+      expect_alone(a);
+      expect_pair(b, c);
+      pair_finish();
+      response = header_response(b);
+      tb_note($sformatf("%s decode start in cycle %0d, partner's final header response in cycle %0d",
+                        a.describe(), a.decode_cycle, response));
+      tb_check(a.decode_cycle >= 0 && a.decode_cycle < response,
+               $sformatf("%s decode start in cycle %0d, not before the partner's final header response in cycle %0d",
+                         a.describe(), a.decode_cycle, response));
+    endtask
+
+    // A job that ends before its load breaks the adjacency of A and C
+    task t_pair_partner(string what);
+      tb_job a, x, c, d;
+      pair_setup();
+      pair_submit(leader_job());
+      a = half_job(1, 8);
+      x = partner(a);
+      case (what)
+        "invalid": begin
+          x.zc = 17;
+          x.name = "Zc not a lifting size";
+        end
+        "nodata": begin
+          x.send_packet = 0;
+          x.packet_outcome = PKT_NONE;
+          x.name = "no packet";
+        end
+        default: begin
+          x.beat_delta = -1;
+          x.packet_outcome = PKT_LENGTH;
+          x.name = "short packet";
+        end
+      endcase
+      c = partner(a);
+      d = partner(a);
+      pair_submit(a);
+      pair_submit(x);
+      pair_submit(c);
+      pair_submit(d);
+      expect_alone(a);
+      expect_pair(c, d);
+      pair_finish();
+    endtask
+
+    task t_pair_bank_invalid();
+      tb_job a, b, c, d;
+      byte image[];
+      host.dring_size = 32;
+      host.cring_size = 64;
+      host.init();
+      load_table(0, "zero");
+      table_image("uniform", 1, image);
+      host.load_offsets(1, image, OFS_IMAGE_ADDR + 64'h2000, 1, 1);
+      pair_submit(leader_job());
+      a = half_job(1, 8, 1);
+      b = partner(a);
+      pair_submit(a);
+      pair_submit(b);
+      pair_submit(leader_job());
+      c = half_job(1, 8, 0);
+      d = partner(c);
+      pair_submit(c);
+      pair_submit(d);
+      expect_alone(a);
+      expect_alone(b);
+      expect_pair(c, d);
+      pair_finish();
+      tb_check((a.final_status & 15) == ST_BANK_INVALID && (b.final_status & 15) == ST_BANK_INVALID,
+               "jobs on the invalid bank not BANK_INVALID");
+    endtask
+
+    task t_pair_off();
+      tb_job a, b, c, d;
+      pair_setup();
+      set_pair_disable(1);
+      pair_submit(leader_job());
+      a = half_job(1, 8);
+      b = partner(a);
+      pair_submit(a);
+      pair_submit(b);
+      expect_alone(a);
+      expect_alone(b);
+      wait_records();
+      set_pair_disable(0);
+      pair_submit(leader_job());
+      c = half_job(2, 4);
+      d = partner(c);
+      pair_submit(c);
+      pair_submit(d);
+      expect_pair(c, d);
+      pair_finish();
+    endtask
+
+    // the host's CTRL write of enable alone keeps pairing on
+    task t_pair_ctrl_enable_only();
+      tb_job a, b;
+      logic [31:0] value;
+      pair_setup();
+      host.read(REG_CTRL, value);
+      tb_check(!value[CTRL_PAIR_DISABLE], $sformatf("CTRL %h after a write of 1", value));
+      pair_submit(leader_job());
+      a = half_job(2, HALF_LANES);
+      b = partner(a);
+      pair_submit(a);
+      pair_submit(b);
+      expect_pair(a, b);
+      pair_finish();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // One job of a pair stopping while the other runs on
+    // -------------------------------------------------------------------------
+    task t_pair_stop_term();
+      tb_job a, b, c, d;
+      pair_setup();
+      pair_submit(leader_job());
+      a = half_job(1, 8);
+      b = partner(a);
+      c = partner(a);
+      d = partner(a);
+      a.et_enable = 1;
+      a.max_iter = 20;
+      clean_codeword(a);
+      b.max_iter = 12;
+      c.max_iter = 12;
+      d.et_enable = 1;
+      d.max_iter = 20;
+      d.min_iter = 2;
+      clean_codeword(d);
+      pair_submit(a);
+      pair_submit(b);
+      pair_submit(c);
+      pair_submit(d);
+      expect_pair(a, b);
+      expect_pair(c, d);
+      pair_finish();
+      tb_check(a.final_status[4+FL_EARLY_TERM] && d.final_status[4+FL_EARLY_TERM],
+               "stimulus: a clean codeword did not terminate early");
+      tb_check(sk_model_job_iters(a.handle) < sk_model_job_iters(b.handle) &&
+               sk_model_job_iters(d.handle) < sk_model_job_iters(c.handle),
+               "stimulus: the terminating job ran as long as its partner");
+    endtask
+
+    // deadlines leave about 5,000 cycles of decode to the capped job
+    task t_pair_stop_cap();
+      tb_job lead, a, b, c, d;
+      longint start;
+      pair_setup();
+      lead = leader_job();
+      pair_submit(lead);
+      wait_decoding(lead, start);
+      a = half_job(1, 8);
+      b = partner(a);
+      a.max_iter = 32;
+      a.deadline = timer.time_at(start + decode_time(lead, lead.max_iter)) + 5000;
+      b.max_iter = 20;
+      pair_submit(a);
+      pair_submit(b);
+      expect_pair(a, b);
+      wait_decoding(b, start);
+      c = partner(a);
+      d = partner(a);
+      c.max_iter = 20;
+      d.max_iter = 32;
+      d.deadline = timer.time_at(start + decode_time(b, b.max_iter)) + 5000;
+      pair_submit(c);
+      pair_submit(d);
+      expect_pair(c, d);
+      pair_finish();
+      tb_check(a.final_status[4+FL_CAPPED] && d.final_status[4+FL_CAPPED],
+               "stimulus: a job with a near deadline not capped");
+      tb_check(sk_model_job_iters(a.handle) < sk_model_job_iters(b.handle) &&
+               sk_model_job_iters(d.handle) < sk_model_job_iters(c.handle),
+               "stimulus: the capped job ran as long as its partner");
+    endtask
+
+    // A load two periods short of the deadline stops the job with that deadline
+    task t_pair_stop_time_load();
+      tb_job lead, a, b, c, d;
+      longint start;
+      int period;
+      pair_setup();
+      lead = leader_job();
+      pair_submit(lead);
+      wait_decoding(lead, start);
+      a = half_job(1, 8);
+      b = partner(a);
+      a.max_iter = 24;
+      a.deadline = timer.time_at(sys.cycle) + 200000;
+      b.max_iter = 24;
+      pair_submit(a);
+      pair_submit(b);
+      expect_pair(a, b);
+      period = sk_model_period(a.bg - 1, sk_model_job_rows(a.handle));
+      wait_decoding(a, start);
+      timer.request_load(start + decode_time(a, 3), a.deadline - 2 * period - 10);
+      wait_decoding(b, start);
+      cycles(20);
+      c = partner(a);
+      d = partner(a);
+      c.max_iter = 24;
+      d.max_iter = 24;
+      d.deadline = timer.time_at(sys.cycle) + 200000;
+      pair_submit(c);
+      pair_submit(d);
+      expect_pair(c, d);
+      wait_decoding(c, start);
+      timer.request_load(start + decode_time(c, 3), d.deadline - 2 * period - 10);
+      pair_finish();
+      tb_check(sk_model_job_iters(a.handle) < sk_model_job_iters(b.handle) &&
+               sk_model_job_iters(d.handle) < sk_model_job_iters(c.handle),
+               "stimulus: the time load did not stop the job with the deadline");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Skipped jobs of a pair
+    // -------------------------------------------------------------------------
+    task t_pair_skip(bit first);
+      tb_job jobs[$];
+      pair_setup();
+      pair_submit(leader_job());
+      for (int k = 0; k < 2; k++) begin
+        tb_job a = half_job(1, 8);
+        tb_job b = partner(a);
+        if (first) a.deadline = 100;
+        else b.deadline = 100;
+        pair_submit(a);
+        pair_submit(b);
+        expect_pair(a, b);
+        jobs.push_back(first ? a : b);
+      end
+      for (int k = 0; k < 2; k++) begin
+        tb_job a = half_job(2, 4);
+        tb_job b = partner(a);
+        pair_submit(a);
+        pair_submit(b);
+        expect_pair(a, b);
+      end
+      pair_submit(full_job(1, 4));
+      pair_submit(half_job(2, 8));
+      pair_finish();
+      foreach (jobs[k])
+        tb_check((jobs[k].final_status & 15) == ST_DEADLINE,
+                 $sformatf("%s with a deadline past at start not skipped", jobs[k].describe()));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // First job of a pair handed on before the second finishes
+    // -------------------------------------------------------------------------
+    function void check_early_first(tb_job a, tb_job b, tb_job alone);
+      longint paired_delay = a.tlast_cycle - a.finish_cycle;
+      longint alone_delay = alone.tlast_cycle - alone.finish_cycle;
+      longint response = record_response(a);
+      tb_note($sformatf("%s finish %0d, TLAST %0d cycles later, record response %0d; partner finish %0d; alone TLAST %0d cycles after finish",
+                        a.describe(), a.finish_cycle, paired_delay, response, b.finish_cycle,
+                        alone_delay));
+      tb_check(a.tlast_cycle >= 0 && alone.tlast_cycle >= 0 && paired_delay <= alone_delay,
+               $sformatf("%s TLAST %0d cycles after its finish, an unpaired job's %0d",
+                         a.describe(), paired_delay, alone_delay));
+      tb_check(a.tlast_cycle >= 0 && a.tlast_cycle < b.finish_cycle,
+               $sformatf("%s TLAST in cycle %0d, partner finish in cycle %0d", a.describe(),
+                         a.tlast_cycle, b.finish_cycle));
+      tb_check(response >= 0 && response < b.finish_cycle,
+               $sformatf("%s record response in cycle %0d, partner finish in cycle %0d",
+                         a.describe(), response, b.finish_cycle));
+    endfunction
+
+    // Each early job is compared with an unpaired job stopped the same way,
+    // by its cap or by the termination test.
+    task t_pair_early_first();
+      tb_job a, b, c, d, u, v;
+      pair_setup();
+      sink.ready_pct = 100;
+      pair_submit(leader_job());
+      a = half_job(1, HALF_LANES);
+      a.crc_type = 0;
+      a.max_iter = 2;
+      b = partner(a);
+      b.max_iter = 32;
+      c = partner(a);
+      c.crc_type = 0;
+      c.et_enable = 1;
+      c.min_iter = 2;
+      c.max_iter = 32;
+      clean_codeword(c);
+      d = partner(a);
+      d.max_iter = 32;
+      u = partner(a);
+      u.crc_type = 0;
+      u.max_iter = 2;
+      u.name = "alone, capped";
+      v = partner(a);
+      v.crc_type = 0;
+      v.et_enable = 1;
+      v.min_iter = 2;
+      v.max_iter = 32;
+      clean_codeword(v);
+      v.name = "alone, terminated";
+      pair_submit(a);
+      pair_submit(b);
+      pair_submit(c);
+      pair_submit(d);
+      pair_submit(u);
+      pair_submit(full_job(2, 4));
+      pair_submit(v);
+      pair_submit(full_job(1, 3));
+      expect_pair(a, b);
+      expect_pair(c, d);
+      expect_alone(u);
+      expect_alone(v);
+      pair_finish();
+      tb_check(sk_model_job_iters(c.handle) == 2 && c.final_status[4+FL_EARLY_TERM] &&
+               sk_model_job_iters(v.handle) == 2 && v.final_status[4+FL_EARLY_TERM],
+               "stimulus: a clean codeword did not stop at iteration 2");
+      check_early_first(a, b, u);
+      check_early_first(c, d, v);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Sides: upper half alone, full jobs behind half jobs, random mixes
+    // -------------------------------------------------------------------------
+    task t_pair_upper_alone();
+      tb_job x, y;
+      pair_setup();
+      pair_submit(leader_job());
+      x = half_job(1, 8);
+      y = half_job(1, 4);
+      y.name = "upper alone";
+      pair_submit(x);
+      pair_submit(y);
+      pair_submit(full_job(1, 4));
+      expect_alone(x);
+      expect_alone(y);
+      pair_finish();
+    endtask
+
+    task t_pair_full_behind();
+      tb_job a, b, x, y, f, g;
+      pair_setup();
+      pair_submit(leader_job());
+      a = half_job(2, 8);
+      b = partner(a);
+      f = full_job(1, 5);
+      pair_submit(a);
+      pair_submit(b);
+      pair_submit(f);
+      x = half_job(1, 8);
+      y = half_job(1, 4);
+      g = full_job(2, 5);
+      pair_submit(x);
+      pair_submit(y);
+      pair_submit(g);
+      pair_submit(half_job(2, HALF_LANES));
+      expect_pair(a, b);
+      expect_alone(x);
+      expect_alone(y);
+      expect_alone(f);
+      expect_alone(g);
+      pair_finish();
+    endtask
+
+    task t_pair_mixed_random();
+      int count = 18;
+      int candidates = 0;
+      int formed = 0;
+      tb_job previous;
+      void'($value$plusargs("jobs=%d", count));
+      host.dring_size = 32;
+      host.cring_size = 64;
+      host.init();
+      load_table(0, "random");
+      load_table(1, "uniform", rng.range(0, 3), 1, 1);
+      for (int k = 0; k < count; k++) begin
+        tb_job j;
+        int zc;
+        if (rng.chance(25)) begin
+          j = full_job(rng.range(1, 2), rng.range(1, 6));
+          j.et_enable = rng.chance(50);
+          j.ofs_bank = rng.range(0, 1);
+        end else if (previous != null && is_half(previous) && rng.chance(60)) begin
+          j = partner(previous);
+          j.max_iter = rng.range(1, 6);
+          j.min_iter = rng.range(1, j.max_iter);
+          j.et_enable = rng.chance(50);
+          if (rng.chance(20)) j.deadline = 100;
+        end else begin
+          do zc = pick_zc(); while (zc > HALF_LANES);
+          j = random_job(zc);
+        end
+        sink.ready_pct = rng.range(20, 100);
+        source.gap_pct = rng.range(0, 30);
+        pair_submit(j);
+        if (previous != null && is_half(previous) && is_half(j) && previous.bg == j.bg &&
+            previous.zc == j.zc && previous.ofs_bank == j.ofs_bank &&
+            sk_model_job_rows(previous.handle) == sk_model_job_rows(j.handle))
+          candidates++;
+        previous = j;
+      end
+      pair_finish();
+      foreach (pair_jobs[k]) begin
+        logic [255:0] raw = dram.read_beat(host.cring_base + 32 * k);
+        if (raw[57]) formed++;
+      end
+      tb_note($sformatf("PAIR_MIXED %0d jobs, %0d adjacent matching half jobs, %0d paired records",
+                        count, candidates, formed));
+      if (candidates >= 3)
+        tb_check(formed > 0, $sformatf("no pair formed from %0d adjacent matching half jobs",
+                                       candidates));
+    endtask
+
+    // A half job decodes alone in the upper half while two matching half jobs
+    // load back to back, the second entering while the first still loads.
+    task t_pair_load_overlap();
+      tb_job x, y, a, b;
+      int waited = 0;
+      pair_setup();
+      sink.ready_pct = 100;
+      pair_submit(leader_job());
+      x = half_job(1, 8);
+      x.max_iter = 4;
+      y = half_job(1, 4);
+      y.max_iter = 12;
+      y.name = "upper alone";
+      pair_submit(x);
+      pair_submit(y);
+      while (!x.recorded && waited < 100000) begin
+        @(posedge sys.clk);
+        waited++;
+      end
+      tb_check(x.recorded, "first half job never recorded");
+      a = half_job(2, HALF_LANES);
+      b = partner(a);
+      source.gap_pct = 0;
+      pair_submit(a, 0);
+      pair_submit(b, 0);
+      source.send(a);
+      source.send(b);
+      expect_alone(x);
+      expect_alone(y);
+      expect_pair(a, b);
+      pair_finish();
+      tb_check(a.decode_cycle > y.decode_cycle,
+               $sformatf("pair start in cycle %0d, not after the upper job's start in cycle %0d",
+                         a.decode_cycle, y.decode_cycle));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Offset bank swap, retransmission, backpressure and reset with pairs
+    // -------------------------------------------------------------------------
+    task t_pair_bank_swap();
+      byte old_image[], new_image[];
+      longint unsigned new_addr = OFS_IMAGE_ADDR + 64'h2000;
+      int unsigned new_crc;
+      tb_job lead, a, b, c, d;
+      tb_axi_event_t reads[$];
+      longint start, request, first_read = -1;
+      host.dring_size = 32;
+      host.cring_size = 64;
+      host.init();
+      table_image("zero", 0, old_image);
+      table_image("uniform", 2, new_image);
+      host.load_offsets(0, old_image, OFS_IMAGE_ADDR);
+      stage_image(new_image);
+      new_crc = sk_model_ofs_crc();
+
+      lead = leader_job();
+      lead.prepare();
+      a = half_job(1, 8);
+      a.max_iter = 3;
+      b = partner(a);
+      b.max_iter = 8;
+      prepare_both(a, old_image, new_image);
+      prepare_both(b, old_image, new_image);
+      pair_submit(lead);
+      pair_submit(a);
+      pair_submit(b);
+      expect_pair(a, b);
+
+      wait_decoding(a, start);
+      cycles(100);
+      host.write(REG_OFS_ADDR_LO, new_addr[31:0]);
+      host.write(REG_OFS_ADDR_HI, 32'(new_addr[39:32]));
+      host.write(REG_OFS_CRC, new_crc);
+      for (int i = 0; i < new_image.size(); i++) dram.write_byte(new_addr + i, new_image[i]);
+      host.write(REG_OFS_CTRL, 32'(1 << OFS_CTRL_START));
+      request = host.access_cycle;
+      a.alt_load_cycle = request;
+      b.alt_load_cycle = request;
+      sb.ofs_load_cycle.push_back(request);
+      sb.ofs_load_bank.push_back(0);
+      host.wait_offsets();
+      host.check_bank(0, 1);
+
+      c = half_job(1, 8);
+      d = partner(c);
+      pair_submit(leader_job());
+      pair_submit(c);
+      pair_submit(d);
+      expect_pair(c, d);
+      pair_finish();
+
+      log_at(LOG_AR, new_addr, new_addr + OFS_IMAGE_BYTES - 1, reads);
+      foreach (reads[i]) if (reads[i].cycle > request && first_read < 0) first_read = reads[i].cycle;
+      tb_note($sformatf("load requested in cycle %0d, first image read in cycle %0d, pair finishes %0d and %0d",
+                        request, first_read, a.finish_cycle, b.finish_cycle));
+      tb_check(!a.alt_taken && !b.alt_taken,
+               $sformatf("pair decoded with the table loaded after its start (%0b, %0b)",
+                         a.alt_taken, b.alt_taken));
+      tb_check(first_read >= a.finish_cycle && first_read >= b.finish_cycle,
+               $sformatf("image read in cycle %0d, before the later finish of the pair (%0d, %0d)",
+                         first_read, a.finish_cycle, b.finish_cycle));
+    endtask
+
+    task t_pair_retx_outstanding();
+      tb_job a, b, r, s;
+      pair_setup();
+      dram.lat_min = 150;
+      dram.lat_max = 200;
+      pair_submit(leader_job());
+      a = half_job(1, 8);
+      b = partner(a);
+      r = partner(a);
+      r.sb_addr = a.sb_addr;
+      r.new_data = 0;
+      r.rv = 2;
+      r.name = "retx";
+      s = partner(r);
+      s.new_data = 1;
+      s.rv = 2;
+      pair_submit(a);
+      pair_submit(b);
+      pair_submit(r);
+      pair_submit(s);
+      expect_pair(a, b);
+      pair_finish();
+    endtask
+
+    task t_pair_hd_backpressure();
+      tb_job jobs[$];
+      longint release_cycle;
+      int late = 0;
+      pair_setup();
+      source.gap_pct = 5;
+      sink.hold_until = sys.cycle + 25000;
+      release_cycle = sink.hold_until;
+      pair_submit(leader_job());
+      for (int k = 0; k < 3; k++) begin
+        tb_job a = half_job(k == 1 ? 2 : 1, 8);
+        tb_job b = partner(a);
+        pair_submit(a);
+        pair_submit(b);
+        expect_pair(a, b);
+        jobs.push_back(a);
+      end
+      while (sys.cycle < release_cycle + 3000) @(posedge sys.clk);
+      sink.ready_pct = 30;
+      pair_finish();
+      foreach (jobs[k]) if (jobs[k].decode_cycle > release_cycle) late++;
+      tb_check(late > 0, "no pair start waited for the output backpressure to end");
+    endtask
+
+    task t_pair_reset_mid();
+      tb_job a, b, c, d;
+      longint start;
+      logic [31:0] value;
+      pair_setup();
+      pair_submit(leader_job());
+      a = half_job(1, 8);
+      a.max_iter = 2;
+      b = partner(a);
+      b.max_iter = 20;
+      pair_submit(a);
+      pair_submit(b);
+      wait_decoding(a, start);
+      while (sys.cycle < start + decode_time(a, 2) + 2000) @(posedge sys.clk);
+      apply_reset();
+      pair_jobs.delete();
+      pair_expect.delete();
+      apb_first_cycle_check();
+      host.read(REG_CTRL, value);
+      tb_check(value == 0, $sformatf("CTRL %h after reset", value));
+      pair_setup();
+      pair_submit(leader_job());
+      c = half_job(1, 8);
+      d = partner(c);
+      pair_submit(c);
+      pair_submit(d);
+      expect_pair(c, d);
+      pair_finish();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Pair throughput at Zc = H
+    // -------------------------------------------------------------------------
+    task t_pair_throughput();
+      tb_job jobs[$];
+      int count = ZC_MAX > 32 ? 7 : 9;
+      longint gap_max = 0;
+      int decode_time = 0;
+      void'($value$plusargs("jobs=%d", count));
+      host.dring_size = 32;
+      host.cring_size = 64;
+      host.init();
+      load_table(0, "uniform", 1);
+      source.gap_pct = 0;
+      sink.ready_pct = 100;
+      for (int k = 0; k < count; k++) begin
+        tb_job j = new(next_id++, 1, HALF_LANES);
+        j.e = j.ncb;
+        j.qm = k % 2 == 0 ? 2 : 8;
+        j.min_iter = 1;
+        j.max_iter = 8;
+        j.et_enable = 0;
+        j.name = $sformatf("Zc %0d", HALF_LANES);
+        j.sb_addr = new_buffer();
+        noisy_zero_codeword(j);
+        jobs.push_back(j);
+        pair_submit(j);
+      end
+      for (int k = 1; k + 1 < count; k += 2) expect_pair(jobs[k], jobs[k+1]);
+      pair_finish();
+
+      for (int k = 3; k + 1 < count; k += 2) begin
+        longint previous = jobs[k-2].finish_cycle > jobs[k-1].finish_cycle ?
+                           jobs[k-2].finish_cycle : jobs[k-1].finish_cycle;
+        longint current = jobs[k].finish_cycle > jobs[k+1].finish_cycle ?
+                          jobs[k].finish_cycle : jobs[k+1].finish_cycle;
+        longint gap = current - previous;
+        decode_time = sk_model_job_cycles(jobs[k].handle);
+        tb_note($sformatf("THROUGHPUT pair of jobs %0d and %0d: finish %0d cycles after the previous pair, T = %0d",
+                          jobs[k].job_id, jobs[k+1].job_id, gap, decode_time));
+        tb_check(jobs[k].finish_cycle >= 0 && jobs[k+1].finish_cycle >= 0 &&
+                 previous >= 0 && gap <= decode_time + 64,
+                 $sformatf("pair of jobs %0d and %0d finished %0d cycles after the previous pair, limit T + 64 = %0d",
+                           jobs[k].job_id, jobs[k+1].job_id, gap, decode_time + 64));
+        if (gap > gap_max) gap_max = gap;
+      end
+      tb_note($sformatf("THROUGHPUT largest pair completion spacing %0d cycles at Zc %0d, limit T + 64 = %0d",
+                        gap_max, HALF_LANES, sk_model_decode_time(0, 46, 8) + 64));
     endtask
   endclass
 
