@@ -1885,13 +1885,6 @@ package sk_tb_tests;
     // =========================================================================
     // Pair decoding
     // =========================================================================
-    tb_job pair_jobs[$];
-    int    pair_expect[int];
-
-    function bit is_half(tb_job j);
-      return j.zc <= HALF_LANES;
-    endfunction
-
     // E as a multiple of 24, so that every Qm divides it
     function int qm_multiple(int length);
       int e = 24 * ((length + 23) / 24);
@@ -1968,15 +1961,14 @@ package sk_tb_tests;
 
     task pair_setup(int nodata_timeout = 0);
       host.dring_size = 32;
-      host.cring_size = 64;
       host.init(nodata_timeout);
       load_table(0, "zero");
       load_table(1, "uniform", 1, 1, 1);
     endtask
 
-    task set_pair_disable(bit off);
+    task pair_disable(bit off);
       logic [31:0] value;
-      host.write(REG_CTRL, (32'(off) << CTRL_PAIR_DISABLE) | (32'h1 << CTRL_ENABLE));
+      host.set_pair_disable(off);
       host.read(REG_CTRL, value);
       tb_check(value[CTRL_PAIR_DISABLE] == off,
                $sformatf("CTRL %h after writing pair_disable %0b", value, off));
@@ -1984,14 +1976,12 @@ package sk_tb_tests;
 
     task pair_submit(tb_job j, bit send = 1);
       if (j.handle < 0) j.prepare();
-      pair_jobs.push_back(j);
       host.submit(j);
       if (send && j.send_packet) source.send(j);
     endtask
 
     function void expect_pair(tb_job first, tb_job second);
-      pair_expect[first.job_id] = second.job_id;
-      pair_expect[second.job_id] = first.job_id;
+      sb.expect_partners(first, second);
       tb_check(first.handle >= 0 && second.handle >= 0 &&
                sk_model_job_rows(first.handle) == sk_model_job_rows(second.handle),
                $sformatf("stimulus: %s and %s meant to pair differ in R", first.describe(),
@@ -1999,7 +1989,8 @@ package sk_tb_tests;
     endfunction
 
     function void expect_alone(tb_job j);
-      pair_expect[j.job_id] = 0;
+      tb_job one[$] = '{j};
+      sb.expect_paired(one, 0);
     endfunction
 
     // decode start of a job, from its first APP write
@@ -2035,101 +2026,17 @@ package sk_tb_tests;
       return -1;
     endfunction
 
-    // -------------------------------------------------------------------------
-    // Pair rules, checked on the records read back from the ring in memory
-    // -------------------------------------------------------------------------
-    function void check_pair_records(tb_job a, logic [255:0] ra, tb_job b, logic [255:0] rb);
-      int code_a = int'(ra[19:16]);
-      int code_b = int'(rb[19:16]);
-      string both = $sformatf("paired records of %s and %s", a.describe(), b.describe());
-      tb_check(ra[191:128] == rb[191:128],
-               $sformatf("%s: t_start %0d and %0d", both, ra[191:128], rb[191:128]));
-      tb_check(ra[56] == rb[56] && ra[53:48] == rb[53:48],
-               $sformatf("%s: bg %0b/%0b rows %0d/%0d", both, ra[56], rb[56], ra[53:48],
-                         rb[53:48]));
-      tb_check(is_half(a) && is_half(b) && a.zc == b.zc && a.bg == b.bg,
-               $sformatf("%s: not two half jobs of the same size", both));
-      tb_check(a.ofs_bank == b.ofs_bank, $sformatf("%s: offset banks %0d and %0d", both,
-                                                   a.ofs_bank, b.ofs_bank));
-      tb_check(code_a inside {ST_DECODED, ST_DEADLINE} && code_b inside {ST_DECODED, ST_DEADLINE},
-               $sformatf("%s: status codes %0d and %0d", both, code_a, code_b));
-      tb_check(b.ring_index == (a.ring_index + 1) % host.dring_size,
-               $sformatf("%s: descriptor entries %0d and %0d not adjacent", both, a.ring_index,
-                         b.ring_index));
-    endfunction
-
-    function void check_pairs();
-      tb_job        by_id[int];
-      tb_job        seen[$];
-      logic [255:0] raws[$];
-      int           entries[$];
-      int           formed = 0;
-      int           expected = 0;
-      int           i = 0;
-
-      foreach (pair_jobs[k]) by_id[pair_jobs[k].job_id] = pair_jobs[k];
-      for (int e = 0; e < host.cring_size; e++) begin
-        logic [255:0] raw = dram.read_beat(host.cring_base + 32 * e);
-        int id = int'(raw[15:0]);
-        if (!by_id.exists(id) || !by_id[id].recorded) continue;
-        seen.push_back(by_id[id]);
-        raws.push_back(raw);
-        entries.push_back(e);
-      end
-
-      // the paired bit of every job with an expectation
-      foreach (seen[k]) begin
-        int id = seen[k].job_id;
-        if (!pair_expect.exists(id)) continue;
-        if (pair_expect[id] != 0) expected++;
-        tb_check(raws[k][57] == (pair_expect[id] != 0),
-                 $sformatf("%s record in cycle %0d: paired bit %0b, expected %0b%s",
-                           seen[k].describe(), seen[k].record_cycle, raws[k][57],
-                           pair_expect[id] != 0,
-                           pair_expect[id] != 0 ? $sformatf(" with job %0d", pair_expect[id]) : ""));
-      end
-      foreach (pair_expect[id])
-        if (!by_id.exists(id) || !by_id[id].recorded)
-          tb_error($sformatf("job %0d with a pair expectation has no record", id));
-
-      // paired records come two by two, next to each other
-      while (i < seen.size()) begin
-        if (!raws[i][57]) begin
-          i++;
-          continue;
-        end
-        if (i + 1 >= seen.size() || !raws[i+1][57] || entries[i+1] != entries[i] + 1) begin
-          tb_error($sformatf("%s record at ring entry %0d has the paired bit without a paired record after it",
-                             seen[i].describe(), entries[i]));
-          i++;
-          continue;
-        end
-        check_pair_records(seen[i], raws[i], seen[i+1], raws[i+1]);
-        if (pair_expect.exists(seen[i].job_id) && pair_expect[seen[i].job_id] != 0)
-          tb_check(pair_expect[seen[i].job_id] == seen[i+1].job_id,
-                   $sformatf("%s paired with job %0d, expected job %0d", seen[i].describe(),
-                             seen[i+1].job_id, pair_expect[seen[i].job_id]));
-        tb_note($sformatf("PAIR jobs %0d and %0d, t_start %0d, status %h and %h",
-                          seen[i].job_id, seen[i+1].job_id, raws[i][191:128], raws[i][31:16],
-                          raws[i+1][31:16]));
-        formed++;
-        i += 2;
-      end
-      tb_note($sformatf("PAIRS %0d formed, %0d expected, %0d records", formed, expected / 2,
-                        seen.size()));
-    endfunction
-
     task pair_finish(int limit = 300000);
       wait_records(limit);
-      check_pairs();
     endtask
 
     // -------------------------------------------------------------------------
     // Pairs at several sizes and tables
     // -------------------------------------------------------------------------
     task pair_group(int bgs[], int sizes[], int banks[]);
-      pair_submit(leader_job());
-      expect_alone(pair_jobs[pair_jobs.size()-1]);
+      tb_job lead = leader_job();
+      pair_submit(lead);
+      expect_alone(lead);
       foreach (sizes[k]) begin
         tb_job a = half_job(bgs[k], sizes[k], banks[k]);
         tb_job b = partner(a);
@@ -2247,7 +2154,6 @@ package sk_tb_tests;
       tb_job a, b, c, d;
       byte image[];
       host.dring_size = 32;
-      host.cring_size = 64;
       host.init();
       load_table(0, "zero");
       table_image("uniform", 1, image);
@@ -2273,7 +2179,7 @@ package sk_tb_tests;
     task t_pair_off();
       tb_job a, b, c, d;
       pair_setup();
-      set_pair_disable(1);
+      pair_disable(1);
       pair_submit(leader_job());
       a = half_job(1, 8);
       b = partner(a);
@@ -2282,7 +2188,7 @@ package sk_tb_tests;
       expect_alone(a);
       expect_alone(b);
       wait_records();
-      set_pair_disable(0);
+      pair_disable(0);
       pair_submit(leader_job());
       c = half_job(2, 4);
       d = partner(c);
@@ -2567,7 +2473,6 @@ package sk_tb_tests;
       tb_job previous;
       void'($value$plusargs("jobs=%d", count));
       host.dring_size = 32;
-      host.cring_size = 64;
       host.init();
       load_table(0, "random");
       load_table(1, "uniform", rng.range(0, 3), 1, 1);
@@ -2578,7 +2483,7 @@ package sk_tb_tests;
           j = full_job(rng.range(1, 2), rng.range(1, 6));
           j.et_enable = rng.chance(50);
           j.ofs_bank = rng.range(0, 1);
-        end else if (previous != null && is_half(previous) && rng.chance(60)) begin
+        end else if (previous != null && previous.half() && rng.chance(60)) begin
           j = partner(previous);
           j.max_iter = rng.range(1, 6);
           j.min_iter = rng.range(1, j.max_iter);
@@ -2591,17 +2496,14 @@ package sk_tb_tests;
         sink.ready_pct = rng.range(20, 100);
         source.gap_pct = rng.range(0, 30);
         pair_submit(j);
-        if (previous != null && is_half(previous) && is_half(j) && previous.bg == j.bg &&
+        if (previous != null && previous.half() && j.half() && previous.bg == j.bg &&
             previous.zc == j.zc && previous.ofs_bank == j.ofs_bank &&
             sk_model_job_rows(previous.handle) == sk_model_job_rows(j.handle))
           candidates++;
         previous = j;
       end
       pair_finish();
-      foreach (pair_jobs[k]) begin
-        logic [255:0] raw = dram.read_beat(host.cring_base + 32 * k);
-        if (raw[57]) formed++;
-      end
+      formed = sb.paired_count();
       tb_note($sformatf("PAIR_MIXED %0d jobs, %0d adjacent matching half jobs, %0d paired records",
                         count, candidates, formed));
       if (candidates >= 3)
@@ -2656,7 +2558,6 @@ package sk_tb_tests;
       tb_axi_event_t reads[$];
       longint start, request, first_read = -1;
       host.dring_size = 32;
-      host.cring_size = 64;
       host.init();
       table_image("zero", 0, old_image);
       table_image("uniform", 2, new_image);
@@ -2775,8 +2676,6 @@ package sk_tb_tests;
       wait_decoding(a, start);
       while (sys.cycle < start + decode_time(a, 2) + 2000) @(posedge sys.clk);
       apply_reset();
-      pair_jobs.delete();
-      pair_expect.delete();
       apb_first_cycle_check();
       host.read(REG_CTRL, value);
       tb_check(value == 0, $sformatf("CTRL %h after reset", value));
@@ -2800,7 +2699,6 @@ package sk_tb_tests;
       int decode_time = 0;
       void'($value$plusargs("jobs=%d", count));
       host.dring_size = 32;
-      host.cring_size = 64;
       host.init();
       load_table(0, "uniform", 1);
       source.gap_pct = 0;
