@@ -2026,10 +2026,6 @@ package sk_tb_tests;
       return -1;
     endfunction
 
-    task pair_finish(int limit = 300000);
-      wait_records(limit);
-    endtask
-
     // -------------------------------------------------------------------------
     // Pairs at several sizes and tables
     // -------------------------------------------------------------------------
@@ -2052,7 +2048,7 @@ package sk_tb_tests;
       pair_group('{1, 2, 1, 2, 1}, '{2, HALF_LANES, HALF_LANES, 2, 12}, '{0, 1, 0, 1, 1});
       load_table(0, "random");
       pair_group('{2, 1, 2, 1}, '{5, 8, HALF_LANES, 2}, '{0, 0, 0, 1});
-      pair_finish();
+      wait_records(300000);
     endtask
 
     // -------------------------------------------------------------------------
@@ -2086,7 +2082,7 @@ package sk_tb_tests;
                "stimulus: rows of the two jobs alike");
       expect_alone(a);
       expect_pair(b, c);
-      pair_finish();
+      wait_records(300000);
     endtask
 
     // The partner's packet comes only once A decodes. B then pairs with C.
@@ -2107,7 +2103,7 @@ package sk_tb_tests;
       source.send(c);
       expect_alone(a);
       expect_pair(b, c);
-      pair_finish();
+      wait_records(300000);
       response = header_response(b);
       tb_note($sformatf("%s decode start in cycle %0d, partner's final header response in cycle %0d",
                         a.describe(), a.decode_cycle, response));
@@ -2147,7 +2143,7 @@ package sk_tb_tests;
       pair_submit(d);
       expect_alone(a);
       expect_pair(c, d);
-      pair_finish();
+      wait_records(300000);
     endtask
 
     task t_pair_bank_invalid();
@@ -2171,7 +2167,7 @@ package sk_tb_tests;
       expect_alone(a);
       expect_alone(b);
       expect_pair(c, d);
-      pair_finish();
+      wait_records(300000);
       tb_check((a.final_status & 15) == ST_BANK_INVALID && (b.final_status & 15) == ST_BANK_INVALID,
                "jobs on the invalid bank not BANK_INVALID");
     endtask
@@ -2195,7 +2191,7 @@ package sk_tb_tests;
       pair_submit(c);
       pair_submit(d);
       expect_pair(c, d);
-      pair_finish();
+      wait_records(300000);
     endtask
 
     // the host's CTRL write of enable alone keeps pairing on
@@ -2211,7 +2207,7 @@ package sk_tb_tests;
       pair_submit(a);
       pair_submit(b);
       expect_pair(a, b);
-      pair_finish();
+      wait_records(300000);
     endtask
 
     // -------------------------------------------------------------------------
@@ -2240,7 +2236,7 @@ package sk_tb_tests;
       pair_submit(d);
       expect_pair(a, b);
       expect_pair(c, d);
-      pair_finish();
+      wait_records(300000);
       tb_check(a.final_status[4+FL_EARLY_TERM] && d.final_status[4+FL_EARLY_TERM],
                "stimulus: a clean codeword did not terminate early");
       tb_check(sk_model_job_iters(a.handle) < sk_model_job_iters(b.handle) &&
@@ -2273,7 +2269,7 @@ package sk_tb_tests;
       pair_submit(c);
       pair_submit(d);
       expect_pair(c, d);
-      pair_finish();
+      wait_records(300000);
       tb_check(a.final_status[4+FL_CAPPED] && d.final_status[4+FL_CAPPED],
                "stimulus: a job with a near deadline not capped");
       tb_check(sk_model_job_iters(a.handle) < sk_model_job_iters(b.handle) &&
@@ -2313,7 +2309,7 @@ package sk_tb_tests;
       expect_pair(c, d);
       wait_decoding(c, start);
       timer.request_load(start + decode_time(c, 3), d.deadline - 2 * period - 10);
-      pair_finish();
+      wait_records(300000);
       tb_check(sk_model_job_iters(a.handle) < sk_model_job_iters(b.handle) &&
                sk_model_job_iters(d.handle) < sk_model_job_iters(c.handle),
                "stimulus: the time load did not stop the job with the deadline");
@@ -2345,7 +2341,7 @@ package sk_tb_tests;
       end
       pair_submit(full_job(1, 4));
       pair_submit(half_job(2, 8));
-      pair_finish();
+      wait_records(300000);
       foreach (jobs[k])
         tb_check((jobs[k].final_status & 15) == ST_DEADLINE,
                  $sformatf("%s with a deadline past at start not skipped", jobs[k].describe()));
@@ -2415,7 +2411,7 @@ package sk_tb_tests;
       expect_pair(c, d);
       expect_alone(u);
       expect_alone(v);
-      pair_finish();
+      wait_records(300000);
       tb_check(sk_model_job_iters(c.handle) == 2 && c.final_status[4+FL_EARLY_TERM] &&
                sk_model_job_iters(v.handle) == 2 && v.final_status[4+FL_EARLY_TERM],
                "stimulus: a clean codeword did not stop at iteration 2");
@@ -2438,7 +2434,7 @@ package sk_tb_tests;
       pair_submit(full_job(1, 4));
       expect_alone(x);
       expect_alone(y);
-      pair_finish();
+      wait_records(300000);
     endtask
 
     task t_pair_full_behind();
@@ -2463,7 +2459,7 @@ package sk_tb_tests;
       expect_alone(y);
       expect_alone(f);
       expect_alone(g);
-      pair_finish();
+      wait_records(300000);
     endtask
 
     task t_pair_mixed_random();
@@ -2502,7 +2498,7 @@ package sk_tb_tests;
           candidates++;
         previous = j;
       end
-      pair_finish();
+      wait_records(300000);
       formed = sb.paired_count();
       tb_note($sformatf("PAIR_MIXED %0d jobs, %0d adjacent matching half jobs, %0d paired records",
                         count, candidates, formed));
@@ -2541,7 +2537,7 @@ package sk_tb_tests;
       expect_alone(x);
       expect_alone(y);
       expect_pair(a, b);
-      pair_finish();
+      wait_records(300000);
       tb_check(a.decode_cycle > y.decode_cycle,
                $sformatf("pair start in cycle %0d, not after the upper job's start in cycle %0d",
                          a.decode_cycle, y.decode_cycle));
@@ -2599,7 +2595,7 @@ package sk_tb_tests;
       pair_submit(c);
       pair_submit(d);
       expect_pair(c, d);
-      pair_finish();
+      wait_records(300000);
 
       log_at(LOG_AR, new_addr, new_addr + OFS_IMAGE_BYTES - 1, reads);
       foreach (reads[i]) if (reads[i].cycle > request && first_read < 0) first_read = reads[i].cycle;
@@ -2634,7 +2630,7 @@ package sk_tb_tests;
       pair_submit(r);
       pair_submit(s);
       expect_pair(a, b);
-      pair_finish();
+      wait_records(300000);
     endtask
 
     task t_pair_hd_backpressure();
@@ -2656,7 +2652,7 @@ package sk_tb_tests;
       end
       while (sys.cycle < release_cycle + 3000) @(posedge sys.clk);
       sink.ready_pct = 30;
-      pair_finish();
+      wait_records(300000);
       foreach (jobs[k]) if (jobs[k].decode_cycle > release_cycle) late++;
       tb_check(late > 0, "no pair start waited for the output backpressure to end");
     endtask
@@ -2686,7 +2682,7 @@ package sk_tb_tests;
       pair_submit(c);
       pair_submit(d);
       expect_pair(c, d);
-      pair_finish();
+      wait_records(300000);
     endtask
 
     // -------------------------------------------------------------------------
@@ -2717,7 +2713,7 @@ package sk_tb_tests;
         pair_submit(j);
       end
       for (int k = 1; k + 1 < count; k += 2) expect_pair(jobs[k], jobs[k+1]);
-      pair_finish();
+      wait_records(300000);
 
       for (int k = 3; k + 1 < count; k += 2) begin
         longint previous = jobs[k-2].finish_cycle > jobs[k-1].finish_cycle ?
