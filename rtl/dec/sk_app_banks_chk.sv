@@ -18,9 +18,6 @@ module sk_app_banks_chk
     input logic        [COL_W-1:0] load_col,
     input app_t        [LANES-1:0] load_data,
     input logic                    load_done,
-    input logic                    legacy_claim,
-    input logic                    legacy_claim_bank,
-    input logic                    legacy_bank,
     input logic                    dec_acquire,
     input sides_t                  dec_sides,
     input bank_index_t             dec_index,
@@ -60,13 +57,10 @@ module sk_app_banks_chk
   // Half (side s, index i) is token s * BANKS_PER_SIDE + i, moved by the port
   // events alone. A half of a full job keeps the index of its partner on the
   // other side. A job granted while another still loads waits behind it and
-  // takes no column until that job's done. A job of the two-bank claim takes
-  // both halves of one index, loads by load.bank, has no done and is acquired
-  // while LOADING.
+  // takes no column until that job's done.
   token_e               token          [HALVES];
   logic                 token_full     [HALVES];
   logic                 token_waiting  [HALVES];
-  logic                 token_legacy   [HALVES];
   logic   [INDEX_W-1:0] token_partner  [HALVES];
   logic                 prev_half;
   logic                 prev_side;
@@ -78,7 +72,6 @@ module sk_app_banks_chk
   logic                 grant_side;
   logic   [ HALVES-1:0] granted;
   logic   [ HALVES-1:0] acquired;
-  logic   [ HALVES-1:0] legacy_granted;
 
   logic   [ HALVES-1:0] is_free;
   logic   [ HALVES-1:0] is_loading;
@@ -100,9 +93,7 @@ module sk_app_banks_chk
       assign granted[HALF] = (grant_half || grant_full) && claim_sides[side]
           && claim_index[side] == INDEX_W'(index);
       assign acquired[HALF] = dec_acquire && dec_sides[side] && dec_index[side] == INDEX_W'(index);
-      assign legacy_granted[HALF] = legacy_claim && legacy_claim_bank == 1'(index);
-      assign load_target[HALF] = load_valid && is_loading[HALF]
-          && (token_legacy[HALF] ? legacy_bank == 1'(index) : !token_waiting[HALF]);
+      assign load_target[HALF] = load_valid && active_loading[HALF];
     end
   end
 
@@ -119,18 +110,10 @@ module sk_app_banks_chk
         if (granted[half]) begin
           token[half]         <= TOKEN_LOADING;
           token_full[half]    <= grant_full;
-          token_waiting[half] <= (active_loading & ~legacy_mask()) != '0 && !load_done;
-          token_legacy[half]  <= 1'b0;
+          token_waiting[half] <= active_loading != '0 && !load_done;
           token_partner[half] <= claim_index[1-half/BANKS_PER_SIDE];
         end
-        if (legacy_granted[half]) begin
-          token[half]         <= TOKEN_LOADING;
-          token_full[half]    <= 1'b1;
-          token_waiting[half] <= 1'b0;
-          token_legacy[half]  <= 1'b1;
-          token_partner[half] <= legacy_claim_bank;
-        end
-        if (load_done && is_loading[half] && !token_legacy[half]) begin
+        if (load_done && is_loading[half]) begin
           if (token_waiting[half]) begin
             token_waiting[half] <= 1'b0;
           end else begin
@@ -149,19 +132,8 @@ module sk_app_banks_chk
         prev_side  <= grant_side;
         prev_index <= claim_index[grant_side];
       end
-      if (legacy_claim) begin
-        prev_half <= 1'b0;
-      end
     end
   end
-
-  function automatic logic [HALVES-1:0] legacy_mask();
-    logic [HALVES-1:0] mask;
-    for (int half = 0; half < HALVES; half++) begin
-      mask[half] = token_legacy[half];
-    end
-    return mask;
-  endfunction
 
   // token summaries
   logic [SIDES-1:0] free_on_side;
@@ -232,15 +204,8 @@ module sk_app_banks_chk
 
   a_done_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   settled && load_done |-> (active_loading & ~legacy_mask()) != '0)
+                   settled && load_done |-> active_loading != '0)
   else $error("app banks: done with no job loading");
-
-  for (genvar half = 0; half < HALVES; half++) begin : g_legacy
-    a_legacy_claim_free :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     settled && legacy_granted[half] |-> is_free[half])
-    else $error("app banks: two-bank claim of half %0d, which is not FREE", half);
-  end
 
   // ---------------------------------------------------------------------------
   // Decoder rules
@@ -258,8 +223,7 @@ module sk_app_banks_chk
   for (genvar half = 0; half < HALVES; half++) begin : g_acquire
     a_acquire_loaded :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     settled && acquired[half] |->
-                         is_loaded[half] || (is_loading[half] && token_legacy[half]))
+                     settled && acquired[half] |-> is_loaded[half])
     else $error("app banks: acquire of half %0d, which is not LOADED", half);
 
     a_acquire_whole :
@@ -447,18 +411,15 @@ module sk_app_banks_chk
     else $error("app banks: read of side %0d differs from the last word its owner wrote", side);
   end
 
-
   // ---------------------------------------------------------------------------
   // Half-bank state of the design
   // ---------------------------------------------------------------------------
   // Each half is in the state of its token, and moves only along FREE,
-  // LOADING, LOADED, DECODING and back to FREE. A half of the two-bank claim
-  // goes from LOADING to DECODING.
-  function automatic logic step_allowed(input logic [1:0] last, input logic [1:0] now,
-                                        input logic legacy);
+  // LOADING, LOADED, DECODING and back to FREE.
+  function automatic logic step_allowed(input logic [1:0] last, input logic [1:0] now);
     case (token_e'(last))
       TOKEN_FREE:    return now == 2'(TOKEN_LOADING);
-      TOKEN_LOADING: return now == 2'(TOKEN_LOADED) || (legacy && now == 2'(TOKEN_DECODING));
+      TOKEN_LOADING: return now == 2'(TOKEN_LOADED);
       TOKEN_LOADED:  return now == 2'(TOKEN_DECODING);
       default:       return now == 2'(TOKEN_FREE);
     endcase
@@ -477,7 +438,7 @@ module sk_app_banks_chk
     assert property (@(posedge clk) disable iff (!rst_n) settled && half_state[2*half+:2] != $past(
         half_state[2*half+:2]
     ) |-> step_allowed(
-        $past(half_state[2*half+:2]), half_state[2*half+:2], token_legacy[half]
+        $past(half_state[2*half+:2]), half_state[2*half+:2]
     ))
     else
       $error(

@@ -7,6 +7,8 @@ rtl/ram/sk_ram_1r1w_macro.sv
 rtl/ram/sk_ram_1p.sv
 rtl/ram/sk_ram_1r1w.sv
 rtl/dec/sk_app_banks.sv
+rtl/dec/sk_app_banks_chk.sv
+rtl/dec/sk_app_banks_bind.sv
 rtl/dec/sk_c2v_store.sv
 rtl/dec/sk_c2v_store_chk.sv
 rtl/dec/sk_c2v_store_bind.sv
