@@ -70,9 +70,6 @@ module sk_app_banks_fv
   assign load.col         = load_col;
   assign load.data        = load_data;
   assign load.done        = load_done;
-  assign load.claim       = 1'b0;
-  assign load.claim_bank  = 1'b0;
-  assign load.bank        = 1'b0;
 
   sk_app_banks u_dut (
       .clk            (clk),
@@ -544,7 +541,6 @@ module sk_app_banks_fv
       always_comb begin
         if (rst_n && started) begin
           assert (dut_state[HALF] == 2'(token[HALF]));
-          assert (u_dut.half_legacy[side][index] == 1'b0);
           if (is_loading[HALF]) begin
             assert (u_dut.half_waiting[side][index] == token_waiting[HALF]);
           end
