@@ -1829,10 +1829,7 @@ module tb_dec_core #(
     app_load.claim_valid = 1'b0;
     app_load.claim_need  = NEED_NONE;
     app_load.done        = 1'b0;
-    app_load.claim       = 1'b0;
-    app_load.claim_bank  = 1'b0;
     app_load.valid       = 1'b0;
-    app_load.bank        = 1'b0;
     app_load.col         = '0;
     app_load.data        = '0;
     ofs_load.req         = 1'b0;
@@ -1875,10 +1872,19 @@ module tb_dec_core #(
     if (selected == "all") foreach (all_cases[i]) run_case(all_cases[i]);
     else run_case(selected);
 
-    if (app_load.free != 2'b11 || hd_reserved != 2'b00) begin
-      $error("resources held after the last job: APP free %b, hard decisions reserved %b",
-             app_load.free, hd_reserved);
-      errors++;
+    begin
+      int held_halves;
+      held_halves = 0;
+      for (int side = 0; side < SIDES; side++) begin
+        for (int index = 0; index < BANKS_PER_SIDE; index++) begin
+          if (!u_dut.u_app_banks.half_free[side][index]) held_halves++;
+        end
+      end
+      if (held_halves != 0 || hd_reserved != 2'b00) begin
+        $error("resources held after the last job: %0d APP half banks, hard decisions reserved %b",
+               held_halves, hd_reserved);
+        errors++;
+      end
     end
 
     if (period_job != null) report_period();
