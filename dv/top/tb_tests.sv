@@ -2278,9 +2278,12 @@ package sk_tb_tests;
     endtask
 
     // A load two periods short of the deadline stops the job with that deadline
+    // while its partner runs on, first A of the pair and then B. Each deadline
+    // is set from the time after the earlier load, so every load moves the
+    // time forward and lands while the pair decodes.
     task t_pair_stop_time_load();
       tb_job lead, a, b, c, d;
-      longint start;
+      longint start, load_cycle;
       int period;
       pair_setup();
       lead = leader_job();
@@ -2296,9 +2299,11 @@ package sk_tb_tests;
       expect_pair(a, b);
       period = sk_model_period(a.bg - 1, sk_model_job_rows(a.handle));
       wait_decoding(a, start);
-      timer.request_load(start + decode_time(a, 3), a.deadline - 2 * period - 10);
-      wait_decoding(b, start);
-      cycles(20);
+      load_cycle = start + decode_time(a, 3);
+      timer.request_load(load_cycle, a.deadline - 2 * period - 10);
+      while (sys.cycle <= load_cycle + 1) @(posedge sys.clk);
+      check_time_load(load_cycle, start, start + decode_time(b, b.max_iter));
+
       c = partner(a);
       d = partner(a);
       c.max_iter = 24;
@@ -2308,12 +2313,36 @@ package sk_tb_tests;
       pair_submit(d);
       expect_pair(c, d);
       wait_decoding(c, start);
-      timer.request_load(start + decode_time(c, 3), d.deadline - 2 * period - 10);
+      load_cycle = start + decode_time(c, 3);
+      timer.request_load(load_cycle, d.deadline - 2 * period - 10);
+      while (sys.cycle <= load_cycle + 1) @(posedge sys.clk);
+      check_time_load(load_cycle, start, start + decode_time(c, c.max_iter));
       wait_records(300000);
+
+      tb_check(a.final_status[4+FL_CAPPED] == 0 && d.final_status[4+FL_CAPPED] == 0,
+               "stimulus: a job meant to stop on the boundary check was capped at its start");
+      tb_check(a.decode_cycle >= 0 && a.decode_cycle == b.decode_cycle &&
+               c.decode_cycle >= 0 && c.decode_cycle == d.decode_cycle,
+               "stimulus: the jobs of a pair did not start together");
       tb_check(sk_model_job_iters(a.handle) < sk_model_job_iters(b.handle) &&
                sk_model_job_iters(d.handle) < sk_model_job_iters(c.handle),
                "stimulus: the time load did not stop the job with the deadline");
     endtask
+
+    // A time load meant for a running pair moves the time forward and lands
+    // after the start and before the end of the longer decode.
+    function void check_time_load(longint load_cycle, longint start, longint finish);
+      longint unsigned old_time = timer.time_at(load_cycle);
+      longint unsigned new_time = timer.time_at(load_cycle + 1);
+      tb_note($sformatf("time load in cycle %0d: time %0d to %0d, decode from cycle %0d to %0d",
+                        load_cycle, old_time, new_time, start, finish));
+      tb_check(timer.loaded_between(load_cycle, load_cycle + 1) && new_time > old_time,
+               $sformatf("stimulus: time load in cycle %0d moves the time from %0d to %0d",
+                         load_cycle, old_time, new_time));
+      tb_check(load_cycle > start && load_cycle < finish,
+               $sformatf("stimulus: time load in cycle %0d outside the decode, cycles %0d to %0d",
+                         load_cycle, start, finish));
+    endfunction
 
     // -------------------------------------------------------------------------
     // Skipped jobs of a pair
@@ -2462,11 +2491,18 @@ package sk_tb_tests;
       wait_records(300000);
     endtask
 
+    // Random full and half jobs, with planted pairs among them. A planted pair
+    // A, B stands right behind a leader of 12 iterations. B enters the load
+    // stage at the latest when the leader starts, and A cannot start before
+    // the leader ends, so B is loaded in time and the pair is required. Any
+    // other pair depends on when the packets arrive, so only the scoreboard's
+    // own rules apply to it.
     task t_pair_mixed_random();
       int count = 18;
       int candidates = 0;
       int formed = 0;
       tb_job previous;
+      tb_job planted[$];
       void'($value$plusargs("jobs=%d", count));
       host.dring_size = 32;
       host.init();
@@ -2475,22 +2511,38 @@ package sk_tb_tests;
       for (int k = 0; k < count; k++) begin
         tb_job j;
         int zc;
+        sink.ready_pct = rng.range(20, 100);
+        source.gap_pct = rng.range(0, 30);
+
+        // planted pair, at least one a run
+        if (k == count / 3 || rng.chance(15)) begin
+          tb_job a, b;
+          do zc = pick_zc(); while (zc > HALF_LANES);
+          a = half_job(rng.range(1, 2), zc, rng.range(0, 1));
+          b = partner(a);
+          mixed_iterations(a);
+          mixed_iterations(b);
+          pair_submit(leader_job(12));
+          pair_submit(a);
+          pair_submit(b);
+          expect_pair(a, b);
+          planted.push_back(a);
+          planted.push_back(b);
+          previous = b;
+          continue;
+        end
+
         if (rng.chance(25)) begin
           j = full_job(rng.range(1, 2), rng.range(1, 6));
           j.et_enable = rng.chance(50);
           j.ofs_bank = rng.range(0, 1);
         end else if (previous != null && previous.half() && rng.chance(60)) begin
           j = partner(previous);
-          j.max_iter = rng.range(1, 6);
-          j.min_iter = rng.range(1, j.max_iter);
-          j.et_enable = rng.chance(50);
-          if (rng.chance(20)) j.deadline = 100;
+          mixed_iterations(j);
         end else begin
           do zc = pick_zc(); while (zc > HALF_LANES);
           j = random_job(zc);
         end
-        sink.ready_pct = rng.range(20, 100);
-        source.gap_pct = rng.range(0, 30);
         pair_submit(j);
         if (previous != null && previous.half() && j.half() && previous.bg == j.bg &&
             previous.zc == j.zc && previous.ofs_bank == j.ofs_bank &&
@@ -2500,12 +2552,21 @@ package sk_tb_tests;
       end
       wait_records(300000);
       formed = sb.paired_count();
-      tb_note($sformatf("PAIR_MIXED %0d jobs, %0d adjacent matching half jobs, %0d paired records",
-                        count, candidates, formed));
-      if (candidates >= 3)
-        tb_check(formed > 0, $sformatf("no pair formed from %0d adjacent matching half jobs",
-                                       candidates));
+      tb_note($sformatf("PAIR_MIXED %0d jobs, %0d planted pairs, %0d other adjacent matching half jobs, %0d paired records",
+                        count, planted.size() / 2, candidates, formed));
+      for (int k = 0; k + 1 < planted.size(); k += 2)
+        tb_note($sformatf("planted pair %s and %s: second packet accepted in cycle %0d, decode start in cycle %0d",
+                          planted[k].describe(), planted[k+1].describe(),
+                          planted[k+1].accept_cycle, planted[k].decode_cycle));
     endtask
+
+    // iterations of a half job in the mix, one in five skipped at its start
+    function void mixed_iterations(tb_job j);
+      j.max_iter = rng.range(1, 6);
+      j.min_iter = rng.range(1, j.max_iter);
+      j.et_enable = rng.chance(50);
+      if (rng.chance(20)) j.deadline = 100;
+    endfunction
 
     // A half job decodes alone in the upper half while two matching half jobs
     // load back to back, the second entering while the first still loads.
