@@ -7,7 +7,6 @@ import sys
 
 def main(logs):
     totals = {}
-    planned = {}
     failed = False
     for log in logs:
         seen = False
@@ -18,8 +17,6 @@ def main(logs):
                     if len(words) == 3 and words[0] == "COVER":
                         seen = True
                         totals[words[1]] = totals.get(words[1], 0) + int(words[2])
-                    elif len(words) == 4 and words[0] == "COVER" and words[3] == "planned":
-                        planned[words[1]] = planned.get(words[1], 0) + int(words[2])
         except OSError:
             pass
         if not seen:
@@ -32,12 +29,6 @@ def main(logs):
     missed = [name for name, hits in totals.items() if hits == 0]
     print(f"cover points: {len(totals) - len(missed)} of {len(totals)} hit")
 
-    # planned points are listed, and a miss does not fail the summary
-    for name, hits in planned.items():
-        print(f"{name:<{width}}  {hits:>6}  planned")
-    if planned:
-        reached = sum(1 for hits in planned.values() if hits > 0)
-        print(f"planned cover points: {reached} of {len(planned)} hit")
     if missed or failed or not totals:
         print("TEST FAILED")
         return 1

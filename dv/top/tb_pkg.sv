@@ -41,18 +41,13 @@ package sk_tb_pkg;
       "code_decoded", "code_invalid", "code_no_data", "code_length_error",
       "code_deadline_skip", "code_bank_invalid", "flag_crc_fail", "flag_not_confirmed",
       "flag_early_term", "flag_capped", "flag_zero_old", "flag_read_error",
-      "flag_write_error", "flag_late", "flag_hdr_reject"
-  };
-  int unsigned cover_hits[string];
-
-  // Pair decoding points are reported but do not gate the summary until the
-  // tests that reach them exist.
-  string       cover_planned[$] = '{
+      "flag_write_error", "flag_late", "flag_hdr_reject",
       "pair_formed", "pair_refused_full", "pair_refused_differ", "pair_refused_not_loaded",
       "pair_refused_partner_error", "pair_refused_bank_invalid", "pair_refused_disabled",
       "pair_first_out_early", "pair_one_skipped", "pair_upper_alone", "pair_full_behind_halves",
       "pair_hd_buffers_full"
   };
+  int unsigned cover_hits[string];
 
   function automatic void cover_hit(string name);
     if (!cover_hits.exists(name)) cover_hits[name] = 0;
@@ -63,9 +58,6 @@ package sk_tb_pkg;
     foreach (cover_names[i])
       $display("COVER %s %0d", cover_names[i],
                cover_hits.exists(cover_names[i]) ? cover_hits[cover_names[i]] : 0);
-    foreach (cover_planned[i])
-      $display("COVER %s %0d planned", cover_planned[i],
-               cover_hits.exists(cover_planned[i]) ? cover_hits[cover_planned[i]] : 0);
   endfunction
 
   // status code names and flag names by bit, for the status cover
