@@ -1410,10 +1410,9 @@ package sk_tb_pkg;
       if (j.half() || j.record_code != ST_DECODED) return;
       foreach (finished[i]) if (finished[i] != j) earlier.push_back(finished[i]);
       if (earlier.size() < 2) return;
-      if (earlier[$-1].order + 1 != j.order || earlier[$-1].order != earlier[$-2].order + 1)
-        return;
-      if (earlier[$-1].half() && earlier[$-2].half() && !earlier[$-1].paired && !earlier[$-2].paired &&
-          earlier[$-1].record_code == ST_DECODED && earlier[$-2].record_code == ST_DECODED)
+      if (earlier[$].order + 1 != j.order || earlier[$].order != earlier[$-1].order + 1) return;
+      if (earlier[$].half() && earlier[$-1].half() && !earlier[$].paired && !earlier[$-1].paired &&
+          earlier[$].record_code == ST_DECODED && earlier[$-1].record_code == ST_DECODED)
         cover_hit("pair_full_behind_halves");
     endfunction
 
