@@ -376,8 +376,8 @@ $(COVERAGE_DIR)/unit/%/result: FORCE | $(COVERAGE_DIR)/unit/$$(*D)/obj/tb
 
 $(COVERAGE_DIR)/top/%/result: FORCE | $(COVERAGE_DIR)/top-$$(call coverage_top_build,$$*)/obj/tb
 	@mkdir -p $(@D)
-	@$(call coverage_run,$(COVERAGE_DIR)/top-$(call coverage_top_build,$*)/obj/tb, \
-	  $(word 2,$(subst -, ,$*)),+test=$(word 1,$(subst -, ,$*)),$(@D))
+	@$(call coverage_run,$(COVERAGE_DIR)/top-$(call coverage_top_build,$*)/obj/tb,$(strip \
+	  $(word 2,$(subst -, ,$*))),+test=$(word 1,$(subst -, ,$*)),$(@D))
 	@$(call verdict,$(@D)/sim.log,$(@D)/exit,$(VLOG_FAIL_PATTERN)) > $@
 
 coverage: $(COVERAGE_RESULTS)

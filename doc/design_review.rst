@@ -16,8 +16,6 @@ from the first review and 11 to 15 from the second, which worked through the
 fixed plan. Finding 16 was found while writing the specification. Findings P1
 and P2 come from the review of pair decoding (Skerryn-LDPC Interface
 Specification, section 17), and P3 was found while writing its specification.
-Their tests are planned for the feature's RTL. Tests marked planned do not
-exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -155,8 +153,7 @@ exist yet.
        decoded, and frees it after the TLAST of the last packet that the
        start sends.
      - top-level tests pair_skip_second (second job skipped, twice in a row,
-       then further jobs that must complete) and pair_skip_first, planned for
-       the feature's RTL
+       then further jobs that must complete) and pair_skip_first
    * - P2
      - The first job of a pair is capped at 2 iterations (finish t_s + 742)
        and the second runs 32 (finish t_s + 11,572). The first job's packet
@@ -168,7 +165,7 @@ exist yet.
        while the second still decodes into the other half.
      - top-level test pair_early_first (first job stopped by its cap and by
        early termination while the second runs long, its TLAST and record
-       before the second job's finish), planned for the feature's RTL
+       before the second job's finish)
    * - P3
      - A host enables the block with a CTRL write of 1, as the testbench
        host and existing drivers do. With a pairing enable bit in CTRL that
@@ -179,4 +176,4 @@ exist yet.
        alone only when set. A CTRL write that sets only enable leaves pairing
        on.
      - top-level test pair_ctrl_enable_only (CTRL written with 1 after reset,
-       matching half jobs must pair), planned for the feature's RTL
+       matching half jobs must pair)

@@ -493,11 +493,12 @@ OKAY, CRING_TAIL advances, JOB_COUNT increments and INT_STATUS.completion is
 set. A job is handed from the output stage to the record writer after its
 packet. A job decoded alone frees its hard-decision buffer at that hand-off,
 and a pair frees its buffer at the hand-off of its last job that sends a
-packet (section 17.5). While a record waits, the record writer holds its job,
-the output stage holds the next job after that job's packet together with the
-buffer of its decode start, and the decode start after it holds the other
-buffer. Its packets and every later decode start (section 11) then wait until
-the record is written. The record layout is given below.
+packet (section 17.5). The output stage accepts up to two jobs from the
+decoder and sends their packets in job order. While a record waits, the record
+writer holds its job, the output stage holds the jobs behind it after the
+next packet, and the two hard-decision buffers stay claimed by them and by the
+decode start after them. Later packets and decode starts (section 11) then
+wait until the record is written. The record layout is given below.
 
 =======  ======  ===========  =====================================================
 Word     Bits    Field        Description

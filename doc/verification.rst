@@ -73,8 +73,8 @@ reached as ``<testbench>.<instance>.mon_app_wr_*``.
 ====================  ===========  ==================================================
 Signal                Width        Meaning
 ====================  ===========  ==================================================
-mon_app_wr_valid      1            an APP column write of the running decode
-mon_app_wr_job        16           job ID of the running decode
+mon_app_wr_valid      2            an APP column write, bit s for lane side s
+mon_app_wr_job        2 x 16       job ID on each side
 mon_app_wr_iter       6            iteration, from 1
 mon_app_wr_row        6            base-graph row being updated
 mon_app_wr_col        7            base-graph column written
@@ -83,7 +83,11 @@ mon_app_wr_data       LANES x 8    written APP values, lane i in bits 8i+7:8i
 ====================  ===========  ==================================================
 
 The written column is stored in rotation s, so lane i holds the APP value of
-lane (i + s) mod Zc. The monitor un-rotates it before the compare.
+lane (i + s) mod Zc. The monitor un-rotates it before the compare. A full job
+writes both sides with the same job ID. A half job (Zc at most LANES/2) on
+side s holds its lanes at LANES/2 x s to LANES/2 x s + Zc - 1, compared with
+the model's lanes 0 to Zc - 1, and its side must not change during its
+decode.
 
 3. Unit Tests
 =============
@@ -400,13 +404,22 @@ assertion. The proofs and their depths are listed below.
 ==================  ==========================================  ===========================
 Unit                Properties                                  Proof
 ==================  ==========================================  ===========================
-sk_app_banks        the loader and the decoder never write the  k-induction, depth 4
-                    same bank, every column lands in its bank
-                    and nothing else writes one, each bank
-                    goes from free through loading and
-                    decoding back to free only by its own
-                    claim, acquire and release, so a loaded
-                    bank is decoded or released exactly once
+sk_app_banks        each half bank is in one state and granted  k-induction, depth 4
+                    only when free, a RAM write comes only
+                    from a column of the loading job or a
+                    write of the decode that holds the half,
+                    a watched word reads back as its owner
+                    last wrote it and a side the decode does
+                    not hold reads zero, states step only
+                    free, loading, loaded, decoding, free, a
+                    release frees exactly the decoding
+                    halves, and claims follow the rule table
+                    of the Interface Specification, section
+                    17.2, with at most two jobs loading or
+                    loaded
+sk_app_banks        13 cover points, among them a pair          cover, reached within 6
+(reach)             acquire, a load behind a load and a full    of 24 steps
+                    claim held by two waiting jobs
 sk_axi_arbiter      W data in address order, each beat once,    k-induction, depth 8
                     address channels carry the granted
                     requester, responses routed by ID, for
@@ -432,8 +445,10 @@ sk_ofs_banks        no load write reaches a bank that a decode  k-induction, dep
                     holds, a decode never holds a loading
                     bank, one load at a time, the held bank
                     stays valid
-sk_out_stage        buffer ownership exclusive, stream stable   k-induction, depth 16
-                    under backpressure
+sk_out_stage        buffer ownership exclusive, two job tokens  k-induction, depth 16
+                    kept in order, a buffer freed only by the
+                    job that carries its release, stream
+                    stable under backpressure
 sk_rate_recovery    a deinterleave store is never written       k-induction, depth 12
                     while a gather reads it, while the load
                     stage holds it or while a request on it is
