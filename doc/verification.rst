@@ -200,7 +200,7 @@ hd_backpressure       output held for 30,000 cycles over six decodes, then      
                       random backpressure
 packet_before_fetch   packet presented before its descriptor is fetched, with   packet matching
                       and without a job awaiting data
-stray_full_queue      four queued jobs without packets, the fifth job's         no-data timeout
+stray_full_queue      eight queued jobs without packets, the ninth job's        no-data timeout
                       packet held at the port, NODATA_TIMEOUT of 2,000
 flush_then_retx       new-data job without a packet between a write-back and    flush
                       a retransmission on one buffer
@@ -222,7 +222,7 @@ err_ofs_read          read error in an offset image, then a job on that bank    
 err_fetch             descriptor read error                                     fatal status
 err_cpl_write         completion record write error, then a new descriptor      fatal status
 cpl_backpressure      completion ring of four entries left unread for 6,000     record order, queue
-                      cycles with four jobs queued, then record responses       limit, exact timing
+                      cycles with eight jobs queued, then record responses      limit, exact timing
                       held for 2,500 cycles and record addresses refused for
                       2,000 cycles, with short jobs queued behind
 throughput            product build: six BG1 codeblocks at Zc = 384,            throughput
@@ -481,12 +481,15 @@ only (``a_read_committed``).
 11. Mutants
 ===========
 
-``make mutants`` applies the 30 one-line faults of ``dv/mutants.tsv`` to
-copies of the tree and runs the test named for each. The rows were drawn once
-with ``shuf`` across the units, half in control logic, and the table says
-that they are deliberate test bugs. The last run killed 29. Mutant m16
-survives and is waived because ``formal/mutants/run.sh m16`` proves it
-equivalent to the shipped RTL with eqy. The target runs that proof too.
+``make mutants`` applies the 38 one-line faults of ``dv/mutants.tsv`` to
+copies of the tree and runs the test named for each. The first 30 rows were
+drawn once with ``shuf`` across the units, half in control logic, and the table
+says that they are deliberate test bugs. Rows m31 to m40 were drawn the same
+way over the lines added or changed for pair decoding
+(``scripts/mutants.py draw --add 10 --since v1.0``). Rows m01 and m04 left the
+table because pair decoding removed their lines. Mutant m16 survives and is
+waived because ``formal/mutants/run.sh m16`` proves it equivalent to the
+shipped RTL with eqy. The target runs that proof too.
 
 12. Gate-Level Simulation
 =========================
@@ -496,11 +499,12 @@ with the kit's cell models and the project's macro models, from unknown
 register values. The testbench checks every port-level result and requires
 every control output to be known from the first cycle after reset.
 
-13. Pair Decoding (Planned)
-===========================
+13. Pair Decoding
+=================
 
-The tests of this section are planned for the RTL of pair decoding
-(Skerryn-LDPC Interface Specification, section 17) and do not exist yet.
+The checks and tests of this section cover pair decoding (Skerryn-LDPC
+Interface Specification, section 17). They run in ``make test`` like those of
+the sections above.
 
 13.1 Checks
 -----------
@@ -516,23 +520,25 @@ compare of section 2 is unchanged, because each job of a pair computes what
 it would compute alone.
 
 The APP-write compare observes each half of the lanes on its own, with a
-valid bit, a job ID and the written lanes per half, and compares each half
-with the model of its job. These observation points are internal and follow
-the implementation.
+valid bit, a job ID and the written lanes per half (section 2.2), and compares
+each half with the model of its job. A job must keep its side for the whole
+decode, and a full job must write both sides. With CTRL.pair_disable set, no
+record may carry the paired bit. A test can also require that given jobs pair
+or decode alone.
 
-Two existing tests change with the feature, because the descriptor queue
-grows to eight entries. stray_full_queue fills the queue with eight jobs
+Two existing tests changed with the feature, because the descriptor queue
+grew to eight entries. stray_full_queue fills the queue with eight jobs
 before the held packet of the ninth, and cpl_backpressure queues eight jobs
 behind the unread completion ring to reach the queue limit. The host model
-needs no change, because pairing is on after reset and a CTRL write that sets
-only enable leaves it on. Existing tests whose adjacent half jobs match will
+keeps the test's setting of pair_disable on every CTRL write, and reads CTRL
+back after reset. Existing tests whose adjacent half jobs match will
 decode them as pairs, and the checks above apply to them.
 
 13.2 Top-level tests
 --------------------
 
-The planned top-level tests are listed below. They run on the layout build
-unless marked as product runs.
+The top-level tests of pair decoding are listed below. They run on the layout
+build unless marked as product runs.
 
 =====================  =======================================================  ======================
 Test                   Stimulus                                                 Checks
@@ -606,29 +612,38 @@ starting with ``THROUGHPUT``.
 13.3 Unit tests and proofs
 --------------------------
 
-The shift unit test will cover the rotation of both lane halves for every
-lifting size up to H, every shift and both directions, and check that no
-value crosses from one half to the other.
+The shift unit test covers the rotation of both lane halves for every
+lifting size up to H, every shift and both directions, with different data in
+the two halves, in both builds. The check-node test scores the flags of each
+side on its own. The memory test (dec_mem) claims half banks by every rule of
+the claim table, including the limit of two jobs loading or loaded and a full
+job waiting for a lower and an upper half, and checks load routing, per-side
+reads and write masks. The decoder-core test adds half jobs alone on either
+side, pairs with equal and different iteration counts, early termination,
+caps, boundary stops and skips of either job, and refused pairs, and checks
+the hand-on order and cycles. The deadline test starts pairs with a deadline
+set per slot.
 
-A formal proof at a small size will show that no half bank is owned by two
-jobs, that the loader never writes a half bank that a decode holds, and that
-every loaded half bank is decoded or released exactly once. Each property
-will also be a concurrent assertion in the unit's checker.
+The proof of sk_app_banks (section 10) shows that no half bank is owned by
+two jobs, that the loader never writes a half bank that a decode holds, and
+that every loaded half bank is decoded or released exactly once. Each
+property is also a concurrent assertion in the unit's checker.
 
 13.4 Cover points
 -----------------
 
-The cover points below will be added to the list of section 5. The point
-pair_upper_alone is seen from the APP-write observation, and the others from
-the ports.
+The cover points below belong to the list of section 5 and gate
+``cover_summary`` like the others. The point pair_upper_alone is seen from
+the APP-write observation, and the others from the ports.
 
 ================================  =================================================
 Cover point                       Counted when
 ================================  =================================================
 pair_formed                       two records with the paired bit are written
-pair_refused_<reason>             a half job decodes alone, once for each case of
-                                  the Skerryn-LDPC Interface Specification,
-                                  section 17.6
+pair_refused_<reason>             a half job decodes alone, for each case of the
+                                  Skerryn-LDPC Interface Specification, section
+                                  17.6 (full, differ, not_loaded, partner_error,
+                                  bank_invalid, disabled)
 pair_first_out_early              the first job's TLAST comes before the second
                                   job's finish
 pair_one_skipped                  a pair has one DEADLINE_SKIP record
