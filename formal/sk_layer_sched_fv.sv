@@ -129,16 +129,10 @@ module sk_layer_sched_fv
   // Decode control rules
   // ===========================================================================
   // A decode starts only once the scheduler is idle, with a row count the
-  // graph defines. The iteration cap never falls during a decode, because the
-  // decode control raises it once from zero. A decode of at most 63
+  // graph defines. The iteration cap may rise or fall at any time, as it does
+  // when one job of a pair stops before the other. A decode of at most 63
   // iterations stops well inside 2^15 cycles, so the cycle count never wraps.
   localparam int ROWS_MIN = 4;
-
-  logic [ITER_W-1:0] cap_last;
-
-  always_ff @(posedge clk) begin
-    cap_last <= job_cap;
-  end
 
   always_comb begin
     if (rst_n) begin
@@ -147,8 +141,6 @@ module sk_layer_sched_fv
         assume (!stop);
         assume (job_rows >= ROW_W'(ROWS_MIN));
         assume (job_rows <= sk_sched_pkg::BG_ROWS[job_bg]);
-      end else begin
-        assume (job_cap >= cap_last);
       end
       if (u_dut.running) begin
         assume (u_dut.rel < 16'h8000);

@@ -498,15 +498,31 @@ module sk_dec_ctrl
   // ===========================================================================
   // Layer scheduler
   // ===========================================================================
-  // The schedule runs until both slots have stopped.
+  // The schedule runs until both slots have stopped. Its cap follows the
+  // slots still running and holds once none is, so a pair whose later job
+  // stops at its own cap issues no speculative reads past it, as a single
+  // decode would not.
+  logic [ITER_W-1:0] live_cap;
+  logic [ITER_W-1:0] held_cap;
+
   always_comb begin
-    job_cap = '0;
+    live_cap = '0;
     for (int s = 0; s < JOB_SLOTS; s++) begin
-      if (slot_cap[s] > job_cap) begin
-        job_cap = slot_cap[s];
+      if (live[s] && (slot_cap[s] > live_cap)) begin
+        live_cap = slot_cap[s];
       end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      held_cap <= '0;
+    end else begin
+      held_cap <= job_cap;
+    end
+  end
+
+  assign job_cap         = (|live) ? live_cap : held_cap;
 
   assign sched_start     = start;
   assign sched_stop      = decode_end;
