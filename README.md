@@ -23,13 +23,13 @@ Every decode ends on a cycle given in advance by a published formula.
    +-----------------+           +-----------+------------+
                                              | APP columns, job
    +-----------------------------------------v------------+
-   | decoder core: 2 APP banks, layer scheduler with       |
+   | decoder core: 4 APP half banks, layer scheduler with  |
    | column scoreboard, cyclic shifter, 384-lane check-    |<-- offset banks
    | node array, C2V and offset side stores, termination   |<-- deadline scheduler
    +-----------------------------------------+------------+    and time base
                                              | hard decisions, job
    +-----------------------------------------v------------+
-   | output stage: 2 hard-decision buffers, CRC check,     |--> hard-decision
+   | output stage: 2 split hard-decision buffers, CRC,     |--> hard-decision
    | 64-bit stream                                         |    stream (64 bit)
    +-------------------------------------------------------+
    AXI4 arbiter (256-bit data, 40-bit address): descriptors, offsets,
@@ -50,6 +50,10 @@ Every decode ends on a cycle given in advance by a published formula.
   with an iteration cap from the job's deadline and early termination at
   iteration boundaries.
 - Codeblock CRC check (24A, 24B, 16) and a 64-bit hard-decision stream.
+- Pair decoding: two adjacent codeblocks with Zc up to half the lanes (192 in
+  the product build) and the same graph, Zc, row count and offset bank decode
+  at once, one in each lane half, each finishing exactly at its own
+  t_s + T(bg, R, k). On after reset, off with CTRL.pair_disable.
 
 ## Documents
 
@@ -83,23 +87,26 @@ listed in tools/README.rst.
 | elab | synthesis lint: no latch, loop, undriven or multiply driven net |
 | model | Murphi models of the soft-buffer protocol and the layer pipeline |
 | coverage | line and branch coverage of the Verilator builds of every test, gate 90% |
-| formal | proofs of the APP and offset banks, soft-buffer order, deinterleave stores, column scoreboard, AXI arbiter, output stage and C2V store write buffer |
-| mutants | 30 one-line faults on copies of the RTL, each against the test that should catch it |
+| formal | proofs of the APP half banks and offset banks, soft-buffer order, deinterleave stores, column scoreboard, AXI arbiter, output stage and C2V store write buffer |
+| mutants | 38 one-line faults on copies of the RTL, each against the test that should catch it |
 | checker-faults | one planted fault per output-stage checker assertion, which must fire |
 | accuracy | gap of the bit-true model to the floating-point model at 10% BLER |
 | synth | synthesis and timing of the 384-lane product build |
 | pnr | synthesis, layout and equivalence of the whole 32-lane layout build |
 | gatesim | smoke test on the synthesized layout-build netlist, from unknown state |
 
-## Release 1.0
+## Releases
 
-This tree is release 1.0 of the block, tagged v1.0. It holds every feature
-listed above, and each figure below was measured on it.
+Release 1.0 of the block is tagged v1.0. Pair decoding, the first feature of
+the requirements' later work, followed it: the Interface Specification,
+section 17, gives its rules, and the descriptor queue grew from four to eight
+entries for it. Each figure below was measured on this tree, with pair
+decoding in.
 
 ## Measured results
 
 Each figure names the make target that measured it. The layout runs the whole
-32-lane build in one piece (346,455 cells after synthesis) from the same
+32-lane build in one piece (356,166 cells after synthesis) from the same
 config.mk and SDC, and make synth times the full 384-lane build.
 
 | quantity | target | measured | measured by |
@@ -107,15 +114,17 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | P(BG1, 46), cycles per full BG1 iteration | at most 363 (1.15 per edge) | 361 (1.14 per edge) | make test (schedule check, throughput) |
 | P(BG2, 42) | | 243 | make test (schedule check) |
 | completion spacing, back-to-back BG1 at Zc 384, 8 iterations | at most T + 64 (T = 2,908) | T + 8 (2,916) | make test (throughput, 384-lane build) |
-| decode finish cycle against the formula | zero deviation | zero deviation on every job of the regression, every lifting size on the 384-lane build | make test (top-level and dec_core tests, all_zc) |
+| pair completion spacing, back-to-back BG1 pairs at Zc 192, 8 iterations | at most T + 64 (T = 2,908) | T + 9 (2,917), every job after the first paired | make test (pair_throughput, 384-lane build) |
+| pair completion spacing at Zc 16 | at most T + 64 | T + 9 (2,917) | make test (pair_throughput, layout build) |
+| decode finish cycle against the formula | zero deviation | zero deviation on every job of the regression, paired or not, every lifting size on the 384-lane build | make test (top-level and dec_core tests, all_zc) |
 | gap to the floating-point model at 10% BLER | at most 0.3 dB | 0.05 dB (BG2, Zc 16, QPSK, 8 iterations, 2,000 codeblocks a point) | make accuracy |
-| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +266.6 ps worst setup slack, 0 total negative slack, 495,451 cells (94,523 registers) | make synth |
-| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 393,280 of 393,280 nets routed, 0 DRC violations, setup +101.1 ps (WC) and +813.3 ps (BC), hold +26.1 ps (WC) and +5.5 ps (BC) | make pnr |
+| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +242.4 ps worst setup slack, 0 total negative slack, 508,657 cells (96,552 registers) | make synth |
+| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 396,980 of 396,980 nets routed, 0 DRC violations, setup +184.2 ps (WC) and +846.5 ps (BC), hold +17.8 ps (WC) and +3.6 ps (BC) | make pnr |
 | routed netlist against the RTL | equivalent | equivalent | make pnr |
-| synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 259 checks, every control output known | make gatesim |
-| line and branch coverage of rtl/ | at least 90% | 99.1% of lines, 98.9% of branches (layout-build runs) | make coverage |
-| mutants killed | 30 drawn, at most 2 waived | 29 killed, 1 waived as proved equivalent | make mutants |
-| output-stage checker assertions seen to fire | every one | 12 of 12 fired | make checker-faults |
+| synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 260 checks, every control output known | make gatesim |
+| line and branch coverage of rtl/ | at least 90% | 97.9% of lines, 97.7% of branches (layout-build runs) | make coverage |
+| mutants killed | 38 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 2 gone with their lines), at most 2 waived | 37 killed, 1 waived as proved equivalent | make mutants |
+| output-stage checker assertions seen to fire | every one | 17 of 17 fired | make checker-faults |
 
 ## Verification
 
@@ -134,7 +143,10 @@ offset bank ownership, soft-buffer read and write order, deinterleave store
 ownership, the column scoreboard, the AXI arbiter's write order and the output
 stage's buffer ownership. Every proved property is also a concurrent assertion
 in the unit's bound checker, so every simulation checks it too. The proofs,
-their depths and what they assume are listed in doc/verification.rst.
+their depths and what they assume are listed in doc/verification.rst. The
+half-bank proof covers pair decoding's ownership rules: no half bank held by
+two jobs, no load write into a half that a decode holds, every loaded half
+decoded or released once, and the claim rule.
 
 ## Known issues
 
@@ -156,9 +168,20 @@ their depths and what they assume are listed in doc/verification.rst.
   levels did not decide its second level within 8 minutes.
 - The offset bank proof assumes the decode start rule of the decode control,
   which its checker asserts in every test but no proof covers.
-- Not built (later work of the requirements): decoding two codeblocks at
-  once for Zc up to 192, per-edge multiplicative weights, transport-block
-  desegmentation and CRC, non-uniform 4-bit soft-buffer storage, and
-  layer-level early termination.
+- Not built (later work of the requirements): per-edge multiplicative
+  weights, transport-block desegmentation and CRC, non-uniform 4-bit
+  soft-buffer storage, and layer-level early termination.
+- The half-bank proof shows that a claim is granted in the first cycle the
+  claim rule allows it, but not that a waiting claim is granted at all, since
+  that needs the decode holding the halves to end. Decodes ending by their cap
+  is checked in simulation only.
+- The output stage has no unit test of its own. Its pair paths (reads of the
+  upper half, two queued jobs, a buffer held across the first job of a pair)
+  are checked by the top-level pair tests, its checker assertions and its
+  proof.
+- The testbench maps a record's start time back to a cycle through the
+  recorded time loads, which is ambiguous after a load that moves the time
+  backward during a decode. No test does that, and pair_stop_time_load fails
+  itself if one of its loads would.
 - The formatter does not align the values of package constants in columns,
   so rtl/sk_pkg.sv follows the formatter rather than the aligned style.
