@@ -73,8 +73,8 @@ reached as ``<testbench>.<instance>.mon_app_wr_*``.
 ====================  ===========  ==================================================
 Signal                Width        Meaning
 ====================  ===========  ==================================================
-mon_app_wr_valid      1            an APP column write of the running decode
-mon_app_wr_job        16           job ID of the running decode
+mon_app_wr_valid      2            an APP column write, bit s for lane side s
+mon_app_wr_job        2 x 16       job ID on each side
 mon_app_wr_iter       6            iteration, from 1
 mon_app_wr_row        6            base-graph row being updated
 mon_app_wr_col        7            base-graph column written
@@ -83,7 +83,11 @@ mon_app_wr_data       LANES x 8    written APP values, lane i in bits 8i+7:8i
 ====================  ===========  ==================================================
 
 The written column is stored in rotation s, so lane i holds the APP value of
-lane (i + s) mod Zc. The monitor un-rotates it before the compare.
+lane (i + s) mod Zc. The monitor un-rotates it before the compare. A full job
+writes both sides with the same job ID. A half job (Zc at most LANES/2) on
+side s holds its lanes at LANES/2 x s to LANES/2 x s + Zc - 1, compared with
+the model's lanes 0 to Zc - 1, and its side must not change during its
+decode.
 
 3. Unit Tests
 =============
@@ -196,7 +200,7 @@ hd_backpressure       output held for 30,000 cycles over six decodes, then      
                       random backpressure
 packet_before_fetch   packet presented before its descriptor is fetched, with   packet matching
                       and without a job awaiting data
-stray_full_queue      four queued jobs without packets, the fifth job's         no-data timeout
+stray_full_queue      eight queued jobs without packets, the ninth job's        no-data timeout
                       packet held at the port, NODATA_TIMEOUT of 2,000
 flush_then_retx       new-data job without a packet between a write-back and    flush
                       a retransmission on one buffer
@@ -218,7 +222,7 @@ err_ofs_read          read error in an offset image, then a job on that bank    
 err_fetch             descriptor read error                                     fatal status
 err_cpl_write         completion record write error, then a new descriptor      fatal status
 cpl_backpressure      completion ring of four entries left unread for 6,000     record order, queue
-                      cycles with four jobs queued, then record responses       limit, exact timing
+                      cycles with eight jobs queued, then record responses      limit, exact timing
                       held for 2,500 cycles and record addresses refused for
                       2,000 cycles, with short jobs queued behind
 throughput            product build: six BG1 codeblocks at Zc = 384,            throughput
@@ -400,13 +404,22 @@ assertion. The proofs and their depths are listed below.
 ==================  ==========================================  ===========================
 Unit                Properties                                  Proof
 ==================  ==========================================  ===========================
-sk_app_banks        the loader and the decoder never write the  k-induction, depth 4
-                    same bank, every column lands in its bank
-                    and nothing else writes one, each bank
-                    goes from free through loading and
-                    decoding back to free only by its own
-                    claim, acquire and release, so a loaded
-                    bank is decoded or released exactly once
+sk_app_banks        each half bank is in one state and granted  k-induction, depth 4
+                    only when free, a RAM write comes only
+                    from a column of the loading job or a
+                    write of the decode that holds the half,
+                    a watched word reads back as its owner
+                    last wrote it and a side the decode does
+                    not hold reads zero, states step only
+                    free, loading, loaded, decoding, free, a
+                    release frees exactly the decoding
+                    halves, and claims follow the rule table
+                    of the Interface Specification, section
+                    17.2, with at most two jobs loading or
+                    loaded
+sk_app_banks        13 cover points, among them a pair          cover, reached within 6
+(reach)             acquire, a load behind a load and a full    of 24 steps
+                    claim held by two waiting jobs
 sk_axi_arbiter      W data in address order, each beat once,    k-induction, depth 8
                     address channels carry the granted
                     requester, responses routed by ID, for
@@ -432,8 +445,10 @@ sk_ofs_banks        no load write reaches a bank that a decode  k-induction, dep
                     holds, a decode never holds a loading
                     bank, one load at a time, the held bank
                     stays valid
-sk_out_stage        buffer ownership exclusive, stream stable   k-induction, depth 16
-                    under backpressure
+sk_out_stage        buffer ownership exclusive, two job tokens  k-induction, depth 16
+                    kept in order, a buffer freed only by the
+                    job that carries its release, stream
+                    stable under backpressure
 sk_rate_recovery    a deinterleave store is never written       k-induction, depth 12
                     while a gather reads it, while the load
                     stage holds it or while a request on it is
@@ -466,12 +481,15 @@ only (``a_read_committed``).
 11. Mutants
 ===========
 
-``make mutants`` applies the 30 one-line faults of ``dv/mutants.tsv`` to
-copies of the tree and runs the test named for each. The rows were drawn once
-with ``shuf`` across the units, half in control logic, and the table says
-that they are deliberate test bugs. The last run killed 29. Mutant m16
-survives and is waived because ``formal/mutants/run.sh m16`` proves it
-equivalent to the shipped RTL with eqy. The target runs that proof too.
+``make mutants`` applies the 38 one-line faults of ``dv/mutants.tsv`` to
+copies of the tree and runs the test named for each. The first 30 rows were
+drawn once with ``shuf`` across the units, half in control logic, and the table
+says that they are deliberate test bugs. Rows m31 to m40 were drawn the same
+way over the lines added or changed for pair decoding
+(``scripts/mutants.py draw --add 10 --since v1.0``). Rows m01 and m04 left the
+table because pair decoding removed their lines. Mutant m16 survives and is
+waived because ``formal/mutants/run.sh m16`` proves it equivalent to the
+shipped RTL with eqy. The target runs that proof too.
 
 12. Gate-Level Simulation
 =========================
@@ -480,3 +498,159 @@ equivalent to the shipped RTL with eqy. The target runs that proof too.
 with the kit's cell models and the project's macro models, from unknown
 register values. The testbench checks every port-level result and requires
 every control output to be known from the first cycle after reset.
+
+13. Pair Decoding
+=================
+
+The checks and tests of this section cover pair decoding (Skerryn-LDPC
+Interface Specification, section 17). They run in ``make test`` like those of
+the sections above.
+
+13.1 Checks
+-----------
+
+The scoreboard checks every rule of pair decoding from the completion records
+and the output stream. A record with the paired bit must have a partner
+record with the paired bit next to it in job order. Both records must carry
+the same t_start, bg and rows, both jobs must be half jobs with the same zc
+and ofs_bank, and neither may end with a code other than DECODED or
+DEADLINE_SKIP. Every job, paired or not, must finish at t_start + T(bg, R,
+iters) exactly, and packets and records must keep job order. The model
+compare of section 2 is unchanged, because each job of a pair computes what
+it would compute alone.
+
+The APP-write compare observes each half of the lanes on its own, with a
+valid bit, a job ID and the written lanes per half (section 2.2), and compares
+each half with the model of its job. A job must keep its side for the whole
+decode, and a full job must write both sides. With CTRL.pair_disable set, no
+record may carry the paired bit. A test can also require that given jobs pair
+or decode alone.
+
+Two existing tests changed with the feature, because the descriptor queue
+grew to eight entries. stray_full_queue fills the queue with eight jobs
+before the held packet of the ninth, and cpl_backpressure queues eight jobs
+behind the unread completion ring to reach the queue limit. The host model
+keeps the test's setting of pair_disable on every CTRL write, and reads CTRL
+back after reset. Existing tests whose adjacent half jobs match will
+decode them as pairs, and the checks above apply to them.
+
+13.2 Top-level tests
+--------------------
+
+The top-level tests of pair decoding are listed below. They run on the layout
+build unless marked as product runs.
+
+=====================  =======================================================  ======================
+Test                   Stimulus                                                 Checks
+=====================  =======================================================  ======================
+pair_sizes             pairs at several half sizes on both graphs, Zc = 2 and   pairing, model
+                       Zc = H, with all-zero, uniform and random per-edge
+                       tables
+pair_differ_bg         adjacent half jobs with different base graphs            no pair
+pair_differ_zc         adjacent half jobs with different Zc                     no pair
+pair_differ_rows       adjacent half jobs with different active row counts      no pair
+pair_differ_bank       adjacent half jobs naming different offset banks         no pair
+pair_not_loaded        the second job's packet sent late, so that its load      no pair, first start
+                       ends after the first job can start                       not delayed
+pair_partner_invalid   the job after a half job breaks a validity rule          no pair across it
+pair_partner_nodata    the job after a half job gets no packet                  no pair across it
+pair_partner_length    the job after a half job has a packet of wrong length    no pair across it
+pair_bank_invalid      two matching half jobs naming a bank with a bad CRC      BANK_INVALID, no pair
+pair_off               matching half jobs with CTRL.pair_disable 1, then        no pair, then pairs
+                       cleared again
+pair_ctrl_enable_only  CTRL written with 1 only after reset, then matching      pairs form
+                       half jobs
+pair_stop_term         early termination of one job of a pair while the other   finish cycles, model
+                       runs on, in both orders
+pair_stop_cap          one job of a pair capped by its deadline while the       finish cycles, CAPPED
+                       other runs on, in both orders
+pair_stop_time_load    time load that stops one job of a pair at a boundary     finish cycles, LATE
+                       while the other runs on, in both orders
+pair_skip_second       second job of a pair skipped by its deadline, twice in   no hang, buffer freed
+                       a row, then further jobs
+pair_skip_first        first job of a pair skipped by its deadline, twice in    no hang, buffer freed
+                       a row, then further jobs
+pair_early_first       first job stopped at iteration 2 by its cap, and by      first TLAST and record
+                       early termination, second job running 32 iterations      before the second
+                                                                                finish
+pair_upper_alone       a half job loaded in an upper half that finds no         decoded alone
+                       partner
+pair_load_overlap      a half job decoding alone in an upper half, then two     pairs
+                       matching half jobs whose packets come back to back, so
+                       the second enters the load stage while the first still
+                       loads
+pair_full_behind       a full job behind two half jobs, waiting for a lower     no deadlock, model
+                       and an upper half
+pair_mixed_random      full and half jobs of random sizes in random order,      every check above
+                       random stream and output backpressure
+pair_bank_swap         offset load into the bank of a running pair              table change after
+                                                                                the later finish
+pair_retx_outstanding  retransmission of a paired job's codeblock while its     read ordering
+                       write-back is outstanding
+pair_hd_backpressure   output held over several pair decodes, so pairs hold     decode start, packets
+                       both hard-decision buffers
+pair_reset_mid         reset in the middle of a pair decode, then an APB        reset, first cycle
+                       access in the first cycle after reset                    access
+pair_throughput        back-to-back BG1 pairs at Zc = H, 8 iterations, no       throughput
+                       early termination, full-rate stream; a product run at
+                       Zc = 192 and a layout run at Zc = 16
+=====================  =======================================================  ======================
+
+In pair_early_first the delay from the first job's finish to its TLAST must
+not exceed that of an unpaired job of the same size in the same run, with the
+sink always ready. In pair_not_loaded the first job's t_start must come
+before the write response of the second job's final soft-buffer header.
+
+The pair throughput target is measured in pair_throughput. The first job of
+the run starts alone, because the decoder is idle when its load ends, and
+every later job must be paired, so the run has an odd number of jobs.
+Completions of consecutive pairs must come no further apart than the decode
+time T plus 64 cycles, which is 2,972 cycles at T(BG1, 46, 8) = 2,908, so two
+codeblocks complete per decode time. The test prints its figures on lines
+starting with ``THROUGHPUT``.
+
+13.3 Unit tests and proofs
+--------------------------
+
+The shift unit test covers the rotation of both lane halves for every
+lifting size up to H, every shift and both directions, with different data in
+the two halves, in both builds. The check-node test scores the flags of each
+side on its own. The memory test (dec_mem) claims half banks by every rule of
+the claim table, including the limit of two jobs loading or loaded and a full
+job waiting for a lower and an upper half, and checks load routing, per-side
+reads and write masks. The decoder-core test adds half jobs alone on either
+side, pairs with equal and different iteration counts, early termination,
+caps, boundary stops and skips of either job, and refused pairs, and checks
+the hand-on order and cycles. The deadline test starts pairs with a deadline
+set per slot.
+
+The proof of sk_app_banks (section 10) shows that no half bank is owned by
+two jobs, that the loader never writes a half bank that a decode holds, and
+that every loaded half bank is decoded or released exactly once. Each
+property is also a concurrent assertion in the unit's checker.
+
+13.4 Cover points
+-----------------
+
+The cover points below belong to the list of section 5 and gate
+``cover_summary`` like the others. The point pair_upper_alone is seen from
+the APP-write observation, and the others from the ports.
+
+================================  =================================================
+Cover point                       Counted when
+================================  =================================================
+pair_formed                       two records with the paired bit are written
+pair_refused_<reason>             a half job decodes alone, for each case of the
+                                  Skerryn-LDPC Interface Specification, section
+                                  17.6 (full, differ, not_loaded, partner_error,
+                                  bank_invalid, disabled)
+pair_first_out_early              the first job's TLAST comes before the second
+                                  job's finish
+pair_one_skipped                  a pair has one DEADLINE_SKIP record
+pair_upper_alone                  a half job decodes alone in an upper half
+pair_full_behind_halves           a full job follows two half jobs that decoded
+                                  alone
+pair_hd_buffers_full              a pair starts within 16 cycles of an earlier
+                                  job's TLAST while the next earlier job also
+                                  holds its output
+================================  =================================================

@@ -84,6 +84,14 @@ module sk_ldpc_top
 );
 
   // ===========================================================================
+  // Constants
+  // ===========================================================================
+  // Every job between the front end's handoff and its completion holds one of
+  // the eight descriptor queue entries.
+  localparam int JOBS_MAX = 8;
+  localparam int JOBS_IN_FLIGHT_W = $clog2(JOBS_MAX + 1);
+
+  // ===========================================================================
   // Unit links
   // ===========================================================================
   sk_axi_if desc_axi (
@@ -152,21 +160,22 @@ module sk_ldpc_top
       .rst_n(rst_n)
   );
 
-  logic [     TIME_W-1:0] time_now;
-  logic                   time_loaded;
-  logic                   axi_outstanding;
-  logic                   pipe_busy;
-  logic [            2:0] jobs_in_flight;
-  logic                   out_busy;
+  logic   [          TIME_W-1:0]               time_now;
+  logic                                        time_loaded;
+  logic                                        axi_outstanding;
+  logic                                        pipe_busy;
+  logic   [JOBS_IN_FLIGHT_W-1:0]               jobs_in_flight;
+  logic                                        out_busy;
+  logic                                        pair_disable;
 
   // APP-write observation points
-  logic                   mon_app_wr_valid;
-  logic [   JOB_ID_W-1:0] mon_app_wr_job;
-  logic [     ITER_W-1:0] mon_app_wr_iter;
-  logic [      ROW_W-1:0] mon_app_wr_row;
-  logic [      COL_W-1:0] mon_app_wr_col;
-  logic [       ZC_W-1:0] mon_app_wr_rot;
-  logic [LANES*APP_W-1:0] mon_app_wr_data;
+  sides_t                                      mon_app_wr_valid;
+  logic   [           SIDES-1:0][JOB_ID_W-1:0] mon_app_wr_job;
+  logic   [          ITER_W-1:0]               mon_app_wr_iter;
+  logic   [           ROW_W-1:0]               mon_app_wr_row;
+  logic   [           COL_W-1:0]               mon_app_wr_col;
+  logic   [            ZC_W-1:0]               mon_app_wr_rot;
+  logic   [     LANES*APP_W-1:0]               mon_app_wr_data;
 
   // ===========================================================================
   // Jobs between the front end's handoff and its completion writer
@@ -178,8 +187,8 @@ module sk_ldpc_top
       case ({
         ingest_job.valid && ingest_job.ready, done_job.valid && done_job.ready
       })
-        2'b10:   jobs_in_flight <= jobs_in_flight + 3'd1;
-        2'b01:   jobs_in_flight <= jobs_in_flight - 3'd1;
+        2'b10:   jobs_in_flight <= jobs_in_flight + 1'b1;
+        2'b01:   jobs_in_flight <= jobs_in_flight - 1'b1;
         default: jobs_in_flight <= jobs_in_flight;
       endcase
     end
@@ -238,6 +247,7 @@ module sk_ldpc_top
       .beat_out       (ingest_beat),
       .done_in        (done_job),
       .ofs_load       (ofs_load),
+      .pair_disable   (pair_disable),
       .irq            (irq)
   );
 
@@ -275,7 +285,9 @@ module sk_ldpc_top
       .ofs_load    (ofs_load),
       .cap_link    (cap_link),
       .hd          (hd),
+      .pair_disable(pair_disable),
       .mon_wr_valid(mon_app_wr_valid),
+      .mon_wr_job  (mon_app_wr_job),
       .mon_wr_col  (mon_app_wr_col),
       .mon_wr_rot  (mon_app_wr_rot),
       .mon_wr_row  (mon_app_wr_row),
@@ -351,18 +363,5 @@ module sk_ldpc_top
   assign mem_axi.rdata   = m_axi_rdata;
   assign mem_axi.rresp   = m_axi_rresp;
   assign mem_axi.rlast   = m_axi_rlast;
-
-  // ===========================================================================
-  // APP-write observation points
-  // ===========================================================================
-
-  // the job accepted last by the decoder is the one whose writes follow
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mon_app_wr_job <= '0;
-    end else if (decode_job.valid && decode_job.ready) begin
-      mon_app_wr_job <= decode_job.job.desc.job_id;
-    end
-  end
 
 endmodule

@@ -28,6 +28,7 @@ def main(logs):
         print(f"{name:<{width}}  {hits:>6}{'  NOT HIT' if hits == 0 else ''}")
     missed = [name for name, hits in totals.items() if hits == 0]
     print(f"cover points: {len(totals) - len(missed)} of {len(totals)} hit")
+
     if missed or failed or not totals:
         print("TEST FAILED")
         return 1
