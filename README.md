@@ -75,7 +75,7 @@ The test command is
 make lint test elab coverage formal mutants checker-faults
 ```
 
-`.ci/run` installs what the checks use and runs that command, in about ten
+`.ci/run` installs what the checks use and runs that command, in about eleven
 minutes on eight cores. `make model`, `make synth`, `make pnr`, `make gatesim`
 and `make accuracy` run outside CI. The targets and the tools behind them are
 listed in tools/README.rst.
@@ -122,7 +122,7 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 396,980 of 396,980 nets routed, 0 DRC violations, setup +184.2 ps (WC) and +846.5 ps (BC), hold +17.8 ps (WC) and +3.6 ps (BC) | make pnr |
 | routed netlist against the RTL | equivalent | equivalent | make pnr |
 | synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 260 checks, every control output known | make gatesim |
-| line and branch coverage of rtl/ | at least 90% | 97.9% of lines, 97.7% of branches (layout-build runs) | make coverage |
+| line and branch coverage of rtl/ | at least 90% | 99.1% of lines, 99.0% of branches (layout-build runs) | make coverage |
 | mutants killed | 38 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 2 gone with their lines), at most 2 waived | 37 killed, 1 waived as proved equivalent | make mutants |
 | output-stage checker assertions seen to fire | every one | 17 of 17 fired | make checker-faults |
 
