@@ -44,7 +44,8 @@ module sk_app_banks_chk
 
   // The checks wait for the first cycle after reset, because the simulator
   // may evaluate the reset cycle's values against a disable condition that
-  // is already false.
+  // is already false. Every property is one expression without an
+  // implication, so that the proof of sk_app_banks_fv reads the same checks.
   logic settled;
 
   always_ff @(posedge clk) begin
@@ -57,29 +58,30 @@ module sk_app_banks_chk
   // Half (side s, index i) is token s * BANKS_PER_SIDE + i, moved by the port
   // events alone. A half of a full job keeps the index of its partner on the
   // other side. A job granted while another still loads waits behind it and
-  // takes no column until that job's done.
-  token_e               token          [HALVES];
-  logic                 token_full     [HALVES];
-  logic                 token_waiting  [HALVES];
-  logic   [INDEX_W-1:0] token_partner  [HALVES];
-  logic                 prev_half;
-  logic                 prev_side;
-  logic   [INDEX_W-1:0] prev_index;
+  // takes no column until that job's done. The arrays are packed, because the
+  // proof front end reads no unpacked array in a property.
+  token_e [ HALVES-1:0]              token;
+  logic   [ HALVES-1:0]              token_full;
+  logic   [ HALVES-1:0]              token_waiting;
+  logic   [ HALVES-1:0][INDEX_W-1:0] token_partner;
+  logic                              prev_half;
+  logic                              prev_side;
+  logic   [INDEX_W-1:0]              prev_index;
 
-  logic                 grant;
-  logic                 grant_half;
-  logic                 grant_full;
-  logic                 grant_side;
-  logic   [ HALVES-1:0] granted;
-  logic   [ HALVES-1:0] acquired;
+  logic                              grant;
+  logic                              grant_half;
+  logic                              grant_full;
+  logic                              grant_side;
+  logic   [ HALVES-1:0]              granted;
+  logic   [ HALVES-1:0]              acquired;
 
-  logic   [ HALVES-1:0] is_free;
-  logic   [ HALVES-1:0] is_loading;
-  logic   [ HALVES-1:0] active_loading;
-  logic   [ HALVES-1:0] is_loaded;
-  logic   [ HALVES-1:0] is_pending;
-  logic   [ HALVES-1:0] is_decoding;
-  logic   [ HALVES-1:0] load_target;
+  logic   [ HALVES-1:0]              is_free;
+  logic   [ HALVES-1:0]              is_loading;
+  logic   [ HALVES-1:0]              active_loading;
+  logic   [ HALVES-1:0]              is_loaded;
+  logic   [ HALVES-1:0]              is_pending;
+  logic   [ HALVES-1:0]              is_decoding;
+  logic   [ HALVES-1:0]              load_target;
 
   assign grant      = claim_valid && claim_ready;
   assign grant_half = grant && claim_need == NEED_HALF;
@@ -183,79 +185,80 @@ module sk_app_banks_chk
   // Loader rules
   // ---------------------------------------------------------------------------
   a_claim_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   claim_valid && !claim_ready |=> claim_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) !(settled && $past(
+      claim_valid && !claim_ready
+  )) || claim_valid && claim_need == $past(
       claim_need
   ))
   else $error("app banks: claim withdrawn or changed before its grant");
 
   a_claim_need :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   claim_valid |-> claim_need inside {NEED_NONE, NEED_HALF, NEED_FULL})
+                   !claim_valid || claim_need inside {NEED_NONE, NEED_HALF, NEED_FULL})
   else $error("app banks: claim with need %0d", claim_need);
 
   a_load_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) settled && load_valid |-> load_target != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) !(settled && load_valid) || load_target != '0)
   else $error("app banks: column write with no job loading");
 
   a_load_col :
-  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> load_col < COL_W'(NCOL_MAX))
+  assert property (@(posedge clk) disable iff (!rst_n) !load_valid || load_col < COL_W'(NCOL_MAX))
   else $error("app banks: load column %0d out of range", load_col);
 
   a_done_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   settled && load_done |-> active_loading != '0)
+                   !(settled && load_done) || active_loading != '0)
   else $error("app banks: done with no job loading");
 
   // ---------------------------------------------------------------------------
   // Decoder rules
   // ---------------------------------------------------------------------------
   a_acquire_sides :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_acquire |-> dec_sides != SIDES_NONE)
+  assert property (@(posedge clk) disable iff (!rst_n) !dec_acquire || dec_sides != SIDES_NONE)
   else $error("app banks: acquire of no side");
 
   // a release frees every DECODING half, so decodes must not overlap
   a_acquire_single :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   settled && dec_acquire |-> is_decoding == '0 || dec_release)
+                   !(settled && dec_acquire) || is_decoding == '0 || dec_release)
   else $error("app banks: acquire while a decode still holds halves");
 
   for (genvar half = 0; half < HALVES; half++) begin : g_acquire
     a_acquire_loaded :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     settled && acquired[half] |-> is_loaded[half])
+                     !(settled && acquired[half]) || is_loaded[half])
     else $error("app banks: acquire of half %0d, which is not LOADED", half);
 
     a_acquire_whole :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     settled && acquired[half] && token_full[half] |->
-                         dec_sides == SIDES_FULL
+                     !(settled && acquired[half] && token_full[half])
+                     || dec_sides == SIDES_FULL
                          && dec_index[1-half/BANKS_PER_SIDE] == token_partner[half])
     else $error("app banks: acquire of one half of a full job (half %0d)", half);
   end
 
   a_release_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) settled && dec_release |-> is_decoding != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) !(settled && dec_release) || is_decoding != '0)
   else $error("app banks: release with no half decoding");
 
   a_read_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) settled && dec_rd_en |-> is_decoding != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) !(settled && dec_rd_en) || is_decoding != '0)
   else $error("app banks: decoder read with no half decoding");
 
   a_read_col :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_rd_en |-> dec_rd_col < COL_W'(NCOL_MAX))
+  assert property (@(posedge clk) disable iff (!rst_n) !dec_rd_en || dec_rd_col < COL_W'(NCOL_MAX))
   else $error("app banks: decoder read column out of range");
 
   // A request is for the next cycle, in which its half must still decode. A
   // request for a side the decode does not hold is allowed and writes nothing.
   a_write_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   settled && dec_wr_next_en != SIDES_NONE |-> is_decoding != '0 && !dec_release)
+                   !(settled && dec_wr_next_en != SIDES_NONE) || is_decoding != '0 && !dec_release)
   else $error("app banks: decoder write request with no half decoding in the next cycle");
 
   a_write_col :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   dec_wr_next_en != SIDES_NONE |-> dec_wr_next_col < COL_W'(NCOL_MAX))
+                   dec_wr_next_en == SIDES_NONE || dec_wr_next_col < COL_W'(NCOL_MAX))
   else $error("app banks: decoder write column out of range");
 
   // ---------------------------------------------------------------------------
@@ -263,42 +266,42 @@ module sk_app_banks_chk
   // ---------------------------------------------------------------------------
   a_none_at_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   claim_valid && claim_need == NEED_NONE |-> claim_ready && claim_sides == SIDES_NONE)
+                   !(claim_valid && claim_need == NEED_NONE) || claim_ready && claim_sides == SIDES_NONE)
   else $error("app banks: NEED_NONE claim not granted at once with no sides");
 
   a_half_one_side :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   grant_half |-> claim_sides inside {SIDES_LOWER, SIDES_UPPER})
+                   !grant_half || claim_sides inside {SIDES_LOWER, SIDES_UPPER})
   else $error("app banks: half claim granted sides %b", claim_sides);
 
   a_full_both_sides :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_full |-> claim_sides == SIDES_FULL)
+  assert property (@(posedge clk) disable iff (!rst_n) !grant_full || claim_sides == SIDES_FULL)
   else $error("app banks: full claim granted sides %b", claim_sides);
 
   a_grant_two_jobs :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   settled && (grant_half || grant_full) |-> pending_jobs < 3'd2)
+                   !(settled && (grant_half || grant_full)) || pending_jobs < 3'd2)
   else $error("app banks: claim granted while two jobs load or wait to decode");
 
   for (genvar half = 0; half < HALVES; half++) begin : g_grant
     a_grant_free :
-    assert property (@(posedge clk) disable iff (!rst_n) settled && granted[half] |-> is_free[half])
+    assert property (@(posedge clk) disable iff (!rst_n) !(settled && granted[half]) || is_free[half])
     else $error("app banks: grant of half %0d, which is not FREE", half);
   end
 
   a_rule_opposite :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   settled && grant_half && opposite_rule |-> grant_side != prev_side)
+                   !(settled && grant_half && opposite_rule) || grant_side != prev_side)
   else $error("app banks: half job after a pending half job granted the same side");
 
   a_rule_lower_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   settled && grant_half && !opposite_rule && free_on_side[SIDE_LOWER] |->
-                       grant_side == 1'(SIDE_LOWER))
+                   !(settled && grant_half && !opposite_rule && free_on_side[SIDE_LOWER])
+                   || grant_side == 1'(SIDE_LOWER))
   else $error("app banks: half job granted the upper side while a lower half is free");
 
   a_two_jobs :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> pending_jobs <= 3'd2)
+  assert property (@(posedge clk) disable iff (!rst_n) !settled || pending_jobs <= 3'd2)
   else $error("app banks: more than two jobs load or wait to decode");
 
   // a claim that can be granted waits at most GRANT_WAIT cycles
@@ -315,7 +318,7 @@ module sk_app_banks_chk
   end
 
   a_grant_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> grantable_run < 4'(GRANT_WAIT))
+  assert property (@(posedge clk) disable iff (!rst_n) !settled || grantable_run < 4'(GRANT_WAIT))
   else $error("app banks: grantable claim waited %0d cycles", grantable_run);
 
   // ---------------------------------------------------------------------------
@@ -370,10 +373,10 @@ module sk_app_banks_chk
   end
 
   // the read of the last cycle, against the copy as it stood then
-  logic              read_due;
-  logic [ SIDES-1:0] read_held;
-  logic [HALF_W-1:0] read_expect       [SIDES];
-  logic [ SIDES-1:0] read_expect_valid;
+  logic                         read_due;
+  logic [SIDES-1:0]             read_held;
+  logic [SIDES-1:0][HALF_W-1:0] read_expect;
+  logic [SIDES-1:0]             read_expect_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -397,8 +400,8 @@ module sk_app_banks_chk
   for (genvar side = 0; side < SIDES; side++) begin : g_read
     a_read_unheld_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     settled && read_due && !read_held[side] |->
-                         dec_rd_data[side*HALF_LANES+:HALF_LANES] == '0)
+                     !(settled && read_due && !read_held[side])
+                     || dec_rd_data[side*HALF_LANES+:HALF_LANES] == '0)
     else
       $error(
           "app banks: read lanes of side %0d, which the decode does not hold, are not zero", side
@@ -406,8 +409,8 @@ module sk_app_banks_chk
 
     a_read_data :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     settled && read_due && read_held[side] && read_expect_valid[side] |->
-                         dec_rd_data[side*HALF_LANES+:HALF_LANES] == read_expect[side])
+                     !(settled && read_due && read_held[side] && read_expect_valid[side])
+                     || dec_rd_data[side*HALF_LANES+:HALF_LANES] == read_expect[side])
     else $error("app banks: read of side %0d differs from the last word its owner wrote", side);
   end
 
@@ -428,16 +431,17 @@ module sk_app_banks_chk
   for (genvar half = 0; half < HALVES; half++) begin : g_state
     a_state_token :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     settled |-> half_state[2*half+:2] == 2'(token[half]))
+                     !settled || half_state[2*half+:2] == 2'(token[half]))
     else
       $error(
           "app banks: half %0d in state %0d, expected %0d", half, half_state[2*half+:2], token[half]
       );
 
     a_state_step :
-    assert property (@(posedge clk) disable iff (!rst_n) settled && half_state[2*half+:2] != $past(
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !(settled && half_state[2*half+:2] != $past(
         half_state[2*half+:2]
-    ) |-> step_allowed(
+    )) || step_allowed(
         $past(half_state[2*half+:2]), half_state[2*half+:2]
     ))
     else
