@@ -33,34 +33,44 @@ module sk_out_stage_chk
 
   localparam int TOKENS = 2;
 
+  // Every property but a_reset_quiet is one expression without an
+  // implication, so that the proof of sk_out_stage_fv reads the same checks.
+
   // stream held stable under backpressure
   a_stream_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_hd_tvalid && !m_hd_tready |=> m_hd_tvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      rst_n && m_hd_tvalid && !m_hd_tready
+  ) || m_hd_tvalid && {m_hd_tdata, m_hd_tlast, m_hd_tuser} == $past(
       {m_hd_tdata, m_hd_tlast, m_hd_tuser}
   ));
 
   // a claimed buffer must be free
   a_claim_free :
-  assert property (@(posedge clk) disable iff (!rst_n) hd_claim |-> !reserved[hd_claim_buf]);
+  assert property (@(posedge clk) disable iff (!rst_n) !hd_claim || !reserved[hd_claim_buf]);
 
   // hard decisions only into a reserved buffer
   a_write_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) (|hd_valid) |-> reserved[hd_buf_sel]);
+  assert property (@(posedge clk) disable iff (!rst_n) hd_valid == '0 || reserved[hd_buf_sel]);
 
   // job held until the next stage takes it
   a_job_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    job_out_valid && !job_out_ready |=> job_out_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      rst_n && job_out_valid && !job_out_ready
+  ) || job_out_valid && job_out_job == $past(
       job_out_job
   ));
 
-  // nothing leaves in reset
+  // no token accepted in reset
+  a_reset_no_accept :
+  assert property (@(posedge clk) rst_n || !job_in_ready);
+
+  // Nothing leaves in reset. This check has no one-expression form that
+  // holds at the first clock, which has no past cycle, so the proof keeps its
+  // own check of the cycle after reset.
+`ifndef FORMAL
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> !m_hd_tvalid);
-
-  a_reset_no_accept :
-  assert property (@(posedge clk) !rst_n |-> !job_in_ready);
+`endif
 
   // ---------------------------------------------------------------------------
   // Buffer ownership and token order model
@@ -76,17 +86,17 @@ module sk_out_stage_chk
     logic [JOB_ID_W-1:0] job_id;
   } mark_t;
 
-  logic  [1:0] owned;
-  logic  [1:0] pending;
-  logic        in_fire;
-  logic        out_fire;
-  logic        in_frees;
-  logic        out_frees;
-  mark_t       in_mark;
-  mark_t       out_mark;
-  mark_t       queue     [TOKENS];
-  logic  [1:0] count;
-  logic  [1:0] in_slot;
+  logic  [       1:0] owned;
+  logic  [       1:0] pending;
+  logic               in_fire;
+  logic               out_fire;
+  logic               in_frees;
+  logic               out_frees;
+  mark_t              in_mark;
+  mark_t              out_mark;
+  mark_t [TOKENS-1:0] queue;
+  logic  [       1:0] count;
+  logic  [       1:0] in_slot;
 
   assign in_fire = job_in_valid && job_in_ready;
   assign out_fire = job_out_valid && job_out_ready;
@@ -140,7 +150,7 @@ module sk_out_stage_chk
 
   a_release_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_fire && out_frees |-> owned[job_out_job.hd_buf] && !pending[job_out_job.hd_buf])
+    !(out_fire && out_frees) || owned[job_out_job.hd_buf] && !pending[job_out_job.hd_buf])
   else
     $error(
         "out stage: release of buffer %0d that is not held by an accepted job", job_out_job.hd_buf
@@ -150,17 +160,17 @@ module sk_out_stage_chk
   // releasing job holds the other buffer.
   a_stage_buffer_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (count >= 2'd1 && queue[0].hd_valid |-> owned[queue[0].hd_buf])
-    and (count >= 2'd2 && queue[1].hd_valid |-> owned[queue[1].hd_buf])
-    and (count >= 2'd2 && queue[0].frees && queue[1].hd_valid
-         |-> queue[1].hd_buf != queue[0].hd_buf));
+    (!(count >= 2'd1 && queue[0].hd_valid) || owned[queue[0].hd_buf])
+    && (!(count >= 2'd2 && queue[1].hd_valid) || owned[queue[1].hd_buf])
+    && (!(count >= 2'd2 && queue[0].frees && queue[1].hd_valid)
+        || queue[1].hd_buf != queue[0].hd_buf));
 
   // a queued releasing job has taken its buffer out of pending
   a_stage_release_entered :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (count >= 2'd1 && queue[0].hd_valid && queue[0].frees |-> !pending[queue[0].hd_buf])
-    and (count >= 2'd2 && queue[1].hd_valid && queue[1].frees
-         |-> !pending[queue[1].hd_buf]));
+    (!(count >= 2'd1 && queue[0].hd_valid && queue[0].frees) || !pending[queue[0].hd_buf])
+    && (!(count >= 2'd2 && queue[1].hd_valid && queue[1].frees)
+        || !pending[queue[1].hd_buf]));
 
   // ---------------------------------------------------------------------------
   // Token queue properties
@@ -179,11 +189,11 @@ module sk_out_stage_chk
     && (engine_active && !job_out_valid -> queue[0].hd_valid));
 
   a_handoff_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) job_out_valid |-> count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !job_out_valid || count != '0);
 
   // the oldest token leaves first, with the buffer marks it came with
   a_queue_order :
-  assert property (@(posedge clk) disable iff (!rst_n) count != '0 |-> out_mark == queue[0])
+  assert property (@(posedge clk) disable iff (!rst_n) count == '0 || out_mark == queue[0])
   else
     $error("out stage: job %0d offered ahead of job %0d", job_out_job.desc.job_id, queue[0].job_id);
 
@@ -191,11 +201,11 @@ module sk_out_stage_chk
   // handed on only after the packet's last beat has left.
   a_packet_of_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_hd_tvalid |-> count != '0 && queue[0].hd_valid
+    !m_hd_tvalid || count != '0 && queue[0].hd_valid
                     && m_hd_tuser[JOB_ID_W-1:0] == queue[0].job_id && !job_out_valid);
 
   a_busy_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) count != '0 |-> busy);
+  assert property (@(posedge clk) disable iff (!rst_n) count == '0 || busy);
 
 endmodule
 
