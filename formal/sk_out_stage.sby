@@ -10,7 +10,7 @@ depth 16
 smtbmc bitwuzla
 
 [script]
-read_slang sk_cfg_formal.sv sk_pkg.sv sk_ram_pkg.sv sk_ram_1r1w_macro.sv sk_ram_1r1w.sv sk_hd_if.sv sk_job_if.sv sk_out_stage.sv sk_out_stage_fv.sv --top sk_out_stage_fv
+read_slang -D FORMAL sk_cfg_formal.sv sk_pkg.sv sk_ram_pkg.sv sk_ram_1r1w_macro.sv sk_ram_1r1w.sv sk_hd_if.sv sk_job_if.sv sk_out_stage.sv sk_out_stage_chk.sv sk_out_stage_fv.sv --top sk_out_stage_fv
 prep -top sk_out_stage_fv
 
 [files]
@@ -22,4 +22,5 @@ sk_cfg_formal.sv
 ../rtl/if/sk_hd_if.sv
 ../rtl/if/sk_job_if.sv
 ../rtl/out/sk_out_stage.sv
+../rtl/out/sk_out_stage_chk.sv
 sk_out_stage_fv.sv
