@@ -408,8 +408,8 @@ sk_app_banks        each half bank is in one state and granted  k-induction, dep
                     only when free, a RAM write comes only
                     from a column of the loading job or a
                     write of the decode that holds the half,
-                    a watched word reads back as its owner
-                    last wrote it and a side the decode does
+                    every word reads back as its owner last
+                    wrote it and a side the decode does
                     not hold reads zero, states step only
                     free, loading, loaded, decoding, free, a
                     release frees exactly the decoding
@@ -445,15 +445,24 @@ sk_ofs_banks        no load write reaches a bank that a decode  k-induction, dep
                     holds, a decode never holds a loading
                     bank, one load at a time, the held bank
                     stays valid
-sk_out_stage        buffer ownership exclusive, two job tokens  k-induction, depth 16
-                    kept in order, a buffer freed only by the
-                    job that carries its release, stream
-                    stable under backpressure
+sk_out_stage        buffer ownership exclusive, claims of free  k-induction, depth 16
+                    buffers only, writes into claimed ones,
+                    two job tokens kept in order, a buffer
+                    freed only by the job that carries its
+                    release, stream and job outputs stable
+                    under backpressure
 sk_rate_recovery    a deinterleave store is never written       k-induction, depth 12
                     while a gather reads it, while the load
                     stage holds it or while a request on it is
                     open, and reads touch only the held store
 ==================  ==========================================  ===========================
+
+The proofs of sk_app_banks and sk_out_stage read the units' bound checkers
+and prove the checkers' own assertions, so the harness holds only the rules of
+the neighbours and the invariants on the design. Their properties are written
+as single expressions, because the proof front end takes no implication
+operator. The output-stage check that no stream beat is valid in the cycle
+after reset stays out of the proof, which checks that cycle in its harness.
 
 The AW grant of the arbiter also waits for room in its W order queue, which
 only the W drain makes. Counted over every cycle, a 12-cycle AW bound fails at
