@@ -1,0 +1,952 @@
+// =============================================================================
+// tb_out_stage.sv : output stage against a packet and buffer reference
+// =============================================================================
+module tb_out_stage;
+  import sk_pkg::*;
+
+  localparam int CYCLE_LIMIT = 600_000;
+  localparam int STARTS = 320;
+  localparam int RESETS = 3;
+  localparam int KB_BG1 = 22;
+  localparam int KB_BG2 = 10;
+  localparam int K_MAX = KB_MAX * ZC_MAX;
+  localparam int JOB_W = $bits(job_t);
+  localparam int FORCED = 7;
+  localparam int STALL_LIMIT = 400;
+
+  // The decoder may hand a job on up to this many cycles before the last
+  // column of that job leaves its inverse shifter.
+  localparam int TRAIL_MAX = 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  int errors = 0;
+  int checks = 0;
+  int cycle = 0;
+
+  // ---------------------------------------------------------------------------
+  // Unit under test
+  // ---------------------------------------------------------------------------
+  sk_hd_if hd (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  sk_job_if job_in (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  sk_job_if job_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  logic                  m_hd_tvalid;
+  logic                  m_hd_tready;
+  logic [OUT_DATA_W-1:0] m_hd_tdata;
+  logic                  m_hd_tlast;
+  logic [OUT_USER_W-1:0] m_hd_tuser;
+  logic                  busy;
+
+  sk_out_stage u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .hd         (hd),
+      .job_in     (job_in),
+      .job_out    (job_out),
+      .m_hd_tvalid(m_hd_tvalid),
+      .m_hd_tready(m_hd_tready),
+      .m_hd_tdata (m_hd_tdata),
+      .m_hd_tlast (m_hd_tlast),
+      .m_hd_tuser (m_hd_tuser),
+      .busy       (busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  task automatic fail(input string what);
+    errors++;
+    if (errors < 20) $error("cycle %0d: %s", cycle, what);
+  endtask
+
+  function automatic logic [LANES-1:0] random_lanes();
+    logic [LANES-1:0] value;
+    for (int i = 0; i < LANES; i += 32) value[i+:32] = $urandom();
+    return value;
+  endfunction
+
+  function automatic logic [K_MAX-1:0] random_word();
+    logic [K_MAX-1:0] value;
+    for (int i = 0; i < K_MAX; i += 32) value[i+:32] = $urandom();
+    return value;
+  endfunction
+
+  function automatic job_t random_token();
+    logic [JOB_W-1:0] raw;
+    for (int i = 0; i < JOB_W; i++) raw[i] = 1'($urandom());
+    return job_t'(raw);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CRC reference, TS 38.212 section 5.1
+  // ---------------------------------------------------------------------------
+  // gCRC24A, gCRC24B and gCRC16 without their leading term
+  localparam logic [23:0] GEN_24A = 24'b1000_0110_0100_1100_1111_1011;
+  localparam logic [23:0] GEN_24B = 24'b1000_0000_0000_0000_0110_0011;
+  localparam logic [23:0] GEN_16 = 24'b0000_0000_0001_0000_0010_0001;
+
+  typedef enum int {
+    INTENT_RANDOM,
+    INTENT_GOOD,
+    INTENT_CORRUPT
+  } intent_e;
+
+  function automatic int crc_length(input logic [1:0] crc_type);
+    case (crc_type)
+      CRC_NONE: return 0;
+      CRC_16:   return 16;
+      default:  return 24;
+    endcase
+  endfunction
+
+  // Remainder of the first length bits, bit 0 first, times D^L modulo g
+  function automatic logic [23:0] crc_remainder(input logic [K_MAX-1:0] word, input int length,
+                                                input logic [1:0] crc_type);
+    logic [23:0] value;
+    logic [23:0] generator;
+    logic        feedback;
+    int          width;
+    width     = crc_length(crc_type);
+    generator = (crc_type == CRC_24A) ? GEN_24A : (crc_type == CRC_24B) ? GEN_24B : GEN_16;
+    value     = '0;
+    for (int i = 0; i < length; i++) begin
+      feedback = value[width-1] ^ word[i];
+      value    = value << 1;
+      if (width == 16) value[23:16] = '0;
+      if (feedback) value = value ^ generator;
+    end
+    return value;
+  endfunction
+
+  // Check values of the three polynomials over "123456789", most significant
+  // bit of each byte first, so the reference does not share a slip with the unit.
+  task automatic check_crc_reference();
+    logic  [K_MAX-1:0] word;
+    string             text;
+    text = "123456789";
+    word = '0;
+    for (int c = 0; c < 9; c++) begin
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        word[8*c+bit_index] = text[c][7-bit_index];
+      end
+    end
+    checks++;
+    if (crc_remainder(
+            word, 72, CRC_24A
+        ) != 24'hCDE703 || crc_remainder(
+            word, 72, CRC_24B
+        ) != 24'h23EF52 || crc_remainder(
+            word, 72, CRC_16
+        ) != 24'h0031C3) begin
+      fail("testbench: CRC reference misses its check values");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Jobs
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    ROLE_ALONE,
+    ROLE_FIRST,
+    ROLE_SECOND
+  } role_e;
+
+  int                  zc_half       [$];
+  int                  zc_full       [$];
+  int                  job_count;
+  int                  decoded_count;
+  job_t                job_token     [int];
+  logic    [K_MAX-1:0] job_word      [int];
+  intent_e             job_intent    [int];
+  role_e               job_role      [int];
+
+  task automatic make_lifting_sizes();
+    int base[8] = '{2, 3, 5, 7, 9, 11, 13, 15};
+    foreach (base[i]) begin
+      for (int zc = base[i]; zc <= ZC_MAX; zc *= 2) begin
+        if (zc <= HALF_LANES) zc_half.push_back(zc);
+        else zc_full.push_back(zc);
+      end
+    end
+  endtask
+
+  // the first decoded jobs take every CRC type with a good and a bad codeword
+  function automatic int pick_zc(input bit half);
+    int zc;
+    do begin
+      zc = half ? zc_half[$urandom_range(0, zc_half.size()-1)] :
+          zc_full[$urandom_range(0, zc_full.size()-1)];
+    end while (decoded_count < FORCED && zc < 8);
+    return zc;
+  endfunction
+
+  function automatic int pick_kprime(input int k_full, input int min_k);
+    int draw;
+    draw = $urandom_range(0, 99);
+    if (draw < 20) return k_full;
+    if (draw < 40 && (k_full / 64) * 64 >= min_k) begin
+      return 64 * $urandom_range((min_k + 63) / 64, k_full / 64);
+    end
+    if (draw < 55) return $urandom_range(min_k, (min_k + 80 < k_full) ? min_k + 80 : k_full);
+    return $urandom_range(min_k, k_full);
+  endfunction
+
+  task automatic set_code(input int number, inout job_t token);
+    logic [1:0] crc_type;
+    intent_e intent;
+    logic [K_MAX-1:0] word;
+    logic [23:0] remainder;
+    int k_full;
+    int kprime;
+    int length;
+    int flip;
+    logic [1:0] forced_crc[FORCED] = '{
+        CRC_24A,
+        CRC_24A,
+        CRC_24B,
+        CRC_24B,
+        CRC_16,
+        CRC_16,
+        CRC_NONE
+    };
+    intent_e forced_intent[FORCED] = '{
+        INTENT_GOOD,
+        INTENT_CORRUPT,
+        INTENT_GOOD,
+        INTENT_CORRUPT,
+        INTENT_GOOD,
+        INTENT_CORRUPT,
+        INTENT_RANDOM
+    };
+
+    k_full = (token.desc.bg ? KB_BG2 : KB_BG1) * int'(token.desc.zc);
+    if (decoded_count < FORCED) begin
+      crc_type = forced_crc[decoded_count];
+      intent   = forced_intent[decoded_count];
+    end else begin
+      crc_type = 2'($urandom_range(0, 3));
+      case ($urandom_range(
+          0, 3
+      ))
+        0: intent = INTENT_RANDOM;
+        1: intent = INTENT_CORRUPT;
+        default: intent = INTENT_GOOD;
+      endcase
+      if (k_full < crc_length(crc_type) + 1) crc_type = CRC_NONE;
+    end
+    if (crc_type == CRC_NONE) intent = INTENT_RANDOM;
+    decoded_count++;
+
+    length = crc_length(crc_type);
+    kprime = pick_kprime(k_full, length + 1);
+    word   = random_word();
+    if (intent != INTENT_RANDOM) begin
+      remainder = crc_remainder(word, kprime - length, crc_type);
+      for (int k = 0; k < length; k++) word[kprime-length+k] = remainder[length-1-k];
+      if (intent == INTENT_CORRUPT) begin
+        flip       = $urandom_range(0, kprime - 1);
+        word[flip] = !word[flip];
+      end
+      remainder = crc_remainder(word, kprime, crc_type);
+      checks++;
+      if ((remainder == '0) != (intent == INTENT_GOOD)) fail("testbench: codeword not as drawn");
+    end
+
+    token.desc.crc_type = crc_type;
+    token.kprime        = KP_W'(kprime);
+    job_word[number]    = word;
+    job_intent[number]  = intent;
+  endtask
+
+  function automatic sides_t side_of(input int side);
+    return (side == SIDE_UPPER) ? SIDES_UPPER : SIDES_LOWER;
+  endfunction
+
+  // A decoded job gets its code and status, a job without a packet a random
+  // buffer, release bit and other status, which the unit must ignore.
+  task automatic new_job(output int number, input bit decoded, input sides_t sides, input int zc,
+                         input bit bg, input role_e role);
+    job_t token;
+    token  = random_token();
+    number = job_count;
+    job_count++;
+    token.desc.job_id               = JOB_ID_W'(number);
+    token.desc.zc                   = ZC_W'(zc);
+    token.desc.bg                   = bg;
+    token.sides                     = sides;
+    token.paired                    = role != ROLE_ALONE;
+    token.hd_valid                  = decoded;
+    token.status.flags[FL_CRC_FAIL] = 1'b0;
+    if (decoded) begin
+      token.status.code = ST_DECODED;
+      set_code(number, token);
+    end else begin
+      case ($urandom_range(
+          0, 4
+      ))
+        0: token.status.code = ST_INVALID;
+        1: token.status.code = ST_NO_DATA;
+        2: token.status.code = ST_LENGTH_ERROR;
+        3: token.status.code = ST_DEADLINE;
+        default: token.status.code = ST_BANK_INVALID;
+      endcase
+    end
+    job_token[number] = token;
+    job_role[number]  = role;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Decoder program
+  // ---------------------------------------------------------------------------
+  // Each decode start becomes a list of cycles: a buffer claim, column writes,
+  // idle cycles and hand-ons, which take no cycle of their own.
+  typedef enum logic [1:0] {
+    OP_IDLE,
+    OP_CLAIM,
+    OP_WRITE,
+    OP_HANDON
+  } op_kind_e;
+
+  typedef struct packed {
+    op_kind_e            kind;
+    sides_t              sides;
+    logic [COL_W-1:0]    col;
+    logic [JOB_ID_W-1:0] job;
+    logic [LANES-1:0]    bits;
+  } op_t;
+
+  op_t program_ops          [$];
+  int  start_count;
+  int  start_jobs           [$];
+  int  handon_floor;
+
+  // cover counts
+  int  cov_nopkt;
+  int  cov_full;
+  int  cov_lower_alone;
+  int  cov_upper_alone;
+  int  cov_pair_lower_first;
+  int  cov_pair_upper_first;
+  int  cov_skip_first;
+  int  cov_skip_second;
+  int  cov_skip_both;
+  int  cov_buffer           [2];
+  int  cov_queue_two;
+  int  cov_stream_held;
+  int  cov_handoff_held;
+  int  cov_crc_pass         [4];
+  int  cov_crc_fail         [4];
+  int  cov_partial_beat;
+  int  cov_whole_beats;
+  int  cov_reset_mid_packet;
+  int  cov_write_beside;
+  int  cov_write_other;
+  int  cov_trail;
+  int  cov_buffer_kept;
+
+  task automatic add_idle(input int most);
+    op_t op;
+    op      = '0;
+    op.kind = OP_IDLE;
+    repeat ($urandom_range(0, most)) program_ops.push_back(op);
+  endtask
+
+  task automatic add_handon(input int number, input int trail);
+    op_t op;
+    int  position;
+    op       = '0;
+    op.kind  = OP_HANDON;
+    op.job   = JOB_ID_W'(number);
+    position = program_ops.size() - trail;
+    if (position < handon_floor) position = handon_floor;
+    if (position < program_ops.size()) cov_trail++;
+    program_ops.insert(position, op);
+    handon_floor = position + 1;
+  endtask
+
+  function automatic int draw_trail();
+    return ($urandom_range(0, 3) == 0) ? $urandom_range(1, TRAIL_MAX) : 0;
+  endfunction
+
+  // A decoded job's final iteration writes its codeword bits into its lanes,
+  // earlier iterations and every other lane carry random bits.
+  function automatic logic [LANES-1:0] place_bits(input logic [LANES-1:0] bits, input int number,
+                                                  input int col);
+    job_t token;
+    int   base;
+    int   index;
+    token = job_token[number];
+    base  = (token.sides == SIDES_UPPER) ? HALF_LANES : 0;
+    for (int lane = 0; lane < int'(token.desc.zc); lane++) begin
+      index = col * int'(token.desc.zc) + lane;
+      if (index < int'(token.kprime)) bits[base+lane] = job_word[number][index];
+    end
+    return bits;
+  endfunction
+
+  task automatic add_iterations(input int jobs[], input int iters[], input int kb);
+    int  most;
+    int  order[$];
+    int  swap;
+    int  pick;
+    op_t op;
+    most = 0;
+    foreach (iters[j]) if (iters[j] > most) most = iters[j];
+    for (int iter = 1; iter <= most; iter++) begin
+      order.delete();
+      for (int col = 0; col < kb; col++) order.push_back(col);
+      for (int i = kb - 1; i > 0; i--) begin
+        pick        = $urandom_range(0, i);
+        swap        = order[i];
+        order[i]    = order[pick];
+        order[pick] = swap;
+      end
+      foreach (order[i]) begin
+        op      = '0;
+        op.kind = OP_WRITE;
+        op.col  = COL_W'(order[i]);
+        op.bits = random_lanes();
+        foreach (jobs[j]) begin
+          if (iters[j] >= iter) op.sides |= job_token[jobs[j]].sides;
+          if (iters[j] == iter) op.bits = place_bits(op.bits, jobs[j], order[i]);
+        end
+        program_ops.push_back(op);
+        if ($urandom_range(0, 3) == 0) add_idle(3);
+      end
+
+      // hand-ons in job order: the first job at its finish, the second at its
+      // own finish or right after the first if it finished earlier
+      if (jobs.size() == 1) begin
+        if (iters[0] == iter) add_handon(jobs[0], draw_trail());
+      end else begin
+        if (iters[0] == iter) begin
+          add_handon(jobs[0], draw_trail());
+          if (iters[1] <= iter) add_handon(jobs[1], 0);
+        end else if (iters[1] == iter && iters[0] < iter) begin
+          add_handon(jobs[1], draw_trail());
+        end
+      end
+    end
+  endtask
+
+  task automatic build_start();
+    int   draw;
+    int   first;
+    int   second;
+    int   side;
+    int   zc;
+    bit   bg;
+    bit   skip_first;
+    bit   skip_second;
+    int   jobs        [];
+    int   iters       [];
+    op_t  op;
+    job_t token;
+
+    start_count++;
+    start_jobs.delete();
+    program_ops.delete();
+    handon_floor = 0;
+    add_idle(3);
+    bg   = 1'($urandom());
+    draw = $urandom_range(0, 99);
+
+    // a job without hard decisions
+    if (draw < 16) begin
+      new_job(first, 1'b0, sides_t'($urandom()), pick_zc($urandom_range(0, 1)), bg, ROLE_ALONE);
+      add_handon(first, 0);
+      cov_nopkt++;
+      return;
+    end
+
+    op      = '0;
+    op.kind = OP_CLAIM;
+
+    // a full job or a half job alone
+    if (draw < 56) begin
+      if (draw < 30) begin
+        new_job(first, 1'b1, SIDES_FULL, pick_zc(1'b0), bg, ROLE_ALONE);
+      end else begin
+        new_job(first, 1'b1, side_of($urandom_range(0, 1)), pick_zc(1'b1), bg, ROLE_ALONE);
+      end
+      token            = job_token[first];
+      token.hd_release = 1'b1;
+      job_token[first] = token;
+      start_jobs.push_back(first);
+      program_ops.push_back(op);
+      handon_floor = program_ops.size();
+      jobs         = '{first};
+      iters        = '{$urandom_range(1, 3)};
+      add_iterations(jobs, iters, bg ? KB_BG2 : KB_BG1);
+      return;
+    end
+
+    // a pair on opposite sides, either job possibly skipped
+    side = $urandom_range(0, 1);
+    zc = pick_zc(1'b1);
+    draw = $urandom_range(0, 99);
+    skip_first = draw >= 50 && draw < 67 || draw >= 84;
+    skip_second = draw >= 67;
+    new_job(first, !skip_first, side_of(side), zc, bg, ROLE_FIRST);
+    new_job(second, !skip_second, side_of(1 - side), zc, bg, ROLE_SECOND);
+    token = job_token[first];
+    if (!skip_first) token.hd_release = skip_second;
+    job_token[first] = token;
+    token            = job_token[second];
+    if (!skip_second) token.hd_release = 1'b1;
+    job_token[second] = token;
+
+    if (skip_first && skip_second) begin
+      cov_skip_both++;
+      add_handon(first, 0);
+      add_handon(second, 0);
+      return;
+    end
+    if (!skip_first) start_jobs.push_back(first);
+    if (!skip_second) start_jobs.push_back(second);
+    program_ops.push_back(op);
+    handon_floor = program_ops.size();
+    if (skip_first) begin
+      cov_skip_first++;
+      add_handon(first, 0);
+      jobs  = '{second};
+      iters = '{$urandom_range(1, 3)};
+    end else if (skip_second) begin
+      cov_skip_second++;
+      jobs  = '{first};
+      iters = '{$urandom_range(1, 3)};
+    end else begin
+      jobs  = '{first, second};
+      iters = '{$urandom_range(1, 3), $urandom_range(1, 3)};
+      // the first job often stops early, so its packet leaves during the second
+      if ($urandom_range(0, 1) == 0) iters = '{1, 3};
+    end
+    add_iterations(jobs, iters, bg ? KB_BG2 : KB_BG1);
+    if (skip_second) add_handon(second, 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reference model, updated at every clock edge
+  // ---------------------------------------------------------------------------
+  job_t       expect_queue[$];
+  int         sent;
+  logic [1:0] held;
+  int         pushes;
+  bit         in_reset;
+  int         stalled;
+
+  function automatic job_t expected_token(input job_t token);
+    job_t result;
+    int   number;
+    result = token;
+    number = int'(token.desc.job_id);
+    if (token.hd_valid && token.desc.crc_type != CRC_NONE && crc_remainder(
+            job_word[number], int'(token.kprime), token.desc.crc_type
+        ) != '0) begin
+      result.status.flags[FL_CRC_FAIL] = 1'b1;
+    end
+    return result;
+  endfunction
+
+  function automatic int beats_of(input job_t token);
+    return (int'(token.kprime) + OUT_DATA_W - 1) / OUT_DATA_W;
+  endfunction
+
+  function automatic bit mid_packet();
+    return expect_queue.size() != 0 && expect_queue[0].hd_valid && sent > 0 &&
+        sent < beats_of(expect_queue[0]);
+  endfunction
+
+  task automatic check_beat(input job_t head);
+    logic [OUT_DATA_W-1:0] data;
+    logic [OUT_USER_W-1:0] user;
+    logic                  last;
+    int                    number;
+    int                    index;
+    number = int'(head.desc.job_id);
+    for (int i = 0; i < OUT_DATA_W; i++) begin
+      index   = sent * OUT_DATA_W + i;
+      data[i] = (index < int'(head.kprime)) ? job_word[number][index] : 1'b0;
+    end
+    last = sent == beats_of(head) - 1;
+    user = {last ? head.status : status_t'('0), head.desc.job_id};
+    checks++;
+    if (m_hd_tdata !== data) begin
+      fail($sformatf("job %0d beat %0d: data %h, expected %h", number, sent, m_hd_tdata, data));
+    end
+    if (m_hd_tlast !== last) begin
+      fail($sformatf("job %0d beat %0d of %0d: TLAST %b", number, sent, beats_of(head), m_hd_tlast
+           ));
+    end
+    if (m_hd_tuser !== user) begin
+      fail($sformatf("job %0d beat %0d: TUSER %h, expected %h", number, sent, m_hd_tuser, user));
+    end
+  endtask
+
+  task automatic count_handoff(input job_t head);
+    int number;
+    number = int'(head.desc.job_id);
+    if (!head.hd_valid) return;
+    cov_buffer[head.hd_buf]++;
+    if (head.desc.crc_type != CRC_NONE && head.status.flags[FL_CRC_FAIL]) begin
+      cov_crc_fail[head.desc.crc_type]++;
+    end else begin
+      cov_crc_pass[head.desc.crc_type]++;
+    end
+    if (head.kprime % OUT_DATA_W != 0) cov_partial_beat++;
+    else cov_whole_beats++;
+    if (!head.hd_release) cov_buffer_kept++;
+    if (job_role[number] == ROLE_ALONE) begin
+      if (head.sides == SIDES_FULL) cov_full++;
+      else if (head.sides == SIDES_LOWER) cov_lower_alone++;
+      else cov_upper_alone++;
+    end else if (job_role[number] == ROLE_FIRST) begin
+      if (head.sides == SIDES_LOWER) cov_pair_lower_first++;
+      else cov_pair_upper_first++;
+    end
+  endtask
+
+  task automatic monitor_step();
+    job_t head;
+    int   sent_before;
+
+    checks++;
+    if (hd.free !== ~held) fail($sformatf("hd.free %b, expected %b", hd.free, ~held));
+    if (busy !== (expect_queue.size() != 0 || m_hd_tvalid === 1'b1)) begin
+      fail($sformatf("busy %b with %0d jobs held", busy, expect_queue.size()));
+    end
+    if (job_in.ready !== (expect_queue.size() < 2)) begin
+      fail($sformatf("job_in.ready %b with %0d jobs held", job_in.ready, expect_queue.size()));
+    end
+    if (expect_queue.size() == 2) cov_queue_two++;
+
+    // A held job must reach the stream or the hand-off within a bounded time.
+    if (expect_queue.size() != 0 && m_hd_tvalid !== 1'b1 && job_out.valid !== 1'b1) stalled++;
+    else stalled = 0;
+    if (stalled == STALL_LIMIT) begin
+      fail($sformatf(
+           "job %0d held %0d cycles with neither a beat nor a hand-off",
+           expect_queue[0].desc.job_id,
+           STALL_LIMIT
+           ));
+    end
+
+    // stream
+    sent_before = sent;
+    if (m_hd_tvalid === 1'b1) begin
+      if (expect_queue.size() == 0 || !expect_queue[0].hd_valid || sent >= beats_of(
+              expect_queue[0]
+          )) begin
+        fail($sformatf("beat of job %0d while no packet is due", m_hd_tuser[JOB_ID_W-1:0]));
+      end else begin
+        head = expect_queue[0];
+        check_beat(head);
+        if (m_hd_tready) begin
+          sent++;
+          if (hd.valid != '0 && hd.buf_sel == head.hd_buf) cov_write_beside++;
+          if (hd.valid != '0 && hd.buf_sel != head.hd_buf) cov_write_other++;
+        end else begin
+          cov_stream_held++;
+        end
+      end
+    end else if (m_hd_tvalid !== 1'b0) begin
+      fail("m_hd_tvalid unknown");
+    end
+
+    // hand-off, only after the last beat has been taken
+    if (job_out.valid === 1'b1) begin
+      if (expect_queue.size() == 0) begin
+        fail($sformatf("job %0d handed on while none is held", job_out.job.desc.job_id));
+      end else begin
+        head = expect_queue[0];
+        checks++;
+        if (head.hd_valid && sent_before != beats_of(head)) begin
+          fail($sformatf(
+               "job %0d handed on after %0d of %0d beats",
+               head.desc.job_id,
+               sent_before,
+               beats_of(
+                   head
+               )
+               ));
+        end
+        if (job_out.job !== head) begin
+          fail($sformatf(
+               "job %0d handed on as job %0d, status %h, expected status %h",
+               head.desc.job_id,
+               job_out.job.desc.job_id,
+               job_out.job.status,
+               head.status
+               ));
+        end
+        if (job_out.ready) begin
+          void'(expect_queue.pop_front());
+          sent = 0;
+          if (head.hd_valid && head.hd_release) held[head.hd_buf] = 1'b0;
+          count_handoff(head);
+        end else begin
+          cov_handoff_held++;
+        end
+      end
+    end else if (job_out.valid !== 1'b0) begin
+      fail("job_out.valid unknown");
+    end
+
+    // claim and token entry
+    if (hd.claim) begin
+      if (held[hd.claim_buf]) fail("testbench: claim of a held buffer");
+      held[hd.claim_buf] = 1'b1;
+    end
+    if (job_in.valid && job_in.ready === 1'b1) begin
+      expect_queue.push_back(expected_token(job_in.job));
+      pushes++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      if (in_reset) begin
+        checks++;
+        if (m_hd_tvalid !== 1'b0) fail("m_hd_tvalid in reset");
+        if (job_in.ready !== 1'b0) fail("job_in.ready in reset");
+        if (job_out.valid !== 1'b0) fail("job_out.valid in reset");
+        if (hd.free !== 2'b11) fail($sformatf("hd.free %b in reset", hd.free));
+      end else if (mid_packet()) begin
+        cov_reset_mid_packet++;
+      end
+      in_reset = 1'b1;
+      expect_queue.delete();
+      sent    = 0;
+      held    = '0;
+      pushes  = 0;
+      stalled = 0;
+    end else begin
+      in_reset = 1'b0;
+      monitor_step();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers, changing inputs at the falling edge
+  // ---------------------------------------------------------------------------
+  job_t handon_queue [$];
+  int   handed;
+  bit   offered;
+  int   offer_delay;
+  bit   current_buf;
+  int   reset_left;
+  int   resets;
+  int   stream_mode;
+  int   stream_left;
+  int   handoff_mode;
+  int   handoff_left;
+
+  task automatic drop_decoder();
+    program_ops.delete();
+    handon_queue.delete();
+    handed       = 0;
+    offered      = 1'b0;
+    offer_delay  = 0;
+    job_in.valid = 1'b0;
+  endtask
+
+  // ready patterns that change every few hundred cycles
+  function automatic logic ready_of(input int mode);
+    case (mode)
+      0: return 1'b1;
+      1: return 1'($urandom());
+      2: return $urandom_range(0, 7) == 0;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  task automatic drive_sinks();
+    if (stream_left == 0) begin
+      stream_mode = $urandom_range(0, 3);
+      stream_left = (stream_mode == 3) ? $urandom_range(5, 60) : $urandom_range(20, 300);
+    end
+    stream_left--;
+    if (handoff_left == 0) begin
+      handoff_mode = $urandom_range(0, 3);
+      handoff_left = (handoff_mode == 3) ? $urandom_range(5, 80) : $urandom_range(20, 300);
+    end
+    handoff_left--;
+    m_hd_tready   = ready_of(stream_mode);
+    job_out.ready = ready_of(handoff_mode);
+  endtask
+
+  // Resets fall in mid-packet, spread over the run.
+  function automatic bit reset_due();
+    return resets < RESETS && start_count >= (resets + 1) * STARTS / (RESETS + 1) && mid_packet()
+        && $urandom_range(0, 3) == 0;
+  endfunction
+
+  task automatic drive();
+    int pick;
+    drive_sinks();
+    hd.claim     = 1'b0;
+    hd.claim_buf = 1'($urandom());
+    hd.valid     = '0;
+    hd.buf_sel   = 1'($urandom());
+    hd.col       = COL_W'($urandom_range(0, KB_MAX - 1));
+    hd.bits      = random_lanes();
+
+    if (reset_left > 0) begin
+      reset_left--;
+      rst_n = 1'b0;
+      drop_decoder();
+      return;
+    end
+    rst_n = 1'b1;
+    if (reset_due()) begin
+      resets++;
+      reset_left = $urandom_range(1, 3);
+      rst_n      = 1'b0;
+      drop_decoder();
+      return;
+    end
+
+    // retire the token taken at the last edge
+    if (pushes > handed) begin
+      void'(handon_queue.pop_front());
+      handed++;
+      offered     = 1'b0;
+      offer_delay = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 6) : 0;
+    end
+
+    // decoder program
+    if (program_ops.size() == 0 && start_count < STARTS) build_start();
+    while (program_ops.size() != 0 && program_ops[0].kind == OP_HANDON) begin
+      handon_queue.push_back(job_token[int'(program_ops[0].job)]);
+      void'(program_ops.pop_front());
+    end
+    if (program_ops.size() != 0) begin
+      case (program_ops[0].kind)
+        OP_CLAIM: begin
+          if (hd.free != 2'b00) begin
+            pick         = (hd.free == 2'b11) ? $urandom_range(0, 1) : hd.free[1];
+            hd.claim     = 1'b1;
+            hd.claim_buf = 1'(pick);
+            current_buf  = 1'(pick);
+            foreach (start_jobs[i]) job_token[start_jobs[i]].hd_buf = 1'(pick);
+            void'(program_ops.pop_front());
+          end
+        end
+        OP_WRITE: begin
+          hd.valid   = program_ops[0].sides;
+          hd.buf_sel = current_buf;
+          hd.col     = program_ops[0].col;
+          hd.bits    = program_ops[0].bits;
+          void'(program_ops.pop_front());
+        end
+        default: void'(program_ops.pop_front());
+      endcase
+    end
+
+    // hand-on, held until taken
+    job_in.valid = 1'b0;
+    if (handon_queue.size() != 0) begin
+      if (!offered && offer_delay > 0) begin
+        offer_delay--;
+      end else begin
+        offered      = 1'b1;
+        job_in.valid = 1'b1;
+        job_in.job   = handon_queue[0];
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    hd.claim      = 1'b0;
+    hd.claim_buf  = 1'b0;
+    hd.valid      = '0;
+    hd.buf_sel    = 1'b0;
+    hd.col        = '0;
+    hd.bits       = '0;
+    job_in.valid  = 1'b0;
+    job_in.job    = '0;
+    job_out.ready = 1'b0;
+    m_hd_tready   = 1'b0;
+    make_lifting_sizes();
+    check_crc_reference();
+
+    repeat (4) @(negedge clk);
+    while (start_count < STARTS || program_ops.size() != 0 || handon_queue.size() != 0) begin
+      @(negedge clk);
+      drive();
+    end
+    while (expect_queue.size() != 0 || m_hd_tvalid !== 1'b0 || reset_left > 0) begin
+      @(negedge clk);
+      drive();
+    end
+    repeat (4) begin
+      @(negedge clk);
+      drive();
+    end
+    checks++;
+    if (hd.free !== 2'b11) fail($sformatf("hd.free %b after the last job", hd.free));
+    if (busy !== 1'b0) fail("busy after the last job");
+
+    $display("tb_out_stage: %0d jobs, %0d starts, %0d resets", job_count, start_count, resets);
+    $display("tb_out_stage: full %0d, lower alone %0d, upper alone %0d, no packet %0d", cov_full,
+             cov_lower_alone, cov_upper_alone, cov_nopkt);
+    $display(
+        "tb_out_stage: pairs lower first %0d, upper first %0d, skipped first %0d, second %0d, both %0d",
+        cov_pair_lower_first, cov_pair_upper_first, cov_skip_first, cov_skip_second, cov_skip_both);
+    $display("tb_out_stage: buffer 0 %0d, buffer 1 %0d, kept after a first job %0d", cov_buffer[0],
+             cov_buffer[1], cov_buffer_kept);
+    $display("tb_out_stage: CRC none %0d, 24A %0d/%0d, 24B %0d/%0d, 16 %0d/%0d (pass/fail)",
+             cov_crc_pass[0], cov_crc_pass[1], cov_crc_fail[1], cov_crc_pass[2], cov_crc_fail[2],
+             cov_crc_pass[3], cov_crc_fail[3]);
+    $display("tb_out_stage: partial last beat %0d, whole beats %0d, two queued %0d cycles",
+             cov_partial_beat, cov_whole_beats, cov_queue_two);
+    $display("tb_out_stage: stream held %0d, hand-off held %0d, resets mid-packet %0d",
+             cov_stream_held, cov_handoff_held, cov_reset_mid_packet);
+    $display(
+        "tb_out_stage: beats beside writes %0d, beside other-buffer writes %0d, trailing hand-ons %0d",
+        cov_write_beside, cov_write_other, cov_trail);
+    if (cov_full == 0 || cov_lower_alone == 0 || cov_upper_alone == 0 || cov_nopkt == 0
+        || cov_pair_lower_first == 0 || cov_pair_upper_first == 0 || cov_skip_first == 0
+        || cov_skip_second == 0 || cov_skip_both == 0 || cov_buffer[0] == 0 || cov_buffer[1] == 0
+        || cov_buffer_kept == 0 || cov_crc_pass[0] == 0 || cov_crc_pass[1] == 0
+        || cov_crc_fail[1] == 0 || cov_crc_pass[2] == 0 || cov_crc_fail[2] == 0
+        || cov_crc_pass[3] == 0 || cov_crc_fail[3] == 0 || cov_partial_beat == 0
+        || cov_whole_beats == 0 || cov_queue_two == 0 || cov_stream_held == 0
+        || cov_handoff_held == 0 || cov_reset_mid_packet == 0 || cov_write_beside == 0
+        || cov_write_other == 0 || cov_trail == 0) begin
+      fail("testbench: an output stage case was not reached");
+    end
+
+    $display("tb_out_stage: %0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    repeat (CYCLE_LIMIT) @(posedge clk);
+    $error("tb_out_stage: watchdog expired");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
