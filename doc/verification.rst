@@ -106,6 +106,8 @@ dec_mem         APP banks, C2V store and offset side store
 deadline        time base, iteration cap and boundary checks against a reference
 front_end       job front end with the AXI arbiter and a memory model
 harq_dma        HARQ combiner and soft-buffer DMA
+out_stage       output stage: packets, CRC check, split buffers, release and
+                hand-off against a reference of the interface
 rate_recovery   rate recovery
 check schedule  cycle re-simulation of the committed schedule tables
 check regs      software register header against the RTL register map

@@ -175,10 +175,6 @@ decoded or released once, and the claim rule.
   claim rule allows it, but not that a waiting claim is granted at all, since
   that needs the decode holding the halves to end. Decodes ending by their cap
   is checked in simulation only.
-- The output stage has no unit test of its own. Its pair paths (reads of the
-  upper half, two queued jobs, a buffer held across the first job of a pair)
-  are checked by the top-level pair tests, its checker assertions and its
-  proof.
 - The testbench maps a record's start time back to a cycle through the
   recorded time loads, which is ambiguous after a load that moves the time
   backward during a decode. No test does that, and pair_stop_time_load fails
