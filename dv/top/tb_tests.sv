@@ -2029,25 +2029,66 @@ package sk_tb_tests;
     // -------------------------------------------------------------------------
     // Pairs at several sizes and tables
     // -------------------------------------------------------------------------
-    task pair_group(int bgs[], int sizes[], int banks[]);
+    // With lead_iterations set, every pair stands behind a leader of that
+    // many iterations, because at product half sizes two loads can outlast
+    // the decode of the pair before them.
+    task pair_group(int bgs[], int sizes[], int banks[], int lead_iterations = 0);
       tb_job lead = leader_job();
+      tb_job pairs[$];
       pair_submit(lead);
       expect_alone(lead);
       foreach (sizes[k]) begin
-        tb_job a = half_job(bgs[k], sizes[k], banks[k]);
-        tb_job b = partner(a);
+        tb_job a, b;
+        if (lead_iterations > 0 && k > 0) begin
+          lead = leader_job(lead_iterations);
+          pair_submit(lead);
+          expect_alone(lead);
+        end
+        a = half_job(bgs[k], sizes[k], banks[k]);
+        b = partner(a);
         pair_submit(a);
         pair_submit(b);
         expect_pair(a, b);
+        pairs.push_back(a);
+        pairs.push_back(b);
       end
       wait_records();
+      for (int k = 0; k + 1 < pairs.size(); k += 2)
+        tb_note($sformatf("pair %s and %s: second packet accepted in cycle %0d, its final header response in cycle %0d, decode start in cycle %0d",
+                          pairs[k].describe(), pairs[k+1].describe(), pairs[k+1].accept_cycle,
+                          header_response(pairs[k+1]), pairs[k].decode_cycle));
     endtask
 
     task t_pair_sizes();
       pair_setup();
+      if (HALF_LANES >= 192) begin
+        pair_sizes_product();
+        return;
+      end
       pair_group('{1, 2, 1, 2, 1}, '{2, HALF_LANES, HALF_LANES, 2, 12}, '{0, 1, 0, 1, 1});
       load_table(0, "random");
       pair_group('{2, 1, 2, 1}, '{5, 8, HALF_LANES, 2}, '{0, 0, 0, 1});
+      wait_records(300000);
+    endtask
+
+    // Product build: half sizes from every set of TS 38.212 Table 5.3.2-1,
+    // each on both graphs, first on the zero and uniform tables, then on the
+    // random one.
+    task pair_sizes_product();
+      int sizes[] = '{36, 96, 144, 176, HALF_LANES, 128, 160, 112, 104, 120};
+      int bgs[] = new[sizes.size()];
+      int banks[] = new[sizes.size()];
+      foreach (sizes[k]) begin
+        bgs[k] = 1 + k % 2;
+        banks[k] = k % 3 == 2 ? 1 : 0;
+      end
+      pair_group(bgs, sizes, banks, 16);
+      load_table(0, "random");
+      foreach (sizes[k]) begin
+        bgs[k] = 2 - k % 2;
+        banks[k] = k % 4 == 3 ? 1 : 0;
+      end
+      pair_group(bgs, sizes, banks, 16);
       wait_records(300000);
     endtask
 
@@ -2517,7 +2558,7 @@ package sk_tb_tests;
         // planted pair, at least one a run
         if (k == count / 3 || rng.chance(15)) begin
           tb_job a, b;
-          do zc = pick_zc(); while (zc > HALF_LANES);
+          zc = pick_half_zc();
           a = half_job(rng.range(1, 2), zc, rng.range(0, 1));
           b = partner(a);
           mixed_iterations(a);
@@ -2540,7 +2581,7 @@ package sk_tb_tests;
           j = partner(previous);
           mixed_iterations(j);
         end else begin
-          do zc = pick_zc(); while (zc > HALF_LANES);
+          zc = pick_half_zc();
           j = random_job(zc);
         end
         pair_submit(j);
@@ -2555,10 +2596,23 @@ package sk_tb_tests;
       tb_note($sformatf("PAIR_MIXED %0d jobs, %0d planted pairs, %0d other adjacent matching half jobs, %0d paired records",
                         count, planted.size() / 2, candidates, formed));
       for (int k = 0; k + 1 < planted.size(); k += 2)
-        tb_note($sformatf("planted pair %s and %s: second packet accepted in cycle %0d, decode start in cycle %0d",
+        tb_note($sformatf("planted pair %s and %s: second packet accepted in cycle %0d, its final header response in cycle %0d, decode start in cycle %0d",
                           planted[k].describe(), planted[k+1].describe(),
-                          planted[k+1].accept_cycle, planted[k].decode_cycle));
+                          planted[k+1].accept_cycle, header_response(planted[k+1]),
+                          planted[k].decode_cycle));
     endtask
+
+    // On the product build three in four half jobs take a Zc above 32, which
+    // no layout run reaches. The layout build draws as before.
+    function int pick_half_zc();
+      int zc;
+      if (ZC_MAX > 32 && rng.chance(75)) begin
+        do zc = pick_zc(); while (zc <= 32 || zc > HALF_LANES);
+      end else begin
+        do zc = pick_zc(); while (zc > HALF_LANES);
+      end
+      return zc;
+    endfunction
 
     // iterations of a half job in the mix, one in five skipped at its start
     function void mixed_iterations(tb_job j);
