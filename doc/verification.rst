@@ -554,7 +554,9 @@ Test                   Stimulus                                                 
 =====================  =======================================================  ======================
 pair_sizes             pairs at several half sizes on both graphs, Zc = 2 and   pairing, model
                        Zc = H, with all-zero, uniform and random per-edge
-                       tables
+                       tables, and two product runs with a Zc of every set
+                       from 36 to 192 on each graph, each pair behind a
+                       full job of 16 iterations
 pair_differ_bg         adjacent half jobs with different base graphs            no pair
 pair_differ_zc         adjacent half jobs with different Zc                     no pair
 pair_differ_rows       adjacent half jobs with different active row counts      no pair
@@ -580,8 +582,8 @@ pair_skip_second       second job of a pair skipped by its deadline, twice in   
 pair_skip_first        first job of a pair skipped by its deadline, twice in    no hang, buffer freed
                        a row, then further jobs
 pair_early_first       first job stopped at iteration 2 by its cap, and by      first TLAST and record
-                       early termination, second job running 32 iterations      before the second
-                                                                                finish
+                       early termination, second job running 32 iterations,     before the second
+                       at Zc = H, in a layout and a product run                 finish
 pair_upper_alone       a half job loaded in an upper half that finds no         decoded alone
                        partner
 pair_load_overlap      a half job decoding alone in an upper half, then two     pairs
@@ -591,7 +593,9 @@ pair_load_overlap      a half job decoding alone in an upper half, then two     
 pair_full_behind       a full job behind two half jobs, waiting for a lower     no deadlock, model
                        and an upper half
 pair_mixed_random      full and half jobs of random sizes in random order,      every check above
-                       random stream and output backpressure
+                       random stream and output backpressure, three layout
+                       and three product runs, three in four product half
+                       jobs above Zc = 32
 pair_bank_swap         offset load into the bank of a running pair              table change after
                                                                                 the later finish
 pair_retx_outstanding  retransmission of a paired job's codeblock while its     read ordering
