@@ -175,6 +175,13 @@ decoded or released once, and the claim rule.
   claim rule allows it, but not that a waiting claim is granted at all, since
   that needs the decode holding the halves to end. Decodes ending by their cap
   is checked in simulation only.
+- The load stage loads one job at a time, so pairs of large half jobs with
+  short decodes can be load-bound: at Zc 176 to 192, E = 1.125 Ncb and 20%
+  gaps in the stream, a load takes about 2,100 cycles, longer than an
+  8-iteration BG2 decode (about 1,960). The second job is then not loaded
+  when the first can start, and both decode alone, as the specification
+  allows (seen in an earlier form of pair_sizes on the product build). The
+  pair throughput target (BG1 at Zc 192, 8 iterations) is met.
 - The testbench maps a record's start time back to a cycle through the
   recorded time loads, which is ambiguous after a load that moves the time
   backward during a decode. No test does that, and pair_stop_time_load fails
