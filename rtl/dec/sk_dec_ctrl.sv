@@ -174,8 +174,6 @@ module sk_dec_ctrl
   logic [JOB_SLOTS-1:0]             drained;
   job_t                             slot_job           [JOB_SLOTS];
 
-  logic                             hd_buf;
-  logic                             paired;
   logic [    REL_W-1:0]             rel;
   logic [    REL_W-1:0]             period;
   logic [    REL_W-1:0]             iter_end;
@@ -245,19 +243,12 @@ module sk_dec_ctrl
 
   assign decode_job = (state == S_CHECK) ? head : slot_job[SLOT_A];
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      paired <= 1'b0;
-    end else if (take) begin
-      paired <= pair;
-    end
-  end
+  // Both slots take the pair flag and the buffer pick with their tokens.
+  logic paired;
+  logic hd_buf;
 
-  always_ff @(posedge clk) begin
-    if (start) begin
-      hd_buf <= hd_pick;
-    end
-  end
+  assign paired = slot_job[SLOT_A].paired;
+  assign hd_buf = slot_job[SLOT_A].hd_buf;
 
   // ===========================================================================
   // Decode timing
