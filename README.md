@@ -106,7 +106,7 @@ decoding in.
 ## Measured results
 
 Each figure names the make target that measured it. The layout runs the whole
-32-lane build in one piece (356,166 cells after synthesis) from the same
+32-lane build in one piece (356,093 cells after synthesis) from the same
 config.mk and SDC, and make synth times the full 384-lane build.
 
 | quantity | target | measured | measured by |
@@ -118,8 +118,8 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | pair completion spacing at Zc 16 | at most T + 64 | T + 9 (2,917) | make test (pair_throughput, layout build) |
 | decode finish cycle against the formula | zero deviation | zero deviation on every job of the regression, paired or not, every lifting size on the 384-lane build | make test (top-level and dec_core tests, all_zc) |
 | gap to the floating-point model at 10% BLER | at most 0.3 dB | 0.05 dB (BG2, Zc 16, QPSK, 8 iterations, 2,000 codeblocks a point) | make accuracy |
-| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +242.4 ps worst setup slack, 0 total negative slack, 508,657 cells (96,552 registers) | make synth |
-| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 396,980 of 396,980 nets routed, 0 DRC violations, setup +184.2 ps (WC) and +846.5 ps (BC), hold +17.8 ps (WC) and +3.6 ps (BC) | make pnr |
+| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +277.0 ps worst setup slack, 0 total negative slack, 507,643 cells (96,553 registers) | make synth |
+| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 411,854 of 411,854 nets routed, 0 DRC violations, setup +64.3 ps (WC) and +813.8 ps (BC), hold +26.9 ps (WC) and +14.2 ps (BC) | make pnr |
 | routed netlist against the RTL | equivalent | equivalent | make pnr |
 | synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 260 checks, every control output known | make gatesim |
 | line and branch coverage of rtl/ | at least 90% | 99.1% of lines, 99.0% of branches (layout-build runs) | make coverage |
