@@ -75,7 +75,7 @@ The test command is
 make lint test elab coverage formal mutants checker-faults
 ```
 
-`.ci/run` installs what the checks use and runs that command, in about ten
+`.ci/run` installs what the checks use and runs that command, in about twelve
 minutes on eight cores. `make model`, `make synth`, `make pnr`, `make gatesim`
 and `make accuracy` run outside CI. The targets and the tools behind them are
 listed in tools/README.rst.
