@@ -91,6 +91,9 @@ package sk_pkg;
   localparam int MAG_W = 5;
   localparam int MAG_MAX = 31;
   localparam int OFS_W = 4;
+  localparam int WCODE_W = 4;
+  localparam int WEIGHT_FRAC = 3;
+  localparam int WEIGHT_ONE = 8;
   localparam int IDX_W = 5;
   localparam int NEW_APP_W = 9;
 
@@ -101,6 +104,17 @@ package sk_pkg;
   typedef logic signed [V2C_W-1:0] v2c_t;
   typedef logic [MAG_W-1:0] mag_t;
   typedef logic [OFS_W-1:0] ofs_t;
+
+  // Weight code v of an edge; its weight is (v XOR 8) eighths, so code 0 is 1.0
+  typedef logic [WCODE_W-1:0] wcode_t;
+
+  // Table entry of one edge and iteration, laid out as a format-1 image byte
+  typedef struct packed {
+    wcode_t wcode;
+    ofs_t   ofs;
+  } coef_t;
+
+  localparam int COEF_W = $bits(coef_t);
 
   // Compressed C2V word of one row and lane
   typedef struct packed {
@@ -323,16 +337,28 @@ package sk_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Offset table image
+  // Offset table images and banks
   // ---------------------------------------------------------------------------
+  // Format 0 packs two 4-bit offsets a byte and loads every weight code as 0.
+  // Format 1 holds one coef_t byte an entry, and its CRC-32 runs over the
+  // image followed by the byte OFS_FORMAT1_TAG.
   localparam int OFS_ITERS = 20;
-  localparam int OFS_WORD_W = 64;
-  localparam int OFS_PER_WORD = OFS_WORD_W / OFS_W;
-  localparam int OFS_IMAGE_BYTES = 5152;
-  localparam int OFS_IMAGE_BEATS = OFS_IMAGE_BYTES / BEAT_BYTES;
-  localparam int OFS_WORDS = OFS_IMAGE_BYTES * 8 / OFS_WORD_W;
-  localparam int OFS_ADDR_W = $clog2(OFS_WORDS);
+  localparam int OFS_ENTRIES = (EDGES_BG1 + EDGES_BG2) * OFS_ITERS;
   localparam int OFS_BG2_BASE = EDGES_BG1 * OFS_ITERS;
+
+  localparam int OFS_FORMAT_0 = 0;
+  localparam int OFS_FORMAT_1 = 1;
+  localparam int OFS_IMAGE0_BYTES = 5152;
+  localparam int OFS_IMAGE1_BYTES = 10272;
+  localparam int OFS_IMAGE0_BEATS = OFS_IMAGE0_BYTES / BEAT_BYTES;
+  localparam int OFS_IMAGE1_BEATS = OFS_IMAGE1_BYTES / BEAT_BYTES;
+  localparam logic [7:0] OFS_FORMAT1_TAG = 8'h01;
+
+  // bank words hold COEF_PER_WORD entries, entry i in bits [8i+7:8i]
+  localparam int COEF_WORD_W = 64;
+  localparam int COEF_PER_WORD = COEF_WORD_W / COEF_W;
+  localparam int COEF_WORDS = OFS_IMAGE1_BYTES / COEF_PER_WORD;
+  localparam int COEF_ADDR_W = $clog2(COEF_WORDS);
 
   // ---------------------------------------------------------------------------
   // Register map (byte addresses)
@@ -376,6 +402,8 @@ package sk_pkg;
   localparam int STAT_OFS_BUSY = 2;
   localparam int STAT_BANK0_VALID = 4;
   localparam int STAT_BANK1_VALID = 5;
+  localparam int STAT_BANK0_FORMAT = 6;
+  localparam int STAT_BANK1_FORMAT = 7;
   localparam int STAT_FATAL_DESC = 8;
   localparam int STAT_FATAL_CPL = 9;
 
@@ -389,5 +417,6 @@ package sk_pkg;
   // OFS_CTRL bits
   localparam int OFS_CTRL_START = 0;
   localparam int OFS_CTRL_BANK = 4;
+  localparam int OFS_CTRL_FORMAT = 8;
 
 endpackage
