@@ -16,6 +16,8 @@ from the first review and 11 to 15 from the second, which worked through the
 fixed plan. Finding 16 was found while writing the specification. Findings P1
 and P2 come from the review of pair decoding (Skerryn-LDPC Interface
 Specification, section 17), and P3 was found while writing its specification.
+Findings W1 to W3 come from the review of per-edge weights (Skerryn-LDPC
+Numerics Specification, section 4.3, and Interface Specification, section 8).
 
 .. list-table::
    :header-rows: 1
@@ -177,3 +179,39 @@ Specification, section 17), and P3 was found while writing its specification.
        on.
      - top-level test pair_ctrl_enable_only (CTRL written with 1 after reset,
        matching half jobs must pair)
+   * - W1
+     - A loop stage for the weight multiply makes D 10. Columns 0 and 1 of BG1
+       are read by 30 and 28 of its 46 rows, so P(BG1, 46) grows from 361 to
+       about 391 cycles, above the 363-cycle budget, and every published
+       decode time changes.
+     - medium
+     - D stays 9, with no fallback. The edge that sets D takes min1 as it
+       stood before its own update, so its weighted magnitude is formed
+       beside the compare. The weighting never decreases with the minimum, so
+       the other edges' weighted candidates are formed early. The read side
+       forms the weighted old magnitude a stage before the APP word arrives.
+     - synthesis of sk_cnu_lane alone at 2,500 ps, make synth of the product
+       build, check schedule (P(BG1, 46) = 361)
+   * - W2
+     - A format-1 image of zero bytes, with the weight code read as the
+       weight itself, gives every edge a weight of 0. Every C2V is then 0,
+       and the block returns the channel's hard decisions with a valid bank
+       and status DECODED.
+     - medium
+     - The weight is w = v XOR 8, so code 0 is a weight of 1.0, and an
+       all-zero image of either format is plain min-sum.
+     - top-level test ofs_zero_fmt1 (an all-zero format-1 table against the
+       same jobs on an all-zero format-0 table)
+   * - W3
+     - The load format is not part of the image check, so nothing ties a
+       checksum to its format. A host that selects format 0 for a format-1
+       image and gives the CRC of its first 5,152 bytes gets a valid bank
+       with offsets and weights mixed up.
+     - low
+     - The CRC of a format-1 load covers the image and then one format byte
+       (0x01), so the checksum of a format-1 image fails a format-0 load and
+       that of a format-0 image fails a format-1 load. A checksum that the
+       host computes for the wrong format, as in the case shown, cannot be
+       detected by any image check and is a host error.
+     - top-level test ofs_fmt_mismatch (both directions leave the bank
+       invalid)

@@ -14,12 +14,13 @@ Skerryn-LDPC decodes 5G NR PUSCH LDPC codeblocks. A host posts 64-byte job
 descriptors in a ring in DRAM and rings a doorbell register. For every job the
 block takes one packet of signed 8-bit LLRs from the demapper stream, undoes
 the bit interleaving and rate matching, combines the values with the job's
-soft buffer in DRAM, decodes with a layered offset min-sum decoder, sends the
-hard decisions of the information bits on the output stream and writes a
-32-byte completion record to a second ring. Every job produces exactly one
-completion record, in descriptor order. Only a job with status DECODED sends an
-output packet. Two adjacent jobs whose lifting size is at most half the lanes
-can decode together in one pass of the decoder (section 17).
+soft buffer in DRAM, decodes with a layered min-sum decoder that applies
+trained per-edge offsets and weights, sends the hard decisions of the
+information bits on the output stream and writes a 32-byte completion record
+to a second ring. Every job produces exactly one completion record, in
+descriptor order. Only a job with status DECODED sends an output packet. Two
+adjacent jobs whose lifting size is at most half the lanes can decode together
+in one pass of the decoder (section 17).
 
 Both base graphs and every lifting size up to the build's largest are
 supported. The two builds differ only in the parameters below.
@@ -135,10 +136,11 @@ reset cycle. In every reset cycle all valid and ready outputs (``apb_pready``,
 At the end of a reset cycle all state returns to its reset value. This covers
 the registers of section 4, the descriptor queue, the job stages, the
 deinterleave stores' ownership, the soft-buffer ordering table, the offset bank
-valid bits, the APP half banks, the loaded queue, the hard-decision buffers,
-every counter and the time counter. Queued jobs are dropped without a
-completion record, and a partly sent output packet is abandoned without TLAST.
-A pair in mid-decode is dropped like any other running job (section 17.7).
+valid and format bits, the APP half banks, the loaded queue, the
+hard-decision buffers, every counter and the time counter. Queued jobs are
+dropped without a completion record, and a partly sent output packet is
+abandoned without TLAST. A pair in mid-decode is dropped like any other
+running job (section 17.7).
 
 Outstanding AXI transactions are abandoned. A response that arrives after reset
 for a transaction issued before it would be taken for a new transaction, so
@@ -202,7 +204,7 @@ Address  Name               Access  Reset        Description
 0x060    OFS_ADDR_LO        RW      0x00000000   offset image address [31:0]
 0x064    OFS_ADDR_HI        RW      0x00000000   offset image address [39:32]
 0x068    OFS_CRC            RW      0x00000000   expected CRC-32 of the image
-0x06C    OFS_CTRL           RW/W1S  0x00000000   offset load start and bank
+0x06C    OFS_CTRL           RW/W1S  0x00000000   load start, bank and format
 0x070    NODATA_TIMEOUT     RW      0x00000000   no-data timeout in cycles
 0x080    STRAY_COUNT        RO      0x00000000   stray packets drained
 0x084    JOB_COUNT          RO      0x00000000   completion records written
@@ -269,6 +271,8 @@ Bit    Field         Reset  Description
 2      ofs_busy      0      an offset load is waiting or running
 4      bank0_valid   0      offset bank 0 holds an image with a matching CRC
 5      bank1_valid   0      offset bank 1 holds an image with a matching CRC
+6      bank0_format  0      offset bank 0 is valid and holds a format-1 image
+7      bank1_format  0      offset bank 1 is valid and holds a format-1 image
 8      fatal_desc    0      a descriptor read had an error response
 9      fatal_cpl     0      a completion record write had an error response
 =====  ============  =====  ====================================================
@@ -327,22 +331,24 @@ releases the waiting job.
 4.7 Offset loader registers
 ---------------------------
 
-The offset loader is programmed with the registers below. OFS_ADDR and OFS_CRC
-are sampled when a load starts.
+The offset loader is programmed with the registers below. OFS_ADDR, OFS_CRC,
+OFS_CTRL.bank and OFS_CTRL.format are sampled when a load starts.
 
 ==============  =======  ======  ==============================================
 Register        Bits     Access  Description
 ==============  =======  ======  ==============================================
 OFS_ADDR_LO     31:5     RW      image address bits 31:5 (bits 4:0 read 0)
 OFS_ADDR_HI     7:0      RW      image address bits 39:32
-OFS_CRC         31:0     RW      expected CRC-32 of the 5,152-byte image
+OFS_CRC         31:0     RW      expected CRC-32 of the image, for format 1
+                                 followed by the format byte (section 8.3)
 OFS_CTRL        0        W1S     start a load
 OFS_CTRL        4        RW      bank to load (0 or 1)
+OFS_CTRL        8        RW      image format of the load (0 or 1)
 ==============  =======  ======  ==============================================
 
 A start written while STATUS.ofs_busy is 1 is ignored without an error, and the
-bank value of that write is kept for the next load. A write of 1 to start
-together with a new bank value loads the new bank.
+bank and format values of that write are kept for the next load. A write of 1
+to start together with a new bank or format value loads with the new values.
 
 4.8 Counters and time
 ---------------------
@@ -546,49 +552,121 @@ records may have reached memory.
 8.1 Banks and loading
 ---------------------
 
-Two resident offset banks hold a 4-bit offset for every edge of both base
-graphs and iterations 1 to 20. Iteration k above 20 uses the entries of
-iteration 20.
+Two resident offset banks hold an 8-bit table entry for every edge of both
+base graphs and iterations 1 to 20. An entry holds the offset and the weight
+code of its edge (Skerryn-LDPC Numerics Specification, section 4.3). Iteration
+k above 20 uses the entries of iteration 20. A bank is loaded from an image in
+DRAM in one of two formats. A format-0 image carries a 4-bit offset for every
+entry, and a format-1 image carries whole entries (section 8.2). The two banks
+may hold images of different formats.
 
-A load starts with a 1 written to OFS_CTRL.start. STATUS.ofs_busy reads 1 from
-the next cycle, and the valid bit of the target bank reads 0 one cycle later.
-If a running decode uses the target bank, the load waits until that decode
-ends, and the valid bit is cleared then. The loader reads the 161-beat image
-from OFS_ADDR (ID 1) in bursts of at most 16 beats that end on 512-byte
-address boundaries, computes its CRC-32 and compares it with OFS_CRC. On a
-match the bank's valid bit is set. A read error response does not stop the
-load. The remaining bursts are still read, and the bank stays invalid, as it
-does on a CRC mismatch. At the end STATUS.ofs_busy falls and
-INT_STATUS.ofs_done is set.
+A load starts with a 1 written to OFS_CTRL.start, and OFS_CTRL.format names
+the format of the image. STATUS.ofs_busy reads 1 from the next cycle, and the
+valid and format bits of the target bank read 0 one cycle later. If a running
+decode uses the target bank, the load waits until that decode ends, and the
+two bits are cleared then. The loader reads the image from OFS_ADDR (ID 1),
+161 beats for format 0 and 321 beats for format 1, in bursts of at most 16
+beats that end on 512-byte address boundaries. It computes the CRC-32 of
+section 8.3 and compares it with OFS_CRC. On a match the bank's valid bit is
+set, and in the same cycle its format bit is set to the format of the load. A
+read error response does not stop the load. The remaining bursts are still
+read, and the bank stays invalid, as it does on a CRC mismatch. At the end
+STATUS.ofs_busy falls and INT_STATUS.ofs_done is set.
 
 8.2 Image layout
 ----------------
 
-The image holds BG1 first, then BG2. Within a graph the entries run over
-iterations 1 to 20, and within an iteration over the graph edge IDs in
-ascending order. Graph edge IDs number the edges of a base graph row by row,
-and within a row by ascending column, from 0 to 315 for BG1 and 0 to 196 for
-BG2. Two offsets are packed per byte, the lower-numbered entry in bits 3:0.
-The parts of the image are listed below.
+An image of either format holds BG1 first, then BG2. Within a graph the
+entries run over iterations 1 to 20, and within an iteration over the graph
+edge IDs in ascending order. Graph edge IDs number the edges of a base graph
+row by row, and within a row by ascending column, from 0 to 315 for BG1 and 0
+to 196 for BG2. Entry (k, e) of BG1 is entry number 316 (k - 1) + e, and entry
+(k, e) of BG2 is entry number 6320 + 197 (k - 1) + e. OFS_ADDR must be
+32-byte aligned.
+
+A format-0 image packs two offsets per byte. Entry number n is nibble n, which
+is byte n / 2, bits 3:0 for even n and bits 7:4 for odd n. Every entry loaded
+from a format-0 image has weight code 0, which is a weight of 1.0. The parts of
+a format-0 image are listed below.
 
 ===============  ============  ====================================================
 Byte range       Size          Contents
 ===============  ============  ====================================================
-0 to 3159        3,160 bytes   BG1, 20 x 316 entries
-3160 to 5129     1,970 bytes   BG2, 20 x 197 entries
-5130 to 5151     22 bytes      zero padding
+0 to 3159        3,160 bytes   BG1, 20 x 316 offsets
+3160 to 5129     1,970 bytes   BG2, 20 x 197 offsets
+5130 to 5151     22 bytes      padding
 ===============  ============  ====================================================
 
-Entry (k, e) of BG1 is nibble 316 (k - 1) + e, and entry (k, e) of BG2 is
-nibble 6320 + 197 (k - 1) + e, where nibble n is byte n / 2, bits 3:0 for even
-n and bits 7:4 for odd n. OFS_ADDR must be 32-byte aligned.
+A format-1 image holds one entry per byte. Entry number n is byte n, with the
+offset in bits 3:0 and the weight code in bits 7:4. The parts of a format-1
+image are listed below.
+
+===============  ============  ====================================================
+Byte range       Size          Contents
+===============  ============  ====================================================
+0 to 6319        6,320 bytes   BG1, 20 x 316 entries
+6320 to 10259    3,940 bytes   BG2, 20 x 197 entries
+10260 to 10271   12 bytes      padding
+===============  ============  ====================================================
+
+The padding of either format is covered by the CRC and is otherwise unused.
+The host should write it as 0.
+
+For example, the entry of BG1 edge 10 in iteration 3 is entry number 642. In a
+format-1 image it is byte 642, where an offset of 2 with a weight of 0.75 (code
+14) is written as 0xE2. In a format-0 image it is bits 3:0 of byte 321. The
+entry of BG2 edge 0 in iteration 1 is byte 6320 of a format-1 image and bits
+3:0 of byte 3160 of a format-0 image.
+
+An all-zero image of either format gives every edge an offset of 0 and a
+weight of 1.0 in every iteration, which is plain min-sum.
 
 8.3 Image CRC
 -------------
 
-The CRC-32 is that of IEEE 802.3 over all 5,152 bytes in address order: the
-polynomial 0x04C11DB7 in reflected form, initial value 0xFFFFFFFF, final XOR
-0xFFFFFFFF. The CRC of the ASCII string "123456789" is 0xCBF43926.
+The CRC-32 is that of IEEE 802.3: the polynomial 0x04C11DB7 in reflected form,
+initial value 0xFFFFFFFF, final XOR 0xFFFFFFFF. The CRC of the ASCII string
+"123456789" is 0xCBF43926. For a format-0 load it runs over the 5,152 image
+bytes in address order. For a format-1 load it runs over the 10,272 image bytes
+in address order followed by one format byte of 0x01, 10,273 bytes in all. The
+format byte is not part of the image in DRAM. The CRCs of the all-zero images
+are listed below.
+
+========  ========================================  ============
+Format    Bytes covered                             CRC-32
+========  ========================================  ============
+0         5,152 zero bytes                          0x3E0F2DC7
+1         10,272 zero bytes, then 0x01              0x7D327B1C
+========  ========================================  ============
+
+8.4 Bank format and format mismatch
+-----------------------------------
+
+STATUS.bank0_format and STATUS.bank1_format show which format a valid bank
+holds. A format bit is 1 while its bank is valid and holds a format-1 image.
+It is 0 while the bank is invalid, including while it loads, and while it
+holds a format-0 image. It changes in the same cycle as the bank's valid bit.
+A decode uses the entries of its bank in the same way for both formats, and a
+pair uses one bank, so the formats of the banks do not affect pairing.
+
+The loader reads and checks an image as the format that OFS_CTRL.format
+names, whatever the image holds. A format-1 image loaded as format 0 is read
+as 161 beats and checked with the CRC over its first 5,152 bytes. A format-0
+image loaded as format 1 is read as 321 beats, which are the 5,152 bytes of
+the image and the 5,120 bytes after it, and checked with the CRC over those
+10,272 bytes and the format byte. The format byte is part of every format-1
+checksum, so the checksum of a format-1 image fails a format-0 load, and the
+checksum of a format-0 image fails a format-1 load. Either load leaves the
+bank invalid, like any other CRC mismatch, and a later job on that bank ends
+with BANK_INVALID. A mismatched load can pass only by the same
+one-in-2\ :sup:`32` chance by which any corrupted image passes a CRC-32. For
+example, the all-zero format-1 image with OFS_CRC 0x7D327B1C, loaded as format
+0, gives 0x3E0F2DC7 and leaves the bank invalid.
+
+A host that names the wrong format and supplies the checksum of that wrong
+format over the bytes the load reads cannot be detected by the image check.
+The bank then becomes valid with offsets and weights taken from the wrong
+bits. Such a load is a host error.
 
 9. LLR Input Stream
 ===================
@@ -900,12 +978,13 @@ job naming a loading bank                the job waits before decode start until
                                          then decodes or ends with BANK_INVALID
 bank swap requested mid-decode           as for an offset load on the decode's bank: the new
                                          table applies from the next decode start after the
-                                         load
+                                         load, whatever the formats of the old and new table
 offset load on the bank of a pair        the load waits until the pair's decode ends at the
                                          later finish, even when the first job's record is
                                          already written
 offset load into the other bank          starts at once, the running decode is unaffected
-second load start while ofs_busy         ignored, no PSLVERR
+second load start while ofs_busy         ignored, no PSLVERR. The bank and format values of
+                                         the write are kept for the next load
 time load during a decode                the cap stays, later boundaries are checked as in
                                          section 11, LATE flags a late finish. Each job of a
                                          pair is checked against its own deadline
@@ -1035,8 +1114,8 @@ A half job needs only H lanes, so two half jobs can share the decoder. Two
 half jobs that follow each other in job order and have the same bg, zc,
 active row count R and ofs_bank decode as a pair when the second is loaded by
 the time the first can start (section 17.3). They start in the same cycle t_s
-and play the same schedule, shifts, offsets and rotations, each in its own
-lanes. In this section A is the first job of a pair in job order and
+and play the same schedule, shifts, table entries and rotations, each in its
+own lanes. In this section A is the first job of a pair in job order and
 B the second. One of them uses the lower half of the lanes and the other the
 upper half. A half job in the lower half uses lanes 0 to Zc - 1, and one in
 the upper half uses lanes H to H + Zc - 1.

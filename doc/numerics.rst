@@ -18,7 +18,7 @@ and the RTL must agree on every APP word of every iteration.
 
 A positive value favours bit 0. sat\ :sub:`m`\ (x) clamps x to the range
 -m to +m. The operator >>> is an arithmetic shift right (floor division by a
-power of two).
+power of two), and >> is the shift right of an unsigned value.
 
 2. Width Budget
 ===============
@@ -41,8 +41,13 @@ APP                          s8         sat127 at every write
 V2C = APP - C2V_old          s9         127 + 31 = 158
 min1, min2                   u5         min(\|V2C\|, 31)
 index of min1                u5         read position 0 to 18
-offset                       u4         0 to 15
-C2V magnitude                u5         max(min - offset, 0) <= 31
+offset o                     u4         0 to 15
+weight code v                u4         0 to 15
+weight w = v XOR 8           u4         0 to 15 eighths, 0 to 1.875
+weighted product w m + 4     u9         15 x 31 + 4 = 469
+weighted minimum             u6         469 >> 3 = 58
+weighted minimum - o         s7         -15 to 58
+C2V magnitude                u5         clamped to 0 to 31
 new APP adder V2C + C2V_new  s9         158 + 31 = 189, then sat127
 k0 product                   u21        56 x Ncb <= 56 x 25,344 = 1,419,264
 circular-buffer position     u15        Ncb <= 66 x 384 = 25,344
@@ -51,6 +56,10 @@ circular-buffer position     u15        Ncb <= 66 x 384 = 25,344
 An APP that never saturates would need 11 bits, because column 0 of BG1 has
 degree 30 and 31 + 30 x 31 = 961. The APP store is 8 bits wide, so every APP
 write saturates to ±127 and the adders in front of it are 9 bits wide.
+
+A weight above 1.0 can raise a minimum of 31 to 58, so the C2V magnitude is
+clamped to 31 after the offset is subtracted. The C2V magnitude therefore stays
+5 bits wide, and the V2C and the new-APP adder keep the widths above.
 
 3. Rate Recovery and Combining
 ==============================
@@ -189,24 +198,55 @@ For a row with d edges, numbered 0 to d - 1 in read order, the update is:
 4. Minima in read order, from min1 = min2 = 31 and index 0: if m_e < min1,
    then min2 = min1, min1 = m_e and index = e. Otherwise, if m_e < min2, then
    min2 = m_e.
-5. C2V: the magnitude is max(min2 - o_e, 0) for e = index and max(min1 - o_e,
-   0) otherwise, and its sign is G XOR g_e (1 = negative).
+5. C2V: with m = min2 for e = index and m = min1 otherwise, the magnitude is
+   min(max(((w_e m + 4) >> 3) - o_e, 0), 31), and its sign is G XOR g_e
+   (1 = negative).
 6. APP: APP[c_e][(l + s_e) mod Zc] = sat127(q_e + C2V_new(e)).
 
 The compare is strict, so on a tie the earlier edge keeps min1 and min2 takes
 the tied value. If every magnitude is 31, index stays 0 and min2 stays 31.
 
 C2V_old(e) is the C2V_new(e) of the same row and edge in the previous
-iteration. It is rebuilt from the stored min1, min2, index and signs and from
-the offsets that the previous iteration applied, so it equals the value then
-written. In the first iteration of a job C2V_old is 0 for every edge.
+iteration. It is rebuilt from the stored min1, min2, index and signs with the
+formula of step 5 and the offset and weight that were applied when that C2V
+was written, so it equals the value then written. The offset side store keeps
+that whole table entry for every edge. In the first iteration of a job C2V_old
+is 0 for every edge.
 
-4.3 Offsets
------------
+4.3 Offsets and weights
+-----------------------
 
-The offset o_e of edge e in iteration k is the entry (min(k, 20), graph edge
-ID of e) of the job's offset bank. Iterations past 20 use iteration 20's
-entries. An all-zero table gives plain min-sum.
+The offset o_e and the weight w_e of edge e in iteration k come from the entry
+(min(k, 20), graph edge ID of e) of the job's offset bank. Iterations past 20
+use iteration 20's entries. An entry is 8 bits wide, with the offset in bits
+3:0 and the weight code v in bits 7:4. The weight counts eighths and is
+w = v XOR 8, so code 0 is a weight of 1.0 and code 8 a weight of 0. The codes
+are listed below.
+
+==========  ===========  ==============
+Code v      w            Weight
+==========  ===========  ==============
+0 to 7      8 to 15      1.0 to 1.875
+8 to 15     0 to 7       0 to 0.875
+==========  ===========  ==============
+
+The product w m is rounded half up to whole LLR steps before the offset is
+subtracted. With w = 8 the weighted minimum equals m, so a table whose weight
+codes are all 0 gives exactly the update of offset min-sum. A format-0 image
+(Skerryn-LDPC Interface Specification, section 8.2) loads every weight code as
+0, and an all-zero image of either format gives plain min-sum.
+
+The magnitudes of a few entries are worked out below.
+
+======  ==========  ====  ====  ==========  ========  =========
+Entry   w           o     m     w m + 4     Weighted  Magnitude
+======  ==========  ====  ====  ==========  ========  =========
+0x00    8 (1.0)     0     20    164         20        20
+0xE2    6 (0.75)    2     20    124         15        13
+0x85    0 (0)       5     31    4           0         0
+0x70    15 (1.875)  0     31    469         58        31
+0x7F    15 (1.875)  15    20    304         38        23
+======  ==========  ====  ====  ==========  ========  =========
 
 4.4 Hard decisions
 ------------------
@@ -242,20 +282,35 @@ success.
 Each memory is as wide as one access of the pipeline, LANES words at a time,
 so the array is never starved. Loads hide behind compute because every
 parameter and data set that changes between jobs is resident and
-double-buffered. The memories of the product build are listed below.
+double-buffered. The memories of the product build are listed below. Sizes
+are in bits.
 
-=======================  ==============  ==========  ===============================================
-Memory                   Size            Ports       Reason for its width or depth
-=======================  ==============  ==========  ===============================================
-APP banks                2 x 68 x 3,072  1R1W        one column of LANES x 8 bits a cycle, ping-pong
-V2C store                64 x 3,456      1R1W        LANES x 9 bits for each edge in flight
-C2V store                46 x 13,056     1           LANES x 34 bits per row
-offset side store        46 x 76         1R1W        19 x 4 bits applied per row
-offset banks             2 x 41,040      1           (316 + 197) x 20 x 4 bits, two banks
-deinterleave stores      2 x 32,768 x 6  1 per bank  32 values a cycle, two stores
-hard-decision store      2 x 22 x 384    1R1W        one buffer decodes while one sends
-soft-buffer read buffer  128 x 256       1R1W        eight 16-beat reads in flight
-=======================  ==============  ==========  ===============================================
+=======================  ================  ==========  =============================================
+Memory                   Size              Ports       Reason for its width or depth
+=======================  ================  ==========  =============================================
+APP half banks           4 x 68 x 1,536    1R1W each   one column of LANES/2 x 8 bits a cycle, two
+                                                       lower and two upper halves
+V2C store                64 x 3,456        1R1W        LANES x 9 bits for each edge in flight
+C2V store                46 x 13,056       1           LANES x 34 bits per row
+offset side store        316 x 8           1R1W        the entry applied at each edge's last write
+offset banks             2 x 1,284 x 64    1 each      8 entries of 8 bits a word, two banks
+deinterleave stores      2 x 32,768 x 6    1 per bank  32 values a cycle, two stores
+hard-decision buffers    2 x 44 x 192      1R1W        two buffers of 22 columns, split into a
+                                                       lower and an upper half along the lanes
+soft-buffer read buffer  128 x 256         1R1W        eight 16-beat reads in flight
+=======================  ================  ==========  =============================================
+
+The four APP half banks are separate RAMs, two for the lanes below LANES/2
+and two for the lanes above. A full job holds one lower and one upper half
+bank, and a half job holds one half bank (Skerryn-LDPC Interface
+Specification, section 17.2). The two hard-decision buffers are split the same
+way, because the RAMs have no write mask. Each half of the lanes has one RAM
+of 44 words that holds its half of both buffers.
 
 The compressed C2V word of a lane holds min1, min2 and index (5 bits each) and
 19 signs, 34 bits in all.
+
+The offset side store has one entry per BG1 graph edge ID, which also covers
+the 197 edges of BG2. Word n of an offset bank holds entries 8n to 8n + 7 of
+the format-1 image order, entry i of the word in bits 8i + 7 to 8i. The
+(316 + 197) x 20 entries use 82,080 of the 82,176 bits of a bank.

@@ -1,3 +1,8 @@
+..
+   ============================================================================
+   timing.rst : decode pipeline, decode time and schedule tables
+   ============================================================================
+
 =============
 Decode timing
 =============
@@ -49,6 +54,17 @@ and its offset bank in hand. The pipeline obeys these rules:
 
 Column 0 and column 1 of BG1 are read by 30 and 28 of its 46 rows, so every
 cycle added to D would cost roughly that many cycles of each BG1 iteration.
+
+The per-edge weights (Skerryn-LDPC Numerics Specification, section 4.3) change
+none of these constants, nor P, T_TAIL or the schedule tables. The weighted
+magnitude is formed inside the existing stages. The edge that is its row's
+last read and first write sets D, and its C2V magnitude always comes from
+min1 as it stood before that edge's own update, so its weighted value is
+formed in the minimum stage beside the compare. For the other edges the
+weighting never decreases with the minimum, so their weighted candidates are
+formed early and the compare selects among them. The read side forms the
+weighted old C2V magnitude a stage before the APP word arrives, so the V2C
+stage still only subtracts.
 
 2 Decode time
 =============

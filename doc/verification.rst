@@ -234,8 +234,8 @@ smoke_zc384           product build: BG1 and BG2 at Zc = 384 with the zero      
                       table and a random per-edge table
 all_zc                product build: every Zc above 32 on both graphs, one      model compare,
                       new-data job each plus random retransmissions, random     exact timing
-                      per-edge tables in both banks, limited buffers and
-                      fillers, Qm, rv and E drawn from the seed
+                      weighted format-1 tables in both banks, limited buffers
+                      and fillers, Qm, rv and E drawn from the seed
 ====================  ========================================================  ======================
 
 The throughput target is measured in throughput. The test checks that each
@@ -374,14 +374,21 @@ Specification, section 16.
 8. Accuracy
 ===========
 
-``python3 dv/tests/cases/accuracy.py`` measures the accuracy target outside
-``make test``. It decodes the same QPSK codeblocks over AWGN with the bit-true
-model and with a floating-point model of the same layered offset min-sum
-(same schedule, same offsets in LLR units, no quantization), for BG2 at
-Zc = 16, 8 iterations and a uniform offset table, with 2,000 codeblocks per
-point, and interpolates the SNR of 10% BLER for each. The last run gave a gap
-of 0.05 dB against the 0.3 dB target. The ``--quick`` option runs a smaller
-smoke version.
+``make accuracy`` runs ``python3 dv/tests/cases/accuracy.py``, which measures
+the accuracy target outside ``make test``. It decodes the same QPSK codeblocks
+over AWGN with the bit-true model and with a floating-point model of the same
+layered offset min-sum (same schedule, same offsets in LLR units, no
+quantization), for BG2 at Zc = 16, 8 iterations and a uniform offset table,
+with 2,000 codeblocks per point, and interpolates the SNR of 10% BLER for
+each. The last run gave a gap of 0.05 dB against the 0.3 dB target. The
+``--quick`` option runs a smaller smoke version.
+
+A second point measures the weighted update in the same way. It loads a
+uniform format-1 table of weight 0.75 (code 14) and offset 0 into the
+bit-true model and compares it with a floating-point model of the same
+weighted min-sum, in which the C2V magnitude is max(w m - o, 0) with w = 0.75
+and no rounding. Its gap is held to the same 0.3 dB, and the target fails
+when either gap is above it.
 
 9. Coverage
 ===========
@@ -492,15 +499,17 @@ only (``a_read_committed``).
 11. Mutants
 ===========
 
-``make mutants`` applies the 38 one-line faults of ``dv/mutants.tsv`` to
+``make mutants`` applies the 46 one-line faults of ``dv/mutants.tsv`` to
 copies of the tree and runs the test named for each. The first 30 rows were
 drawn once with ``shuf`` across the units, half in control logic, and the table
 says that they are deliberate test bugs. Rows m31 to m40 were drawn the same
 way over the lines added or changed for pair decoding
-(``scripts/mutants.py draw --add 10 --since v1.0``). Rows m01 and m04 left the
-table because pair decoding removed their lines. Mutant m16 survives and is
-waived because ``formal/mutants/run.sh m16`` proves it equivalent to the
-shipped RTL with eqy. The target runs that proof too.
+(``scripts/mutants.py draw --add 10 --since v1.0``). Rows m41 to m48 are
+drawn the same way over the lines added or changed for per-edge weights
+(``--add 8``, with ``--since`` at the last commit before them). Rows m01 and
+m04 left the table because pair decoding removed their lines. Mutant m16
+survives and is waived because ``formal/mutants/run.sh m16`` proves it
+equivalent to the shipped RTL with eqy. The target runs that proof too.
 
 12. Gate-Level Simulation
 =========================
@@ -668,4 +677,111 @@ pair_full_behind_halves           a full job follows two half jobs that decoded
 pair_hd_buffers_full              a pair starts within 16 cycles of an earlier
                                   job's TLAST while the next earlier job also
                                   holds its output
+================================  =================================================
+
+14. Per-Edge Weights
+====================
+
+The checks and tests of this section cover the weighted check-node update
+(Skerryn-LDPC Numerics Specification, section 4.3) and the format-1 offset
+tables (Skerryn-LDPC Interface Specification, section 8). They run in
+``make test`` like those of the sections above.
+
+14.1 Checks
+-----------
+
+The bit-true model applies the weighted magnitude on the write side and on
+the rebuilt old C2V, and it loads images of both formats with their CRCs. The
+model compare of section 2 is unchanged. The host model writes images of both
+formats and computes their CRC-32 on its own, with the format byte after a
+format-1 image. After every load it checks STATUS.ofs_busy, the valid and
+format bits of both banks and INT_STATUS.ofs_done against the model.
+
+The existing tests keep their format-0 images. A format-0 image loads every
+weight code as 0, so their expected results do not change. One existing test
+changes with the feature. all_zc loads random weighted format-1 tables into
+both banks (section 4).
+
+14.2 Top-level tests
+--------------------
+
+The top-level tests of per-edge weights are listed below. They run on the
+layout build.
+
+====================  =======================================================  ======================
+Test                  Stimulus                                                 Checks
+====================  =======================================================  ======================
+wgt_same_results      the same jobs on a format-0 image and on a format-1      identical APP writes,
+                      image with the same offsets and every weight code 0      packets and records
+                                                                               apart from times
+ofs_zero_fmt1         jobs on an all-zero format-1 table, then the same jobs   identical results,
+                      on an all-zero format-0 table                            plain min-sum
+wgt_normalized        a uniform weight below 1.0 with zero offsets             model
+                      (normalized min-sum) on both graphs
+wgt_uniform           a uniform weight and a uniform offset on both graphs     model
+wgt_random            random per-edge weights and offsets, including codes 8   model, iteration 20's
+                      (w = 0) and 7 (w = 1.875), on both graphs, with more     entries reused
+                      than 20 iterations
+ofs_two_formats       a format-0 image in one bank and a format-1 image in     format bits, model
+                      the other, jobs alternating between the banks, then
+                      the formats exchanged
+wgt_bank_swap         a load of the other format into the running decode's     table and format
+                      bank, requested mid-decode, in both directions           change between jobs
+ofs_fmt_mismatch      a format-1 image loaded as format 0 with its format-1    bank invalid, format
+                      CRC, a format-0 image loaded as format 1 with its        bit 0, BANK_INVALID
+                      format-0 CRC, each followed by a job on the bank
+ofs_fmt1_crc_error    a format-1 load with a wrong OFS_CRC, then a job on the  bank invalid, ofs_done,
+                      bank                                                     BANK_INVALID
+ofs_fmt1_read_error   a read error response on one burst of a format-1 load,   321 beats read, bank
+                      then a job on the bank                                   invalid, ofs_done,
+                                                                               BANK_INVALID
+ofs_fmt1_reset        reset during a format-1 load, then an APB access in the  reset values, both
+                      first cycle after reset                                  banks invalid, first
+                                                                               cycle access
+pair_weighted         matching half jobs on a bank holding a random format-1   pairing, model
+                      table
+====================  =======================================================  ======================
+
+Each test checks its premise on the model. In ofs_fmt_mismatch the CRC that
+the load computes must differ from the OFS_CRC written, and in
+wgt_random the images must hold both codes 8 and 7 and the clamp at 31 must be
+reached.
+
+14.3 Unit tests and runs
+------------------------
+
+The check-node lane test covers every weight code, every minimum from 0 to 31
+and every offset, 8,192 cases, on the write side and on the rebuilt old C2V,
+each against the formula of the Skerryn-LDPC Numerics Specification, section
+4.2. The decoder-core test runs random weighted tables in its cases. The
+front-end test covers a format-1 load, its CRC with the format byte, the
+STATUS format bits and the OFS_CTRL format field, including a start written
+while a load runs, whose bank and format are kept for the next load.
+
+``make accuracy`` adds the weighted point of section 8. The loop depth is
+covered by synthesis of sk_cnu_lane alone at 2,500 ps, by ``make synth`` of the
+product build and by the schedule check, which must still give
+P(BG1, 46) = 361 and P(BG2, 42) = 243.
+
+14.4 Cover points
+-----------------
+
+The cover points below belong to the list of section 5 and gate
+``cover_summary`` like the others. The loads and decodes are seen from the
+ports, and the weight codes and the clamp from the model.
+
+================================  =================================================
+Cover point                       Counted when
+================================  =================================================
+wgt_fmt1_load_pass                a format-1 load ends with its bank valid
+wgt_fmt1_crc_fail                 a format-1 load without a read error ends with
+                                  a CRC mismatch
+wgt_fmt1_decode                   a job is decoded on a bank holding a format-1
+                                  image
+wgt_code8_applied                 weight code 8 (w = 0) is applied to an edge of a
+                                  decoded job
+wgt_code7_applied                 weight code 7 (w = 15/8) is applied to an edge of
+                                  a decoded job
+wgt_clamp_31                      a weighted magnitude minus its offset is above 31
+                                  and is clamped to 31
 ================================  =================================================
