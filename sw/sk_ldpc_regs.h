@@ -53,6 +53,8 @@
 #define SK_STATUS_OFS_BUSY       (1u << 2)
 #define SK_STATUS_BANK0_VALID    (1u << 4)
 #define SK_STATUS_BANK1_VALID    (1u << 5)
+#define SK_STATUS_BANK0_FORMAT   (1u << 6)
+#define SK_STATUS_BANK1_FORMAT   (1u << 7)
 #define SK_STATUS_FATAL_DESC     (1u << 8)
 #define SK_STATUS_FATAL_CPL      (1u << 9)
 
@@ -63,6 +65,7 @@
 
 #define SK_OFS_CTRL_START        (1u << 0)
 #define SK_OFS_CTRL_BANK(b)      (((uint32_t)(b) & 1u) << 4)
+#define SK_OFS_CTRL_FORMAT(f)    (((uint32_t)(f) & 1u) << 8)
 
 /* ---------------------------------------------------------------------------
  * Descriptor, 64 bytes, little-endian words
@@ -162,15 +165,44 @@ static inline uint32_t sk_soft_bytes(uint32_t ncb)
 }
 
 /* ---------------------------------------------------------------------------
- * Offset table image
+ * Offset table images
  * --------------------------------------------------------------------------- */
-#define SK_OFS_IMAGE_BYTES       5152u
+#define SK_OFS_FORMAT_0          0u
+#define SK_OFS_FORMAT_1          1u
+#define SK_OFS_BEAT_BYTES        32u
+#define SK_OFS_IMAGE0_BYTES      5152u
+#define SK_OFS_IMAGE1_BYTES      10272u
+#define SK_OFS_IMAGE0_BEATS      (SK_OFS_IMAGE0_BYTES / SK_OFS_BEAT_BYTES)
+#define SK_OFS_IMAGE1_BEATS      (SK_OFS_IMAGE1_BYTES / SK_OFS_BEAT_BYTES)
 #define SK_OFS_ITERS             20u
 #define SK_OFS_EDGES_BG1         316u
 #define SK_OFS_EDGES_BG2         197u
 
-/* nibble index of an edge's offset in the image; iterations past 20 use 20 */
-static inline uint32_t sk_ofs_nibble(uint32_t bg2, uint32_t iter, uint32_t edge)
+/* appended to a format-1 image for its CRC-32, never stored in memory */
+#define SK_OFS_FORMAT1_TAG       0x01u
+
+/* format-1 entry: offset 3:0, weight code 7:4 */
+#define SK_OFS_ENTRY(ofs, wcode)                                                   \
+    ((uint8_t)(((uint32_t)(ofs) & 0xFu) | (((uint32_t)(wcode) & 0xFu) << 4)))
+#define SK_OFS_ENTRY_OFS(e)      ((uint32_t)(e) & 0xFu)
+#define SK_OFS_ENTRY_WCODE(e)    (((uint32_t)(e) >> 4) & 0xFu)
+
+/* weights count eighths, 0 to 15; code 0 is a weight of 8 (1.0) */
+#define SK_WEIGHT_ONE            8u
+
+static inline uint32_t sk_wcode(uint32_t eighths)
+{
+    return (eighths & 0xFu) ^ SK_WEIGHT_ONE;
+}
+
+static inline uint32_t sk_weight(uint32_t wcode)
+{
+    return (wcode & 0xFu) ^ SK_WEIGHT_ONE;
+}
+
+/* entry number of an edge: nibble of a format-0 image, byte of a format-1
+   image; iterations past 20 use 20 */
+static inline uint32_t sk_ofs_entry_index(uint32_t bg2, uint32_t iter, uint32_t edge)
 {
     uint32_t it = (iter > SK_OFS_ITERS) ? SK_OFS_ITERS : iter;
     if (bg2)
