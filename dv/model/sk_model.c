@@ -21,7 +21,9 @@
 #define ROWS_MIN    4
 #define ITER_MAX    32
 #define OFS_ITERS   20
-#define OFS_BYTES   5152
+#define OFS_BYTES_0 5152
+#define OFS_BYTES_1 10272
+#define OFS_TAG_1   0x01
 #define ZC_LIMIT    384
 #define HDR_MAGIC   0x5342u
 #define WRITE_DELAY 8
@@ -78,7 +80,7 @@ typedef struct {
     int      sb_bytes;
     /* decode */
     int      decodable;
-    uint8_t  offsets[ITER_MAX][EDGE_MAX];
+    uint8_t  entries[ITER_MAX][EDGE_MAX];
     int      iters_run_max;
     int      et_pass[ITER_MAX + 1];
     uint8_t *hard;
@@ -104,9 +106,10 @@ static int      verbose;
 static char     error_text[512];
 static job_t   *jobs[JOB_SLOTS];
 static sbuf_t  *sbufs[SB_SLOTS];
-static uint8_t  ofs_stage[OFS_BYTES];
-static uint8_t  ofs_bank_image[2][OFS_BYTES];
+static uint8_t  ofs_stage[OFS_BYTES_1];
+static uint8_t  ofs_bank_image[2][OFS_BYTES_1];
 static int      ofs_bank_ok[2];
+static int      ofs_bank_format[2];
 
 static void fail(const char *fmt, ...)
 {
@@ -463,6 +466,8 @@ void sk_model_reset(void)
             sk_model_job_close(i);
     ofs_bank_ok[0] = 0;
     ofs_bank_ok[1] = 0;
+    ofs_bank_format[0] = 0;
+    ofs_bank_format[1] = 0;
 }
 
 int sk_model_t_start(void) { return t_start_cycles; }
@@ -613,33 +618,51 @@ int sk_model_timing_check(int bg, int rows, int iters)
 /* ============================================================================
  * Offset banks
  * ========================================================================== */
-uint32_t sk_model_crc32(const uint8_t *data, int length)
+static uint32_t crc32_update(uint32_t crc, const uint8_t *data, int length)
 {
-    uint32_t crc = 0xFFFFFFFFu;
     for (int i = 0; i < length; i++) {
         crc ^= data[i];
         for (int b = 0; b < 8; b++)
             crc = (crc >> 1) ^ (0xEDB88320u & (0u - (crc & 1u)));
     }
-    return crc ^ 0xFFFFFFFFu;
+    return crc;
+}
+
+uint32_t sk_model_crc32(const uint8_t *data, int length)
+{
+    return crc32_update(0xFFFFFFFFu, data, length) ^ 0xFFFFFFFFu;
 }
 
 void sk_model_ofs_clear(void) { memset(ofs_stage, 0, sizeof ofs_stage); }
 
 void sk_model_ofs_byte(int index, int value)
 {
-    if (index >= 0 && index < OFS_BYTES)
+    if (index >= 0 && index < OFS_BYTES_1)
         ofs_stage[index] = (uint8_t)value;
 }
 
-uint32_t sk_model_ofs_crc(void) { return sk_model_crc32(ofs_stage, OFS_BYTES); }
+/* A format-1 checksum also covers one tag byte after the image, so it never
+ * matches a load started as format 0. */
+uint32_t sk_model_ofs_crc(int format)
+{
+    static const uint8_t tag = OFS_TAG_1;
+    uint32_t crc;
+    if (format == 0)
+        return sk_model_crc32(ofs_stage, OFS_BYTES_0);
+    if (format != 1)
+        return 0;
+    crc = crc32_update(0xFFFFFFFFu, ofs_stage, OFS_BYTES_1);
+    crc = crc32_update(crc, &tag, 1);
+    return crc ^ 0xFFFFFFFFu;
+}
 
-int sk_model_ofs_commit(int bank, uint32_t expected_crc)
+int sk_model_ofs_commit(int bank, uint32_t expected_crc, int format)
 {
     if (bank < 0 || bank > 1)
         return 0;
-    memcpy(ofs_bank_image[bank], ofs_stage, OFS_BYTES);
-    ofs_bank_ok[bank] = sk_model_ofs_crc() == expected_crc;
+    memcpy(ofs_bank_image[bank], ofs_stage, OFS_BYTES_1);
+    ofs_bank_format[bank] = format == 1;
+    ofs_bank_ok[bank] = (format == 0 || format == 1) && sk_model_ofs_crc(format) == expected_crc;
     return ofs_bank_ok[bank];
 }
 
@@ -651,19 +674,41 @@ void sk_model_ofs_invalidate(int bank)
 
 int sk_model_ofs_valid(int bank) { return (bank == 0 || bank == 1) ? ofs_bank_ok[bank] : 0; }
 
-static int ofs_from_image(const uint8_t *image, int bg, int iter, int edge)
+int sk_model_ofs_format(int bank)
+{
+    return (bank == 0 || bank == 1) && ofs_bank_ok[bank] && ofs_bank_format[bank];
+}
+
+/* Table entry: weight code in bits 7:4, offset in bits 3:0 */
+static int entry_from_image(const uint8_t *image, int format, int bg, int iter, int edge)
 {
     int k = iter > OFS_ITERS ? OFS_ITERS : iter;
     int index = (bg == 0 ? 0 : OFS_ITERS * EDGE_MAX) + (k - 1) * graph[bg].edges + edge;
-    int byte = image[index >> 1];
+    int byte;
+    if (format == 1)
+        return image[index];
+    byte = image[index >> 1];
     return (index & 1) ? (byte >> 4) & 15 : byte & 15;
 }
 
 int sk_model_ofs_get(int bank, int bg, int iter, int edge)
 {
-    if (bank < 0 || bank > 1 || iter < 1)
+    if (bank < 0 || bank > 1 || bg < 0 || bg > 1 || iter < 1 || edge < 0 ||
+        edge >= graph[bg].edges)
         return -1;
-    return ofs_from_image(ofs_bank_image[bank], bg, iter, edge);
+    return entry_from_image(ofs_bank_image[bank], ofs_bank_format[bank], bg, iter, edge);
+}
+
+/* C2V magnitude of a minimum m under one table entry; code v is weight
+ * (v XOR 8) eighths, so code 0 leaves m unchanged */
+static int c2v_magnitude(int m, int entry)
+{
+    int weight = ((entry >> 4) & 15) ^ 8;
+    int offset = entry & 15;
+    int mag = ((weight * m + 4) >> 3) - offset;
+    if (mag < 0)
+        return 0;
+    return mag > CH_MAX ? CH_MAX : mag;
 }
 
 /* ============================================================================
@@ -1036,19 +1081,33 @@ static void flush_buffer(job_t *j)
 }
 
 /* ----------------------------------------------------------------------------
- * Layered offset min-sum decode
+ * Layered weighted offset min-sum decode
  * -------------------------------------------------------------------------- */
+typedef struct {
+    uint8_t  min1, min2, index;
+    uint32_t signs;
+} c2v_word_t;
+
+/* The old C2V is rebuilt from the row's compressed word and the entry that
+ * the edge's previous write applied, held in the side store. */
+static int c2v_value(const c2v_word_t *word, int q, int entry)
+{
+    int mag = c2v_magnitude(q == word->index ? word->min2 : word->min1, entry);
+    return ((word->signs >> q) & 1u) ? -mag : mag;
+}
+
 static void decode(job_t *j)
 {
     const graph_t *g = &graph[j->bg];
-    int     zc = j->zc;
-    int     iters = j->max_iter;
-    int     writes_per_iter = 0;
-    int8_t *app = (int8_t *)malloc(COL_MAX * ZC_LIMIT);
-    int8_t *c2v = (int8_t *)calloc((size_t)EDGE_MAX * zc, 1);
-    int     v2c[DEG_MAX];
-    int     read_sign[DEG_MAX];
-    int     n = 0;
+    int         zc = j->zc;
+    int         iters = j->max_iter;
+    int         writes_per_iter = 0;
+    int8_t     *app = (int8_t *)malloc(COL_MAX * ZC_LIMIT);
+    c2v_word_t *store = (c2v_word_t *)calloc((size_t)ROW_MAX * zc, sizeof(c2v_word_t));
+    uint8_t     side[EDGE_MAX] = {0};
+    int         v2c[DEG_MAX];
+    int         read_sign[DEG_MAX];
+    int         n = 0;
 
     memcpy(app, j->app_load, COL_MAX * ZC_LIMIT);
     for (int i = 0; i < g->rows; i++)
@@ -1072,6 +1131,7 @@ static void decode(job_t *j)
             if (r >= j->rows)
                 continue;
             for (int lane = 0; lane < zc; lane++) {
+                c2v_word_t *word = &store[r * zc + lane];
                 int min1 = CH_MAX;
                 int min2 = CH_MAX;
                 int index = 0;
@@ -1082,7 +1142,7 @@ static void decode(job_t *j)
                     int e = g->read_edge[r][q];
                     int s = g->shift[j->set][e] % zc;
                     int a = app[c * ZC_LIMIT + (lane + s) % zc];
-                    int old = k == 1 ? 0 : c2v[e * zc + lane];
+                    int old = k == 1 ? 0 : c2v_value(word, q, side[e]);
                     int v = a - old;
                     int m = v < 0 ? -v : v;
                     if (m > CH_MAX)
@@ -1098,18 +1158,19 @@ static void decode(job_t *j)
                     read_sign[q] = a < 0;
                     sign_all ^= v < 0;
                 }
+                word->min1 = (uint8_t)min1;
+                word->min2 = (uint8_t)min2;
+                word->index = (uint8_t)index;
+                word->signs = 0;
                 for (int q = 0; q < d; q++) {
                     int c = g->read_col[r][q];
                     int e = g->read_edge[r][q];
                     int s = g->shift[j->set][e] % zc;
-                    int mag = (q == index ? min2 : min1) - j->offsets[k - 1][e];
-                    int sign = sign_all ^ (v2c[q] < 0);
                     int cnew;
                     int a;
-                    if (mag < 0)
-                        mag = 0;
-                    cnew = sign ? -mag : mag;
-                    c2v[e * zc + lane] = (int8_t)cnew;
+                    if (sign_all ^ (v2c[q] < 0))
+                        word->signs |= 1u << q;
+                    cnew = c2v_value(word, q, j->entries[k - 1][e]);
                     a = sat(v2c[q] + cnew, APP_MAX);
                     app[c * ZC_LIMIT + (lane + s) % zc] = (int8_t)a;
                     parity ^= a < 0;
@@ -1119,6 +1180,8 @@ static void decode(job_t *j)
                 if (parity)
                     pass = 0;
             }
+            for (int q = 0; q < d; q++)
+                side[g->read_edge[r][q]] = j->entries[k - 1][g->read_edge[r][q]];
             for (int w = 0; w < d; w++) {
                 int c = g->read_col[r][g->write_pos[r][w]];
                 j->wr_iter[n] = k;
@@ -1139,7 +1202,7 @@ static void decode(job_t *j)
             if (j->et_pass[k])
                 j->et_iter = k;
     free(app);
-    free(c2v);
+    free(store);
 }
 
 int sk_model_job_prepare(int h)
@@ -1171,7 +1234,9 @@ int sk_model_job_prepare(int h)
     }
     for (int k = 1; k <= ITER_MAX; k++)
         for (int e = 0; e < graph[j->bg].edges; e++)
-            j->offsets[k - 1][e] = (uint8_t)ofs_from_image(ofs_bank_image[j->ofs_bank], j->bg, k, e);
+            j->entries[k - 1][e] = (uint8_t)entry_from_image(ofs_bank_image[j->ofs_bank],
+                                                             ofs_bank_format[j->ofs_bank],
+                                                             j->bg, k, e);
     j->decodable = 1;
     decode(j);
     j->code = SK_ST_DECODED;

@@ -75,10 +75,11 @@ int  sk_model_edge_col(int bg, int edge);
  * -------------------------------------------------------------------------- */
 void     sk_model_ofs_clear(void);
 void     sk_model_ofs_byte(int index, int value);
-uint32_t sk_model_ofs_crc(void);
-int      sk_model_ofs_commit(int bank, uint32_t expected_crc);
+uint32_t sk_model_ofs_crc(int format);
+int      sk_model_ofs_commit(int bank, uint32_t expected_crc, int format);
 void     sk_model_ofs_invalidate(int bank);
 int      sk_model_ofs_valid(int bank);
+int      sk_model_ofs_format(int bank);
 int      sk_model_ofs_get(int bank, int bg, int iter, int edge);
 uint32_t sk_model_crc32(const uint8_t *data, int length);
 

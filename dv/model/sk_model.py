@@ -23,6 +23,10 @@ FL_WRITE_ERROR = 10
 FL_LATE = 11
 FL_HDR_REJECT = 12
 
+# Offset image formats
+FORMAT_0_BYTES = 5152
+FORMAT_1_BYTES = 10272
+
 _INT = ctypes.c_int
 _U64 = ctypes.c_uint64
 _U32 = ctypes.c_uint32
@@ -48,9 +52,11 @@ _SIGNATURES = {
     "sk_model_read_edge": (_INT, [_INT, _INT, _INT]),
     "sk_model_ofs_clear": (None, []),
     "sk_model_ofs_byte": (None, [_INT, _INT]),
-    "sk_model_ofs_crc": (_U32, []),
-    "sk_model_ofs_commit": (_INT, [_INT, _U32]),
+    "sk_model_ofs_crc": (_U32, [_INT]),
+    "sk_model_ofs_commit": (_INT, [_INT, _U32, _INT]),
+    "sk_model_ofs_invalidate": (None, [_INT]),
     "sk_model_ofs_valid": (_INT, [_INT]),
+    "sk_model_ofs_format": (_INT, [_INT]),
     "sk_model_ofs_get": (_INT, [_INT, _INT, _INT, _INT]),
     "sk_model_sb_set": (None, [_U64, _INT, _INT]),
     "sk_model_sb_get": (_INT, [_U64, _INT]),
@@ -100,12 +106,15 @@ class Model:
     def __getattr__(self, name):
         return getattr(self.lib, "sk_model_" + name)
 
-    def load_offsets(self, bank, image):
+    def load_offsets(self, bank, image, image_format=None):
+        """Stage an image and load it with its own CRC; the format follows its length by default."""
+        if image_format is None:
+            image_format = 1 if len(image) == FORMAT_1_BYTES else 0
         self.lib.sk_model_ofs_clear()
         for i, v in enumerate(image):
             self.lib.sk_model_ofs_byte(i, int(v))
-        crc = self.lib.sk_model_ofs_crc()
-        return self.lib.sk_model_ofs_commit(bank, crc)
+        crc = self.lib.sk_model_ofs_crc(image_format)
+        return self.lib.sk_model_ofs_commit(bank, crc, image_format)
 
     def open_job(self, job_id=0, bg=1, zc=16, qm=2, e=400, rv=0, ncb=None, filler=0, crc_type=0,
                  llr_scale=16, sb_addr=0x10000, new_data=1, et_enable=0, min_iter=1, max_iter=8,
@@ -134,7 +143,7 @@ def offset_image(table):
     """Bank image from per-graph arrays table[bg] of shape (20, edges), bg 1 and 2."""
     nibbles = np.concatenate([np.asarray(table[1], dtype=np.uint8).ravel(),
                               np.asarray(table[2], dtype=np.uint8).ravel()])
-    image = np.zeros(5152, dtype=np.uint8)
+    image = np.zeros(FORMAT_0_BYTES, dtype=np.uint8)
     for i, v in enumerate(nibbles):
         image[i >> 1] |= (int(v) & 15) << (4 * (i & 1))
     return image
@@ -142,3 +151,27 @@ def offset_image(table):
 
 def uniform_image(value):
     return offset_image({1: np.full((20, 316), value), 2: np.full((20, 197), value)})
+
+
+def weight_code(eighths):
+    """Weight code of a weight given in eighths (8 = 1.0 is code 0)."""
+    return (int(eighths) & 15) ^ 8
+
+
+def entry_image(offsets, weights):
+    """Format-1 image from per-graph offsets and weights in eighths, each of shape (20, edges)."""
+    entries = []
+    for bg in (1, 2):
+        offset = np.asarray(offsets[bg], dtype=np.int64).ravel() & 15
+        code = (np.asarray(weights[bg], dtype=np.int64).ravel() & 15) ^ 8
+        entries.append((code << 4) | offset)
+    entries = np.concatenate(entries)
+    image = np.zeros(FORMAT_1_BYTES, dtype=np.uint8)
+    image[:len(entries)] = entries
+    return image
+
+
+def uniform_entry_image(offset, eighths):
+    shapes = {1: (20, 316), 2: (20, 197)}
+    return entry_image({bg: np.full(shape, offset) for bg, shape in shapes.items()},
+                       {bg: np.full(shape, eighths) for bg, shape in shapes.items()})

@@ -24,10 +24,14 @@ package sk_model_dpi;
   // ---------------------------------------------------------------------------
   import "DPI-C" function void sk_model_ofs_clear();
   import "DPI-C" function void sk_model_ofs_byte(input int index, input int value);
-  import "DPI-C" function int unsigned sk_model_ofs_crc();
-  import "DPI-C" function int sk_model_ofs_commit(input int bank, input int unsigned expected_crc);
+  import "DPI-C" function int unsigned sk_model_ofs_crc(input int format);
+  import "DPI-C" function int sk_model_ofs_commit(input int bank, input int unsigned expected_crc,
+                                                  input int format);
   import "DPI-C" function void sk_model_ofs_invalidate(input int bank);
   import "DPI-C" function int sk_model_ofs_valid(input int bank);
+  import "DPI-C" function int sk_model_ofs_format(input int bank);
+  import "DPI-C" function int sk_model_ofs_get(input int bank, input int bg, input int iter,
+                                               input int edge_id);
 
   // ---------------------------------------------------------------------------
   // Soft buffers
