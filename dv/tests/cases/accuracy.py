@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# accuracy.py : bit-true against floating-point offset min-sum
+# accuracy.py : bit-true against floating-point weighted offset min-sum
 # =============================================================================
 
 import argparse
@@ -33,6 +33,7 @@ ROWS_MIN = 4
 ITER_TABLE = 20
 TARGET_BLER = 0.1
 TARGET_GAP_DB = 0.3
+WEIGHT_ONE = 8
 ROWS_MAX = 46
 EDGES_MAX = 316
 NUM_ZC = 51
@@ -168,19 +169,22 @@ def active_rows(zc, filler, e):
 
 
 # -----------------------------------------------------------------------------
-# Floating-point layered offset min-sum
+# Floating-point layered weighted offset min-sum
 # -----------------------------------------------------------------------------
 class FloatDecoder:
     """The update of the numerics specification without quantization or saturation.
 
-    With limits given it clamps magnitudes and saturates APP writes as the
-    fixed-point update does, which the consistency check uses.
+    The selected minimum is scaled by weight, then offset is subtracted. With
+    limits given it clamps magnitudes, rounds the weighted minimum half up,
+    clamps the C2V magnitude and saturates APP writes as the fixed-point
+    update does, which the consistency check uses.
     """
 
-    def __init__(self, graph, rows, offset, limits=None):
+    def __init__(self, graph, rows, offset, weight=1.0, limits=None):
         zc = graph.zc
         lanes = np.arange(zc)
         self.offset = offset
+        self.weight = weight
         self.limits = limits
         self.zc = zc
         self.edges = graph.edges
@@ -209,7 +213,11 @@ class FloatDecoder:
                 parity = np.logical_xor.reduce(negative, axis=0)
                 position = np.arange(len(edges))[:, None, None]
                 chosen = np.where(position == index[None], smallest[1][None], smallest[0][None])
-                value = np.maximum(chosen - self.offset, 0.0)
+                if self.limits:
+                    weighted = np.floor(self.weight * chosen + 0.5)
+                    value = np.clip(weighted - self.offset, 0.0, self.limits[0])
+                else:
+                    value = np.maximum(self.weight * chosen - self.offset, 0.0)
                 value = np.where(negative ^ parity[None], -value, value)
                 c2v[edges] = value
                 if self.limits:
@@ -298,14 +306,20 @@ def crossing(points, bler, blocks):
 
 def parse_args():
     parser = argparse.ArgumentParser(
-        description="Es/N0 of 10% BLER of the bit-true model and of floating-point offset "
-                    "min-sum, BG2 QPSK over AWGN")
+        description="Es/N0 of 10% BLER of the bit-true model and of floating-point weighted offset "
+                    "min-sum, BG2 QPSK over AWGN, for a uniform offset table and a uniform weight "
+                    "table")
     parser.add_argument("--quick", action="store_true", help="smoke run, 200 codeblocks a point")
     parser.add_argument("--zc", type=int, default=16)
     parser.add_argument("--filler", type=int, default=8, help="filler bits F")
     parser.add_argument("--e", type=int, default=256, help="rate-matched length E")
     parser.add_argument("--iters", type=int, default=8)
-    parser.add_argument("--offset", type=int, default=1, help="uniform offset table entry")
+    parser.add_argument("--offset", type=int, default=1,
+                        help="offset of the uniform offset table (format 0)")
+    parser.add_argument("--weight", type=int, default=6,
+                        help="weight in eighths of the uniform weight table (format 1)")
+    parser.add_argument("--weight-offset", type=int, default=0,
+                        help="offset beside the weight in the uniform weight table")
     parser.add_argument("--input-step", type=float, default=0.125,
                         help="LLR units of one step of the 8-bit stream LLR")
     parser.add_argument("--llr-scale", type=int, default=4, help="descriptor llr_scale, 16 = 1.0")
@@ -319,44 +333,38 @@ def parse_args():
     if args.quick:
         args.blocks = 200
         args.step = 0.25
+    if not 0 <= args.offset <= 15 or not 0 <= args.weight_offset <= 15 or \
+            not 0 <= args.weight <= 15:
+        parser.error("offsets run from 0 to 15 and weights from 0 to 15 eighths")
     return args
 
 
-def measure(args):
-    model = sk_model.Model(build_dir=args.build_dir)
-    if model.load_offsets(0, sk_model.uniform_image(args.offset)) != 1:
-        raise MeasurementError("uniform offset bank did not load")
-    for k in range(1, ITER_TABLE + 1):
+def load_table(model, image, image_format, entry):
+    """Load a uniform table into bank 0 and read every entry back."""
+    if model.load_offsets(0, image, image_format) != 1:
+        raise MeasurementError(f"uniform format-{image_format} table did not load")
+    if model.ofs_format(0) != image_format:
+        raise MeasurementError(f"bank 0 reports format {model.ofs_format(0)}, "
+                               f"loaded {image_format}")
+    for k in range(1, ITER_TABLE + 2):
         for edge in range(model.graph_edges(BG_INDEX)):
-            if model.ofs_get(0, BG_INDEX, k, edge) != args.offset:
-                raise MeasurementError(f"offset of iteration {k}, edge {edge} is not "
-                                       f"{args.offset}")
+            if model.ofs_get(0, BG_INDEX, k, edge) != entry:
+                raise MeasurementError(f"entry of iteration {k}, edge {edge} is "
+                                       f"{model.ofs_get(0, BG_INDEX, k, edge):#04x}, "
+                                       f"expected {entry:#04x}")
 
-    graph = Graph(args.zc)
-    if model.zc_set(args.zc) != graph.set_index:
-        raise MeasurementError("bit-true model and py3gpp disagree on the lifting-size set")
-    rows = active_rows(args.zc, args.filler, args.e)
+
+def measure_point(model, graph, blocks, args, rows, weight, offset):
+    """Sweep one table; returns the Es/N0 of 10% BLER of both models."""
     channel_step = args.input_step * 16 / args.llr_scale
-    decoder = FloatDecoder(graph, rows, args.offset * channel_step)
-    blocks = Blocks(graph, args, np.random.default_rng(args.seed))
     kprime = KB * args.zc - args.filler
-    rate = kprime / args.e
-    to_eb_n0 = -10 * np.log10(QM * rate)
-
-    print(f"BG2 Zc {args.zc}: K {KB * args.zc}, K' {kprime} (F {args.filler}), E {args.e}, "
-          f"code rate {rate:.3f}, R {rows}, QPSK over AWGN, rv 0, new data")
-    print(f"{args.iters} iterations, early termination off, uniform offset {args.offset} "
-          f"({args.offset * channel_step:g} LLR), {args.blocks} codeblocks a point, "
-          f"seed {args.seed}")
-    print(f"Stream LLR step {args.input_step:g}, llr_scale {args.llr_scale} "
-          f"({args.llr_scale / 16:g}), channel LSB {channel_step:g} LLR, "
-          f"channel range +-{31 * channel_step:g} LLR")
-    print()
-    print(f"{'Es/N0 dB':>9s}  {'Eb/N0 dB':>9s}  {'BLER bit-true':>13s}  {'BLER float':>10s}  "
-          f"{'integer form differs':>20s}")
-    integer = FloatDecoder(graph, rows, float(args.offset), limits=(31.0, 127.0))
+    to_eb_n0 = -10 * np.log10(QM * kprime / args.e)
+    decoder = FloatDecoder(graph, rows, offset * channel_step, weight / WEIGHT_ONE)
+    integer = FloatDecoder(graph, rows, float(offset), weight / WEIGHT_ONE, limits=(31.0, 127.0))
     mismatches = 0
 
+    print(f"{'Es/N0 dB':>9s}  {'Eb/N0 dB':>9s}  {'BLER bit-true':>13s}  {'BLER float':>10s}  "
+          f"{'integer form differs':>20s}")
     points, fixed, floating = [], [], []
     snr = args.start
     started = time.time()
@@ -392,11 +400,61 @@ def measure(args):
     print(f"{'floating point':<16s}  {snr_float:9.2f}  {snr_float + to_eb_n0:9.2f}")
     print(f"{'bit-true':<16s}  {snr_fixed:9.2f}  {snr_fixed + to_eb_n0:9.2f}")
     print(f"{'gap':<16s}  {gap:9.2f}")
-    verdict = "met" if gap <= TARGET_GAP_DB else "missed"
-    print(f"{'target':<16s}  {TARGET_GAP_DB:9.2f}  {verdict:>9s}")
     print(f"\n{len(points)} points in {elapsed:.0f} s. The integer form of the floating-point "
           f"decoder differed from the bit-true model on {mismatches} of "
-          f"{len(points) * args.blocks} codeblocks.")
+          f"{len(points) * args.blocks} codeblocks.\n")
+    return gap
+
+
+def measure(args):
+    model = sk_model.Model(build_dir=args.build_dir)
+    graph = Graph(args.zc)
+    if model.zc_set(args.zc) != graph.set_index:
+        raise MeasurementError("bit-true model and py3gpp disagree on the lifting-size set")
+    rows = active_rows(args.zc, args.filler, args.e)
+    channel_step = args.input_step * 16 / args.llr_scale
+    blocks = Blocks(graph, args, np.random.default_rng(args.seed))
+    kprime = KB * args.zc - args.filler
+    rate = kprime / args.e
+    code = sk_model.weight_code(args.weight)
+
+    print(f"BG2 Zc {args.zc}: K {KB * args.zc}, K' {kprime} (F {args.filler}), E {args.e}, "
+          f"code rate {rate:.3f}, R {rows}, QPSK over AWGN, rv 0, new data")
+    print(f"{args.iters} iterations, early termination off, {args.blocks} codeblocks a point, "
+          f"seed {args.seed}, the same codeblocks and noise for both tables")
+    print(f"Stream LLR step {args.input_step:g}, llr_scale {args.llr_scale} "
+          f"({args.llr_scale / 16:g}), channel LSB {channel_step:g} LLR, "
+          f"channel range +-{31 * channel_step:g} LLR")
+    print()
+
+    # Uniform offset table
+    print(f"Point 1: uniform offset {args.offset} ({args.offset * channel_step:g} LLR), "
+          f"format 0, weight 1.0, against floating-point offset min-sum")
+    load_table(model, sk_model.uniform_image(args.offset), 0, args.offset)
+    gap_offset = measure_point(model, graph, blocks, args, rows, WEIGHT_ONE, args.offset)
+
+    # Uniform weight table
+    print(f"Point 2: uniform weight {args.weight}/8 = {args.weight / WEIGHT_ONE:g} (code {code}) "
+          f"and offset {args.weight_offset} ({args.weight_offset * channel_step:g} LLR), "
+          f"format 1, against floating-point weighted min-sum with the same weight and offset")
+    print("The default weight 0.75 is the scaling usual for normalized min-sum, which corrects "
+          "min-sum's overestimate of the check-node magnitude, and 3/4 is exact in eighths. "
+          "The default offset 0 leaves the weight alone in the update.")
+    load_table(model, sk_model.uniform_entry_image(args.weight_offset, args.weight), 1,
+               (code << 4) | args.weight_offset)
+    gap_weight = measure_point(model, graph, blocks, args, rows, args.weight, args.weight_offset)
+
+    # Both points, worst last
+    worst = max(gap_offset, gap_weight)
+    print(f"{'Table':<36s}  {'gap dB':>7s}  {'target':>7s}  {'verdict':>7s}")
+    for name, gap in ((f"uniform offset {args.offset}", gap_offset),
+                      (f"uniform weight {args.weight}/8, offset {args.weight_offset}",
+                       gap_weight)):
+        verdict = "met" if gap <= TARGET_GAP_DB else "missed"
+        print(f"{name:<36s}  {gap:7.2f}  {TARGET_GAP_DB:7.2f}  {verdict:>7s}")
+    print()
+    print("Worst of the two points:")
+    print(f"{'gap':<16s}  {worst:9.2f}")
 
 
 def main():
