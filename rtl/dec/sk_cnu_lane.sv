@@ -1,20 +1,22 @@
 // =============================================================================
-// sk_cnu_lane.sv : one lane of the offset min-sum check-node update
+// sk_cnu_lane.sv : one lane of the weighted offset min-sum update
 // =============================================================================
 module sk_cnu_lane
   import sk_pkg::*;
 (
     input logic clk,
 
+    // old C2V rebuild (cycle r - 1)
+    input c2v_word_t               pre_c2v_word,
+    input logic      [  IDX_W-1:0] pre_pos,
+    input logic      [DEG_MAX-1:0] pre_sel,
+    input coef_t                   pre_coef_old,
+    input logic                    pre_first_iter,
+
     // read stage (cycle r)
-    input  app_t                    rd_app,
-    input  c2v_word_t               rd_c2v_word,
-    input  logic      [  IDX_W-1:0] rd_pos,
-    input  logic      [DEG_MAX-1:0] rd_sel,
-    input  ofs_t                    rd_ofs_old,
-    input  logic                    rd_first_iter,
-    output v2c_t                    v2c,
-    output logic                    app_sign,
+    input  app_t rd_app,
+    output v2c_t v2c,
+    output logic app_sign,
 
     // minimum update (cycle r + 1)
     input  logic                    upd_valid,
@@ -25,9 +27,9 @@ module sk_cnu_lane
     output c2v_word_t               row_word,
 
     // new C2V (cycle w - 3)
-    input logic [  IDX_W-1:0] wr_pos,
-    input logic [DEG_MAX-1:0] wr_sel,
-    input ofs_t               wr_ofs,
+    input logic  [  IDX_W-1:0] wr_pos,
+    input logic  [DEG_MAX-1:0] wr_sel,
+    input coef_t               wr_coef,
 
     // add and saturate (cycle w - 2)
     input v2c_t sum_v2c,
@@ -48,30 +50,67 @@ module sk_cnu_lane
   typedef logic signed [NEW_APP_W-1:0] new_app_t;
 
   // ---------------------------------------------------------------------------
-  // Old C2V rebuild and V2C
+  // Weighted magnitude
   // ---------------------------------------------------------------------------
+  // w m + 4 is at most 15 x 31 + 4 = 469, and 58 after the shift
+  localparam int PRODUCT_W = WCODE_W + MAG_W;
+  localparam int SCALED_W = PRODUCT_W - WEIGHT_FRAC;
+  localparam int DIFF_W = SCALED_W + 1;
+  localparam int ROUND_HALF = 1 << (WEIGHT_FRAC - 1);
+
+  typedef logic signed [DIFF_W-1:0] diff_t;
+
+  function automatic mag_t weigh(input mag_t minimum, input coef_t coef);
+    logic  [  WCODE_W-1:0] weight;
+    logic  [PRODUCT_W-1:0] product;
+    logic  [ SCALED_W-1:0] scaled;
+    diff_t                 difference;
+    weight     = coef.wcode ^ WCODE_W'(WEIGHT_ONE);
+    product    = PRODUCT_W'(weight) * PRODUCT_W'(minimum) + PRODUCT_W'(ROUND_HALF);
+    scaled     = SCALED_W'(product >> WEIGHT_FRAC);
+    difference = diff_t'({1'b0, scaled}) - diff_t'({1'b0, coef.ofs});
+    if (difference < 0) begin
+      return '0;
+    end else if (difference > diff_t'(MAG_MAX)) begin
+      return MAG_INIT;
+    end
+    return difference[MAG_W-1:0];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Old C2V rebuild
+  // ---------------------------------------------------------------------------
+  // The rebuild takes its own cycle ahead of the APP word and is registered,
+  // so the V2C stage does only the subtract. That stage was the latest path
+  // into the V2C register before the weights, and one multiply fits here.
   mag_t old_min;
   mag_t old_mag;
   logic old_sign;
+  c2v_t old_c2v_next;
   c2v_t old_c2v;
-  v2c_t v2c_next;
 
   always_comb begin
-    old_min  = (rd_pos == rd_c2v_word.index) ? rd_c2v_word.min2 : rd_c2v_word.min1;
-    old_mag  = (old_min > MAG_W'(rd_ofs_old)) ? old_min - MAG_W'(rd_ofs_old) : '0;
-    old_sign = ^(rd_c2v_word.signs & ~rd_sel);
-    if (rd_first_iter) begin
-      old_c2v = '0;
+    old_min  = (pre_pos == pre_c2v_word.index) ? pre_c2v_word.min2 : pre_c2v_word.min1;
+    old_mag  = weigh(old_min, pre_coef_old);
+    old_sign = ^(pre_c2v_word.signs & ~pre_sel);
+    if (pre_first_iter) begin
+      old_c2v_next = '0;
     end else if (old_sign) begin
-      old_c2v = -c2v_t'({1'b0, old_mag});
+      old_c2v_next = -c2v_t'({1'b0, old_mag});
     end else begin
-      old_c2v = c2v_t'({1'b0, old_mag});
+      old_c2v_next = c2v_t'({1'b0, old_mag});
     end
-    v2c_next = V2C_W'(rd_app) - V2C_W'(old_c2v);
   end
 
   always_ff @(posedge clk) begin
-    v2c      <= v2c_next;
+    old_c2v <= old_c2v_next;
+  end
+
+  // ---------------------------------------------------------------------------
+  // V2C
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    v2c      <= V2C_W'(rd_app) - V2C_W'(old_c2v);
     app_sign <= rd_app[APP_W-1];
   end
 
@@ -129,15 +168,19 @@ module sk_cnu_lane
   // ---------------------------------------------------------------------------
   // New C2V
   // ---------------------------------------------------------------------------
-  mag_t new_min;
+  // Both minima are weighted before the index compare picks one, so the
+  // multiply runs beside the compare and not behind it.
+  mag_t new_mag_min1;
+  mag_t new_mag_min2;
   mag_t new_mag;
   logic new_sign;
   c2v_t new_c2v;
 
   always_comb begin
-    new_min  = (wr_pos == row_word.index) ? row_word.min2 : row_word.min1;
-    new_mag  = (new_min > MAG_W'(wr_ofs)) ? new_min - MAG_W'(wr_ofs) : '0;
-    new_sign = row_parity ^ (|(row_word.signs & wr_sel));
+    new_mag_min1 = weigh(row_word.min1, wr_coef);
+    new_mag_min2 = weigh(row_word.min2, wr_coef);
+    new_mag      = (wr_pos == row_word.index) ? new_mag_min2 : new_mag_min1;
+    new_sign     = row_parity ^ (|(row_word.signs & wr_sel));
   end
 
   always_ff @(posedge clk) begin
