@@ -10,24 +10,28 @@ module sk_cnu_array
     input logic clk,
     input logic rst_n,
 
+    // old C2V rebuild (cycle r - 1)
+    input logic                  pre_valid,
+    input logic      [IDX_W-1:0] pre_pos,
+    input c2v_word_t [LANES-1:0] pre_c2v_word,
+    input coef_t                 pre_coef_old,
+    input logic                  pre_first_iter,
+
     // read stream (cycle r)
-    input logic                       rd_valid,
-    input logic                       rd_first,
-    input logic                       rd_last,
-    input logic      [     IDX_W-1:0] rd_pos,
-    input logic      [V2C_SLOT_W-1:0] rd_seq,
-    input app_t      [     LANES-1:0] rd_app,
-    input c2v_word_t [     LANES-1:0] rd_c2v_word,
-    input ofs_t                       rd_ofs_old,
-    input logic                       rd_first_iter,
+    input logic                  rd_valid,
+    input logic                  rd_first,
+    input logic                  rd_last,
+    input logic [     IDX_W-1:0] rd_pos,
+    input logic [V2C_SLOT_W-1:0] rd_seq,
+    input app_t [     LANES-1:0] rd_app,
 
     // write stream (cycle w - 3)
-    input logic                  wr_valid,
-    input logic                  wr_first,
-    input logic                  wr_last,
-    input logic [     IDX_W-1:0] wr_pos,
-    input logic [V2C_SLOT_W-1:0] wr_seq,
-    input ofs_t                  wr_ofs,
+    input logic                   wr_valid,
+    input logic                   wr_first,
+    input logic                   wr_last,
+    input logic  [     IDX_W-1:0] wr_pos,
+    input logic  [V2C_SLOT_W-1:0] wr_seq,
+    input coef_t                  wr_coef,
 
     // APP write (cycle w)
     output logic               app_valid,
@@ -47,13 +51,15 @@ module sk_cnu_array
   // ---------------------------------------------------------------------------
   // Position decode
   // ---------------------------------------------------------------------------
+  logic [DEG_MAX-1:0] pre_sel;
   logic [DEG_MAX-1:0] rd_sel;
   logic [DEG_MAX-1:0] wr_sel;
 
   always_comb begin
     for (int pos = 0; pos < DEG_MAX; pos++) begin
-      rd_sel[pos] = rd_pos == IDX_W'(pos);
-      wr_sel[pos] = wr_pos == IDX_W'(pos);
+      pre_sel[pos] = pre_pos == IDX_W'(pos);
+      rd_sel[pos]  = rd_pos == IDX_W'(pos);
+      wr_sel[pos]  = wr_pos == IDX_W'(pos);
     end
   end
 
@@ -124,31 +130,31 @@ module sk_cnu_array
     assign store_wdata[lane] = {lane_app_sign[lane], lane_v2c[lane]};
 
     sk_cnu_lane u_lane (
-        .clk          (clk),
-        .rd_app       (rd_app[lane]),
-        .rd_c2v_word  (rd_c2v_word[lane]),
-        .rd_pos       (rd_pos),
-        .rd_sel       (rd_sel),
-        .rd_ofs_old   (rd_ofs_old),
-        .rd_first_iter(rd_first_iter),
-        .v2c          (lane_v2c[lane]),
-        .app_sign     (lane_app_sign[lane]),
-        .upd_valid    (upd_valid),
-        .upd_first    (upd_first),
-        .upd_last     (upd_last),
-        .upd_pos      (upd_pos),
-        .upd_sel      (upd_sel),
-        .row_word     (c2v_wr_word[lane]),
-        .wr_pos       (wr_pos),
-        .wr_sel       (wr_sel),
-        .wr_ofs       (wr_ofs),
-        .sum_v2c      (store_rdata[lane][V2C_W-1:0]),
-        .sum_app_sign (store_rdata[lane][V2C_W]),
-        .out_valid    (out_valid),
-        .out_first    (out_first),
-        .flip         (lane_flip[lane]),
-        .parity_next  (lane_parity[lane]),
-        .app_new      (app_new[lane])
+        .clk           (clk),
+        .pre_c2v_word  (pre_c2v_word[lane]),
+        .pre_pos       (pre_pos),
+        .pre_sel       (pre_sel),
+        .pre_coef_old  (pre_coef_old),
+        .pre_first_iter(pre_first_iter),
+        .rd_app        (rd_app[lane]),
+        .v2c           (lane_v2c[lane]),
+        .app_sign      (lane_app_sign[lane]),
+        .upd_valid     (upd_valid),
+        .upd_first     (upd_first),
+        .upd_last      (upd_last),
+        .upd_pos       (upd_pos),
+        .upd_sel       (upd_sel),
+        .row_word      (c2v_wr_word[lane]),
+        .wr_pos        (wr_pos),
+        .wr_sel        (wr_sel),
+        .wr_coef       (wr_coef),
+        .sum_v2c       (store_rdata[lane][V2C_W-1:0]),
+        .sum_app_sign  (store_rdata[lane][V2C_W]),
+        .out_valid     (out_valid),
+        .out_first     (out_first),
+        .flip          (lane_flip[lane]),
+        .parity_next   (lane_parity[lane]),
+        .app_new       (app_new[lane])
     );
   end
 

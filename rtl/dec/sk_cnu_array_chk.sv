@@ -6,12 +6,14 @@ module sk_cnu_array_chk
 (
     input logic                  clk,
     input logic                  rst_n,
+    input logic                  pre_valid,
+    input logic      [IDX_W-1:0] pre_pos,
+    input c2v_word_t [LANES-1:0] pre_c2v_word,
+    input logic                  pre_first_iter,
     input logic                  rd_valid,
     input logic                  rd_first,
     input logic                  rd_last,
     input logic      [IDX_W-1:0] rd_pos,
-    input c2v_word_t [LANES-1:0] rd_c2v_word,
-    input logic                  rd_first_iter,
     input logic                  upd_valid,
     input logic                  upd_last,
     input logic                  wr_valid,
@@ -51,6 +53,57 @@ module sk_cnu_array_chk
   end
 
   // ---------------------------------------------------------------------------
+  // Rebuild stream state
+  // ---------------------------------------------------------------------------
+  // row_open_next: the read of the next cycle, if any, continues an open row.
+  // The word and first-iteration flag of a row are kept from its first read's
+  // rebuild cycle.
+  logic                  row_open_next;
+  logic                  pre_seen;
+  logic      [IDX_W-1:0] pre_pos_seen;
+  c2v_word_t [LANES-1:0] row_word_held;
+  logic                  row_first_iter_held;
+
+  assign row_open_next = rd_valid ? !rd_last : in_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pre_seen <= 1'b0;
+    end else begin
+      pre_seen <= pre_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pre_pos_seen <= pre_pos;
+    if (pre_valid && !row_open_next) begin
+      row_word_held       <= pre_c2v_word;
+      row_first_iter_held <= pre_first_iter;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Old C2V rebuild
+  // ---------------------------------------------------------------------------
+  a_pre_before_read :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> pre_seen)
+  else $error("cnu: read at position %0d without a rebuild cycle before it", rd_pos);
+
+  a_pre_pos :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd_pos == pre_pos_seen)
+  else $error("cnu: read position %0d, rebuilt for position %0d", rd_pos, pre_pos_seen);
+
+  a_pre_first_iter_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_valid && row_open_next
+                   |-> pre_first_iter == row_first_iter_held)
+  else $error("cnu: first-iteration flag changed inside a row");
+
+  a_pre_word_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_valid && row_open_next && !pre_first_iter
+                   |-> pre_c2v_word == row_word_held)
+  else $error("cnu: old C2V word changed inside a row");
+
+  // ---------------------------------------------------------------------------
   // Read stream
   // ---------------------------------------------------------------------------
   a_rd_pos :
@@ -60,13 +113,6 @@ module sk_cnu_array_chk
   a_rd_framing :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd_first == !in_row)
   else $error("cnu: rd_first %b while a row is %0s", rd_first, in_row ? "open" : "closed");
-
-  a_rd_word_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) in_row && !rd_first_iter && !(rd_valid && rd_first)
-                   |-> $stable(
-      rd_c2v_word
-  ))
-  else $error("cnu: old C2V word changed inside a row");
 
   // ---------------------------------------------------------------------------
   // Write stream
