@@ -20,6 +20,7 @@ module sk_fe_regs (
     input logic                      block_idle,
     input logic                      ofs_busy,
     input logic [               1:0] bank_valid,
+    input logic [               1:0] bank_format,
     input logic [sk_pkg::TIME_W-1:0] time_now,
     input logic [sk_pkg::RING_W-1:0] dring_head,
     input logic [sk_pkg::RING_W-1:0] cring_tail,
@@ -50,6 +51,7 @@ module sk_fe_regs (
     output logic [sk_pkg::ADDR_W-1:0] ofs_addr,
     output logic [              31:0] ofs_crc,
     output logic                      ofs_bank,
+    output logic                      ofs_format,
 
     output logic irq
 );
@@ -129,6 +131,7 @@ module sk_fe_regs (
   logic [  DATA_W-1:0] job_count;
   logic [  DATA_W-1:0] time_hi_latch;
   logic                ofs_bank_q;
+  logic                ofs_format_q;
 
   // ---------------------------------------------------------------------------
   // Write checks
@@ -217,6 +220,7 @@ module sk_fe_regs (
       ofs_addr_q     <= '0;
       ofs_crc        <= '0;
       ofs_bank_q     <= 1'b0;
+      ofs_format_q   <= 1'(OFS_FORMAT_0);
       int_enable     <= '0;
     end else begin
       if (dring_clear) begin
@@ -243,7 +247,10 @@ module sk_fe_regs (
           REG_OFS_ADDR_LO:    ofs_addr_q[31:OFS_LSB] <= wr_value[31:OFS_LSB];
           REG_OFS_ADDR_HI:    ofs_addr_q[ADDR_W-1:32] <= wr_value[ADDR_HI_W-1:0];
           REG_OFS_CRC:        ofs_crc <= wr_value;
-          REG_OFS_CTRL:       ofs_bank_q <= wr_value[OFS_CTRL_BANK];
+          REG_OFS_CTRL: begin
+            ofs_bank_q   <= wr_value[OFS_CTRL_BANK];
+            ofs_format_q <= wr_value[OFS_CTRL_FORMAT];
+          end
           REG_NODATA_TIMEOUT: nodata_timeout <= wr_value;
           default: begin
           end
@@ -259,9 +266,11 @@ module sk_fe_regs (
   // ---------------------------------------------------------------------------
   // Offset load start
   // ---------------------------------------------------------------------------
-  // A start while a load is waiting or running is ignored.
+  // A start while a load is waiting or running is ignored, and the bank and
+  // format of that write are still stored for the next load.
   assign ofs_start  = wr_ok && reg_addr == REG_OFS_CTRL && ofs_start_req && !ofs_busy;
   assign ofs_bank   = ofs_start ? wr_value[OFS_CTRL_BANK] : ofs_bank_q;
+  assign ofs_format = ofs_start ? wr_value[OFS_CTRL_FORMAT] : ofs_format_q;
 
   // ---------------------------------------------------------------------------
   // Status, interrupts and counters
@@ -318,22 +327,31 @@ module sk_fe_regs (
   // ---------------------------------------------------------------------------
   logic [DATA_W-1:0] status_word;
   logic [DATA_W-1:0] ctrl_word;
+  logic [DATA_W-1:0] ofs_ctrl_word;
 
   always_comb begin
-    status_word                   = '0;
-    status_word[STAT_IDLE]        = block_idle;
-    status_word[STAT_FATAL]       = fatal;
-    status_word[STAT_OFS_BUSY]    = ofs_busy;
-    status_word[STAT_BANK0_VALID] = bank_valid[0];
-    status_word[STAT_BANK1_VALID] = bank_valid[1];
-    status_word[STAT_FATAL_DESC]  = fatal_desc;
-    status_word[STAT_FATAL_CPL]   = fatal_cpl;
+    status_word                    = '0;
+    status_word[STAT_IDLE]         = block_idle;
+    status_word[STAT_FATAL]        = fatal;
+    status_word[STAT_OFS_BUSY]     = ofs_busy;
+    status_word[STAT_BANK0_VALID]  = bank_valid[0];
+    status_word[STAT_BANK1_VALID]  = bank_valid[1];
+    status_word[STAT_BANK0_FORMAT] = bank_format[0];
+    status_word[STAT_BANK1_FORMAT] = bank_format[1];
+    status_word[STAT_FATAL_DESC]   = fatal_desc;
+    status_word[STAT_FATAL_CPL]    = fatal_cpl;
   end
 
   always_comb begin
     ctrl_word                    = '0;
     ctrl_word[CTRL_ENABLE]       = enable;
     ctrl_word[CTRL_PAIR_DISABLE] = pair_disable;
+  end
+
+  always_comb begin
+    ofs_ctrl_word                  = '0;
+    ofs_ctrl_word[OFS_CTRL_BANK]   = ofs_bank_q;
+    ofs_ctrl_word[OFS_CTRL_FORMAT] = ofs_format_q;
   end
 
   always_comb begin
@@ -358,7 +376,7 @@ module sk_fe_regs (
       REG_OFS_ADDR_LO:    reg_value = ofs_addr[31:0];
       REG_OFS_ADDR_HI:    reg_value = 32'(ofs_addr[ADDR_W-1:32]);
       REG_OFS_CRC:        reg_value = ofs_crc;
-      REG_OFS_CTRL:       reg_value = 32'(ofs_bank_q) << OFS_CTRL_BANK;
+      REG_OFS_CTRL:       reg_value = ofs_ctrl_word;
       REG_NODATA_TIMEOUT: reg_value = nodata_timeout;
       REG_STRAY_COUNT:    reg_value = stray_count;
       REG_JOB_COUNT:      reg_value = job_count;

@@ -65,6 +65,7 @@ module sk_front_end (
   logic [       ADDR_W-1:0] ofs_addr;
   logic [             31:0] ofs_crc;
   logic                     ofs_bank;
+  logic                     ofs_format;
   logic                     ofs_busy;
   logic                     ofs_done;
 
@@ -113,6 +114,7 @@ module sk_front_end (
       .block_idle    (block_idle),
       .ofs_busy      (ofs_busy),
       .bank_valid    (ofs_load.bank_valid),
+      .bank_format   (ofs_load.bank_format),
       .time_now      (time_now),
       .dring_head    (dring_head),
       .cring_tail    (cring_tail),
@@ -137,6 +139,7 @@ module sk_front_end (
       .ofs_addr      (ofs_addr),
       .ofs_crc       (ofs_crc),
       .ofs_bank      (ofs_bank),
+      .ofs_format    (ofs_format),
       .irq           (irq)
   );
 
@@ -224,16 +227,17 @@ module sk_front_end (
   // Offset table loader
   // ---------------------------------------------------------------------------
   sk_ofs_loader u_ofs_loader (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (ofs_start),
-      .image_addr(ofs_addr),
-      .image_bank(ofs_bank),
-      .image_crc (ofs_crc),
-      .busy      (ofs_busy),
-      .load_done (ofs_done),
-      .axi       (ofs_axi),
-      .ofs       (ofs_load)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (ofs_start),
+      .image_addr  (ofs_addr),
+      .image_bank  (ofs_bank),
+      .image_format(ofs_format),
+      .image_crc   (ofs_crc),
+      .busy        (ofs_busy),
+      .load_done   (ofs_done),
+      .axi         (ofs_axi),
+      .ofs         (ofs_load)
   );
 
   // pprot carries no meaning for this block
