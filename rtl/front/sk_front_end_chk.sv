@@ -1,5 +1,5 @@
 // =============================================================================
-// sk_front_end_chk.sv : APB, stream and ring pointer assertions
+// sk_front_end_chk.sv : APB, stream, ring and offset load assertions
 // =============================================================================
 module sk_front_end_chk
   import sk_pkg::*;
@@ -41,7 +41,28 @@ module sk_front_end_chk
     input logic [COUNT_W-1:0] queue_count,
     input logic [COUNT_W-1:0] pending,
     input logic [COUNT_W-1:0] entries,
-    input logic               irq
+    input logic               irq,
+
+    input logic                   ofs_start,
+    input logic [     ADDR_W-1:0] ofs_addr,
+    input logic                   ofs_bank,
+    input logic                   ofs_format,
+    input logic                   ofs_busy,
+    input logic                   ofs_arvalid,
+    input logic                   ofs_arready,
+    input logic [     ADDR_W-1:0] ofs_araddr,
+    input logic [  AXI_LEN_W-1:0] ofs_arlen,
+    input logic                   ofs_rvalid,
+    input logic                   ofs_rready,
+    input logic                   ofs_req,
+    input logic                   ofs_req_bank,
+    input logic                   ofs_req_format,
+    input logic                   ofs_grant,
+    input logic                   ofs_wr_valid,
+    input logic [COEF_ADDR_W-1:0] ofs_wr_addr,
+    input logic                   ofs_done,
+    input logic [            1:0] ofs_bank_valid,
+    input logic [            1:0] ofs_bank_format
 );
 
   default clocking cb @(posedge clk);
@@ -115,6 +136,113 @@ module sk_front_end_chk
   assert property (!cpl_halted && cring_size >= 16'd2 |->
                    (32'(cring_write_ptr) + 32'(cring_size) - 32'(cring_tail)) % 32'(cring_size)
                    == 32'(open_writes));
+
+  // ---------------------------------------------------------------------------
+  // Offset table load
+  // ---------------------------------------------------------------------------
+  localparam int OFS_BEAT_W = $clog2(OFS_IMAGE1_BEATS + 1);
+  localparam int OFS_WRITE_W = $clog2(COEF_WORDS + 1);
+  localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
+  localparam int BURST_SHIFT = $clog2(BURST_MAX * BEAT_BYTES);
+
+  logic                   ofs_granted;
+  logic [OFS_WRITE_W-1:0] ofs_writes;
+  logic [ OFS_BEAT_W-1:0] ofs_beats_requested;
+  logic [ OFS_BEAT_W-1:0] ofs_beats_read;
+  logic [     ADDR_W-1:0] ofs_next_addr;
+  logic [ OFS_BEAT_W-1:0] ofs_image_beats;
+
+  assign ofs_image_beats = (ofs_req_format == 1'(OFS_FORMAT_1)) ? OFS_BEAT_W'(OFS_IMAGE1_BEATS)
+      : OFS_BEAT_W'(OFS_IMAGE0_BEATS);
+
+  // writes, beats and the next burst address since the load's grant
+  always_ff @(posedge clk) begin
+    if (!rst_n || ofs_done) begin
+      ofs_granted         <= 1'b0;
+      ofs_writes          <= '0;
+      ofs_beats_requested <= '0;
+      ofs_beats_read      <= '0;
+    end else begin
+      if (ofs_req && ofs_grant) begin
+        ofs_granted <= 1'b1;
+      end
+      if (ofs_wr_valid) begin
+        ofs_writes <= ofs_writes + 1'b1;
+      end
+      if (ofs_arvalid && ofs_arready) begin
+        ofs_beats_requested <= ofs_beats_requested + OFS_BEAT_W'(ofs_arlen) + 1'b1;
+      end
+      if (ofs_rvalid && ofs_rready) begin
+        ofs_beats_read <= ofs_beats_read + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ofs_start) begin
+      ofs_next_addr <= ofs_addr;
+    end else if (ofs_arvalid && ofs_arready) begin
+      ofs_next_addr <= ofs_araddr + ((ADDR_W'(ofs_arlen) + 1'b1) << BEAT_SHIFT);
+    end
+  end
+
+  a_ofs_start_idle :
+  assert property (ofs_start |-> !ofs_busy);
+
+  // bank and format are those of the starting write
+  a_ofs_start_sampled :
+  assert property (ofs_start |=> ofs_req_bank == $past(
+      ofs_bank
+  ) && ofs_req_format == $past(
+      ofs_format
+  ));
+
+  a_ofs_req_stable :
+  assert property (ofs_req && !ofs_grant |=> ofs_req && $stable(
+      ofs_req_bank
+  ) && $stable(
+      ofs_req_format
+  ));
+
+  a_ofs_format_stable :
+  assert property (ofs_busy && !ofs_start |=> $stable(ofs_req_format) && $stable(ofs_req_bank));
+
+  a_ofs_no_req_in_load :
+  assert property (ofs_granted |-> !ofs_req);
+
+  // every bank word exactly once, in address order
+  a_ofs_write_after_grant :
+  assert property (ofs_wr_valid |-> ofs_granted);
+
+  a_ofs_write_order :
+  assert property (ofs_wr_valid |-> 32'(ofs_wr_addr) == 32'(ofs_writes));
+
+  a_ofs_write_count :
+  assert property (ofs_done |-> 32'(ofs_writes) == COEF_WORDS);
+
+  // beats of the load's format, in contiguous bursts that end on 512-byte
+  // boundaries
+  a_ofs_burst_boundary :
+  assert property (ofs_arvalid |->
+                   32'(ofs_araddr[BURST_SHIFT-1:BEAT_SHIFT]) + 32'(ofs_arlen) < BURST_MAX);
+
+  a_ofs_burst_contiguous :
+  assert property (ofs_arvalid |-> ofs_araddr == ofs_next_addr);
+
+  a_ofs_burst_within_image :
+  assert property (ofs_arvalid |->
+                   32'(ofs_beats_requested) + 32'(ofs_arlen) < 32'(ofs_image_beats));
+
+  a_ofs_beat_count :
+  assert property (ofs_done |-> ofs_beats_read == ofs_image_beats
+                   && ofs_beats_requested == ofs_image_beats);
+
+  a_ofs_done_pulse :
+  assert property (ofs_done |=> !ofs_done);
+
+  // a format bit is set only on a valid bank
+  a_ofs_format_on_valid :
+  assert property ((ofs_bank_format & ~ofs_bank_valid) == 2'b00);
 
   logic unused_done;
   assign unused_done = done_valid;
