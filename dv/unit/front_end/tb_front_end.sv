@@ -488,24 +488,39 @@ module tb_front_end;
   // ---------------------------------------------------------------------------
   // Offset bank side
   // ---------------------------------------------------------------------------
-  logic [OFS_WORD_W-1:0] ofs_words      [OFS_WORDS];
-  int                    ofs_word_count;
-  int                    ofs_done_count;
-  bit                    ofs_ok;
-  bit                    ofs_granted;
-  bit                    ofs_req_bank;
+  // Grant after a random wait. The target bank turns invalid at the grant and
+  // valid, with the load's format, when the load ends with a CRC match.
+  logic [COEF_WORD_W-1:0] ofs_words            [COEF_WORDS];
+  int                     ofs_word_count;
+  int                     ofs_done_count;
+  bit                     ofs_ok;
+  bit                     ofs_granted;
+  bit                     ofs_req_bank;
+  bit                     ofs_req_format;
+  int                     ofs_grant_cycle;
+  int                     ofs_last_write_cycle;
+  int                     ofs_load_cycles;
+  logic [            1:0] bank_valid_model;
+  logic [            1:0] bank_format_model;
 
-  assign ofs_load.bank_valid   = 2'b01;
+  assign ofs_load.bank_valid   = bank_valid_model;
+  assign ofs_load.bank_format  = bank_format_model;
   assign ofs_load.bank_loading = 2'b00;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ofs_load.grant <= 1'b0;
       ofs_granted = 1'b0;
+      bank_valid_model  <= 2'b00;
+      bank_format_model <= 2'b00;
     end else begin
       if (ofs_load.req && ofs_load.grant) begin
-        ofs_granted  = 1'b1;
-        ofs_req_bank = ofs_load.req_bank;
+        ofs_granted     = 1'b1;
+        ofs_req_bank    = ofs_load.req_bank;
+        ofs_req_format  = ofs_load.req_format;
+        ofs_grant_cycle = cycle;
+        bank_valid_model[ofs_load.req_bank]  <= 1'b0;
+        bank_format_model[ofs_load.req_bank] <= 1'b0;
       end
       if (ofs_load.wr_valid) begin
         if (!ofs_granted) begin
@@ -515,15 +530,55 @@ module tb_front_end;
           fail($sformatf("offset word address %0d, expected %0d", ofs_load.wr_addr, ofs_word_count
                ));
         end
-        ofs_words[ofs_load.wr_addr] = ofs_load.wr_data;
+        if (int'(ofs_load.wr_addr) < COEF_WORDS) begin
+          ofs_words[ofs_load.wr_addr] = ofs_load.wr_data;
+        end
         ofs_word_count++;
+        ofs_last_write_cycle = cycle;
       end
       if (ofs_load.done) begin
+        if (!ofs_granted) begin
+          fail("offset load done without a grant");
+        end
         ofs_done_count++;
-        ofs_ok      = ofs_load.ok;
-        ofs_granted = 1'b0;
+        ofs_ok          = ofs_load.ok;
+        ofs_granted     = 1'b0;
+        ofs_load_cycles = cycle - ofs_grant_cycle;
+        if (ofs_load.ok) begin
+          bank_valid_model[ofs_req_bank]  <= 1'b1;
+          bank_format_model[ofs_req_bank] <= ofs_req_format;
+        end
       end
       ofs_load.grant <= ofs_load.req && !ofs_load.grant && chance(20);
+    end
+  end
+
+  // Offset image reads: every burst within 512 bytes and following the last
+  // one, counted per load
+  bit              ofs_track;
+  longint unsigned ofs_next_read;
+  int              ofs_beats_requested;
+  int              ofs_beats_read;
+
+  always @(posedge clk) begin
+    if (rst_n && ofs_track) begin
+      if (mem_axi.arvalid && mem_axi.arready && mem_axi.arid == AXI_ID_OFS) begin
+        if (mem_axi.araddr != ofs_next_read) begin
+          fail($sformatf("offset burst at %h, expected %h", mem_axi.araddr, ofs_next_read));
+        end
+        if ((mem_axi.araddr % 512) + (longint'(mem_axi.arlen) + 1) * 32 > 512) begin
+          fail($sformatf(
+               "offset burst at %h of %0d beats crosses 512 bytes",
+               mem_axi.araddr,
+               int'(mem_axi.arlen) + 1
+               ));
+        end
+        ofs_next_read = mem_axi.araddr + (longint'(mem_axi.arlen) + 1) * 32;
+        ofs_beats_requested += int'(mem_axi.arlen) + 1;
+      end
+      if (mem_axi.rvalid && mem_axi.rready && mem_axi.rid == AXI_ID_OFS) begin
+        ofs_beats_read++;
+      end
     end
   end
 
@@ -1615,59 +1670,306 @@ module tb_front_end;
     set_auto(1'b1);
   endtask
 
-  task automatic test_offset_load();
-    localparam longint unsigned OFS_BASE_NEAR_4K = OFS_BASE + 40'h2FE0;
-    logic [ 7:0] image[];
-    logic [31:0] crc;
-    $display("offset table load");
-    image = new[OFS_IMAGE_BYTES];
-    foreach (image[i]) image[i] = 8'($urandom());
-    for (int beat = 0; beat < OFS_IMAGE_BEATS; beat++) begin
+  // ---------------------------------------------------------------------------
+  // Offset image reference
+  // ---------------------------------------------------------------------------
+  // Entry n of a format-0 image is nibble n (byte n / 2, low nibble for even
+  // n) with weight code 0. Entry n of a format-1 image is byte n. Bank word w
+  // holds entries 8w to 8w + 7, the lowest in the low byte.
+  localparam longint unsigned OFS_IMAGE0_BASE = OFS_BASE;
+  localparam longint unsigned OFS_IMAGE0_NEAR_4K = OFS_BASE + 40'h2FE0;
+  localparam longint unsigned OFS_IMAGE1_BASE = OFS_BASE + 40'h1_0000;
+  localparam longint unsigned OFS_IMAGE1_NEAR_4K = OFS_BASE + 40'h2_0FE0;
+  localparam int OFS_ENTRY_BYTES_1 = 10260;
+
+  logic [COEF_WORD_W-1:0] ofs_expected_words[COEF_WORDS];
+  logic [           31:0] ofs_expected_crc;
+  bit                     ofs_expected_ok;
+  logic [            1:0] ofs_valid_before;
+  logic [            1:0] ofs_format_before;
+
+  function automatic int image_bytes(input bit format);
+    return format ? 10272 : 5152;
+  endfunction
+
+  function automatic logic [7:0] ref_entry(const ref logic [7:0] image[], input bit format,
+                                           input int n);
+    if (format) return image[n];
+    return {4'b0000, (n % 2 == 1) ? image[n/2][7:4] : image[n/2][3:0]};
+  endfunction
+
+  function automatic logic [31:0] ref_image_crc(input logic [7:0] image[], input bit format);
+    logic [7:0] bytes[];
+    if (!format) return ref_crc32(image);
+    bytes = new[image.size() + 1] (image);
+    bytes[image.size()] = 8'h01;
+    return ref_crc32(bytes);
+  endfunction
+
+  function automatic logic [7:0] mem_byte(input longint unsigned addr);
+    longint unsigned beat;
+    beat = addr >> 5;
+    return mem.exists(beat) ? mem[beat][8*(addr%32)+:8] : 8'h00;
+  endfunction
+
+  task automatic put_image(input longint unsigned base, input logic [7:0] image[]);
+    for (int beat = 0; beat < image.size() / 32; beat++) begin
       logic [255:0] data;
       for (int b = 0; b < 32; b++) data[8*b+:8] = image[32*beat+b];
-      mem[(OFS_BASE>>5)+beat] = data;
-      mem[(OFS_BASE_NEAR_4K>>5)+beat] = data;
+      mem[(base>>5)+beat] = data;
     end
-    crc = ref_crc32(image);
+  endtask
 
-    // good image, bad CRC, read error, and a 32-byte aligned image that
-    // starts just below a 4 KiB boundary
-    for (int pass = 0; pass < 4; pass++) begin
-      longint unsigned base;
-      base = (pass == 3) ? OFS_BASE_NEAR_4K : OFS_BASE;
-      ofs_word_count = 0;
-      reg_write(REG_OFS_ADDR_LO, 32'(base));
-      reg_expect(REG_OFS_ADDR_LO, 32'(base));
-      reg_write(REG_OFS_ADDR_HI, 32'(base >> 32));
-      reg_write(REG_OFS_CRC, (pass == 1) ? crc ^ 32'h10 : crc);
-      if (pass == 2) read_fault[(OFS_BASE>>5)+100] = 1'b1;
-      reg_write(REG_OFS_CTRL, 32'h11);
-      reg_expect(REG_STATUS, 32'h4, 32'h5);
+  function automatic void random_image(ref logic [7:0] image[], input bit format);
+    image = new[image_bytes(format)];
+    foreach (image[i]) image[i] = 8'($urandom());
+    // entries 0 and 15 in both fields
+    image[0] = 8'h00;
+    image[1] = 8'hFF;
+    image[2] = 8'hF0;
+    image[3] = 8'h0F;
+    if (format) begin
+      for (int i = OFS_ENTRY_BYTES_1; i < image.size(); i++) image[i] = 8'h00;
+    end
+  endfunction
 
-      // a second start while busy is ignored, its bank field is written
-      reg_write(REG_OFS_CTRL, 32'h1);
-      reg_expect(REG_OFS_CTRL, 32'h0);
-      wait (ofs_done_count == pass + 1);
-      wait_cycles(2);
-      if (ofs_ok != (pass != 1 && pass != 2))
-        fail($sformatf("offset load %0d ok %0d", pass, ofs_ok));
-      if (ofs_req_bank != 1'b1) fail($sformatf("offset load %0d into bank 0", pass));
-      if (ofs_word_count != OFS_WORDS) fail($sformatf("%0d offset words", ofs_word_count));
-      for (int w = 0; w < OFS_WORDS && (pass == 0 || pass == 3); w++) begin
-        logic [63:0] expected;
-        for (int b = 0; b < 8; b++) expected[8*b+:8] = image[8*w+b];
-        if (ofs_words[w] != expected) begin
-          fail($sformatf("offset word %0d differs", w));
-          break;
+  // Expected words, CRC result and beat count of a load of the memory at
+  // base in the given format, with the expected CRC written to OFS_CRC
+  task automatic ofs_prepare(input longint unsigned base, input bit format, input logic [31:0] crc,
+                             input bit expect_ok);
+    logic [7:0] seen  [];
+    bit         fault;
+    seen  = new[image_bytes(format)];
+    fault = 1'b0;
+    foreach (seen[i]) seen[i] = mem_byte(base + longint'(i));
+    for (int beat = 0; beat < seen.size() / 32; beat++) begin
+      if (read_fault.exists((base >> 5) + beat)) fault = 1'b1;
+    end
+    for (int w = 0; w < COEF_WORDS; w++) begin
+      for (int i = 0; i < COEF_PER_WORD; i++) begin
+        ofs_expected_words[w][8*i+:8] = ref_entry(seen, format, COEF_PER_WORD * w + i);
+      end
+    end
+    ofs_expected_crc = ref_image_crc(seen, format);
+    ofs_expected_ok  = !fault && crc == ofs_expected_crc;
+    if (ofs_expected_ok != expect_ok) begin
+      fail($sformatf(
+           "test setup: load at %h format %0d expected to %s",
+           base,
+           format,
+           expect_ok ? "pass" : "fail"
+           ));
+    end
+
+    foreach (ofs_words[w]) ofs_words[w] = 'x;
+    ofs_word_count      = 0;
+    ofs_beats_requested = 0;
+    ofs_beats_read      = 0;
+    ofs_next_read       = base;
+    ofs_track           = 1'b1;
+    ofs_valid_before    = bank_valid_model;
+    ofs_format_before   = bank_format_model;
+    reg_write(REG_OFS_ADDR_LO, 32'(base));
+    reg_write(REG_OFS_ADDR_HI, 32'(base >> 32));
+    reg_write(REG_OFS_CRC, crc);
+  endtask
+
+  // Checks of a load started after ofs_prepare, once it has ended
+  task automatic ofs_check(input string name, input int done_before, input bit bank,
+                           input bit format);
+    int          beats;
+    logic [31:0] status;
+    beats = format ? OFS_IMAGE1_BEATS : OFS_IMAGE0_BEATS;
+    wait (ofs_done_count == done_before + 1);
+    wait_cycles(2);
+    ofs_track = 1'b0;
+    if (ofs_ok != ofs_expected_ok) begin
+      fail($sformatf("%s: ok %0d, expected %0d", name, ofs_ok, ofs_expected_ok));
+    end
+    if (ofs_req_bank != bank) fail($sformatf("%s: loaded bank %0d", name, ofs_req_bank));
+    if (ofs_req_format != format) fail($sformatf("%s: format %0d", name, ofs_req_format));
+    if (ofs_beats_requested != beats || ofs_beats_read != beats) begin
+      fail($sformatf(
+           "%s: %0d beats requested and %0d read, expected %0d",
+           name,
+           ofs_beats_requested,
+           ofs_beats_read,
+           beats
+           ));
+    end
+    if (ofs_word_count != COEF_WORDS) begin
+      fail($sformatf("%s: %0d bank words written", name, ofs_word_count));
+    end
+    for (int w = 0; w < COEF_WORDS; w++) begin
+      if (ofs_words[w] !== ofs_expected_words[w]) begin
+        fail($sformatf(
+             "%s: bank word %0d is %h, expected %h", name, w, ofs_words[w], ofs_expected_words[w]));
+        break;
+      end
+    end
+    if (ofs_done_count != done_before + 1)
+      fail($sformatf("%s: %0d loads ended", name, ofs_done_count - done_before));
+
+    // STATUS bank bits: the loaded bank by the result, the other unchanged
+    begin
+      logic [1:0] valid;
+      logic [1:0] formats;
+      valid         = ofs_valid_before;
+      formats       = ofs_format_before;
+      valid[bank]   = ofs_expected_ok;
+      formats[bank] = ofs_expected_ok && format;
+      reg_read(REG_STATUS, status);
+      if (status[STAT_OFS_BUSY] || status[STAT_BANK1_VALID:STAT_BANK0_VALID] != valid
+          || status[STAT_BANK1_FORMAT:STAT_BANK0_FORMAT] != formats) begin
+        fail($sformatf(
+             "%s: STATUS %08h, banks valid %b format %b expected", name, status, valid, formats));
+      end
+    end
+    reg_expect(REG_INT_STATUS, 32'h4, 32'h4);
+    reg_write(REG_INT_STATUS, 32'h4);
+    $display("  %s: %0d cycles from grant to done", name, ofs_load_cycles);
+  endtask
+
+  // One load from start to end
+  task automatic ofs_run(input string name, input longint unsigned base, input bit bank,
+                         input bit format, input logic [31:0] crc, input bit expect_ok);
+    int done_before;
+    done_before = ofs_done_count;
+    ofs_prepare(base, format, crc, expect_ok);
+    reg_write(REG_OFS_CTRL,
+              (32'(format) << OFS_CTRL_FORMAT) | (32'(bank) << OFS_CTRL_BANK) | 32'h1);
+    reg_expect(REG_STATUS, 32'h4, 32'h4);
+    ofs_check(name, done_before, bank, format);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Offset load tests
+  // ---------------------------------------------------------------------------
+  task automatic test_offset_load();
+    logic [ 7:0] image       [];
+    logic [31:0] crc;
+    int          done_before;
+    $display("offset table load, format 0");
+    random_image(image, 1'b0);
+    put_image(OFS_IMAGE0_BASE, image);
+    put_image(OFS_IMAGE0_NEAR_4K, image);
+    crc = ref_image_crc(image, 1'b0);
+
+    ofs_run("format 0", OFS_IMAGE0_BASE, 1'b1, 1'b0, crc, 1'b1);
+    ofs_run("format 0, CRC mismatch", OFS_IMAGE0_BASE, 1'b1, 1'b0, crc ^ 32'h10, 1'b0);
+    read_fault[(OFS_IMAGE0_BASE>>5)+100] = 1'b1;
+    ofs_run("format 0, read error", OFS_IMAGE0_BASE, 1'b1, 1'b0, crc, 1'b0);
+    read_fault.delete();
+    ofs_run("format 0, below 4 KiB", OFS_IMAGE0_NEAR_4K, 1'b1, 1'b0, crc, 1'b1);
+
+    // a second start while busy is ignored, its bank field is written
+    done_before = ofs_done_count;
+    ofs_prepare(OFS_IMAGE0_BASE, 1'b0, crc, 1'b1);
+    reg_write(REG_OFS_CTRL, 32'h11);
+    reg_expect(REG_STATUS, 32'h4, 32'h5);
+    reg_write(REG_OFS_CTRL, 32'h1);
+    reg_expect(REG_OFS_CTRL, 32'h0);
+    ofs_check("format 0, start while busy", done_before, 1'b1, 1'b0);
+    wait_cycles(50);
+    if (ofs_done_count != done_before + 1) fail("an ignored start ran a load");
+  endtask
+
+  task automatic test_offset_formats();
+    logic [ 7:0] image1      [];
+    logic [ 7:0] image0      [];
+    logic [ 7:0] head        [];
+    logic [31:0] crc1;
+    logic [31:0] crc0;
+    logic [31:0] data;
+    int          done_before;
+    $display("offset table load, format 1 and mismatched formats");
+    random_image(image1, 1'b1);
+    put_image(OFS_IMAGE1_BASE, image1);
+    put_image(OFS_IMAGE1_NEAR_4K, image1);
+    crc1 = ref_image_crc(image1, 1'b1);
+    random_image(image0, 1'b0);
+    put_image(OFS_IMAGE0_BASE, image0);
+    crc0 = ref_image_crc(image0, 1'b0);
+
+    // format field read back, reset value checked after reset
+    reg_expect(REG_OFS_CTRL, 32'h0);
+    reg_write(REG_OFS_CTRL, 32'h100);
+    reg_expect(REG_OFS_CTRL, 32'h100);
+    reg_write(REG_OFS_CTRL, 32'hFFFF_FFFE);
+    reg_expect(REG_OFS_CTRL, 32'h110);
+    reg_write(REG_OFS_CTRL, 32'h0, 1'b0, 4'b0001);
+    reg_expect(REG_OFS_CTRL, 32'h100);
+    reg_write(REG_OFS_CTRL, 32'h0, 1'b0, 4'b0010);
+    reg_expect(REG_OFS_CTRL, 32'h0);
+    reg_expect(REG_STATUS, 32'h0, 32'h4);
+
+    ofs_run("format 1", OFS_IMAGE1_BASE, 1'b0, 1'b1, crc1, 1'b1);
+    ofs_run("format 1, bank 1", OFS_IMAGE1_NEAR_4K, 1'b1, 1'b1, crc1, 1'b1);
+    ofs_run("format 1, CRC mismatch", OFS_IMAGE1_BASE, 1'b1, 1'b1, crc1 ^ 32'h8000_0000, 1'b0);
+    read_fault[(OFS_IMAGE1_BASE>>5)+300] = 1'b1;
+    ofs_run("format 1, read error", OFS_IMAGE1_BASE, 1'b1, 1'b1, crc1, 1'b0);
+    read_fault.delete();
+
+    // the CRC without the format byte does not pass a format-1 load
+    begin
+      logic [31:0] plain;
+      plain = ref_crc32(image1);
+      ofs_run("format 1, CRC without format byte", OFS_IMAGE1_BASE, 1'b0, 1'b1, plain, 1'b0);
+    end
+
+    // format 0 after format 1 in the same bank
+    ofs_run("format 1 then format 0", OFS_IMAGE1_BASE, 1'b1, 1'b1, crc1, 1'b1);
+    ofs_run("format 0 over format 1", OFS_IMAGE0_BASE, 1'b1, 1'b0, crc0, 1'b1);
+
+    // mismatched formats, each with the checksum its image was made for
+    ofs_run("format-1 image loaded as format 0", OFS_IMAGE1_BASE, 1'b0, 1'b0, crc1, 1'b0);
+    ofs_run("format-0 image loaded as format 1", OFS_IMAGE0_BASE, 1'b1, 1'b1, crc0, 1'b0);
+
+    // A host that computes a format-0 checksum over the first 5,152 bytes of
+    // a format-1 image cannot be detected, and the load passes.
+    head = new[image_bytes(1'b0)];
+    foreach (head[i]) head[i] = image1[i];
+    ofs_run("format-1 image with a format-0 checksum", OFS_IMAGE1_BASE, 1'b0, 1'b0, ref_crc32(head),
+            1'b1);
+
+    // a start while busy keeps its bank and format for the next load
+    done_before = ofs_done_count;
+    ofs_prepare(OFS_IMAGE1_BASE, 1'b1, crc1, 1'b1);
+    reg_write(REG_OFS_CTRL, 32'h111);
+    reg_expect(REG_STATUS, 32'h4, 32'h4);
+    reg_write(REG_OFS_CTRL, 32'h001);
+    reg_expect(REG_OFS_CTRL, 32'h000);
+    reg_write(REG_OFS_CTRL, 32'h101);
+    reg_expect(REG_OFS_CTRL, 32'h100);
+    ofs_check("format 1, start while busy", done_before, 1'b1, 1'b1);
+    wait_cycles(50);
+    if (ofs_done_count != done_before + 1) fail("an ignored start ran a load");
+
+    // start alone, bank from the written byte, format kept from the ignored write
+    done_before = ofs_done_count;
+    ofs_prepare(OFS_IMAGE1_BASE, 1'b1, crc1, 1'b1);
+    reg_write(REG_OFS_CTRL, 32'h001, 1'b0, 4'b0001);
+    ofs_check("format 1 kept from an ignored start", done_before, 1'b0, 1'b1);
+
+    // STATUS format bits follow the banks' format outputs
+    wait_idle();
+    for (int valid = 0; valid < 4; valid++) begin
+      for (int formats = 0; formats < 4; formats++) begin
+        if ((formats & ~valid) != 0) continue;
+        bank_valid_model  <= 2'(valid);
+        bank_format_model <= 2'(formats);
+        wait_cycles(1);
+        reg_read(REG_STATUS, data);
+        if (data[7:4] != 4'((formats << 2) | valid)) begin
+          fail($sformatf("STATUS %08h with banks valid %b format %b", data, 2'(valid), 2'(formats)
+               ));
         end
       end
-      reg_expect(REG_STATUS, 32'h0, 32'h4);
-      reg_expect(REG_INT_STATUS, 32'h4, 32'h4);
-      reg_write(REG_INT_STATUS, 32'h4);
-      wait_cycles(50);
-      if (ofs_done_count != pass + 1) fail("an ignored start ran a load");
-      read_fault.delete();
     end
+    bank_valid_model  <= 2'b00;
+    bank_format_model <= 2'b00;
+    wait_cycles(1);
+    reg_write(REG_OFS_CTRL, 32'h0);
   endtask
 
   task automatic test_concurrent_traffic();
@@ -1738,7 +2040,7 @@ module tb_front_end;
     $display("reset in mid-traffic");
     soft_enable = 1'b1;
     reg_write(REG_CTRL, 32'h5);
-    reg_write(REG_OFS_CTRL, 32'h1);
+    reg_write(REG_OFS_CTRL, 32'h111);
     ofs_word_count = 0;
     if (!irq) fail("irq low before reset with causes enabled");
     f = random_fields(1200);
@@ -1763,6 +2065,7 @@ module tb_front_end;
     apb_access(1'b0, REG_ID, '0, 4'h0, data, error);
     if (data != ID_VALUE || error) fail("first access after reset");
     reg_expect(REG_CTRL, 32'h0);
+    reg_expect(REG_OFS_CTRL, 32'h0);
     if (pair_disable !== 1'b0) fail("pair_disable not cleared by reset");
     reg_expect(REG_DRING_SIZE, 32'd0);
     reg_expect(REG_CRING_SIZE, 32'd0);
@@ -1847,6 +2150,7 @@ module tb_front_end;
     soft_writes    = 0;
     ofs_word_count = 0;
     ofs_done_count = 0;
+    ofs_track      = 1'b0;
     auto_complete  = 1'b0;
     auto_consume   = 1'b0;
     completing     = 1'b0;
@@ -1866,6 +2170,7 @@ module tb_front_end;
     test_fetch_error();
     test_completion_error();
     test_offset_load();
+    test_offset_formats();
     test_concurrent_traffic();
     test_reset_in_traffic();
     test_disabled_cring();
