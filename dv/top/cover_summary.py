@@ -4,6 +4,16 @@
 # =============================================================================
 import sys
 
+# Points that must be reported and hit even when no run prints them
+REQUIRED = (
+    "wgt_fmt1_load_pass",
+    "wgt_fmt1_crc_fail",
+    "wgt_fmt1_decode",
+    "wgt_code8_applied",
+    "wgt_code7_applied",
+    "wgt_clamp_31",
+)
+
 
 def main(logs):
     totals = {}
@@ -22,6 +32,9 @@ def main(logs):
         if not seen:
             print(f"{log}: no cover report")
             failed = True
+
+    for name in REQUIRED:
+        totals.setdefault(name, 0)
 
     width = max((len(name) for name in totals), default=10)
     for name, hits in totals.items():

@@ -28,6 +28,31 @@ package sk_tb_pkg;
   endfunction
 
   // ===========================================================================
+  // Offset images
+  // ===========================================================================
+  // bytes a load of each format reads and checks
+  function automatic int ofs_image_bytes(int format);
+    return format == OFS_FORMAT_1 ? OFS_IMAGE1_BYTES : OFS_IMAGE0_BYTES;
+  endfunction
+
+  // CRC-32 of IEEE 802.3 over the first length bytes, then the tag byte if
+  // asked for, written apart from the model to cross-check it
+  function automatic int unsigned crc32_image(byte image[], int length, bit add_tag = 0,
+                                              byte tag = 8'h01);
+    int unsigned crc = 32'hFFFF_FFFF;
+    for (int i = 0; i < length + add_tag; i++) begin
+      byte value = i < length ? (i < image.size() ? image[i] : 8'h00) : tag;
+      crc = crc ^ 32'(value & 8'hFF);
+      for (int b = 0; b < 8; b++) crc = (crc >> 1) ^ (32'hEDB8_8320 & (32'h0 - (crc & 1)));
+    end
+    return crc ^ 32'hFFFF_FFFF;
+  endfunction
+
+  // weight codes on the edges of row 0, which every decode runs, for each
+  // table iteration
+  localparam int ROW0_EDGES = 8;
+
+  // ===========================================================================
   // Cover points
   // Hits are counted by hand and printed per run, because Verilator reports
   // no covergroup coverage. The regression sums them over every run.
@@ -45,7 +70,9 @@ package sk_tb_pkg;
       "pair_formed", "pair_refused_full", "pair_refused_differ", "pair_refused_not_loaded",
       "pair_refused_partner_error", "pair_refused_bank_invalid", "pair_refused_disabled",
       "pair_first_out_early", "pair_one_skipped", "pair_upper_alone", "pair_full_behind_halves",
-      "pair_hd_buffers_full"
+      "pair_hd_buffers_full",
+      "wgt_fmt1_load_pass", "wgt_fmt1_crc_fail", "wgt_fmt1_decode", "wgt_code8_applied",
+      "wgt_code7_applied", "wgt_clamp_31"
   };
   int unsigned cover_hits[string];
 
@@ -176,6 +203,8 @@ package sk_tb_pkg;
   // ===========================================================================
   // Job: descriptor, stimulus and expected outcome
   // ===========================================================================
+  typedef class tb_out_packet;
+
   class tb_job;
     int              job_id;
     int              bg;
@@ -224,6 +253,18 @@ package sk_tb_pkg;
     int              alt_handle = -1;
     longint          alt_load_cycle = -1;
     bit              alt_taken = 0;
+
+    // format and row-0 weight codes of the table each model run used
+    int              table_format = 0;
+    logic [15:0]     table_codes[OFS_ITERS];
+    int              alt_table_format = 0;
+    logic [15:0]     alt_table_codes[OFS_ITERS];
+    int              first_entries[$];
+    int              alt_first_entries[$];
+
+    // what the block returned, for tests that compare two runs
+    logic [255:0]    record_raw;
+    tb_out_packet    out_packet;
 
     // pair decoding, as seen in the APP writes and the record
     int              order = -1;
@@ -305,6 +346,46 @@ package sk_tb_pkg;
       sk_model_job_packet(handle, packet_outcome);
       sk_model_job_inject(handle, read_error, write_error);
       void'(sk_model_job_prepare(handle));
+      note_table();
+    endfunction
+
+    // the model decodes with the bank as it stands when the job is prepared
+    function void note_table();
+      int bgi = bg == 1 ? 0 : 1;
+      table_format = sk_model_ofs_format(ofs_bank);
+      first_entries.delete();
+      if (sk_model_ofs_valid(ofs_bank))
+        for (int e = 0; e < (bg == 1 ? EDGES_BG1 : EDGES_BG2); e++)
+          first_entries.push_back(sk_model_ofs_get(ofs_bank, bgi, 1, e));
+      for (int k = 0; k < OFS_ITERS; k++) begin
+        table_codes[k] = '0;
+        if (!sk_model_ofs_valid(ofs_bank)) continue;
+        for (int e = 0; e < ROW0_EDGES; e++)
+          table_codes[k][(sk_model_ofs_get(ofs_bank, bgi, k + 1, e) >> 4) & 15] = 1'b1;
+      end
+    endfunction
+
+    // the model run and table kept aside become the compared ones
+    function void swap_tables();
+      int          held_handle = handle;
+      int          held_format = table_format;
+      logic [15:0] held_codes[OFS_ITERS] = table_codes;
+      int          held_entries[$] = first_entries;
+      handle = alt_handle;
+      table_format = alt_table_format;
+      table_codes = alt_table_codes;
+      first_entries = alt_first_entries;
+      alt_handle = held_handle;
+      alt_table_format = held_format;
+      alt_table_codes = held_codes;
+      alt_first_entries = held_entries;
+    endfunction
+
+    // weight codes that row 0 met in the first iters iterations
+    function logic [15:0] codes_applied(int iters);
+      logic [15:0] mask = '0;
+      for (int k = 0; k < iters && k < OFS_ITERS; k++) mask |= table_codes[k];
+      return mask;
     endfunction
 
     function string describe();
@@ -1001,6 +1082,8 @@ package sk_tb_pkg;
     logic [31:0]         header_mask = 0;
     longint              ofs_load_cycle[$];
     int                  ofs_load_bank[$];
+    bit                  clamp_scan = 1;
+    int                  clamps_proven = 0;
 
     // pair decoding
     tb_job               side_job[SIDES];
@@ -1125,11 +1208,8 @@ package sk_tb_pkg;
     // cycle holds the decode until it ends, so the new table applies.
     function void choose_table(tb_job j, longint cycle);
       longint tsc = cycle - sk_model_job_write_cycle(j.handle, 0);
-      int swap;
       if (j.alt_load_cycle < 0 || j.alt_load_cycle >= tsc) return;
-      swap = j.handle;
-      j.handle = j.alt_handle;
-      j.alt_handle = swap;
+      j.swap_tables();
       j.alt_taken = 1;
     endfunction
 
@@ -1201,6 +1281,7 @@ package sk_tb_pkg;
       j = pending.pop_front();
       while (!j.expect_record && pending.size() > 0) j = pending.pop_front();
       j.recorded = 1;
+      j.record_raw = raw;
       finished.push_back(j);
       if (raw[15:0] !== j.job_id[15:0]) begin
         tb_error($sformatf("record job id %0d, expected %s", raw[15:0], j.describe()));
@@ -1531,6 +1612,16 @@ package sk_tb_pkg;
 
       j.decode_cycle = timer.cycle_of(t_start, sys.cycle);
       j.finish_cycle = j.decode_cycle + sk_model_job_cycles(j.handle);
+      if (j.table_format == OFS_FORMAT_1) begin
+        logic [15:0] codes = j.codes_applied(sk_model_job_iters(j.handle));
+        cover_hit("wgt_fmt1_decode");
+        if (codes[8]) cover_hit("wgt_code8_applied");
+        if (codes[7]) cover_hit("wgt_code7_applied");
+        if (clamp_scan && clamp_seen(j)) begin
+          clamps_proven++;
+          cover_hit("wgt_clamp_31");
+        end
+      end
       if (j.zc == 2) cover_hit("min_zc");
       if (status[4+FL_EARLY_TERM]) cover_hit("et_speculative_cancel");
       if (limit > 0 && sk_model_job_iters(j.handle) == limit && limit < sk_model_job_cap(j.handle))
@@ -1545,6 +1636,52 @@ package sk_tb_pkg;
         if (ofs_load_bank[i] == j.ofs_bank && ofs_load_cycle[i] >= j.decode_cycle &&
             ofs_load_cycle[i] < j.finish_cycle)
           cover_hit("ofs_load_bank_busy");
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Weighted magnitude clamped at 31, read from the model's APP writes
+    // -------------------------------------------------------------------------
+    // In iteration 1 the old C2V is 0, so a write of a column that an earlier
+    // row of the iteration wrote gives its C2V as the difference of the two
+    // APP values, unless the new one saturated. A magnitude of 31 is a clamp
+    // when no minimum gives exactly 31 with the edge_id's weight and offset.
+    function bit clamp_seen(tb_job j);
+      int          writes = sk_model_job_writes(j.handle);
+      int          columns[int][$];
+      int          first_edge[int];
+      int          edge_count = 0;
+      int          last_app[int][int];
+      for (int n = 0; n < writes; n++)
+        if (sk_model_job_write_iter(j.handle, n) == 1)
+          columns[sk_model_job_write_row(j.handle, n)].push_back(sk_model_job_write_col(j.handle, n));
+      foreach (columns[row]) begin
+        columns[row].sort();
+        first_edge[row] = edge_count;
+        edge_count += columns[row].size();
+      end
+      for (int n = 0; n < writes; n++) begin
+        int row = sk_model_job_write_row(j.handle, n);
+        int col = sk_model_job_write_col(j.handle, n);
+        int edge_id = first_edge[row];
+        int entry, weight, offset;
+        bit exact = 0;
+        bit reused = last_app.exists(col);
+        if (sk_model_job_write_iter(j.handle, n) != 1) continue;
+        for (int k = 0; k < columns[row].size(); k++) if (columns[row][k] < col) edge_id++;
+        if (edge_id >= j.first_entries.size()) continue;
+        entry = j.first_entries[edge_id];
+        weight = ((entry >> 4) & 15) ^ 8;
+        offset = entry & 15;
+        for (int m = 0; m <= MAG_MAX; m++) if (((weight * m + 4) >> 3) - offset == MAG_MAX) exact = 1;
+        for (int lane = 0; lane < j.zc; lane++) begin
+          int value = sk_model_job_write_lane(j.handle, n, lane);
+          if (reused && !exact && value < APP_MAX && value > -APP_MAX &&
+              (value - last_app[col][lane] == MAG_MAX || last_app[col][lane] - value == MAG_MAX))
+            return 1;
+          last_app[col][lane] = value;
+        end
+      end
+      return 0;
     endfunction
 
     // Both hard-decision buffers held by decoded jobs m and n, and the next
@@ -1598,6 +1735,7 @@ package sk_tb_pkg;
         tb_out_packet p = packets.pop_front();
         int beats = sk_model_job_out_beats(j.handle);
         j.tlast_cycle = p.cycle;
+        j.out_packet = p;
         tb_check(p.job_id == j.job_id,
                  $sformatf("output packet of job %0d, expected %s", p.job_id, j.describe()));
         tb_check(p.status == j.final_status,
@@ -1673,6 +1811,20 @@ package sk_tb_pkg;
     bit                  check_ctrl = 1;
     bit                  check_ctrl_write = 0;
 
+    // formats each bank may hold while valid, bit f for format f. A start
+    // adds its format, because the bank keeps its old image while a decode
+    // holds it, and a finished load leaves only its own.
+    logic [1:0]          bank_formats[2] = '{2'b01, 2'b01};
+    int                  ofs_ctrl_bank = 0;
+    int                  ofs_ctrl_format = 0;
+    int                  status_reads = 0;
+    int                  last_bank = 0;
+    int                  last_format = 0;
+    int unsigned         last_crc = 0;
+    bit                  last_expect_valid = 0;
+    longint              last_start = -1;
+    bit                  last_bank_ok = 0;
+
     function new(virtual sk_tb_apb_if apb, virtual sk_tb_sys_if sys, tb_dram dram,
                  tb_scoreboard sb, tb_rng rng);
       this.apb = apb;
@@ -1720,6 +1872,8 @@ package sk_tb_pkg;
         ctrl_value = wdata & ((1 << CTRL_ENABLE) | (1 << CTRL_PAIR_DISABLE));
         sb.ctrl_write(access_cycle, ctrl_value);
       end
+      if (write && addr == REG_OFS_CTRL && !slverr && sys.rst_n === 1'b1) ofs_ctrl_write(wdata, strb);
+      if (!write && addr == REG_STATUS && !slverr && sys.rst_n === 1'b1) check_status_formats(rdata);
       @(negedge apb.clk);
       apb.psel = 0;
       apb.penable = 0;
@@ -1803,31 +1957,96 @@ package sk_tb_pkg;
           ctrl_value = 0;
           sb.ctrl_write(sys.cycle, 0);
         end
+        if (sys.rst_n !== 1'b1) begin
+          bank_formats = '{2'b01, 2'b01};
+          ofs_ctrl_bank = 0;
+          ofs_ctrl_format = 0;
+        end
       end
     endtask
 
-    // image into DRAM, load started over APB, model bank updated at the end
-    task load_offsets(int bank, byte image[], longint unsigned addr, bit corrupt_crc = 0,
-                      bit wait_done = 1);
-      int unsigned crc;
-      sk_model_ofs_clear();
-      for (int i = 0; i < image.size(); i++) begin
-        dram.write_byte(addr + i, image[i]);
-        sk_model_ofs_byte(i, int'(image[i]) & 255);
+    // -------------------------------------------------------------------------
+    // Offset tables
+    // -------------------------------------------------------------------------
+    // OFS_CTRL as written: bank and format are kept by a start that is ignored
+    function void ofs_ctrl_write(logic [31:0] wdata, logic [3:0] strb);
+      if (strb[0]) ofs_ctrl_bank = wdata[OFS_CTRL_BANK];
+      if (strb[1]) ofs_ctrl_format = wdata[OFS_CTRL_FORMAT];
+      if (strb[0] && wdata[OFS_CTRL_START])
+        bank_formats[ofs_ctrl_bank] = bank_formats[ofs_ctrl_bank] | 2'(1 << ofs_ctrl_format);
+    endfunction
+
+    // A format bit is 1 only with its valid bit, and then names a format
+    // that the bank can hold.
+    function void check_status_formats(logic [31:0] value);
+      status_reads++;
+      for (int b = 0; b < 2; b++) begin
+        bit valid = value[STAT_BANK0_VALID + b];
+        bit format = value[STAT_BANK0_FORMAT + b];
+        if (!valid)
+          tb_check(!format, $sformatf("STATUS %h: bank%0d_format 1 while the bank is invalid",
+                                      value, b));
+        else
+          tb_check(bank_formats[b][format],
+                   $sformatf("STATUS %h: bank%0d_format %0b, the bank can hold format(s) %b",
+                             value, b, format, bank_formats[b]));
       end
-      crc = sk_model_ofs_crc();
+    endfunction
+
+    // Image into DRAM, load started over APB, model bank updated at the end.
+    // The model takes the bytes the load reads, as DRAM holds them. The CRC
+    // written is that of crc_format, which a test can set apart from the
+    // load's format, or crc_value when that is given.
+    task load_offsets(int bank, byte image[], longint unsigned addr, bit corrupt_crc = 0,
+                      bit wait_done = 1, int format = OFS_FORMAT_0, int crc_format = -1,
+                      longint crc_value = -1);
+      int unsigned crc;
+      int          staged;
+      if (crc_format < 0) crc_format = format;
+      staged = image.size();
+      if (staged < ofs_image_bytes(format)) staged = ofs_image_bytes(format);
+      if (staged < ofs_image_bytes(crc_format)) staged = ofs_image_bytes(crc_format);
+      for (int i = 0; i < image.size(); i++) dram.write_byte(addr + i, image[i]);
+      sk_model_ofs_clear();
+      for (int i = 0; i < staged; i++) sk_model_ofs_byte(i, int'(dram.read_byte(addr + i)));
+      crc = crc_value >= 0 ? int'(crc_value) : sk_model_ofs_crc(crc_format);
       if (corrupt_crc) crc = crc ^ 32'h1;
+      last_bank = bank;
+      last_format = format;
+      last_crc = crc;
+      last_expect_valid = crc == sk_model_ofs_crc(format);
+      if (crc_value < 0)
+        tb_check(last_expect_valid == (!corrupt_crc && crc_format == format),
+                 $sformatf("model CRC of format %0d %s a format %0d load%s", crc_format,
+                           last_expect_valid ? "passes" : "fails", format,
+                           corrupt_crc ? " when corrupted" : ""));
       write(REG_OFS_ADDR_LO, addr[31:0]);
       write(REG_OFS_ADDR_HI, 32'(addr[39:32]));
       write(REG_OFS_CRC, crc);
-      write(REG_OFS_CTRL, (bank << OFS_CTRL_BANK) | 1);
+      write(REG_OFS_CTRL, (format << OFS_CTRL_FORMAT) | (bank << OFS_CTRL_BANK) | 1);
+      last_start = access_cycle;
       sb.ofs_load_cycle.push_back(sys.cycle);
       sb.ofs_load_bank.push_back(bank);
       if (wait_done) begin
         wait_offsets();
-        void'(sk_model_ofs_commit(bank, crc));
-        check_bank(bank, !corrupt_crc);
+        commit_offsets();
       end
+    endtask
+
+    // The last load ended: the model bank takes the staged image, and STATUS
+    // must show the bank and its format as the model has them.
+    task commit_offsets();
+      bit valid = sk_model_ofs_commit(last_bank, last_crc, last_format);
+      tb_check(valid == last_expect_valid,
+               $sformatf("model bank %0d valid %0b after a format %0d load, expected %0b",
+                         last_bank, valid, last_format, last_expect_valid));
+      tb_check(sk_model_ofs_format(last_bank) == (valid && last_format == OFS_FORMAT_1),
+               $sformatf("model bank %0d format %0d after a format %0d load, valid %0b",
+                         last_bank, sk_model_ofs_format(last_bank), last_format, valid));
+      bank_formats[last_bank] = 2'(1 << last_format);
+      check_bank(last_bank, valid, last_format);
+      if (last_bank_ok && last_format == OFS_FORMAT_1)
+        cover_hit(valid ? "wgt_fmt1_load_pass" : "wgt_fmt1_crc_fail");
     endtask
 
     task wait_offsets();
@@ -1841,12 +2060,17 @@ package sk_tb_pkg;
       tb_check(!value[STAT_OFS_BUSY], "offset load never finished");
     endtask
 
-    task check_bank(int bank, bit valid);
+    // STATUS valid and format bits of a bank, 1 if both are as expected
+    task check_bank(int bank, bit valid, int format = OFS_FORMAT_0);
       logic [31:0] value;
+      bit          format_bit = valid && format == OFS_FORMAT_1;
+      bit          ok;
       read(REG_STATUS, value);
-      tb_check(value[STAT_BANK0_VALID + bank] == valid,
-               $sformatf("STATUS bank%0d_valid %0b, expected %0b", bank,
-                         value[STAT_BANK0_VALID + bank], valid));
+      ok = value[STAT_BANK0_VALID + bank] == valid && value[STAT_BANK0_FORMAT + bank] == format_bit;
+      last_bank_ok = ok;
+      tb_check(ok, $sformatf("STATUS %h: bank%0d_valid %0b bank%0d_format %0b, expected %0b and %0b",
+                             value, bank, value[STAT_BANK0_VALID + bank], bank,
+                             value[STAT_BANK0_FORMAT + bank], valid, format_bit));
     endtask
 
     // -------------------------------------------------------------------------

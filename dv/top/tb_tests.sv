@@ -24,6 +24,10 @@ package sk_tb_tests;
   localparam int V_BG1_ZC32 = 9;
 
   localparam longint unsigned OFS_IMAGE_ADDR = 40'h00_0003_0000;
+
+  // format-1 images, apart from the format-0 slots and 16 KiB each
+  localparam longint unsigned OFS_WEIGHT_ADDR = 40'h00_0004_0000;
+  localparam longint unsigned OFS_WEIGHT_STRIDE = 64'h4000;
   localparam longint unsigned SB_BASE = 40'h00_0010_0000;
 
   // buffer spacing: a product buffer spans up to 793 beats
@@ -209,8 +213,8 @@ package sk_tb_tests;
     // Offset tables
     // -------------------------------------------------------------------------
     function void table_image(string kind, int value, ref byte image[]);
-      image = new[OFS_IMAGE_BYTES];
-      for (int i = 0; i < OFS_IMAGE_BYTES; i++) begin
+      image = new[OFS_IMAGE0_BYTES];
+      for (int i = 0; i < OFS_IMAGE0_BYTES; i++) begin
         if (i >= (20 * (EDGES_BG1 + EDGES_BG2) + 1) / 2) image[i] = 0;
         else if (kind == "zero") image[i] = 0;
         else if (kind == "uniform") image[i] = byte'((value << 4) | value);
@@ -222,6 +226,69 @@ package sk_tb_tests;
       byte image[];
       table_image(kind, value, image);
       host.load_offsets(bank, image, OFS_IMAGE_ADDR + 64'h2000 * slot, 0, wait_done);
+    endtask
+
+    // Format-1 image, one byte an entry (weight code in bits 7:4, offset in
+    // bits 3:0) and zero padding. Weight code v is the weight (v XOR 8)/8.
+    //   zero        every entry 0, plain min-sum
+    //   uniform     code and offset on every entry
+    //   normalized  code on every entry, a weight below 1.0, offsets 0
+    //   random      every code and offset, codes 8 and 7 on row 0
+    //   mild        codes near 1.0 with a few 8 and 7, offsets 0 to 2
+    function void weighted_image(string kind, int code, int offset, ref byte image[]);
+      int close_codes[5] = '{14, 15, 0, 1, 2};
+      image = new[OFS_IMAGE1_BYTES];
+      if (kind == "normalized")
+        tb_check(code > WEIGHT_ONE, $sformatf("normalized table with weight code %0d", code));
+      for (int i = 0; i < OFS_IMAGE1_BYTES; i++) begin
+        int v = 0, o = 0;
+        if (i < OFS_ENTRIES) begin
+          case (kind)
+            "uniform": begin
+              v = code;
+              o = offset;
+            end
+            "normalized": v = code;
+            "random": begin
+              v = rng.range(0, 15);
+              o = rng.chance(50) ? rng.range(0, 3) : rng.range(0, 15);
+            end
+            "mild": begin
+              v = rng.chance(4) ? (rng.chance(50) ? 8 : 7) : close_codes[rng.range(0, 4)];
+              o = rng.range(0, 2);
+            end
+            default: ;
+          endcase
+        end
+        image[i] = byte'((v << 4) | o);
+      end
+      if (kind == "random" || kind == "mild") begin
+        image[0] = byte'((8 << 4) | (image[0] & 15));
+        image[1] = byte'((7 << 4) | (image[1] & 15));
+        image[OFS_BG2_BASE] = byte'((8 << 4) | (image[OFS_BG2_BASE] & 15));
+        image[OFS_BG2_BASE+1] = byte'((7 << 4) | (image[OFS_BG2_BASE+1] & 15));
+      end
+    endfunction
+
+    // format-1 image with the offsets of a format-0 image and one weight code
+    function void weighted_from(ref byte nibbles[], input int code, ref byte image[]);
+      image = new[OFS_IMAGE1_BYTES];
+      for (int i = 0; i < OFS_IMAGE1_BYTES; i++) begin
+        int o = 0;
+        if (i < OFS_ENTRIES) o = (i % 2 == 0) ? nibbles[i/2] & 15 : (nibbles[i/2] >> 4) & 15;
+        image[i] = byte'((code << 4) | o);
+      end
+    endfunction
+
+    function longint unsigned weighted_addr(int slot);
+      return OFS_WEIGHT_ADDR + OFS_WEIGHT_STRIDE * slot;
+    endfunction
+
+    task load_weighted(int bank, string kind, int code = 0, int offset = 0, bit wait_done = 1,
+                       int slot = 0);
+      byte image[];
+      weighted_image(kind, code, offset, image);
+      host.load_offsets(bank, image, weighted_addr(slot), 0, wait_done, OFS_FORMAT_1);
     endtask
 
     // -------------------------------------------------------------------------
@@ -328,6 +395,18 @@ package sk_tb_tests;
         "pair_hd_backpressure": t_pair_hd_backpressure();
         "pair_reset_mid":     t_pair_reset_mid();
         "pair_throughput":    t_pair_throughput();
+        "wgt_same_results":   t_wgt_same_results();
+        "ofs_zero_fmt1":      t_ofs_zero_fmt1();
+        "wgt_normalized":     t_wgt_normalized();
+        "wgt_uniform":        t_wgt_uniform();
+        "wgt_random":         t_wgt_random();
+        "ofs_two_formats":    t_ofs_two_formats();
+        "wgt_bank_swap":      t_wgt_bank_swap();
+        "ofs_fmt_mismatch":   t_ofs_fmt_mismatch();
+        "ofs_fmt1_crc_error": t_ofs_fmt1_crc_error();
+        "ofs_fmt1_read_error": t_ofs_fmt1_read_error();
+        "ofs_fmt1_reset":     t_ofs_fmt1_reset();
+        "pair_weighted":      t_pair_weighted();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
       finish_test();
@@ -1396,15 +1475,6 @@ package sk_tb_tests;
       end
     endfunction
 
-    // per-edge offsets drawn from 0 to top, so a noisy codeword can converge
-    function void small_random_image(int top, ref byte image[]);
-      image = new[OFS_IMAGE_BYTES];
-      for (int i = 0; i < OFS_IMAGE_BYTES; i++) begin
-        if (i >= (20 * (EDGES_BG1 + EDGES_BG2) + 1) / 2) image[i] = 0;
-        else image[i] = byte'((rng.range(0, top) << 4) | rng.range(0, top));
-      end
-    endfunction
-
     // one transmission: Qm, rv, E, scale, iterations, bank and LLRs
     function void all_zc_transmission(tb_job j, bit zero_codeword);
       int qms[5] = '{1, 2, 4, 6, 8};
@@ -1480,7 +1550,6 @@ package sk_tb_tests;
       int     confirmed = 0;
       int     count;
       longint start_cycle;
-      byte    image[];
 
       if (ZC_MAX < 384) begin
         tb_error("all_zc runs on the product build");
@@ -1505,11 +1574,11 @@ package sk_tb_tests;
       end
       for (int i = 0; i < 4; i++) rv_hits[i] = 0;
 
-      // bank 0 full-range random, bank 1 random up to 2
+      // weighted tables: bank 0 every weight and offset, bank 1 weights near
+      // 1.0 and offsets up to 2
       host.init();
-      load_table(0, "random");
-      small_random_image(2, image);
-      host.load_offsets(1, image, OFS_IMAGE_ADDR + 64'h2000, 0, 1);
+      load_weighted(0, "random");
+      load_weighted(1, "mild", 0, 0, 1, 1);
 
       // every size on both graphs, in an order drawn from the seed
       for (int i = 0; i < 2 * sizes.size(); i++) order.push_back(i);
@@ -1719,6 +1788,12 @@ package sk_tb_tests;
       foreach (image[i]) sk_model_ofs_byte(i, int'(image[i]) & 255);
     endfunction
 
+    // staged image committed to a model bank, with its own CRC
+    function void commit_image(int bank, ref byte image[], input int format = OFS_FORMAT_0);
+      stage_image(image);
+      void'(sk_model_ofs_commit(bank, sk_model_ofs_crc(format), format));
+    endfunction
+
     function tb_job swap_job();
       tb_job j = new(next_id++, 2, 16);
       j.e = 800;
@@ -1733,19 +1808,16 @@ package sk_tb_tests;
     endfunction
 
     // model runs with the old and the new table of bank 0
-    function void prepare_both(tb_job j, ref byte old_image[], ref byte new_image[]);
-      int kept;
+    function void prepare_both(tb_job j, ref byte old_image[], ref byte new_image[],
+                               input int old_format = OFS_FORMAT_0,
+                               input int new_format = OFS_FORMAT_0);
       int differ = 0;
-      stage_image(old_image);
-      void'(sk_model_ofs_commit(0, sk_model_ofs_crc()));
+      commit_image(j.ofs_bank, old_image, old_format);
       j.prepare();
-      kept = j.handle;
-      j.handle = -1;
-      stage_image(new_image);
-      void'(sk_model_ofs_commit(0, sk_model_ofs_crc()));
+      j.swap_tables();
+      commit_image(j.ofs_bank, new_image, new_format);
       j.prepare();
-      j.alt_handle = j.handle;
-      j.handle = kept;
+      j.swap_tables();
       for (int n = 0; n < sk_model_job_writes(j.handle) && n < sk_model_job_writes(j.alt_handle);
            n++)
         for (int l = 0; l < j.zc; l++)
@@ -1759,8 +1831,7 @@ package sk_tb_tests;
     // First descriptor read to decode start, with no load requested
     task swap_calibrate(ref byte image[], output longint delay);
       tb_job j = swap_job();
-      stage_image(image);
-      void'(sk_model_ofs_commit(0, sk_model_ofs_crc()));
+      commit_image(0, image);
       host.service_on = 0;
       cycles(200);
       host.submit(j);
@@ -1792,7 +1863,7 @@ package sk_tb_tests;
         table_image("random", 0, images[t]);
         image_addr[t] = OFS_IMAGE_ADDR + 64'h2000 * t;
         stage_image(images[t]);
-        crc[t] = sk_model_ofs_crc();
+        crc[t] = sk_model_ofs_crc(OFS_FORMAT_0);
       end
       host.load_offsets(0, images[1], image_addr[1]);
       host.load_offsets(0, images[0], image_addr[0]);
@@ -1844,8 +1915,8 @@ package sk_tb_tests;
         end
 
         // load bursts after the request
-        log_at(LOG_AR, image_addr[next], image_addr[next] + OFS_IMAGE_BYTES - 1, reads);
-        log_at(LOG_R_LAST, image_addr[next], image_addr[next] + OFS_IMAGE_BYTES - 1, lasts);
+        log_at(LOG_AR, image_addr[next], image_addr[next] + OFS_IMAGE0_BYTES - 1, reads);
+        log_at(LOG_R_LAST, image_addr[next], image_addr[next] + OFS_IMAGE0_BYTES - 1, lasts);
         first_read = -1;
         last_beat = -1;
         foreach (reads[i]) if (reads[i].cycle > request && first_read < 0) first_read = reads[i].cycle;
@@ -2674,7 +2745,7 @@ package sk_tb_tests;
       table_image("uniform", 2, new_image);
       host.load_offsets(0, old_image, OFS_IMAGE_ADDR);
       stage_image(new_image);
-      new_crc = sk_model_ofs_crc();
+      new_crc = sk_model_ofs_crc(OFS_FORMAT_0);
 
       lead = leader_job();
       lead.prepare();
@@ -2712,7 +2783,7 @@ package sk_tb_tests;
       expect_pair(c, d);
       wait_records(300000);
 
-      log_at(LOG_AR, new_addr, new_addr + OFS_IMAGE_BYTES - 1, reads);
+      log_at(LOG_AR, new_addr, new_addr + OFS_IMAGE0_BYTES - 1, reads);
       foreach (reads[i]) if (reads[i].cycle > request && first_read < 0) first_read = reads[i].cycle;
       tb_note($sformatf("load requested in cycle %0d, first image read in cycle %0d, pair finishes %0d and %0d",
                         request, first_read, a.finish_cycle, b.finish_cycle));
@@ -2847,6 +2918,792 @@ package sk_tb_tests;
       end
       tb_note($sformatf("THROUGHPUT largest pair completion spacing %0d cycles at Zc %0d, limit T + 64 = %0d",
                         gap_max, HALF_LANES, sk_model_decode_time(0, 46, 8) + 64));
+    endtask
+
+    // =========================================================================
+    // Per-edge weights and the two image formats
+    // =========================================================================
+    // the same descriptor and LLRs on a bank of choice, with a buffer of its own
+    function tb_job copy_job(tb_job original, int bank);
+      tb_job j = new(next_id++, original.bg, original.zc);
+      j.qm = original.qm;
+      j.e = original.e;
+      j.rv = original.rv;
+      j.ncb = original.ncb;
+      j.filler = original.filler;
+      j.crc_type = original.crc_type;
+      j.llr_scale = original.llr_scale;
+      j.et_enable = original.et_enable;
+      j.min_iter = original.min_iter;
+      j.max_iter = original.max_iter;
+      j.deadline = original.deadline;
+      j.ofs_bank = bank;
+      j.llr = original.llr;
+      j.name = {original.name, " copy"};
+      j.sb_addr = new_buffer();
+      return j;
+    endfunction
+
+    // vectors of both graphs, then random new-data jobs, all on one bank
+    function void compare_jobs(int bank, int count, ref tb_job jobs[$]);
+      int vectors[4] = '{V_SMOKE_BG2, V_SMOKE_BG1, V_BG2_ZC32, V_BG1_ZC32};
+      jobs.delete();
+      foreach (vectors[i]) begin
+        tb_job j = from_vector(vectors[i]);
+        j.et_enable = i % 2;
+        j.ofs_bank = bank;
+        jobs.push_back(j);
+      end
+      for (int i = 0; i < count; i++) begin
+        tb_job j = random_job();
+        j.max_iter = rng.range(4, 12);
+        j.min_iter = rng.range(1, j.max_iter);
+        j.ofs_bank = bank;
+        if (rng.chance(50)) noisy_zero_codeword(j);
+        jobs.push_back(j);
+      end
+    endfunction
+
+    // a random job of the given graph
+    function tb_job graph_job(int bg);
+      tb_job j;
+      do j = random_job(); while (j.bg != bg);
+      return j;
+    endfunction
+
+    // both model banks hold the same offsets and weight codes
+    function void check_tables_equal(int first, int second);
+      int differ = 0;
+      for (int bgi = 0; bgi < 2; bgi++)
+        for (int k = 1; k <= OFS_ITERS; k++)
+          for (int e = 0; e < (bgi == 0 ? EDGES_BG1 : EDGES_BG2); e++)
+            if (sk_model_ofs_get(first, bgi, k, e) != sk_model_ofs_get(second, bgi, k, e))
+              differ++;
+      tb_check(differ == 0, $sformatf("model banks %0d and %0d differ in %0d entries", first,
+                                      second, differ));
+    endfunction
+
+    // The block must give two runs of the same jobs the same status,
+    // iterations, cap, rows, decode time and output bits. The pair bit,
+    // IDs and times may differ.
+    function void compare_runs(tb_job first[$], tb_job second[$]);
+      int same = 0;
+      foreach (first[i]) begin
+        tb_job        a = first[i];
+        tb_job        b = second[i];
+        logic [255:0] ra = a.record_raw;
+        logic [255:0] rb = b.record_raw;
+        string        names = $sformatf("%s on bank %0d and %s on bank %0d", a.describe(),
+                                        a.ofs_bank, b.describe(), b.ofs_bank);
+        if (!a.recorded || !b.recorded) begin
+          tb_error($sformatf("%s: records %0b and %0b", names, a.recorded, b.recorded));
+          continue;
+        end
+        tb_check(sk_model_job_status(a.handle) == sk_model_job_status(b.handle) &&
+                 sk_model_job_iters(a.handle) == sk_model_job_iters(b.handle),
+                 $sformatf("%s: the model gives status %h and %h, iterations %0d and %0d", names,
+                           sk_model_job_status(a.handle), sk_model_job_status(b.handle),
+                           sk_model_job_iters(a.handle), sk_model_job_iters(b.handle)));
+        if (!same_writes(a, b)) continue;
+        tb_check(ra[31:16] == rb[31:16] && ra[53:32] == rb[53:32] && ra[56] == rb[56],
+                 $sformatf("%s: records %h and %h", names, ra[127:0], rb[127:0]));
+        tb_check(ra[255:192] - ra[191:128] == rb[255:192] - rb[191:128],
+                 $sformatf("%s: decode times %0d and %0d", names, ra[255:192] - ra[191:128],
+                           rb[255:192] - rb[191:128]));
+        if ((a.out_packet == null) != (b.out_packet == null)) begin
+          tb_error($sformatf("%s: output packet on one run only", names));
+          continue;
+        end
+        if (a.out_packet != null) begin
+          tb_check(a.out_packet.data.size() == b.out_packet.data.size() &&
+                   a.out_packet.status == b.out_packet.status,
+                   $sformatf("%s: packets of %0d and %0d beats, status %h and %h", names,
+                             a.out_packet.data.size(), b.out_packet.data.size(),
+                             a.out_packet.status, b.out_packet.status));
+          foreach (a.out_packet.data[n]) begin
+            if (n >= b.out_packet.data.size()) break;
+            if (a.out_packet.data[n] !== b.out_packet.data[n]) begin
+              tb_error($sformatf("%s: output beat %0d is %h and %h", names, n,
+                                 a.out_packet.data[n], b.out_packet.data[n]));
+              break;
+            end
+          end
+        end
+        same++;
+      end
+      tb_note($sformatf("SAME_RESULTS %0d of %0d job pairs compared", same, first.size()));
+    endfunction
+
+    // The model runs of both jobs write the same values, and the block wrote
+    // them in the same cycles after the decode start.
+    function bit same_writes(tb_job a, tb_job b);
+      int writes = sk_model_job_writes(a.handle);
+      if (writes != sk_model_job_writes(b.handle)) begin
+        tb_error($sformatf("%s and %s: the model writes the APP %0d and %0d times", a.describe(),
+                           b.describe(), writes, sk_model_job_writes(b.handle)));
+        return 0;
+      end
+      for (int n = 0; n < writes; n++)
+        for (int lane = 0; lane < a.zc; lane++)
+          if (sk_model_job_write_lane(a.handle, n, lane) != sk_model_job_write_lane(b.handle, n, lane)) begin
+            tb_error($sformatf("%s and %s: the model's APP write %0d differs in lane %0d",
+                               a.describe(), b.describe(), n, lane));
+            return 0;
+          end
+      if (a.write_cycle.size() == writes && b.write_cycle.size() == writes)
+        for (int n = 1; n < writes; n++)
+          if (a.write_cycle[n] - a.write_cycle[0] != b.write_cycle[n] - b.write_cycle[0]) begin
+            tb_error($sformatf("%s and %s: APP write %0d in cycle %0d and %0d after the first",
+                               a.describe(), b.describe(), n, a.write_cycle[n] - a.write_cycle[0],
+                               b.write_cycle[n] - b.write_cycle[0]));
+            return 0;
+          end
+      check_count++;
+      return 1;
+    endfunction
+
+    // every job, then a copy of each on the other bank
+    task same_results(tb_job first[$], int other_bank);
+      tb_job second[$];
+      foreach (first[i]) submit_and_send(first[i]);
+      foreach (first[i]) second.push_back(copy_job(first[i], other_bank));
+      foreach (second[i]) submit_and_send(second[i]);
+      wait_records(400000);
+      compare_runs(first, second);
+    endtask
+
+    // format-0 image of offsets 0 to top
+    function void offset_image(int top, ref byte image[]);
+      image = new[OFS_IMAGE0_BYTES];
+      for (int i = 0; i < OFS_IMAGE0_BYTES; i++) begin
+        if (i >= (OFS_ENTRIES + 1) / 2) image[i] = 0;
+        else image[i] = byte'((rng.range(0, top) << 4) | rng.range(0, top));
+      end
+    endfunction
+
+    // STATUS format bits of both banks, with both banks valid
+    task check_formats(logic [1:0] formats);
+      logic [31:0] value;
+      host.read(REG_STATUS, value);
+      tb_check(value[STAT_BANK1_VALID:STAT_BANK0_VALID] == 2'b11 &&
+               value[STAT_BANK1_FORMAT:STAT_BANK0_FORMAT] == formats,
+               $sformatf("STATUS %h, expected both banks valid with formats %b", value, formats));
+    endtask
+
+    // Offset image reads of the load started after cycle after: one pass
+    // over the image in address order, bursts ending on 512-byte boundaries
+    function void check_load_reads(longint unsigned addr, longint after, int format);
+      longint unsigned next = addr;
+      int              bursts = 0;
+      foreach (dram.log[i]) begin
+        tb_axi_event_t ev = dram.log[i];
+        if (ev.kind != LOG_AR || ev.id != AXI_ID_OFS || ev.cycle <= after) continue;
+        bursts++;
+        tb_check(ev.addr == next, $sformatf("offset image read at %h, expected %h", ev.addr, next));
+        tb_check((ev.addr % 512) + 32 * (ev.len + 1) <= 512,
+                 $sformatf("offset image burst at %h of %0d beats crosses 512 bytes", ev.addr,
+                           ev.len + 1));
+        next = ev.addr + 32 * (ev.len + 1);
+      end
+      tb_note($sformatf("format %0d load at %h read %0d beats in %0d bursts", format, addr,
+                        (next - addr) / 32, bursts));
+      tb_check(next - addr == ofs_image_bytes(format),
+               $sformatf("format %0d load at %h read %0d beats, expected %0d", format, addr,
+                         (next - addr) / 32, ofs_image_bytes(format) / 32));
+    endfunction
+
+    // job on a bank, with its expected status code checked after the record
+    function void expect_code(tb_job j, int code);
+      tb_check(j.recorded && (j.final_status & 15) == code,
+               $sformatf("%s on bank %0d: recorded %0b, status %h, expected code %0d",
+                         j.describe(), j.ofs_bank, j.recorded, j.final_status, code));
+    endfunction
+
+    function tb_job bank_job(int index, int bank);
+      tb_job j = from_vector(index);
+      j.ofs_bank = bank;
+      return j;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Weighted tables that must equal format-0 results
+    // -------------------------------------------------------------------------
+    // Offsets 0 to 3, then every offset, in both formats with code 0. Each
+    // round runs first on one format, then on the other.
+    task t_wgt_same_results();
+      byte   nibbles[];
+      byte   image[];
+      tb_job jobs[$];
+      host.init();
+      offset_image(3, nibbles);
+      weighted_from(nibbles, 0, image);
+      host.load_offsets(0, nibbles, OFS_IMAGE_ADDR);
+      host.load_offsets(1, image, weighted_addr(0), 0, 1, OFS_FORMAT_1);
+      check_tables_equal(0, 1);
+      compare_jobs(0, 4, jobs);
+      same_results(jobs, 1);
+
+      table_image("random", 0, nibbles);
+      weighted_from(nibbles, 0, image);
+      host.load_offsets(0, nibbles, OFS_IMAGE_ADDR + 64'h2000);
+      host.load_offsets(1, image, weighted_addr(1), 0, 1, OFS_FORMAT_1);
+      check_tables_equal(0, 1);
+      compare_jobs(1, 3, jobs);
+      same_results(jobs, 0);
+    endtask
+
+    // an all-zero image of either format is plain min-sum
+    task t_ofs_zero_fmt1();
+      tb_job jobs[$];
+      byte   zero[];
+      zero = new[OFS_IMAGE1_BYTES];
+      foreach (zero[i]) zero[i] = 0;
+      stage_image(zero);
+      tb_check(sk_model_ofs_crc(OFS_FORMAT_0) == 32'h3E0F2DC7 &&
+               crc32_image(zero, OFS_IMAGE0_BYTES) == 32'h3E0F2DC7,
+               $sformatf("CRC of the all-zero format-0 image %h, model %h",
+                         crc32_image(zero, OFS_IMAGE0_BYTES), sk_model_ofs_crc(OFS_FORMAT_0)));
+      tb_check(sk_model_ofs_crc(OFS_FORMAT_1) == 32'h7D327B1C &&
+               crc32_image(zero, OFS_IMAGE1_BYTES, 1, 8'h01) == 32'h7D327B1C,
+               $sformatf("CRC of the all-zero format-1 image %h, model %h",
+                         crc32_image(zero, OFS_IMAGE1_BYTES, 1, 8'h01),
+                         sk_model_ofs_crc(OFS_FORMAT_1)));
+      host.init();
+      load_table(0, "zero");
+      load_weighted(1, "zero");
+      check_tables_equal(0, 1);
+      compare_jobs(1, 5, jobs);
+      same_results(jobs, 0);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Weighted tables against the model
+    // -------------------------------------------------------------------------
+    // A first job that the model decodes differently on the weighted table
+    // and on the zero table, so the weights are known to act.
+    task premise_job(int index, int bank, ref byte image[]);
+      byte   zero[];
+      tb_job j = bank_job(index, bank);
+      table_image("zero", 0, zero);
+      prepare_both(j, zero, image, OFS_FORMAT_0, OFS_FORMAT_1);
+      j.swap_tables();
+      tb_check(j.table_format == OFS_FORMAT_1, $sformatf("%s prepared on format %0d",
+                                                        j.describe(), j.table_format));
+      submit_and_send(j);
+    endtask
+
+    // weights 0.75 and 0.625 with zero offsets
+    task t_wgt_normalized();
+      byte images[2][];
+      host.init();
+      weighted_image("normalized", 14, 0, images[0]);
+      weighted_image("normalized", 13, 0, images[1]);
+      host.load_offsets(1, images[1], weighted_addr(1), 0, 1, OFS_FORMAT_1);
+      host.load_offsets(0, images[0], weighted_addr(0), 0, 1, OFS_FORMAT_1);
+      premise_job(V_BG2_ZC32, 0, images[0]);
+      for (int i = 0; i < 8; i++) begin
+        tb_job j = i < 3 ? from_vector(i % 2 == 0 ? V_SMOKE_BG1 : V_BG1_ZC32) :
+                           graph_job(1 + i % 2);
+        j.ofs_bank = i % 2;
+        j.max_iter = rng.range(4, 10);
+        j.min_iter = rng.range(1, j.max_iter);
+        j.et_enable = rng.chance(50);
+        if (i >= 3 && rng.chance(60)) noisy_zero_codeword(j);
+        sink.ready_pct = rng.range(30, 100);
+        submit_and_send(j);
+      end
+      wait_records(400000);
+    endtask
+
+    // Uniform weight and offset: 9/8 with 1 and 7/8 with 2, then 15/8 with
+    // 0, whose weighted minima pass 31 and never give 31 exactly, and weight
+    // 0, which leaves every C2V 0
+    task t_wgt_uniform();
+      byte images[4][];
+      int  codes[4] = '{1, 15, 7, 8};
+      int  offsets[4] = '{1, 2, 0, 0};
+      foreach (codes[t]) weighted_image("uniform", codes[t], offsets[t], images[t]);
+      host.init();
+      host.load_offsets(1, images[1], weighted_addr(1), 0, 1, OFS_FORMAT_1);
+      host.load_offsets(0, images[0], weighted_addr(0), 0, 1, OFS_FORMAT_1);
+      premise_job(V_SMOKE_BG1, 0, images[0]);
+      for (int round = 0; round < 2; round++) begin
+        if (round == 1) begin
+          host.load_offsets(0, images[2], weighted_addr(2), 0, 1, OFS_FORMAT_1);
+          host.load_offsets(1, images[3], weighted_addr(3), 0, 1, OFS_FORMAT_1);
+          premise_job(V_BG2_ZC32, 0, images[2]);
+        end
+        for (int i = 0; i < 5; i++) begin
+          tb_job j = i == 0 ? from_vector(V_BG2_RV3) : graph_job(1 + i % 2);
+          j.ofs_bank = (i + round) % 2;
+          j.max_iter = rng.range(3, 8);
+          j.min_iter = 1;
+          j.et_enable = i % 2;
+          if (i > 0 && rng.chance(50)) noisy_zero_codeword(j);
+          submit_and_send(j);
+        end
+        wait_records(400000);
+      end
+      tb_check(sb.clamps_proven > 0, "no weighted magnitude seen clamped at 31");
+    endtask
+
+    // Random per-edge weights and offsets on both graphs, some jobs running
+    // past iteration 20, where the table's iteration 20 is reused
+    task t_wgt_random();
+      byte   image[];
+      tb_job jobs[$];
+      int    long_runs = 0;
+      host.init();
+      weighted_image("random", 0, 0, image);
+      host.load_offsets(0, image, weighted_addr(0), 0, 1, OFS_FORMAT_1);
+      premise_job(V_BG1_ZC32, 0, image);
+      load_weighted(1, "mild", 0, 0, 1, 1);
+      for (int i = 0; i < 14; i++) begin
+        tb_job j;
+        if (i == 10) begin
+          wait_records(400000);
+          load_weighted(0, "random", 0, 0, 1, 2);
+        end
+        j = graph_job(1 + i % 2);
+        j.ofs_bank = (i / 2) % 2;
+        if (i % 3 == 0) begin
+          j.max_iter = rng.range(24, 32);
+          j.min_iter = rng.range(1, 4);
+          j.et_enable = 0;
+        end else begin
+          j.max_iter = rng.range(2, 12);
+          j.min_iter = rng.range(1, j.max_iter);
+          j.et_enable = rng.chance(60);
+        end
+        if (rng.chance(50)) noisy_zero_codeword(j);
+        sink.ready_pct = rng.range(30, 100);
+        jobs.push_back(j);
+        submit_and_send(j);
+      end
+      wait_records(600000);
+      foreach (jobs[i])
+        if (jobs[i].recorded && sk_model_job_iters(jobs[i].handle) > OFS_ITERS) long_runs++;
+      tb_note($sformatf("WGT_RANDOM %0d of %0d jobs ran past iteration %0d", long_runs,
+                        jobs.size(), OFS_ITERS));
+      tb_check(long_runs >= 2, $sformatf("%0d jobs ran past iteration %0d", long_runs,
+                                         OFS_ITERS));
+      tb_check(codes_in(image, 8) > 0 && codes_in(image, 7) > 0,
+               $sformatf("image holds %0d entries of code 8 and %0d of code 7", codes_in(image, 8),
+                         codes_in(image, 7)));
+      tb_note($sformatf("WGT_RANDOM %0d decodes with a magnitude clamped at 31", sb.clamps_proven));
+      tb_check(sb.clamps_proven > 0, "no weighted magnitude seen clamped at 31");
+    endtask
+
+    function int codes_in(ref byte image[], input int code);
+      int n = 0;
+      for (int i = 0; i < OFS_ENTRIES && i < image.size(); i++) if (((image[i] >> 4) & 15) == code) n++;
+      return n;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Banks of different formats
+    // -------------------------------------------------------------------------
+    // A load watched over STATUS: the target bank reads invalid while the
+    // load runs, and the other bank keeps its bits.
+    task load_watched(int bank, byte image[], longint unsigned addr, int format);
+      logic [31:0] prior;
+      logic [31:0] value;
+      logic [31:0] ctrl;
+      int          other = 1 - bank;
+      int          polls = 0;
+      host.read(REG_STATUS, prior);
+      host.load_offsets(bank, image, addr, 0, 0, format);
+      host.read(REG_OFS_CTRL, ctrl);
+      tb_check(ctrl == ((format << OFS_CTRL_FORMAT) | (bank << OFS_CTRL_BANK)),
+               $sformatf("OFS_CTRL reads %h after a start of bank %0d format %0d", ctrl, bank,
+                         format));
+      do begin
+        host.read(REG_STATUS, value);
+        if (polls == 0)
+          tb_check(value[STAT_OFS_BUSY] && !value[STAT_BANK0_VALID + bank] &&
+                   !value[STAT_BANK0_FORMAT + bank],
+                   $sformatf("STATUS %h just after a load start on bank %0d", value, bank));
+        tb_check(value[STAT_BANK0_VALID + other] == prior[STAT_BANK0_VALID + other] &&
+                 value[STAT_BANK0_FORMAT + other] == prior[STAT_BANK0_FORMAT + other],
+                 $sformatf("STATUS %h during a load of bank %0d, %h before it", value, bank,
+                           prior));
+        polls++;
+      end while (value[STAT_OFS_BUSY] && polls < 2000);
+      host.commit_offsets();
+    endtask
+
+    // bank 0 format 0 and bank 1 format 1, then the other way round
+    task t_ofs_two_formats();
+      byte   images[4][];
+      tb_job jobs[$];
+      int    decoded[2];
+      host.init();
+      table_image("random", 0, images[0]);
+      weighted_image("mild", 0, 0, images[1]);
+      weighted_image("random", 0, 0, images[2]);
+      table_image("uniform", 1, images[3]);
+      load_watched(0, images[0], OFS_IMAGE_ADDR, OFS_FORMAT_0);
+      load_watched(1, images[1], weighted_addr(0), OFS_FORMAT_1);
+      check_formats(2'b10);
+      for (int round = 0; round < 2; round++) begin
+        if (round == 1) begin
+          load_watched(0, images[2], weighted_addr(1), OFS_FORMAT_1);
+          load_watched(1, images[3], OFS_IMAGE_ADDR + 64'h2000, OFS_FORMAT_0);
+          check_formats(2'b01);
+        end
+        for (int i = 0; i < 8; i++) begin
+          tb_job j = i < 2 ? from_vector(i == 0 ? V_SMOKE_BG2 : V_BG1_ZC32) : graph_job(1 + i % 2);
+          j.ofs_bank = i % 2;
+          j.max_iter = rng.range(3, 8);
+          j.min_iter = 1;
+          jobs.push_back(j);
+          submit_and_send(j);
+          if (i == 4) check_formats(round == 0 ? 2'b10 : 2'b01);
+        end
+        wait_records(400000);
+        check_formats(round == 0 ? 2'b10 : 2'b01);
+      end
+      decoded = '{0, 0};
+      foreach (jobs[i])
+        if (jobs[i].recorded && (jobs[i].final_status & 15) == ST_DECODED)
+          decoded[jobs[i].table_format]++;
+      tb_note($sformatf("TWO_FORMATS %0d decodes on format-0 banks, %0d on format-1 banks",
+                        decoded[0], decoded[1]));
+      tb_check(decoded[0] >= 8 && decoded[1] >= 8,
+               $sformatf("%0d and %0d decodes on format-0 and format-1 banks", decoded[0],
+                         decoded[1]));
+    endtask
+
+    // A load of the other format into the bank of a running decode waits for
+    // its end. The running job keeps the old table, the next ones get the new.
+    task swap_round(ref byte old_image[], input int old_format, ref byte new_image[],
+                    input int new_format, input longint unsigned new_addr);
+      tb_job         a, b, c;
+      tb_axi_event_t reads[$];
+      longint        start, finish, request, first_read = -1;
+      logic [31:0]   value;
+      for (int i = 0; i < new_image.size(); i++) dram.write_byte(new_addr + i, new_image[i]);
+
+      a = bank_job(V_BG1_ZC32, 0);
+      a.et_enable = 0;
+      a.min_iter = 8;
+      a.max_iter = 8;
+      prepare_both(a, old_image, new_image, old_format, new_format);
+      submit_and_send(a);
+      wait_decoding(a, start);
+      finish = start + decode_time(a, a.max_iter);
+      cycles(200);
+
+      host.write(REG_OFS_ADDR_LO, new_addr[31:0]);
+      host.write(REG_OFS_ADDR_HI, 32'(new_addr[39:32]));
+      host.write(REG_OFS_CRC, sk_model_ofs_crc(new_format));
+      host.write(REG_OFS_CTRL, (new_format << OFS_CTRL_FORMAT) | (0 << OFS_CTRL_BANK) | 1);
+      request = host.access_cycle;
+      a.alt_load_cycle = request;
+      sb.ofs_load_cycle.push_back(request);
+      sb.ofs_load_bank.push_back(0);
+
+      // the bank stays valid with its old format until the decode ends
+      host.read(REG_STATUS, value);
+      if (host.access_cycle < finish - 2)
+        tb_check(value[STAT_OFS_BUSY] && value[STAT_BANK0_VALID] &&
+                 value[STAT_BANK0_FORMAT] == old_format,
+                 $sformatf("STATUS %h in cycle %0d, while the decode on bank 0 with a format %0d table runs to cycle %0d",
+                           value, host.access_cycle, old_format, finish));
+      else tb_error("stimulus: the decode ended before STATUS was read");
+      host.wait_offsets();
+      host.bank_formats[0] = 2'(1 << new_format);
+      host.check_bank(0, 1, new_format);
+      if (host.last_bank_ok && new_format == OFS_FORMAT_1) cover_hit("wgt_fmt1_load_pass");
+
+      b = bank_job(V_BG1_ZC32, 0);
+      b.et_enable = 0;
+      b.min_iter = 8;
+      b.max_iter = 8;
+      b.llr = a.llr;
+      c = bank_job(V_SMOKE_BG2, 0);
+      submit_and_send(b);
+      submit_and_send(c);
+      wait_records();
+
+      log_at(LOG_AR, new_addr, new_addr + ofs_image_bytes(new_format) - 1, reads);
+      foreach (reads[i]) if (reads[i].cycle > request && first_read < 0) first_read = reads[i].cycle;
+      tb_note($sformatf("WGT_BANK_SWAP format %0d to %0d: decode %0d to %0d, load requested in cycle %0d, first image read in cycle %0d",
+                        old_format, new_format, a.decode_cycle, a.finish_cycle, request, first_read));
+      tb_check(!a.alt_taken && a.table_format == old_format,
+               $sformatf("%s decoded with the table loaded after its start", a.describe()));
+      tb_check(a.finish_cycle >= 0 && first_read >= a.finish_cycle,
+               $sformatf("image read in cycle %0d, before the decode finish in cycle %0d",
+                         first_read, a.finish_cycle));
+      tb_check(b.table_format == new_format && c.table_format == new_format,
+               $sformatf("jobs after the load not prepared on the format %0d table", new_format));
+      expect_code(a, ST_DECODED);
+      expect_code(b, ST_DECODED);
+      expect_code(c, ST_DECODED);
+      check_load_reads(new_addr, request, new_format);
+    endtask
+
+    // format 0 to format 1 and back, into the running decode's bank
+    task t_wgt_bank_swap();
+      byte images[3][];
+      host.init();
+      table_image("uniform", 1, images[0]);
+      weighted_image("random", 0, 0, images[1]);
+      table_image("random", 0, images[2]);
+      host.load_offsets(0, images[0], OFS_IMAGE_ADDR);
+      swap_round(images[0], OFS_FORMAT_0, images[1], OFS_FORMAT_1, weighted_addr(0));
+      swap_round(images[1], OFS_FORMAT_1, images[2], OFS_FORMAT_0, OFS_IMAGE_ADDR + 64'h2000);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Loads that fail
+    // -------------------------------------------------------------------------
+    // W3 in both directions: a format-1 image with its CRC loaded as format 0,
+    // and a format-0 image with its CRC loaded as format 1
+    task t_ofs_fmt_mismatch();
+      byte             wide[];
+      byte             narrow[];
+      longint unsigned narrow_addr = weighted_addr(2);
+      tb_job           jobs[$];
+      host.init();
+      load_table(0, "zero");
+      weighted_image("random", 0, 0, wide);
+      table_image("uniform", 2, narrow);
+
+      // a valid format-1 bank first, so the format bit is seen to fall
+      host.load_offsets(1, wide, weighted_addr(0), 0, 1, OFS_FORMAT_1);
+      check_formats(2'b10);
+      host.load_offsets(1, wide, weighted_addr(1), 0, 1, OFS_FORMAT_0, OFS_FORMAT_1);
+      check_load_reads(weighted_addr(1), host.last_start, OFS_FORMAT_0);
+      jobs.push_back(bank_job(V_SMOKE_BG2, 1));
+      jobs.push_back(bank_job(V_SMOKE_BG1, 0));
+      foreach (jobs[i]) submit_and_send(jobs[i]);
+      wait_records();
+
+      host.load_offsets(1, narrow, OFS_IMAGE_ADDR + 64'h2000, 0, 1, OFS_FORMAT_0);
+      check_formats(2'b00);
+      for (int i = 0; i < OFS_IMAGE1_BYTES; i++)
+        dram.write_byte(narrow_addr + i, i < OFS_IMAGE0_BYTES ? narrow[i] : byte'(rng.range(0, 255)));
+      host.load_offsets(1, narrow, narrow_addr, 0, 1, OFS_FORMAT_1, OFS_FORMAT_0);
+      check_load_reads(narrow_addr, host.last_start, OFS_FORMAT_1);
+      jobs.push_back(bank_job(V_BG2_ZC32, 1));
+      jobs.push_back(bank_job(V_SMOKE_BG2, 0));
+      submit_and_send(jobs[2]);
+      submit_and_send(jobs[3]);
+      wait_records();
+
+      // the same images with the right format
+      host.load_offsets(1, wide, weighted_addr(1), 0, 1, OFS_FORMAT_1);
+      jobs.push_back(bank_job(V_SMOKE_BG1, 1));
+      submit_and_send(jobs[4]);
+      wait_records();
+      expect_code(jobs[0], ST_BANK_INVALID);
+      expect_code(jobs[1], ST_DECODED);
+      expect_code(jobs[2], ST_BANK_INVALID);
+      expect_code(jobs[3], ST_DECODED);
+      expect_code(jobs[4], ST_DECODED);
+    endtask
+
+    // A wrong CRC, the CRC without the format byte and the format-0 CRC of
+    // the first 5,152 bytes each fail a format-1 load
+    task t_ofs_fmt1_crc_error();
+      byte             image[];
+      byte             narrow[];
+      longint unsigned addr = weighted_addr(0);
+      int unsigned     plain;
+      int unsigned     first_part;
+      tb_job           jobs[$];
+      host.init();
+      load_table(0, "zero");
+      weighted_image("random", 0, 0, image);
+      table_image("random", 0, narrow);
+
+      // the model's CRCs against the testbench's own
+      plain = crc32_image(image, OFS_IMAGE1_BYTES);
+      first_part = crc32_image(image, OFS_IMAGE0_BYTES);
+      stage_image(image);
+      tb_check(sk_model_ofs_crc(OFS_FORMAT_1) == crc32_image(image, OFS_IMAGE1_BYTES, 1, 8'h01),
+               $sformatf("model format-1 CRC %h, expected %h", sk_model_ofs_crc(OFS_FORMAT_1),
+                         crc32_image(image, OFS_IMAGE1_BYTES, 1, 8'h01)));
+      tb_check(sk_model_ofs_crc(OFS_FORMAT_0) == first_part,
+               $sformatf("model format-0 CRC %h, expected %h", sk_model_ofs_crc(OFS_FORMAT_0),
+                         first_part));
+      stage_image(narrow);
+      tb_check(sk_model_ofs_crc(OFS_FORMAT_0) == crc32_image(narrow, OFS_IMAGE0_BYTES),
+               "model format-0 CRC of a format-0 image");
+
+      host.int_causes = 0;
+      host.load_offsets(1, image, addr, 1, 1, OFS_FORMAT_1);
+      tb_check(host.int_causes[INT_OFS_DONE] || host.sys.irq, "no ofs_done after a CRC mismatch");
+      jobs.push_back(bank_job(V_SMOKE_BG2, 1));
+      submit_and_send(jobs[0]);
+      host.load_offsets(0, image, weighted_addr(1), 0, 1, OFS_FORMAT_1, -1, longint'(plain));
+      jobs.push_back(bank_job(V_SMOKE_BG1, 0));
+      submit_and_send(jobs[1]);
+      wait_records();
+      host.load_offsets(1, image, addr, 0, 1, OFS_FORMAT_1, -1, longint'(first_part));
+      jobs.push_back(bank_job(V_BG2_ZC32, 1));
+      submit_and_send(jobs[2]);
+      wait_records();
+
+      host.load_offsets(1, image, addr, 0, 1, OFS_FORMAT_1);
+      load_table(0, "zero");
+      jobs.push_back(bank_job(V_SMOKE_BG1, 1));
+      jobs.push_back(bank_job(V_SMOKE_BG2, 0));
+      submit_and_send(jobs[3]);
+      submit_and_send(jobs[4]);
+      wait_records();
+      expect_code(jobs[0], ST_BANK_INVALID);
+      expect_code(jobs[1], ST_BANK_INVALID);
+      expect_code(jobs[2], ST_BANK_INVALID);
+      expect_code(jobs[3], ST_DECODED);
+      expect_code(jobs[4], ST_DECODED);
+    endtask
+
+    // A read error on beat 250 of 321: the remaining bursts are read, the
+    // bank stays invalid and ofs_done is set
+    task t_ofs_fmt1_read_error();
+      byte             image[];
+      longint unsigned addr = weighted_addr(1);
+      logic [31:0]     value;
+      tb_job           jobs[$];
+      host.init();
+      load_table(0, "zero");
+      load_weighted(1, "mild");
+      check_formats(2'b10);
+      cycles(3000);
+      host.int_causes = 0;
+      weighted_image("random", 0, 0, image);
+      dram.error_at(addr + 32 * 250, addr + 32 * 250 + 31, 0, 1);
+      host.load_offsets(1, image, addr, 0, 0, OFS_FORMAT_1);
+      host.wait_offsets();
+      sk_model_ofs_invalidate(1);
+      host.check_bank(1, 0);
+      check_load_reads(addr, host.last_start, OFS_FORMAT_1);
+      host.read(REG_STATUS, value);
+      tb_check(!value[STAT_FATAL], $sformatf("STATUS %h fatal after an offset read error", value));
+      cycles(3000);
+      tb_check(host.int_causes[INT_OFS_DONE], "no ofs_done interrupt after a failed load");
+      jobs.push_back(bank_job(V_SMOKE_BG2, 1));
+      jobs.push_back(bank_job(V_SMOKE_BG1, 0));
+      foreach (jobs[i]) submit_and_send(jobs[i]);
+      wait_records();
+
+      host.load_offsets(1, image, addr, 0, 1, OFS_FORMAT_1);
+      jobs.push_back(bank_job(V_BG2_ZC32, 1));
+      submit_and_send(jobs[2]);
+      wait_records();
+      expect_code(jobs[0], ST_BANK_INVALID);
+      expect_code(jobs[1], ST_DECODED);
+      expect_code(jobs[2], ST_DECODED);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Reset during a format-1 load
+    // -------------------------------------------------------------------------
+    // reset of the block with the memory model, and a STATUS read whose access
+    // phase is the first cycle after reset
+    task reset_first_access(int length = 8);
+      while (host.apb_busy) @(posedge sys.clk);
+      host.apb_busy = 1;
+      @(negedge sys.clk);
+      if (sys.rst_n === 1'b1 && dram.outstanding() > 0) cover_hit("reset_axi_outstanding");
+      sys.rst_n = 0;
+      host.service_on = 0;
+      dram.reset();
+      source.flush();
+      sink.flush();
+      sb.drop_all();
+      sk_model_reset();
+      repeat (length - 1) @(negedge sys.clk);
+      host.apb.psel = 1;
+      host.apb.penable = 0;
+      host.apb.pwrite = 0;
+      host.apb.paddr = REG_STATUS;
+      @(negedge sys.clk);
+      sys.rst_n = 1;
+      timer.restart(sys.cycle);
+      host.apb.penable = 1;
+      @(posedge sys.clk);
+      tb_check(host.apb.pready == 1, "APB access in the first cycle after reset not ready");
+      tb_check(host.apb.prdata == 32'h1, $sformatf("STATUS after reset %h", host.apb.prdata));
+      tb_check(host.apb.pslverr == 0, "PSLVERR in the first cycle after reset");
+      @(negedge sys.clk);
+      host.apb.psel = 0;
+      host.apb.penable = 0;
+      host.apb_busy = 0;
+      host.service_on = 1;
+      cover_hit("apb_first_cycle");
+    endtask
+
+    task t_ofs_fmt1_reset();
+      byte             image[];
+      longint unsigned addr = weighted_addr(1);
+      longint          released;
+      int              reads = 0;
+      int              late_reads = 0;
+      logic [31:0]     value;
+      tb_job           a, b, c;
+      host.init();
+      load_table(0, "zero");
+      load_weighted(1, "mild");
+      check_formats(2'b10);
+      a = bank_job(V_BG1_ZC32, 0);
+      a.et_enable = 0;
+      a.max_iter = 8;
+      submit_and_send(a);
+
+      // reset once a few bursts of the load are out
+      weighted_image("random", 0, 0, image);
+      host.load_offsets(1, image, addr, 0, 0, OFS_FORMAT_1);
+      while (reads < 4 && sys.cycle < host.last_start + 20000) begin
+        @(posedge sys.clk);
+        reads = 0;
+        foreach (dram.log[i])
+          if (dram.log[i].kind == LOG_AR && dram.log[i].id == AXI_ID_OFS &&
+              dram.log[i].cycle > host.last_start)
+            reads++;
+      end
+      tb_check(reads >= 4 && dram.outstanding() > 0,
+               $sformatf("stimulus: %0d image bursts and %0d transactions out at reset", reads,
+                         dram.outstanding()));
+      reset_first_access();
+      released = sys.cycle;
+
+      host.read(REG_OFS_CTRL, value);
+      tb_check(value == 0, $sformatf("OFS_CTRL %h after reset", value));
+      host.read(REG_STATUS, value);
+      tb_check(value[STAT_BANK1_FORMAT:STAT_BANK0_VALID] == 0 && !value[STAT_OFS_BUSY],
+               $sformatf("STATUS %h after reset during a load", value));
+      host.init();
+      cycles(2000);
+      foreach (dram.log[i])
+        if (dram.log[i].kind == LOG_AR && dram.log[i].id == AXI_ID_OFS &&
+            dram.log[i].cycle >= released)
+          late_reads++;
+      tb_check(late_reads == 0, $sformatf("%0d offset image reads after reset", late_reads));
+
+      // bank 0 was lost in the reset, bank 1 is loaded again
+      load_weighted(1, "mild", 0, 0, 1, 2);
+      b = bank_job(V_SMOKE_BG2, 1);
+      c = bank_job(V_SMOKE_BG1, 0);
+      submit_and_send(b);
+      submit_and_send(c);
+      wait_records();
+      expect_code(b, ST_DECODED);
+      expect_code(c, ST_BANK_INVALID);
+    endtask
+
+    // pairs of half jobs on weighted banks
+    task t_pair_weighted();
+      host.dring_size = 32;
+      host.init();
+      load_weighted(0, "random");
+      load_weighted(1, "uniform", 15, 1, 1, 1);
+      pair_group('{1, 2, 1, 2}, '{2, HALF_LANES, 8, 5}, '{0, 1, 1, 0});
+      load_weighted(0, "mild", 0, 0, 1, 2);
+      pair_group('{2, 1, 1}, '{12, HALF_LANES, 4}, '{0, 0, 1});
+      wait_records(300000);
     endtask
   endclass
 
