@@ -8,13 +8,14 @@ module sk_ofs_banks_fv
     input logic rst_n,
 
     // loader side, free
-    input logic                  load_req,
-    input logic                  load_req_bank,
-    input logic                  load_wr_valid,
-    input logic [OFS_ADDR_W-1:0] load_wr_addr,
-    input logic [OFS_WORD_W-1:0] load_wr_data,
-    input logic                  load_done,
-    input logic                  load_ok,
+    input logic                   load_req,
+    input logic                   load_req_bank,
+    input logic                   load_req_format,
+    input logic                   load_wr_valid,
+    input logic [COEF_ADDR_W-1:0] load_wr_addr,
+    input logic [COEF_WORD_W-1:0] load_wr_data,
+    input logic                   load_done,
+    input logic                   load_ok,
 
     // decode side
     input logic              lock_valid,
@@ -48,17 +49,18 @@ module sk_ofs_banks_fv
       .rst_n(rst_n)
   );
 
-  logic [1:0] dec_valid;
-  logic [1:0] dec_pending;
-  ofs_t       rd_ofs;
+  logic  [1:0] dec_valid;
+  logic  [1:0] dec_pending;
+  coef_t       rd_coef;
 
-  assign load.req      = load_req;
-  assign load.req_bank = load_req_bank;
-  assign load.wr_valid = load_wr_valid;
-  assign load.wr_addr  = load_wr_addr;
-  assign load.wr_data  = load_wr_data;
-  assign load.done     = load_done;
-  assign load.ok       = load_ok;
+  assign load.req        = load_req;
+  assign load.req_bank   = load_req_bank;
+  assign load.req_format = load_req_format;
+  assign load.wr_valid   = load_wr_valid;
+  assign load.wr_addr    = load_wr_addr;
+  assign load.wr_data    = load_wr_data;
+  assign load.done       = load_done;
+  assign load.ok         = load_ok;
 
   sk_ofs_banks u_dut (
       .clk        (clk),
@@ -73,7 +75,7 @@ module sk_ofs_banks_fv
       .rd_graph   (rd_graph),
       .rd_iter    (rd_iter),
       .rd_edge    (rd_edge),
-      .rd_ofs     (rd_ofs)
+      .rd_coef    (rd_coef)
   );
 
   // ===========================================================================
@@ -83,10 +85,10 @@ module sk_ofs_banks_fv
   // bank that is valid and not pending, the lock rises the cycle after, and
   // the locked bank is the job's, which holds until the lock falls. The
   // loader side stays free, so the properties hold for every loader.
-  logic       was_reset;
-  logic       was_locked;
-  logic       was_bank;
-  logic       was_startable;
+  logic was_reset;
+  logic was_locked;
+  logic was_bank;
+  logic was_startable;
 
   always_ff @(posedge clk) begin
     was_reset     <= !rst_n;
@@ -112,9 +114,16 @@ module sk_ofs_banks_fv
   // ===========================================================================
   logic [1:0] locked;
   logic [1:0] loading;
+  logic [1:0] format;
+  logic [1:0] was_format;
 
   assign locked  = u_dut.bank_locked;
   assign loading = u_dut.bank_loading;
+  assign format  = load.bank_format;
+
+  always_ff @(posedge clk) begin
+    was_format <= format;
+  end
 
   always_comb begin
     if (rst_n) begin
@@ -136,6 +145,19 @@ module sk_ofs_banks_fv
       // the bank a decode holds stays valid until the decode ends
       if (lock_valid) begin
         assert (dec_valid[lock_bank]);
+      end
+
+      // a format bit only on a valid bank, and never on one loading
+      for (int b = 0; b < 2; b++) begin
+        if (format[b]) begin
+          assert (dec_valid[b]);
+          assert (!loading[b]);
+        end
+      end
+
+      // the format of the bank a decode holds does not change under it
+      if (!was_reset && lock_valid && was_locked) begin
+        assert (format[lock_bank] == was_format[lock_bank]);
       end
     end
   end

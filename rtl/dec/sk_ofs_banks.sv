@@ -4,8 +4,8 @@
 module sk_ofs_banks
   import sk_pkg::*;
 #(
-    localparam int NIBBLE_W = $clog2(OFS_WORDS * OFS_PER_WORD),
-    localparam int SEL_W    = $clog2(OFS_PER_WORD)
+    localparam int ENTRY_W = $clog2(COEF_WORDS * COEF_PER_WORD),
+    localparam int SEL_W   = $clog2(COEF_PER_WORD)
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,13 +21,13 @@ module sk_ofs_banks
     output logic [1:0] dec_valid,
     output logic [1:0] dec_pending,
 
-    // decode read: offset two cycles after rd_en
-    input  logic              rd_en,
-    input  logic              rd_bank,
-    input  logic              rd_graph,
-    input  logic [ITER_W-1:0] rd_iter,
-    input  logic [EDGE_W-1:0] rd_edge,
-    output ofs_t              rd_ofs
+    // decode read: table entry two cycles after rd_en
+    input  logic               rd_en,
+    input  logic               rd_bank,
+    input  logic               rd_graph,
+    input  logic  [ITER_W-1:0] rd_iter,
+    input  logic  [EDGE_W-1:0] rd_edge,
+    output coef_t              rd_coef
 );
 
   localparam int ITER_W_OFS = $clog2(OFS_ITERS + 1);
@@ -38,8 +38,10 @@ module sk_ofs_banks
   logic [1:0] bank_valid;
   logic [1:0] bank_loading;
   logic [1:0] bank_locked;
+  logic [1:0] bank_format;
   logic       grant_ok;
   logic       load_bank;
+  logic       load_format;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
@@ -55,15 +57,20 @@ module sk_ofs_banks
     if (!rst_n) begin
       bank_valid   <= '0;
       bank_loading <= '0;
+      bank_format  <= '0;
       load_bank    <= 1'b0;
+      load_format  <= 1'b0;
     end else begin
       if (grant_ok) begin
         bank_loading[load.req_bank] <= 1'b1;
         bank_valid[load.req_bank]   <= 1'b0;
+        bank_format[load.req_bank]  <= 1'b0;
         load_bank                   <= load.req_bank;
+        load_format                 <= load.req_format;
       end else if (load.done && bank_loading[load_bank]) begin
         bank_loading[load_bank] <= 1'b0;
         bank_valid[load_bank]   <= load.ok;
+        bank_format[load_bank]  <= load.ok && load_format;
       end
     end
   end
@@ -79,24 +86,25 @@ module sk_ofs_banks
 
   assign load.bank_valid = bank_valid;
   assign load.bank_loading = bank_loading;
+  assign load.bank_format = bank_format;
 
   // ===========================================================================
-  // Nibble address
+  // Entry address
   // ===========================================================================
   // Iterations step by one during a decode, so the iteration base is kept
   // with its successor and the address needs one add of the edge id.
   logic [ITER_W_OFS-1:0] iter_clip;
   logic [ITER_W_OFS-1:0] base_iter;
-  logic [  NIBBLE_W-1:0] base_cur;
-  logic [  NIBBLE_W-1:0] base_next;
-  logic [  NIBBLE_W-1:0] graph_base;
-  logic [  NIBBLE_W-1:0] graph_edges;
-  logic [  NIBBLE_W-1:0] base_sel;
-  logic [  NIBBLE_W-1:0] nibble_addr;
+  logic [ENTRY_W-1:0] base_cur;
+  logic [ENTRY_W-1:0] base_next;
+  logic [ENTRY_W-1:0] graph_base;
+  logic [ENTRY_W-1:0] graph_edges;
+  logic [ENTRY_W-1:0] base_sel;
+  logic [ENTRY_W-1:0] entry_addr;
 
   assign iter_clip = (rd_iter > ITER_W'(OFS_ITERS)) ? ITER_W_OFS'(OFS_ITERS) : ITER_W_OFS'(rd_iter);
-  assign graph_base = rd_graph ? NIBBLE_W'(OFS_BG2_BASE) : '0;
-  assign graph_edges = rd_graph ? NIBBLE_W'(EDGES_BG2) : NIBBLE_W'(EDGES_BG1);
+  assign graph_base = rd_graph ? ENTRY_W'(OFS_BG2_BASE) : '0;
+  assign graph_edges = rd_graph ? ENTRY_W'(EDGES_BG2) : ENTRY_W'(EDGES_BG1);
 
   always_comb begin
     if (iter_clip == ITER_W_OFS'(1)) begin
@@ -108,7 +116,7 @@ module sk_ofs_banks
     end
   end
 
-  assign nibble_addr = base_sel + NIBBLE_W'(rd_edge);
+  assign entry_addr = base_sel + ENTRY_W'(rd_edge);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -128,25 +136,25 @@ module sk_ofs_banks
   // ===========================================================================
   // Banks
   // ===========================================================================
-  logic [           1:0] ram_en;
-  logic [           1:0] ram_we;
-  logic [OFS_ADDR_W-1:0] ram_addr [2];
-  logic [OFS_WORD_W-1:0] ram_rdata[2];
-  logic [           1:0] read_sel;
+  logic [            1:0] ram_en;
+  logic [            1:0] ram_we;
+  logic [COEF_ADDR_W-1:0] ram_addr [2];
+  logic [COEF_WORD_W-1:0] ram_rdata[2];
+  logic [            1:0] read_sel;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
       read_sel[b] = rd_en && (rd_bank == b[0]) && bank_locked[b];
       ram_we[b]   = load.wr_valid && bank_loading[b];
       ram_en[b]   = ram_we[b] || read_sel[b];
-      ram_addr[b] = ram_we[b] ? load.wr_addr : OFS_ADDR_W'(nibble_addr >> SEL_W);
+      ram_addr[b] = ram_we[b] ? load.wr_addr : COEF_ADDR_W'(entry_addr >> SEL_W);
     end
   end
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     sk_ram_1p #(
-        .DEPTH(OFS_WORDS),
-        .WIDTH(OFS_WORD_W)
+        .DEPTH(COEF_WORDS),
+        .WIDTH(COEF_WORD_W)
     ) u_ram (
         .clk  (clk),
         .en   (ram_en[b]),
@@ -158,15 +166,15 @@ module sk_ofs_banks
   end
 
   // ===========================================================================
-  // Nibble select
+  // Entry select
   // ===========================================================================
-  logic [     SEL_W-1:0] word_sel;
-  logic                  word_bank;
-  logic [OFS_WORD_W-1:0] word;
+  logic [      SEL_W-1:0] word_sel;
+  logic                   word_bank;
+  logic [COEF_WORD_W-1:0] word;
 
   always_ff @(posedge clk) begin
     if (rd_en) begin
-      word_sel  <= nibble_addr[SEL_W-1:0];
+      word_sel  <= entry_addr[SEL_W-1:0];
       word_bank <= rd_bank;
     end
   end
@@ -174,7 +182,7 @@ module sk_ofs_banks
   assign word = ram_rdata[word_bank];
 
   always_ff @(posedge clk) begin
-    rd_ofs <= word[word_sel*OFS_W+:OFS_W];
+    rd_coef <= word[word_sel*COEF_W+:COEF_W];
   end
 
 endmodule

@@ -7,6 +7,7 @@ bind sk_ofs_banks sk_ofs_banks_chk u_chk (
     .bank_valid  (bank_valid),
     .bank_locked (bank_locked),
     .bank_loading(bank_loading),
+    .bank_format (bank_format),
     .dec_pending (dec_pending),
     .ram_we      (ram_we),
     .load_bank   (load_bank),

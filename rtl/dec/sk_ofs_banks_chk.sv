@@ -9,6 +9,7 @@ module sk_ofs_banks_chk
     input logic [1:0] bank_valid,
     input logic [1:0] bank_locked,
     input logic [1:0] bank_loading,
+    input logic [1:0] bank_format,
     input logic [1:0] dec_pending,
     input logic [1:0] ram_we,
     input logic       load_bank,
@@ -49,6 +50,29 @@ module sk_ofs_banks_chk
   a_locked_valid :
   assert property (@(posedge clk) disable iff (!rst_n) lock_valid |-> bank_valid[lock_bank])
   else $error("offset banks: bank %0d held by a decode is not valid", lock_bank);
+
+  // ===========================================================================
+  // Format bits
+  // ===========================================================================
+  for (genvar b = 0; b < 2; b++) begin : g_format
+    a_format_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_format[b] |-> bank_valid[b])
+    else $error("offset banks: format bit of bank %0d set while the bank is not valid", b);
+
+    a_format_loading :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_loading[b] |-> !bank_format[b])
+    else $error("offset banks: format bit of bank %0d set while it loads", b);
+  end
+
+  logic locked_format;
+
+  assign locked_format = bank_format[lock_bank];
+
+  a_format_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_valid ##1 lock_valid |-> $stable(
+      locked_format
+  ))
+  else $error("offset banks: format of bank %0d changed during a decode", lock_bank);
 
   // ===========================================================================
   // Decode start rule
