@@ -81,20 +81,20 @@ module tb_dec_mem;
   // ---------------------------------------------------------------------------
   // Offset side store
   // ---------------------------------------------------------------------------
-  logic [EDGE_W-1:0] ofs_rd_edge;
-  ofs_t              ofs_rd_ofs;
-  logic              ofs_wr_en;
-  logic [EDGE_W-1:0] ofs_wr_edge;
-  ofs_t              ofs_wr_ofs;
+  logic  [EDGE_W-1:0] ofs_rd_edge;
+  coef_t              ofs_rd_coef;
+  logic               ofs_wr_en;
+  logic  [EDGE_W-1:0] ofs_wr_edge;
+  coef_t              ofs_wr_coef;
 
   sk_ofs_side_store u_ofs (
       .clk    (clk),
       .rst_n  (rst_n),
       .rd_edge(ofs_rd_edge),
-      .rd_ofs (ofs_rd_ofs),
+      .rd_coef(ofs_rd_coef),
       .wr_en  (ofs_wr_en),
       .wr_edge(ofs_wr_edge),
-      .wr_ofs (ofs_wr_ofs)
+      .wr_coef(ofs_wr_coef)
   );
 
   // ---------------------------------------------------------------------------
@@ -697,33 +697,42 @@ module tb_dec_mem;
   // ---------------------------------------------------------------------------
   // Offset side store sequence
   // ---------------------------------------------------------------------------
-  ofs_t ref_ofs[EDGES_BG1];
-  bit ref_ofs_written[EDGES_BG1];
+  coef_t ref_coef[EDGES_BG1];
+  bit ref_coef_written[EDGES_BG1];
 
+  // A quarter of the reads take the edge written in the cycle before, as the
+  // scheduler's read of an edge can follow its previous visit's write.
   task automatic run_ofs();
-    ofs_t expect_ofs;
-    bit   expect_ofs_valid;
-    bit   expect_ofs_known;
-    expect_ofs_valid = 1'b0;
-    for (int edge_id = 0; edge_id < EDGES_BG1; edge_id++) ref_ofs_written[edge_id] = 1'b0;
+    coef_t              expect_coef;
+    bit                 expect_coef_valid;
+    bit                 expect_coef_known;
+    logic  [EDGE_W-1:0] last_wr_edge;
+    bit                 last_wr_en;
+    expect_coef_valid = 1'b0;
+    last_wr_en        = 1'b0;
+    last_wr_edge      = '0;
+    for (int edge_id = 0; edge_id < EDGES_BG1; edge_id++) ref_coef_written[edge_id] = 1'b0;
     for (int op = 0; op < OFS_OPS; op++) begin
       @(negedge clk);
-      if (expect_ofs_valid && expect_ofs_known) begin
+      if (expect_coef_valid && expect_coef_known) begin
         checks++;
-        if (ofs_rd_ofs !== expect_ofs) fail("offset side store: read offset differs");
+        if (ofs_rd_coef !== expect_coef) fail("offset side store: read entry differs");
       end
-      ofs_rd_edge = EDGE_W'($urandom_range(0, EDGES_BG1 - 1));
+      ofs_rd_edge = (last_wr_en && $urandom_range(0, 3) == 0) ? last_wr_edge :
+          EDGE_W'($urandom_range(0, EDGES_BG1 - 1));
       ofs_wr_en = 1'($urandom_range(0, 1));
       ofs_wr_edge = $urandom_range(0, 3) == 0 ? ofs_rd_edge :
           EDGE_W'($urandom_range(0, EDGES_BG1 - 1));
-      ofs_wr_ofs = ofs_t'($urandom);
-      expect_ofs = ref_ofs[ofs_rd_edge];
-      expect_ofs_known = ref_ofs_written[ofs_rd_edge];
-      expect_ofs_valid = 1'b1;
+      ofs_wr_coef = coef_t'($urandom);
+      expect_coef = ref_coef[ofs_rd_edge];
+      expect_coef_known = ref_coef_written[ofs_rd_edge];
+      expect_coef_valid = 1'b1;
       if (ofs_wr_en) begin
-        ref_ofs[ofs_wr_edge]         = ofs_wr_ofs;
-        ref_ofs_written[ofs_wr_edge] = 1'b1;
+        ref_coef[ofs_wr_edge]         = ofs_wr_coef;
+        ref_coef_written[ofs_wr_edge] = 1'b1;
       end
+      last_wr_en   = ofs_wr_en;
+      last_wr_edge = ofs_wr_edge;
     end
     @(negedge clk);
     ofs_wr_en = 1'b0;
