@@ -7,19 +7,19 @@ module sk_layer_sched_fv
     parameter  int PROOF = 0,
     localparam int REL_W = 16
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              start,
-    input logic              stop,
-    input logic              stop_next,
-    input logic              job_bg,
-    input logic [ SET_W-1:0] job_set,
-    input logic [  ZC_W-1:0] job_zc,
-    input logic [ ROW_W-1:0] job_rows,
-    input logic [ITER_W-1:0] job_cap,
-    input logic [ REL_W-1:0] job_period,
-    input logic              cnu_c2v_wr_valid,
-    input ofs_t              ofs_rd_data
+    input logic               clk,
+    input logic               rst_n,
+    input logic               start,
+    input logic               stop,
+    input logic               stop_next,
+    input logic               job_bg,
+    input logic  [ SET_W-1:0] job_set,
+    input logic  [  ZC_W-1:0] job_zc,
+    input logic  [ ROW_W-1:0] job_rows,
+    input logic  [ITER_W-1:0] job_cap,
+    input logic  [ REL_W-1:0] job_period,
+    input logic               cnu_c2v_wr_valid,
+    input coef_t              ofs_rd_data
 );
 
   // ===========================================================================
@@ -40,39 +40,41 @@ module sk_layer_sched_fv
   // ===========================================================================
   // Design
   // ===========================================================================
-  logic              busy_out;
-  logic              app_rd_en;
-  logic [ COL_W-1:0] app_rd_col;
-  logic              rot_valid;
-  logic [  ZC_W-1:0] rot_shift;
-  logic              rd_valid;
-  logic              rd_first;
-  logic              rd_last;
-  logic [ IDX_W-1:0] rd_pos;
-  logic [       5:0] rd_seq;
-  logic              rd_first_iter;
-  logic              c2v_rd_en;
-  logic [ ROW_W-1:0] c2v_rd_row;
-  logic              c2v_wr_en;
-  logic [ ROW_W-1:0] c2v_wr_row;
-  logic [EDGE_W-1:0] side_rd_edge;
-  logic              side_wr_en;
-  logic [EDGE_W-1:0] side_wr_edge;
-  ofs_t              side_wr_ofs;
-  logic              ofs_rd_en;
-  logic [ITER_W-1:0] ofs_rd_iter;
-  logic [EDGE_W-1:0] ofs_rd_edge;
-  logic              wr_valid;
-  logic              wr_first;
-  logic              wr_last;
-  logic [ IDX_W-1:0] wr_pos;
-  logic [       5:0] wr_seq;
-  ofs_t              wr_ofs;
-  logic              commit_valid;
-  logic [ COL_W-1:0] commit_col;
-  logic [  ZC_W-1:0] commit_shift;
-  logic [ ROW_W-1:0] commit_row;
-  logic [ITER_W-1:0] commit_iter;
+  logic               busy_out;
+  logic               app_rd_en;
+  logic  [ COL_W-1:0] app_rd_col;
+  logic               rot_valid;
+  logic  [  ZC_W-1:0] rot_shift;
+  logic               pre_valid;
+  logic  [ IDX_W-1:0] pre_pos;
+  logic               pre_first_iter;
+  logic               rd_valid;
+  logic               rd_first;
+  logic               rd_last;
+  logic  [ IDX_W-1:0] rd_pos;
+  logic  [       5:0] rd_seq;
+  logic               c2v_rd_en;
+  logic  [ ROW_W-1:0] c2v_rd_row;
+  logic               c2v_wr_en;
+  logic  [ ROW_W-1:0] c2v_wr_row;
+  logic  [EDGE_W-1:0] side_rd_edge;
+  logic               side_wr_en;
+  logic  [EDGE_W-1:0] side_wr_edge;
+  coef_t              side_wr_coef;
+  logic               ofs_rd_en;
+  logic  [ITER_W-1:0] ofs_rd_iter;
+  logic  [EDGE_W-1:0] ofs_rd_edge;
+  logic               wr_valid;
+  logic               wr_first;
+  logic               wr_last;
+  logic  [ IDX_W-1:0] wr_pos;
+  logic  [       5:0] wr_seq;
+  coef_t              wr_coef;
+  logic               commit_valid;
+  logic  [ COL_W-1:0] commit_col;
+  logic  [  ZC_W-1:0] commit_shift;
+  logic  [ ROW_W-1:0] commit_row;
+  logic  [ITER_W-1:0] commit_iter;
 
   sk_layer_sched u_dut (
       .clk              (clk),
@@ -91,12 +93,14 @@ module sk_layer_sched_fv
       .app_rd_col       (app_rd_col),
       .rot_valid        (rot_valid),
       .rot_shift        (rot_shift),
+      .pre_valid        (pre_valid),
+      .pre_pos          (pre_pos),
+      .pre_first_iter   (pre_first_iter),
       .rd_valid         (rd_valid),
       .rd_first         (rd_first),
       .rd_last          (rd_last),
       .rd_pos           (rd_pos),
       .rd_seq           (rd_seq),
-      .rd_first_iter    (rd_first_iter),
       .c2v_rd_en        (c2v_rd_en),
       .c2v_rd_row       (c2v_rd_row),
       .cnu_c2v_wr_valid (cnu_c2v_wr_valid),
@@ -105,7 +109,7 @@ module sk_layer_sched_fv
       .side_rd_edge     (side_rd_edge),
       .side_wr_en       (side_wr_en),
       .side_wr_edge     (side_wr_edge),
-      .side_wr_ofs      (side_wr_ofs),
+      .side_wr_coef     (side_wr_coef),
       .ofs_rd_en        (ofs_rd_en),
       .ofs_rd_iter      (ofs_rd_iter),
       .ofs_rd_edge      (ofs_rd_edge),
@@ -115,7 +119,7 @@ module sk_layer_sched_fv
       .wr_last          (wr_last),
       .wr_pos           (wr_pos),
       .wr_seq           (wr_seq),
-      .wr_ofs           (wr_ofs),
+      .wr_coef          (wr_coef),
       .commit_next_valid(),
       .commit_next_col  (),
       .commit_valid     (commit_valid),

@@ -32,40 +32,44 @@ module sk_layer_sched
     output logic            rot_valid,
     output logic [ZC_W-1:0] rot_shift,
 
+    // old C2V rebuild of the next read (cycle t + 2)
+    output logic             pre_valid,
+    output logic [IDX_W-1:0] pre_pos,
+    output logic             pre_first_iter,
+
     // check-node read stream (cycle t + 3)
     output logic             rd_valid,
     output logic             rd_first,
     output logic             rd_last,
     output logic [IDX_W-1:0] rd_pos,
     output logic [SEQ_W-1:0] rd_seq,
-    output logic             rd_first_iter,
 
-    // compressed C2V store
+    // compressed C2V store, read at cycle t + 1
     output logic             c2v_rd_en,
     output logic [ROW_W-1:0] c2v_rd_row,
     input  logic             cnu_c2v_wr_valid,
     output logic             c2v_wr_en,
     output logic [ROW_W-1:0] c2v_wr_row,
 
-    // offset side store, read every cycle
-    output logic [EDGE_W-1:0] side_rd_edge,
-    output logic              side_wr_en,
-    output logic [EDGE_W-1:0] side_wr_edge,
-    output ofs_t              side_wr_ofs,
+    // offset side store, read every cycle at t + 1
+    output logic  [EDGE_W-1:0] side_rd_edge,
+    output logic               side_wr_en,
+    output logic  [EDGE_W-1:0] side_wr_edge,
+    output coef_t              side_wr_coef,
 
     // offset bank, two-cycle read
-    output logic              ofs_rd_en,
-    output logic [ITER_W-1:0] ofs_rd_iter,
-    output logic [EDGE_W-1:0] ofs_rd_edge,
-    input  ofs_t              ofs_rd_data,
+    output logic               ofs_rd_en,
+    output logic  [ITER_W-1:0] ofs_rd_iter,
+    output logic  [EDGE_W-1:0] ofs_rd_edge,
+    input  coef_t              ofs_rd_data,
 
     // check-node write stream (cycle w - 3)
-    output logic             wr_valid,
-    output logic             wr_first,
-    output logic             wr_last,
-    output logic [IDX_W-1:0] wr_pos,
-    output logic [SEQ_W-1:0] wr_seq,
-    output ofs_t             wr_ofs,
+    output logic              wr_valid,
+    output logic              wr_first,
+    output logic              wr_last,
+    output logic  [IDX_W-1:0] wr_pos,
+    output logic  [SEQ_W-1:0] wr_seq,
+    output coef_t             wr_coef,
 
     // APP bank write request (cycle w - 1)
     output logic             commit_next_valid,
@@ -577,17 +581,26 @@ module sk_layer_sched
     end
   end
 
-  // old offset and old C2V are fetched one cycle ahead of the stream
-  assign side_rd_edge  = tag[1].edge_id;
-  assign c2v_rd_en     = tag_valid[1] && tag[1].first && !tag[1].first_iter;
-  assign c2v_rd_row    = tag[1].row;
+  // The old entry and the old C2V word are read at t + 1 and arrive with
+  // pre_* at t + 2, a cycle ahead of the stream. C2V reads and writes each
+  // come once a row, at least three cycles apart, so a write buffered behind
+  // a read drains before the next write. A row is read again only after every
+  // other active row, well after its own write at r_last + 2. An edge's entry
+  // is written at w - 3, and the scoreboard holds the next read of its column
+  // until w + 1.
+  assign side_rd_edge   = tag[0].edge_id;
+  assign c2v_rd_en      = tag_valid[0] && tag[0].first && !tag[0].first_iter;
+  assign c2v_rd_row     = tag[0].row;
 
-  assign rd_valid      = tag_valid[2];
-  assign rd_first      = tag[2].first;
-  assign rd_last       = tag[2].last;
-  assign rd_pos        = tag[2].pos;
-  assign rd_seq        = tag[2].seq;
-  assign rd_first_iter = tag[2].first_iter;
+  assign pre_valid      = tag_valid[1];
+  assign pre_pos        = tag[1].pos;
+  assign pre_first_iter = tag[1].first_iter;
+
+  assign rd_valid       = tag_valid[2];
+  assign rd_first       = tag[2].first;
+  assign rd_last        = tag[2].last;
+  assign rd_pos         = tag[2].pos;
+  assign rd_seq         = tag[2].seq;
 
   // The compressed word follows the row's last read by a fixed two cycles,
   // and rows are at least three reads apart, so one register holds the row.
@@ -726,11 +739,11 @@ module sk_layer_sched
   assign wr_last = write_stage[2].last;
   assign wr_pos = write_stage[2].pos;
   assign wr_seq = write_stage[2].seq;
-  assign wr_ofs = ofs_rd_data;
+  assign wr_coef = ofs_rd_data;
 
   assign side_wr_en = write_stage_valid[2] && running;
   assign side_wr_edge = write_stage[2].edge_id;
-  assign side_wr_ofs = ofs_rd_data;
+  assign side_wr_coef = ofs_rd_data;
 
   // Stage 4 is cycle w - 1. Its request is dropped when the decode stops in
   // either cycle, so it repeats the commit of the next cycle exactly.

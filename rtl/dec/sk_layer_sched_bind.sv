@@ -22,5 +22,16 @@ bind sk_layer_sched sk_layer_sched_chk u_chk (
     .writer_end      (writer_end),
     .rd_valid        (rd_valid),
     .rd_last         (rd_last),
-    .cnu_c2v_wr_valid(cnu_c2v_wr_valid)
+    .rd_pos          (rd_pos),
+    .rd_row          (tag[READ_DELAY-1].row),
+    .pre_valid       (pre_valid),
+    .pre_pos         (pre_pos),
+    .cnu_c2v_wr_valid(cnu_c2v_wr_valid),
+    .c2v_rd_en       (c2v_rd_en),
+    .c2v_rd_row      (c2v_rd_row),
+    .c2v_wr_en       (c2v_wr_en),
+    .issue_edge      (head.edge_id),
+    .side_rd_edge    (side_rd_edge),
+    .side_wr_en      (side_wr_en),
+    .side_wr_edge    (side_wr_edge)
 );

@@ -4,27 +4,38 @@
 module sk_layer_sched_chk
   import sk_pkg::*;
 (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             start,
-    input logic             stop,
-    input logic             graph,
-    input logic             issue,
-    input logic             issue_any,
-    input logic [COL_W-1:0] issue_col,
-    input logic             issue_last,
-    input logic [     15:0] rel,
-    input logic             commit_valid,
-    input logic [COL_W-1:0] commit_col,
-    input logic             write_valid,
-    input logic             write_first,
-    input logic             write_last,
-    input logic             row_record_valid,
-    input logic             writer_active,
-    input logic             writer_end,
-    input logic             rd_valid,
-    input logic             rd_last,
-    input logic             cnu_c2v_wr_valid
+    input logic              clk,
+    input logic              rst_n,
+    input logic              start,
+    input logic              stop,
+    input logic              graph,
+    input logic              issue,
+    input logic              issue_any,
+    input logic [ COL_W-1:0] issue_col,
+    input logic              issue_last,
+    input logic [      15:0] rel,
+    input logic              commit_valid,
+    input logic [ COL_W-1:0] commit_col,
+    input logic              write_valid,
+    input logic              write_first,
+    input logic              write_last,
+    input logic              row_record_valid,
+    input logic              writer_active,
+    input logic              writer_end,
+    input logic              rd_valid,
+    input logic              rd_last,
+    input logic [ IDX_W-1:0] rd_pos,
+    input logic [ ROW_W-1:0] rd_row,
+    input logic              pre_valid,
+    input logic [ IDX_W-1:0] pre_pos,
+    input logic              cnu_c2v_wr_valid,
+    input logic              c2v_rd_en,
+    input logic [ ROW_W-1:0] c2v_rd_row,
+    input logic              c2v_wr_en,
+    input logic [EDGE_W-1:0] issue_edge,
+    input logic [EDGE_W-1:0] side_rd_edge,
+    input logic              side_wr_en,
+    input logic [EDGE_W-1:0] side_wr_edge
 );
 
   // ---------------------------------------------------------------------------
@@ -139,5 +150,99 @@ module sk_layer_sched_chk
   a_c2v_latency :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_last |-> ##2 cnu_c2v_wr_valid)
   else $error("layer schedule: compressed C2V write not two cycles after the row's last read");
+
+  // one register holds the row of the word in flight
+  a_rows_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && rd_last |=> !(rd_valid && rd_last) ##1 !(rd_valid && rd_last))
+  else $error("layer schedule: rows ended less than three reads apart");
+
+  // the store's one-entry write buffer drains in the cycle after it fills
+  a_c2v_buffer_drains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c2v_rd_en && c2v_wr_en |=> !c2v_rd_en && !c2v_wr_en)
+  else $error("layer schedule: C2V access in the cycle after a write met a read");
+
+  // the read data of a row holds until the next row's read
+  a_c2v_reads_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) c2v_rd_en |=> !c2v_rd_en ##1 !c2v_rd_en)
+  else $error("layer schedule: C2V reads less than three cycles apart");
+
+  // A row's word is pending from its last read up to and including the cycle
+  // of its write, and a read of the row in that time returns the old word.
+  logic             c2v_pending;
+  logic [ROW_W-1:0] c2v_pending_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      c2v_pending <= 1'b0;
+    end else if (rd_valid && rd_last) begin
+      c2v_pending <= 1'b1;
+    end else if (cnu_c2v_wr_valid) begin
+      c2v_pending <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_valid && rd_last) begin
+      c2v_pending_row <= rd_row;
+    end
+  end
+
+  a_c2v_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c2v_rd_en && c2v_pending |-> c2v_rd_row != c2v_pending_row)
+  else $error("layer schedule: C2V read of row %0d before its pending write", c2v_rd_row);
+
+  // ---------------------------------------------------------------------------
+  // Old C2V rebuild stream
+  // ---------------------------------------------------------------------------
+  a_pre_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_valid |=> rd_valid && rd_pos == $past(
+      pre_pos
+  ))
+  else $error("layer schedule: rebuild stream not one cycle ahead of its read");
+
+  a_pre_before_read :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> $past(pre_valid))
+  else $error("layer schedule: read without a rebuild cycle before it");
+
+  // ---------------------------------------------------------------------------
+  // Offset side store order
+  // ---------------------------------------------------------------------------
+  // Visits per edge, counted from the read issue to the side-store write. The
+  // side-store read one cycle after an issue must find no earlier visit of
+  // the edge still unwritten, or it would return the entry of the visit
+  // before that.
+  localparam int VISIT_W = 3;
+
+  logic [EDGES_BG1-1:0][VISIT_W-1:0] visits;
+  logic                              side_read_check;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || stop) begin
+      visits <= '0;
+    end else begin
+      for (int e = 0; e < EDGES_BG1; e++) begin
+        visits[e] <= visits[e]
+                     + VISIT_W'(issue && issue_edge == EDGE_W'(e))
+                     - VISIT_W'(side_wr_en && side_wr_edge == EDGE_W'(e) && visits[e] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      side_read_check <= 1'b0;
+    end else begin
+      side_read_check <= issue && !start && !stop;
+    end
+  end
+
+  a_side_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      side_read_check && side_rd_edge < EDGE_W'(EDGES_BG1) |-> visits[side_rd_edge] < VISIT_W'(2))
+  else
+    $error("layer schedule: side-store read of edge %0d before its previous write", side_rd_edge);
 
 endmodule
