@@ -65,12 +65,14 @@ module sk_dec_core
   logic        [  ZC_W-1:0]               rot_shift;
   app_t        [ LANES-1:0]               rot_data;
 
+  logic                                   pre_valid;
+  logic        [ IDX_W-1:0]               pre_pos;
+  logic                                   pre_first_iter;
   logic                                   rd_valid;
   logic                                   rd_first;
   logic                                   rd_last;
   logic        [ IDX_W-1:0]               rd_pos;
   logic        [ SEQ_W-1:0]               rd_seq;
-  logic                                   rd_first_iter;
 
   logic                                   c2v_rd_en;
   logic        [ ROW_W-1:0]               c2v_rd_row;
@@ -81,22 +83,22 @@ module sk_dec_core
   logic        [ ROW_W-1:0]               c2v_wr_row;
 
   logic        [EDGE_W-1:0]               side_rd_edge;
-  ofs_t                                   side_rd_ofs;
+  coef_t                                  side_rd_coef;
   logic                                   side_wr_en;
   logic        [EDGE_W-1:0]               side_wr_edge;
-  ofs_t                                   side_wr_ofs;
+  coef_t                                  side_wr_coef;
 
   logic                                   ofs_rd_en;
   logic        [ITER_W-1:0]               ofs_rd_iter;
   logic        [EDGE_W-1:0]               ofs_rd_edge;
-  ofs_t                                   ofs_rd_data;
+  coef_t                                  ofs_rd_data;
 
   logic                                   wr_valid;
   logic                                   wr_first;
   logic                                   wr_last;
   logic        [ IDX_W-1:0]               wr_pos;
   logic        [ SEQ_W-1:0]               wr_seq;
-  ofs_t                                   wr_ofs;
+  coef_t                                  wr_coef;
 
   logic                                   commit_next_valid;
   logic        [ COL_W-1:0]               commit_next_col;
@@ -182,12 +184,14 @@ module sk_dec_core
       .app_rd_col       (app_rd_col),
       .rot_valid        (rot_valid),
       .rot_shift        (rot_shift),
+      .pre_valid        (pre_valid),
+      .pre_pos          (pre_pos),
+      .pre_first_iter   (pre_first_iter),
       .rd_valid         (rd_valid),
       .rd_first         (rd_first),
       .rd_last          (rd_last),
       .rd_pos           (rd_pos),
       .rd_seq           (rd_seq),
-      .rd_first_iter    (rd_first_iter),
       .c2v_rd_en        (c2v_rd_en),
       .c2v_rd_row       (c2v_rd_row),
       .cnu_c2v_wr_valid (cnu_c2v_wr_valid),
@@ -196,7 +200,7 @@ module sk_dec_core
       .side_rd_edge     (side_rd_edge),
       .side_wr_en       (side_wr_en),
       .side_wr_edge     (side_wr_edge),
-      .side_wr_ofs      (side_wr_ofs),
+      .side_wr_coef     (side_wr_coef),
       .ofs_rd_en        (ofs_rd_en),
       .ofs_rd_iter      (ofs_rd_iter),
       .ofs_rd_edge      (ofs_rd_edge),
@@ -206,7 +210,7 @@ module sk_dec_core
       .wr_last          (wr_last),
       .wr_pos           (wr_pos),
       .wr_seq           (wr_seq),
-      .wr_ofs           (wr_ofs),
+      .wr_coef          (wr_coef),
       .commit_next_valid(commit_next_valid),
       .commit_next_col  (commit_next_col),
       .commit_valid     (commit_valid),
@@ -232,17 +236,17 @@ module sk_dec_core
       .rd_graph   (job_bg),
       .rd_iter    (ofs_rd_iter),
       .rd_edge    (ofs_rd_edge),
-      .rd_ofs     (ofs_rd_data)
+      .rd_coef    (ofs_rd_data)
   );
 
   sk_ofs_side_store u_side_store (
       .clk    (clk),
       .rst_n  (rst_n),
       .rd_edge(side_rd_edge),
-      .rd_ofs (side_rd_ofs),
+      .rd_coef(side_rd_coef),
       .wr_en  (side_wr_en),
       .wr_edge(side_wr_edge),
-      .wr_ofs (side_wr_ofs)
+      .wr_coef(side_wr_coef)
   );
 
   // ===========================================================================
@@ -287,21 +291,23 @@ module sk_dec_core
   sk_cnu_array u_cnu (
       .clk              (clk),
       .rst_n            (rst_n),
+      .pre_valid        (pre_valid),
+      .pre_pos          (pre_pos),
+      .pre_c2v_word     (c2v_rd_word),
+      .pre_coef_old     (side_rd_coef),
+      .pre_first_iter   (pre_first_iter),
       .rd_valid         (rd_valid),
       .rd_first         (rd_first),
       .rd_last          (rd_last),
       .rd_pos           (rd_pos),
       .rd_seq           (rd_seq),
       .rd_app           (rot_data),
-      .rd_c2v_word      (c2v_rd_word),
-      .rd_ofs_old       (side_rd_ofs),
-      .rd_first_iter    (rd_first_iter),
       .wr_valid         (wr_valid),
       .wr_first         (wr_first),
       .wr_last          (wr_last),
       .wr_pos           (wr_pos),
       .wr_seq           (wr_seq),
-      .wr_ofs           (wr_ofs),
+      .wr_coef          (wr_coef),
       .app_valid        (app_valid),
       .app_new          (app_new),
       .app_sign_flip_any(app_sign_flip_any),

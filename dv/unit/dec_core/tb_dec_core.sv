@@ -13,7 +13,7 @@ module tb_dec_core #(
   localparam int WATCHDOG = 600000;
   localparam int CASES = 7;
   localparam int CASE_LEN = NCOL_MAX * ZC_MAX;
-  localparam int NIBBLES = OFS_WORDS * OFS_PER_WORD;
+  localparam int ENTRIES = COEF_WORDS * COEF_PER_WORD;
   localparam int P_TARGET = 363;
   localparam string CASE_DIR = "dv/tests/cases/dec_core/";
   localparam logic [TIME_W-1:0] NO_DEADLINE = '1;
@@ -145,17 +145,40 @@ module tb_dec_core #(
   // ===========================================================================
   // Offset bank images
   // ===========================================================================
-  logic [3:0] image[2][NIBBLES];
-  logic [3:0] staged[NIBBLES];
+  // One byte an entry: offset in bits 3:0, weight code in bits 7:4. A format-0
+  // image reaches the banks with every weight code 0.
+  logic [7:0] image         [      2] [ENTRIES];
+  logic [7:0] staged        [ENTRIES];
+  bit         staged_format;
+  bit         expect_format [      2];
 
   function automatic int graph_base(input int bg);
     return (bg == 0) ? 0 : OFS_BG2_BASE;
   endfunction
 
-  function automatic int offset_of(input int bank, input int bg, input int iter, input int edge_id);
+  function automatic int entry_index(input int bg, input int iter, input int edge_id);
     int it;
     it = (iter > OFS_ITERS) ? OFS_ITERS : iter;
-    return image[bank][graph_base(bg)+(it-1)*((bg==0)?EDGES_BG1 : EDGES_BG2)+edge_id];
+    return graph_base(bg) + (it - 1) * ((bg == 0) ? EDGES_BG1 : EDGES_BG2) + edge_id;
+  endfunction
+
+  function automatic int entry_of(input int bank, input int bg, input int iter, input int edge_id);
+    return int'(image[bank][entry_index(bg, iter, edge_id)]);
+  endfunction
+
+  // C2V magnitude of minimum m under entry x: the weight is (code XOR 8)
+  // eighths, rounded half up, then the offset is taken off and the result
+  // clamped to 0 to 31
+  function automatic int weighted_mag(input int m, input int x);
+    int weight;
+    int offset;
+    int scaled;
+    weight = (x / 16) ^ 8;
+    offset = x % 16;
+    scaled = (weight * m + 4) / 8;
+    if (scaled - offset < 0) return 0;
+    if (scaled - offset > MAG_MAX) return MAG_MAX;
+    return scaled - offset;
   endfunction
 
   // ===========================================================================
@@ -470,9 +493,8 @@ module tb_dec_core #(
             int m;
             int mag;
             int c2v;
-            m   = (p == idx) ? min2 : min1;
-            mag = m - offset_of(s.ofs_bank, s.bg, k, edge_id[p]);
-            if (mag < 0) mag = 0;
+            m = (p == idx) ? min2 : min1;
+            mag = weighted_mag(m, entry_of(s.ofs_bank, s.bg, k, edge_id[p]));
             c2v = (parity ^ neg[p]) ? -mag : mag;
             new_app[p][i] = sat(v2c[p] + c2v, APP_MAX);
             c2v_ref[edge_id[p]][i] = c2v;
@@ -1051,16 +1073,18 @@ module tb_dec_core #(
   // Loaders
   // ===========================================================================
   task automatic load_offsets(input int bank, input bit ok, output longint grant_cycle);
-    ofs_load.req      <= 1'b1;
-    ofs_load.req_bank <= bank[0];
+    ofs_load.req        <= 1'b1;
+    ofs_load.req_bank   <= bank[0];
+    ofs_load.req_format <= staged_format;
     do @(posedge clk); while (!ofs_load.grant);
     grant_cycle = cycle;
+    expect_format[bank] = staged_format;
     ofs_load.req <= 1'b0;
-    for (int w = 0; w < OFS_WORDS; w++) begin
-      logic [OFS_WORD_W-1:0] word;
-      for (int n = 0; n < OFS_PER_WORD; n++) word[n*OFS_W+:OFS_W] = staged[w*OFS_PER_WORD+n];
+    for (int w = 0; w < COEF_WORDS; w++) begin
+      logic [COEF_WORD_W-1:0] word;
+      for (int n = 0; n < COEF_PER_WORD; n++) word[n*8+:8] = staged[w*COEF_PER_WORD+n];
       ofs_load.wr_valid <= 1'b1;
-      ofs_load.wr_addr  <= OFS_ADDR_W'(w);
+      ofs_load.wr_addr  <= COEF_ADDR_W'(w);
       ofs_load.wr_data  <= word;
       @(posedge clk);
     end
@@ -1072,9 +1096,40 @@ module tb_dec_core #(
     ofs_load.done <= 1'b0;
   endtask
 
+  // format 0: random offsets, every weight code 0
   task automatic stage_table(input int max_offset);
-    for (int n = 0; n < NIBBLES; n++) staged[n] = 4'($urandom_range(0, max_offset));
+    staged_format = 1'b0;
+    foreach (staged[n]) staged[n] = (n < OFS_ENTRIES) ? 8'($urandom_range(0, max_offset)) : 8'd0;
   endtask
+
+  // format 1: random offsets and weight codes
+  task automatic stage_weighted_table(input int max_offset);
+    staged_format = 1'b1;
+    foreach (staged[n]) begin
+      staged[n] = (n < OFS_ENTRIES) ?
+          {4'($urandom_range(0, 15)), 4'($urandom_range(0, max_offset))} : 8'd0;
+    end
+  endtask
+
+  // format 1: one entry for every edge and iteration
+  task automatic stage_uniform_table(input logic [7:0] entry);
+    staged_format = 1'b1;
+    foreach (staged[n]) staged[n] = (n < OFS_ENTRIES) ? entry : 8'd0;
+  endtask
+
+  // A bank's format bit reads 1 exactly while the bank is valid and its last
+  // load was of format 1, and it moves in the same cycle as the valid bit.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int b = 0; b < 2; b++) begin
+        if (ofs_load.bank_format[b] !== (ofs_load.bank_valid[b] && expect_format[b])) begin
+          $error("offset bank %0d: format bit %b, valid %b, last load of format %0d at cycle %0d",
+                 b, ofs_load.bank_format[b], ofs_load.bank_valid[b], expect_format[b], cycle);
+          errors++;
+        end
+      end
+    end
+  end
 
   // One claim per job in job order: a half job (Zc <= H) claims one half
   // bank, any other loaded job both, and a job without data none. A half
@@ -1773,6 +1828,99 @@ module tb_dec_core #(
   endtask
 
   // ===========================================================================
+  // Case weighted_tables
+  // ===========================================================================
+  // Random per-edge weights and offsets on both graphs and past iteration 20,
+  // first with bank 0 of format 1 beside bank 1 of format 0, then the other
+  // way round. A uniform weight of 0.75 and an all-zero format-1 image, which
+  // is plain min-sum, follow.
+  function automatic int count_code(input int bank, input int bg, input int code);
+    int found;
+    found = 0;
+    for (int iter = 1; iter <= OFS_ITERS; iter++) begin
+      for (int edge_id = 0; edge_id < ((bg == 0) ? EDGES_BG1 : EDGES_BG2); edge_id++) begin
+        if (entry_of(bank, bg, iter, edge_id) / 16 == code) found++;
+      end
+    end
+    return found;
+  endfunction
+
+  task automatic case_weighted_tables();
+    job_spec s;
+
+    stage_weighted_table(15);
+    load_offsets(0, 1'b1, dummy_grant);
+    stage_table(7);
+    load_offsets(1, 1'b1, dummy_grant);
+    @(negedge clk);
+    require(ofs_load.bank_format == 2'b01, "bank 0 holds a format-1 image, bank 1 a format-0 one");
+    for (int bg = 0; bg < 2; bg++) begin
+      require(count_code(0, bg, 8) > 0 && count_code(0, bg, 7) > 0,
+              "weight codes 8 and 7 in the weighted table of each graph");
+    end
+
+    // weighted bank, past iteration 20 and at the largest lifting size
+    s = fixed_job(0, 12, 24);
+    send_job(s);
+    s = fixed_job(1, 10, 23);
+    send_job(s);
+    s = fixed_job(2, 46, 3);
+    send_job(s);
+    s = fixed_job(3, 42, 3);
+    send_job(s);
+
+    // format-0 bank in between
+    s          = fixed_job(4, 20, 4);
+    s.ofs_bank = 1;
+    send_job(s);
+    s          = fixed_job(5, 16, 21);
+    s.ofs_bank = 1;
+    send_job(s);
+    s = fixed_job(2, 24, 5);
+    send_job(s);
+    drain();
+
+    // formats swapped between the banks
+    stage_table(5);
+    load_offsets(0, 1'b1, dummy_grant);
+    stage_weighted_table(15);
+    load_offsets(1, 1'b1, dummy_grant);
+    @(negedge clk);
+    require(ofs_load.bank_format == 2'b10, "bank 1 holds a format-1 image, bank 0 a format-0 one");
+    s          = fixed_job(5, 42, 4);
+    s.ofs_bank = 1;
+    send_job(s);
+    s          = fixed_job(4, 30, 22);
+    s.ofs_bank = 1;
+    send_job(s);
+    s = fixed_job(6, 42, 6);
+    send_job(s);
+    s          = fixed_job(6, 20, 25);
+    s.ofs_bank = 1;
+    send_job(s);
+    drain();
+
+    // normalized min-sum (code 14, weight 0.75) and an all-zero format-1 image
+    stage_uniform_table(8'hE0);
+    load_offsets(0, 1'b1, dummy_grant);
+    stage_uniform_table(8'h00);
+    load_offsets(1, 1'b1, dummy_grant);
+    @(negedge clk);
+    require(ofs_load.bank_format == 2'b11, "both banks hold format-1 images");
+    s    = fixed_job(0, 46, 8);
+    s.et = 1;
+    send_job(s);
+    s          = fixed_job(0, 46, 8);
+    s.et       = 1;
+    s.ofs_bank = 1;
+    send_job(s);
+    s          = fixed_job(3, 42, 5);
+    s.ofs_bank = 1;
+    send_job(s);
+    drain();
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
   string all_cases[$] = '{
@@ -1784,7 +1932,8 @@ module tb_dec_core #(
       "time_load_stop",
       "late_flag",
       "pairs",
-      "pair_refused"
+      "pair_refused",
+      "weighted_tables"
   };
 
   task automatic run_case(input string name);
@@ -1805,6 +1954,7 @@ module tb_dec_core #(
       "late_flag":            case_late_flag();
       "pairs":                case_pairs();
       "pair_refused":         case_pair_refused();
+      "weighted_tables":      case_weighted_tables();
       default: begin
         $error("no case named %s", name);
         errors++;
@@ -1834,6 +1984,9 @@ module tb_dec_core #(
     app_load.data        = '0;
     ofs_load.req         = 1'b0;
     ofs_load.req_bank    = 1'b0;
+    ofs_load.req_format  = 1'b0;
+    staged_format        = 1'b0;
+    expect_format        = '{1'b0, 1'b0};
     ofs_load.wr_valid    = 1'b0;
     ofs_load.wr_addr     = '0;
     ofs_load.wr_data     = '0;
