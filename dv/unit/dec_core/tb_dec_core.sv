@@ -1832,8 +1832,8 @@ module tb_dec_core #(
   // ===========================================================================
   // Random per-edge weights and offsets on both graphs and past iteration 20,
   // first with bank 0 of format 1 beside bank 1 of format 0, then the other
-  // way round. A uniform weight of 0.75 and an all-zero format-1 image, which
-  // is plain min-sum, follow.
+  // way round. A uniform weight of 0.75, an all-zero format-1 image, which is
+  // plain min-sum, and a format-1 load that fails follow.
   function automatic int count_code(input int bank, input int bg, input int code);
     int found;
     found = 0;
@@ -1916,6 +1916,17 @@ module tb_dec_core #(
     send_job(s);
     s          = fixed_job(3, 42, 5);
     s.ofs_bank = 1;
+    send_job(s);
+    drain();
+
+    // a format-1 load that fails leaves the bank invalid with its format bit clear
+    stage_weighted_table(15);
+    load_offsets(1, 1'b0, dummy_grant);
+    @(negedge clk);
+    require(ofs_load.bank_format == 2'b01, "failed format-1 load clears the bank's format bit");
+    s          = fixed_job(1, 42, 3);
+    s.ofs_bank = 1;
+    s.exp_code = ST_BANK_INVALID;
     send_job(s);
     drain();
   endtask
