@@ -185,12 +185,14 @@ Numerics Specification, section 4.3, and Interface Specification, section 8).
        about 391 cycles, above the 363-cycle budget, and every published
        decode time changes.
      - medium
-     - D stays 9, with no fallback. The edge that sets D takes min1 as it
-       stood before its own update, so its weighted magnitude is formed
-       beside the compare. The weighting never decreases with the minimum, so
-       the other edges' weighted candidates are formed early. The read side
-       forms the weighted old magnitude a stage before the APP word arrives.
-     - synthesis of sk_cnu_lane alone at 2,500 ps, make synth of the product
+     - D stays 9, with no fallback. The write side weights min1 and min2 in
+       parallel inside the existing new-C2V stage and the index compare picks
+       one, so the multiply is not behind the compare. The read side reads
+       the C2V and side stores a cycle earlier and forms the weighted old C2V
+       a stage before the APP word arrives, so the V2C stage does only the
+       subtract.
+     - synthesis of sk_cnu_lane alone at 2,500 ps (+1,411.7 ps worst
+       register-to-register slack, 660 cells), make synth of the product
        build, check schedule (P(BG1, 46) = 361)
    * - W2
      - A format-1 image of zero bytes, with the weight code read as the

@@ -504,9 +504,11 @@ copies of the tree and runs the test named for each. The first 30 rows were
 drawn once with ``shuf`` across the units, half in control logic, and the table
 says that they are deliberate test bugs. Rows m31 to m40 were drawn the same
 way over the lines added or changed for pair decoding
-(``scripts/mutants.py draw --add 10 --since v1.0``). Rows m41 to m48 are
+(``scripts/mutants.py draw --add 10 --since v1.0``). Rows m41 to m48 were
 drawn the same way over the lines added or changed for per-edge weights
-(``--add 8``, with ``--since`` at the last commit before them). Rows m01 and
+(``--add 8``, with ``--since`` at the last commit before them). The draw put
+all eight in the offset loader and the register file, four in control logic
+and four in the data path. Rows m01 and
 m04 left the table because pair decoding removed their lines. Mutant m16
 survives and is waived because ``formal/mutants/run.sh m16`` proves it
 equivalent to the shipped RTL with eqy. The target runs that proof too.
