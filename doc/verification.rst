@@ -499,7 +499,7 @@ only (``a_read_committed``).
 11. Mutants
 ===========
 
-``make mutants`` applies the 46 one-line faults of ``dv/mutants.tsv`` to
+``make mutants`` applies the 45 one-line faults of ``dv/mutants.tsv`` to
 copies of the tree and runs the test named for each. The first 30 rows were
 drawn once with ``shuf`` across the units, half in control logic, and the table
 says that they are deliberate test bugs. Rows m31 to m40 were drawn the same
@@ -509,7 +509,9 @@ drawn the same way over the lines added or changed for per-edge weights
 (``--add 8``, with ``--since`` at the last commit before them). The draw put
 all eight in the offset loader and the register file, four in control logic
 and four in the data path. Rows m01 and
-m04 left the table because pair decoding removed their lines. Mutant m16
+m04 left the table because pair decoding removed their lines, and row m09
+because the offset loader's word serializer was rewritten for the two image
+formats. Mutant m16
 survives and is waived because ``formal/mutants/run.sh m16`` proves it
 equivalent to the shipped RTL with eqy. The target runs that proof too.
 
