@@ -147,9 +147,16 @@ module sk_fe_desc_reader #(
   // ---------------------------------------------------------------------------
   // Pending count, queue entries and head
   // ---------------------------------------------------------------------------
-  logic dropped;
+  logic               dropped;
+  logic [COUNT_W-1:0] pending_kept;
+  logic [COUNT_W-1:0] entries_kept;
 
   assign dropped = r_done && (halted || beat_error || r_bad || !beat_index);
+
+  // The read address handshake arrives late through the arbiter, so it only
+  // picks between two counts formed without it.
+  assign pending_kept = pending - COUNT_W'(queue_push) - COUNT_W'(dropped);
+  assign entries_kept = entries - COUNT_W'(dropped) - COUNT_W'(jobs_released);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -157,8 +164,8 @@ module sk_fe_desc_reader #(
       entries    <= '0;
       dring_head <= '0;
     end else begin
-      pending <= pending + COUNT_W'(ar_fire) - COUNT_W'(queue_push) - COUNT_W'(dropped);
-      entries <= entries + COUNT_W'(ar_fire) - COUNT_W'(dropped) - COUNT_W'(jobs_released);
+      pending <= ar_fire ? pending_kept + 1'b1 : pending_kept;
+      entries <= ar_fire ? entries_kept + 1'b1 : entries_kept;
       if (clear) begin
         dring_head <= '0;
       end else if (queue_push) begin
