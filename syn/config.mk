@@ -45,3 +45,10 @@ export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+# Hold is repaired to a 10 ps margin, because detailed routing can move a path
+# repaired to exactly zero slightly below it (seen at -0.2 ps at BC).
+export HOLD_SLACK_MARGIN = 10
