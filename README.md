@@ -3,7 +3,8 @@
 Skerryn-LDPC is a 5G NR PUSCH LDPC decoder subsystem in SystemVerilog. It
 recovers the rate-matched LLRs of a codeblock, combines them with the HARQ soft
 buffer in DRAM, decodes with a 384-lane layered offset min-sum decoder whose
-offsets are trained per edge and per iteration, and streams the hard decisions.
+offsets and weights are trained per edge and per iteration, and streams the
+hard decisions.
 Every decode ends on a cycle given in advance by a published formula.
 
 ## Block diagram
@@ -46,6 +47,13 @@ Every decode ends on a cycle given in advance by a published formula.
   reads and ordered write-back.
 - Layered offset min-sum with per-edge, per-iteration offsets from two resident
   offset banks loaded from DRAM with a CRC-32 check.
+- Per-edge multiplicative weights beside the offsets: each table entry holds a
+  4-bit offset o and a weight w of 0 to 15 eighths, and the check-node
+  magnitude is min(max(((w m + 4) >> 3) - o, 0), 31). A format-0 image (5,152
+  bytes, offsets only) loads every weight as 1.0, and a format-1 image (10,272
+  bytes, one byte an entry) carries both. OFS_CTRL.format selects the format
+  of a load, and STATUS shows the format of each valid bank. Decode timing is
+  unchanged.
 - Exact decode time T(bg, R, I) = T_START + I x P(bg, R) + T_TAIL(bg, R),
   with an iteration cap from the job's deadline and early termination at
   iteration boundaries.
@@ -100,8 +108,10 @@ listed in tools/README.rst.
 Release 1.0 of the block is tagged v1.0. Pair decoding, the first feature of
 the requirements' later work, followed it: the Interface Specification,
 section 17, gives its rules, and the descriptor queue grew from four to eight
-entries for it. Each figure below was measured on this tree, with pair
-decoding in.
+entries for it. Per-edge weights, the second feature, came next: the
+Numerics Specification, section 4.3, gives the arithmetic and the Interface
+Specification, section 8, the two image formats. Each figure below was
+measured on this tree, with both features in.
 
 ## Measured results
 
@@ -168,9 +178,15 @@ decoded or released once, and the claim rule.
   levels did not decide its second level within 8 minutes.
 - The offset bank proof assumes the decode start rule of the decode control,
   which its checker asserts in every test but no proof covers.
-- Not built (later work of the requirements): per-edge multiplicative
-  weights, transport-block desegmentation and CRC, non-uniform 4-bit
-  soft-buffer storage, and layer-level early termination.
+- Not built (later work of the requirements): transport-block
+  desegmentation and CRC, non-uniform 4-bit soft-buffer storage, and
+  layer-level early termination.
+- The C2V store and the offset side store are read a cycle ahead of the APP
+  word since weights came in. The rules this relies on (no C2V write while the
+  store's write buffer is full, no read of a row before its own write, no
+  side-store read of an edge before its previous write) are checker
+  assertions of the layer scheduler, checked in every simulation, but no
+  proof covers them.
 - The half-bank proof shows that a claim is granted in the first cycle the
   claim rule allows it, but not that a waiting claim is granted at all, since
   that needs the decode holding the halves to end. Decodes ending by their cap
