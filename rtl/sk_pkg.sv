@@ -75,6 +75,12 @@ package sk_pkg;
   localparam int ADDR_W = 40;
   localparam int SCALE_W = 8;
   localparam int RING_W = 16;
+
+  // Transport-block marking of a codeblock
+  localparam int TB_CONTEXTS = 4;
+  localparam int TB_CTX_W = $clog2(TB_CONTEXTS);
+  localparam int CB_W = 8;
+  localparam int TB_CB_CRC_BITS = 24;
   localparam int CAP_LATENCY = 4;
 
   // ---------------------------------------------------------------------------
@@ -184,6 +190,9 @@ package sk_pkg;
   localparam int FL_WRITE_ERROR = 6;
   localparam int FL_LATE = 7;
   localparam int FL_HDR_REJECT = 8;
+  localparam int FL_TB_CLOSED = 9;
+  localparam int FL_TB_CRC_FAIL = 10;
+  localparam int FL_TB_INCOMPLETE = 11;
 
   // ---------------------------------------------------------------------------
   // Descriptor (64 bytes in the ring)
@@ -209,6 +218,10 @@ package sk_pkg;
     logic [SCALE_W-1:0]  llr_scale;
     logic [ADDR_W-1:0]   sb_addr;
     logic [TIME_W-1:0]   deadline;
+    logic                tb_mark;
+    logic [TB_CTX_W-1:0] tb_context;
+    logic [CB_W-1:0]     cb_index;
+    logic [CB_W-1:0]     cb_count;
   } desc_t;
 
   localparam logic [1:0] CRC_NONE = 2'd0;
@@ -235,7 +248,11 @@ package sk_pkg;
     d.max_iter  = raw[136+:ITER_W];
     d.llr_scale = raw[144+:SCALE_W];
     d.sb_addr   = raw[192+:ADDR_W];
-    d.deadline  = raw[256+:TIME_W];
+    d.deadline   = raw[256+:TIME_W];
+    d.tb_mark    = raw[160];
+    d.tb_context = raw[164+:TB_CTX_W];
+    d.cb_index   = raw[168+:CB_W];
+    d.cb_count   = raw[176+:CB_W];
     return d;
   endfunction
 
@@ -282,6 +299,10 @@ package sk_pkg;
     raw[64+:16]  = job.ring_index;
     raw[128+:64] = job.t_start;
     raw[192+:64] = job.t_finish;
+    raw[96]      = job.desc.tb_mark;
+    raw[100+:2]  = job.desc.tb_context;
+    raw[104+:8]  = job.desc.cb_index;
+    raw[112+:8]  = job.desc.cb_count;
     return raw;
   endfunction
 
