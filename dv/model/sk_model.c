@@ -33,6 +33,17 @@
 #define SB_SLOTS    1024
 #define SB_BYTES    (32 * (1 + (66 * ZC_LIMIT + 31) / 32))
 
+/* ----------------------------------------------------------------------------
+ * CRC types and transport-block lengths
+ * -------------------------------------------------------------------------- */
+#define CRC_NONE    0
+#define CRC_24A     1
+#define CRC_24B     2
+#define CRC_16      3
+#define CB_CRC_BITS 24
+#define PART_ALIGN  8
+#define SHARE_MIN   8
+
 typedef struct {
     int rows;
     int cols;
@@ -90,7 +101,19 @@ typedef struct {
     int      wr_per_iter;
     /* result */
     int      cap, iters, et_iter, cycles, decoded;
+    /* transport-block marking */
+    int      tb_mark, tb_context, cb_index, cb_count;
+    int      tb_stepped;
 } job_t;
+
+typedef struct {
+    int      open;
+    int      next_index;
+    int      count;
+    int      kprime;
+    int      incomplete;
+    uint32_t state;
+} tb_context_t;
 
 typedef struct {
     int      used;
@@ -110,6 +133,7 @@ static uint8_t  ofs_stage[OFS_BYTES_1];
 static uint8_t  ofs_bank_image[2][OFS_BYTES_1];
 static int      ofs_bank_ok[2];
 static int      ofs_bank_format[2];
+static tb_context_t tb_contexts[SK_TB_CONTEXTS];
 
 static void fail(const char *fmt, ...)
 {
@@ -468,6 +492,7 @@ void sk_model_reset(void)
     ofs_bank_ok[1] = 0;
     ofs_bank_format[0] = 0;
     ofs_bank_format[1] = 0;
+    sk_model_tb_reset();
 }
 
 int sk_model_t_start(void) { return t_start_cycles; }
@@ -847,6 +872,21 @@ void sk_model_job_inject(int h, int read_error, int write_error)
     }
 }
 
+void sk_model_job_tb(int h, int tb_mark, int tb_context, int cb_index, int cb_count)
+{
+    job_t *j = job_get(h);
+    if (!j)
+        return;
+    if (j->prepared) {
+        fail("job %d: TB marking set after prepare", h);
+        return;
+    }
+    j->tb_mark = tb_mark & 1;
+    j->tb_context = tb_context & (SK_TB_CONTEXTS - 1);
+    j->cb_index = cb_index & 255;
+    j->cb_count = cb_count & 255;
+}
+
 void sk_model_job_close(int h)
 {
     job_t *j = job_get(h);
@@ -873,6 +913,46 @@ void sk_model_job_close(int h)
 /* ----------------------------------------------------------------------------
  * Descriptor checks and derived values
  * -------------------------------------------------------------------------- */
+static int job_kprime(const job_t *j) { return (j->bg == 0 ? 22 : 10) * j->zc - j->filler; }
+
+/* codeblock CRC length L and TB CRC length L_TB */
+static int tb_cb_crc_bits(const job_t *j) { return j->cb_count > 1 ? CB_CRC_BITS : 0; }
+
+static int tb_crc_bits(const job_t *j)
+{
+    if (j->cb_count == 1 && j->crc_type == CRC_16)
+        return 16;
+    return 24;
+}
+
+/* A TB of several codeblocks carries CRC24A, a single codeblock's TB CRC is
+ * the codeblock CRC itself. */
+static int tb_crc_type(const job_t *j) { return j->cb_count > 1 ? CRC_24A : j->crc_type; }
+
+static int tb_part_bits(const job_t *j) { return job_kprime(j) - tb_cb_crc_bits(j); }
+
+static int tb_share_bits(const job_t *j)
+{
+    int share = tb_part_bits(j);
+    if (j->cb_index == j->cb_count - 1)
+        share -= tb_crc_bits(j);
+    return share < 0 ? 0 : share;
+}
+
+static int tb_marking_ok(const job_t *j)
+{
+    int part = tb_part_bits(j);
+    if (j->cb_count < 1 || j->cb_index >= j->cb_count)
+        return 0;
+    if (j->cb_count > 1 && j->crc_type != CRC_24B)
+        return 0;
+    if (j->cb_count == 1 && j->crc_type != CRC_24A && j->crc_type != CRC_16)
+        return 0;
+    if (part - tb_crc_bits(j) < SHARE_MIN || part % PART_ALIGN != 0)
+        return 0;
+    return 1;
+}
+
 static int descriptor_ok(job_t *j)
 {
     int kb_full = j->bg == 0 ? 22 : 10;
@@ -890,6 +970,8 @@ static int descriptor_ok(job_t *j)
     if (j->min_iter < 1 || j->max_iter < j->min_iter || j->max_iter > ITER_MAX)
         return 0;
     if (j->sb_addr & 511)
+        return 0;
+    if (j->tb_mark && !tb_marking_ok(j))
         return 0;
     return 1;
 }
@@ -1246,25 +1328,32 @@ int sk_model_job_prepare(int h)
 /* ----------------------------------------------------------------------------
  * Iteration cap, termination, CRC and status
  * -------------------------------------------------------------------------- */
-static int crc_check(const job_t *j, int iters)
+/* Bit-serial division by the generator of 3GPP TS 38.212, section 5.1, so a
+ * sequence that ends in its own parity bits leaves the register at 0. */
+static uint32_t crc_advance(uint32_t reg, int crc_type, const uint8_t *bits, int count)
 {
     uint32_t poly;
     int      length;
-    uint32_t reg = 0;
-    const uint8_t *bits = &j->hard[(size_t)iters * j->k];
-    switch (j->crc_type) {
-    case 1: poly = 0x864CFB; length = 24; break;
-    case 2: poly = 0x800063; length = 24; break;
-    case 3: poly = 0x1021; length = 16; break;
-    default: return 1;
+    switch (crc_type) {
+    case CRC_24A: poly = 0x864CFB; length = 24; break;
+    case CRC_24B: poly = 0x800063; length = 24; break;
+    case CRC_16: poly = 0x1021; length = 16; break;
+    default: return reg;
     }
-    for (int i = 0; i < j->kprime; i++) {
+    for (int i = 0; i < count; i++) {
         int top = (reg >> (length - 1)) & 1;
         reg = ((reg << 1) | bits[i]) & ((1u << length) - 1);
         if (top)
             reg ^= poly;
     }
-    return reg == 0;
+    return reg;
+}
+
+static int crc_check(const job_t *j, int iters)
+{
+    if (j->crc_type == CRC_NONE)
+        return 1;
+    return crc_advance(0, j->crc_type, &j->hard[(size_t)iters * j->k], j->kprime) == 0;
 }
 
 int sk_model_job_finish(int h, uint64_t tau, int iter_limit)
@@ -1311,6 +1400,81 @@ int sk_model_job_finish(int h, uint64_t tau, int iter_limit)
 }
 
 /* ----------------------------------------------------------------------------
+ * Transport-block step
+ * Called in job order once the job's status is otherwise final. A marked job
+ * that is not INVALID continues, opens or closes the TB of its context.
+ * -------------------------------------------------------------------------- */
+void sk_model_tb_reset(void) { memset(tb_contexts, 0, sizeof tb_contexts); }
+
+int sk_model_tb_open(int context)
+{
+    if (context < 0 || context >= SK_TB_CONTEXTS)
+        return -1;
+    return tb_contexts[context].open;
+}
+
+int sk_model_tb_step(int h)
+{
+    job_t        *j = job_get(h);
+    tb_context_t *tb;
+    int           kprime;
+    if (!j) {
+        fail("TB step of job %d, which is not open", h);
+        return -1;
+    }
+    if (!j->prepared || (j->decodable && !j->finished)) {
+        fail("TB step of job %d before its status is final", h);
+        return -1;
+    }
+    if (j->tb_stepped) {
+        fail("second TB step of job %d", h);
+        return -1;
+    }
+    j->tb_stepped = 1;
+    if (!j->tb_mark || j->code == SK_ST_INVALID)
+        return (j->code & 15) | j->flags;
+
+    tb = &tb_contexts[j->tb_context];
+    kprime = job_kprime(j);
+
+    /* open or continue */
+    if (j->cb_index == 0) {
+        if (tb->open)
+            j->flags |= 1 << SK_FL_TB_INCOMPLETE;
+        tb->open = 1;
+        tb->incomplete = 0;
+        tb->state = 0;
+    } else if (!tb->open) {
+        tb->open = 1;
+        tb->incomplete = 1;
+        tb->state = 0;
+    } else if (j->cb_index != tb->next_index || j->cb_count != tb->count || kprime != tb->kprime) {
+        tb->incomplete = 1;
+    }
+    tb->count = j->cb_count;
+    tb->kprime = kprime;
+
+    /* part */
+    if (j->decoded)
+        tb->state = crc_advance(tb->state, tb_crc_type(j), &j->hard[(size_t)j->iters * j->k],
+                                tb_part_bits(j));
+    else
+        tb->incomplete = 1;
+    tb->next_index = j->cb_index + 1;
+
+    /* close */
+    if (j->cb_index == j->cb_count - 1) {
+        j->flags |= 1 << SK_FL_TB_CLOSED;
+        if (tb->incomplete)
+            j->flags |= 1 << SK_FL_TB_INCOMPLETE;
+        else if (tb->state != 0)
+            j->flags |= 1 << SK_FL_TB_CRC_FAIL;
+        tb->open = 0;
+    }
+    return (j->code & 15) | j->flags;
+}
+
+/* ----------------------------------------------------------------------------
  * Job queries
  * -------------------------------------------------------------------------- */
 #define JOB_FIELD(fn, expr)         \
@@ -1334,18 +1498,30 @@ JOB_FIELD(sk_model_job_sb_mode, j->sb_mode)
 JOB_FIELD(sk_model_job_sb_bytes, j->sb_bytes)
 JOB_FIELD(sk_model_job_filler_first, j->pf0)
 JOB_FIELD(sk_model_job_filler_count, j->pf1 - j->pf0)
-JOB_FIELD(sk_model_job_out_bits, j->decoded ? j->kprime : 0)
-JOB_FIELD(sk_model_job_out_beats, j->decoded ? (j->kprime + 63) / 64 : 0)
+JOB_FIELD(sk_model_job_share_bits, j->tb_mark ? tb_share_bits(j) : job_kprime(j))
+
+/* A marked job sends only its share of the TB payload. */
+static int packet_bits(const job_t *j)
+{
+    if (!j->decoded)
+        return 0;
+    return j->tb_mark ? tb_share_bits(j) : j->kprime;
+}
+
+JOB_FIELD(sk_model_job_out_bits, packet_bits(j))
+JOB_FIELD(sk_model_job_out_beats, (packet_bits(j) + 63) / 64)
 
 uint64_t sk_model_job_out_beat(int h, int beat)
 {
     job_t   *j = job_get(h);
     uint64_t word = 0;
+    int      bits;
     if (!j || !j->decoded)
         return 0;
+    bits = packet_bits(j);
     for (int i = 0; i < 64; i++) {
         int b = beat * 64 + i;
-        if (b < j->kprime && j->hard[(size_t)j->iters * j->k + b])
+        if (b < bits && j->hard[(size_t)j->iters * j->k + b])
             word |= (uint64_t)1 << i;
     }
     return word;

@@ -29,6 +29,12 @@ extern "C" {
 #define SK_FL_WRITE_ERROR   10
 #define SK_FL_LATE          11
 #define SK_FL_HDR_REJECT    12
+#define SK_FL_TB_CLOSED     13
+#define SK_FL_TB_CRC_FAIL   14
+#define SK_FL_TB_INCOMPLETE 15
+
+/* transport-block contexts */
+#define SK_TB_CONTEXTS      4
 
 /* packet outcome seen at the stream port */
 #define SK_PKT_OK           0
@@ -101,6 +107,7 @@ void sk_model_job_llr(int h, int index, int value);
 void sk_model_job_llr_block(int h, const int8_t *values, int count);
 void sk_model_job_packet(int h, int outcome);
 void sk_model_job_inject(int h, int read_error, int write_error);
+void sk_model_job_tb(int h, int tb_mark, int tb_context, int cb_index, int cb_count);
 int  sk_model_job_prepare(int h);
 int  sk_model_job_finish(int h, uint64_t tau, int iter_limit);
 void sk_model_job_close(int h);
@@ -119,6 +126,7 @@ int  sk_model_job_et_iter(int h);
 int      sk_model_job_out_bits(int h);
 int      sk_model_job_out_beats(int h);
 uint64_t sk_model_job_out_beat(int h, int beat);
+int      sk_model_job_share_bits(int h);
 
 int  sk_model_job_writes(int h);
 int  sk_model_job_writes_upto(int h, int iters);
@@ -142,6 +150,13 @@ int  sk_model_job_app_load(int h, int col, int lane);
 int  sk_model_job_filler_first(int h);
 int  sk_model_job_filler_count(int h);
 int  sk_model_job_hard_bit(int h, int n);
+
+/* ----------------------------------------------------------------------------
+ * Transport-block contexts
+ * -------------------------------------------------------------------------- */
+int  sk_model_tb_step(int h);
+void sk_model_tb_reset(void);
+int  sk_model_tb_open(int tb_context);
 
 #ifdef __cplusplus
 }

@@ -22,6 +22,12 @@ FL_READ_ERROR = 9
 FL_WRITE_ERROR = 10
 FL_LATE = 11
 FL_HDR_REJECT = 12
+FL_TB_CLOSED = 13
+FL_TB_CRC_FAIL = 14
+FL_TB_INCOMPLETE = 15
+
+# Transport-block contexts
+TB_CONTEXTS = 4
 
 # Offset image formats
 FORMAT_0_BYTES = 5152
@@ -65,15 +71,19 @@ _SIGNATURES = {
     "sk_model_job_llr_block": (None, [_INT, ctypes.c_void_p, _INT]),
     "sk_model_job_packet": (None, [_INT, _INT]),
     "sk_model_job_inject": (None, [_INT, _INT, _INT]),
+    "sk_model_job_tb": (None, [_INT] * 5),
     "sk_model_job_prepare": (_INT, [_INT]),
     "sk_model_job_finish": (_INT, [_INT, _U64, _INT]),
     "sk_model_job_close": (None, [_INT]),
     "sk_model_job_out_beat": (_U64, [_INT, _INT]),
+    "sk_model_tb_step": (_INT, [_INT]),
+    "sk_model_tb_reset": (None, []),
+    "sk_model_tb_open": (_INT, [_INT]),
 }
 
 for _name in ("valid", "status", "iters", "cap", "rows", "k0", "kprime", "cycles", "decoded",
               "et_iter", "out_bits", "out_beats", "sb_mode", "sb_bytes", "filler_first",
-              "filler_count", "writes"):
+              "filler_count", "writes", "share_bits"):
     _SIGNATURES["sk_model_job_" + _name] = (_INT, [_INT])
 for _name in ("pos", "value", "new_sum", "covered", "combined", "hard_bit", "sb_byte",
               "write_iter", "write_row", "write_col", "write_cycle", "writes_upto"):
@@ -86,7 +96,8 @@ def build_library(out_dir):
     os.makedirs(out_dir, exist_ok=True)
     target = os.path.join(out_dir, "libsk_model.so")
     source = os.path.join(HERE, "sk_model.c")
-    if not os.path.exists(target) or os.path.getmtime(target) < os.path.getmtime(source):
+    newest = max(os.path.getmtime(source), os.path.getmtime(os.path.join(HERE, "sk_model.h")))
+    if not os.path.exists(target) or os.path.getmtime(target) < newest:
         subprocess.run(["gcc", "-O2", "-fPIC", "-shared", "-o", target, source], check=True)
     return target
 

@@ -54,6 +54,8 @@ package sk_model_dpi;
   import "DPI-C" function void sk_model_job_packet(input int h, input int outcome);
   import "DPI-C" function void sk_model_job_inject(input int h, input int read_error,
                                                    input int write_error);
+  import "DPI-C" function void sk_model_job_tb(input int h, input int tb_mark, input int tb_context,
+                                               input int cb_index, input int cb_count);
   import "DPI-C" function int sk_model_job_prepare(input int h);
   import "DPI-C" function int sk_model_job_finish(input int h, input longint unsigned tau,
                                                   input int iter_limit);
@@ -68,8 +70,10 @@ package sk_model_dpi;
   import "DPI-C" function int sk_model_job_cycles(input int h);
   import "DPI-C" function int sk_model_job_decoded(input int h);
   import "DPI-C" function int sk_model_job_et_iter(input int h);
+  import "DPI-C" function int sk_model_job_out_bits(input int h);
   import "DPI-C" function int sk_model_job_out_beats(input int h);
   import "DPI-C" function longint unsigned sk_model_job_out_beat(input int h, input int beat);
+  import "DPI-C" function int sk_model_job_share_bits(input int h);
 
   import "DPI-C" function int sk_model_job_writes(input int h);
   import "DPI-C" function int sk_model_job_writes_upto(input int h, input int iters);
@@ -82,6 +86,13 @@ package sk_model_dpi;
   import "DPI-C" function int sk_model_job_sb_mode(input int h);
   import "DPI-C" function int sk_model_job_sb_bytes(input int h);
   import "DPI-C" function int sk_model_job_sb_byte(input int h, input int index);
+
+  // ---------------------------------------------------------------------------
+  // Transport-block contexts
+  // ---------------------------------------------------------------------------
+  import "DPI-C" function int sk_model_tb_step(input int h);
+  import "DPI-C" function void sk_model_tb_reset();
+  import "DPI-C" function int sk_model_tb_open(input int tb_context);
 
   // ---------------------------------------------------------------------------
   // Codes shared with the model
