@@ -18,6 +18,8 @@ and P2 come from the review of pair decoding (Skerryn-LDPC Interface
 Specification, section 17), and P3 was found while writing its specification.
 Findings W1 to W3 come from the review of per-edge weights (Skerryn-LDPC
 Numerics Specification, section 4.3, and Interface Specification, section 8).
+Findings T1 to T6 come from the review of transport-block desegmentation
+(Skerryn-LDPC Interface Specification, section 18).
 
 .. list-table::
    :header-rows: 1
@@ -217,3 +219,64 @@ Numerics Specification, section 4.3, and Interface Specification, section 8).
        detected by any image check and is a host error.
      - top-level test ofs_fmt_mismatch (both directions leave the bank
        invalid)
+   * - T1
+     - Only codeblock 1 of a TB of three is retransmitted. With one TB packet
+       spanning several jobs, its bytes leave, seven carry bytes stay in the
+       packer and no TLAST follows. STATUS.idle reads 1, so a clean stop
+       loses the bytes, and the record of the codeblock that ended the packet
+       is already written without the TB flags.
+     - high
+     - One packet per job, as for unmarked jobs, carrying only that
+       codeblock's share of the payload. Nothing is carried across jobs. The
+       TB CRC register is kept per TB context, and the TB flags go on the
+       TLAST and the record of the job that closes the TB.
+     - top-level tests tb_missing_last (a TB without its last codeblock
+       followed by unmarked jobs, each packet and record checked) and
+       tb_subset_retx (a subset retransmitted as unmarked jobs)
+   * - T2
+     - With TB membership taken from r and C alone, TB X (C = 3) retransmits
+       codeblocks 0 and 1 and TB Y (C = 3) then sends codeblock 2. Y2
+       continues X's packet and takes X's TB flags.
+     - high
+     - Four TB contexts, chosen by the host in the descriptor. A codeblock
+       continues the TB of its context only with the next r and the same C
+       and K'. Otherwise the TB is marked incomplete.
+     - top-level tests tb_two_contexts (two TBs on different contexts and on
+       the same context) and tb_orphan
+   * - T3
+     - Records written before a multi-job packet ends, or held until it ends.
+       With C = 70 and a completion ring of 64 entries, a host that reads a
+       TB's records when its packet arrives waits forever. Holding the
+       records until TLAST deadlocks for C of 9 or more, because the
+       descriptor queue frees an entry only on a record's write response.
+     - medium
+     - The per-job packets of T1, so a record again follows its own packet
+       and no job waits for a later codeblock.
+     - top-level test tb_long (C above the descriptor queue depth of 8 and
+       above the completion ring size minus one)
+   * - T4
+     - C = 3 needs CRC24B on every codeblock. Taking crc_type as the TB CRC
+       fails every good TB, and a CRC24A codeblock check fails every
+       codeblock.
+     - medium
+     - The TB CRC is CRC24A when C > 1 and the codeblock's CRC24A or CRC16
+       when C = 1. A marked job must meet validity rules on crc_type, on
+       K' - L and on the share length, or it ends INVALID.
+     - top-level tests tb_single (C = 1 with each TB CRC) and
+       tb_invalid_marks (marked descriptors breaking each validity rule)
+   * - T5
+     - With a single open TB, the job order X0 Y0 X1 Y1 X2 Y2 of two users
+       breaks the open TB at every job, so no TB CRC is ever checked.
+     - medium
+     - The four TB contexts of T2, each with its own running CRC register.
+     - top-level test tb_interleaved (four TBs interleaved in job order)
+   * - T6
+     - When the TB CRC ends in the last beat of a part, its result is ready
+       a cycle after that beat, so the final status cannot be on a TLAST
+       beat presented with the usual timing.
+     - low
+     - TLAST of a marked packet is presented once the codeblock and TB CRC
+       results are both known, which can be a cycle or more later. Nothing
+       else of the stream timing changes.
+     - top-level test tb_crc_positions (the TB CRC ending at every byte
+       position of a beat) and unit test out_stage

@@ -20,7 +20,10 @@ information bits on the output stream and writes a 32-byte completion record
 to a second ring. Every job produces exactly one completion record, in
 descriptor order. Only a job with status DECODED sends an output packet. Two
 adjacent jobs whose lifting size is at most half the lanes can decode together
-in one pass of the decoder (section 17).
+in one pass of the decoder (section 17). A job can be marked as one codeblock
+of a transport block, and its packet then carries only its share of the
+transport block's payload, while the block checks the transport-block CRC
+across the codeblocks (section 18).
 
 Both base graphs and every lifting size up to the build's largest are
 supported. The two builds differ only in the parameters below.
@@ -137,10 +140,12 @@ At the end of a reset cycle all state returns to its reset value. This covers
 the registers of section 4, the descriptor queue, the job stages, the
 deinterleave stores' ownership, the soft-buffer ordering table, the offset bank
 valid and format bits, the APP half banks, the loaded queue, the
-hard-decision buffers, every counter and the time counter. Queued jobs are
-dropped without a completion record, and a partly sent output packet is
-abandoned without TLAST. A pair in mid-decode is dropped like any other
-running job (section 17.7).
+hard-decision buffers, the four transport-block contexts, every counter and
+the time counter. Queued jobs are dropped without a completion record, and a
+partly sent output packet is abandoned without TLAST. A pair in mid-decode is
+dropped like any other running job (section 17.7). Every transport-block
+context is closed, so an open transport block is dropped without a flag
+(section 18.7).
 
 Outstanding AXI transactions are abandoned. A response that arrives after reset
 for a transaction issued before it would be taken for a new transaction, so
@@ -453,6 +458,10 @@ dw3    15:0    ncb          circular-buffer length Ncb
 dw4    5:0     min_iter     minimum iterations
 dw4    13:8    max_iter     maximum iterations
 dw4    23:16   llr_scale    LLR scale, unsigned, 16 = 1.0
+dw5    0       tb_mark      1 = codeblock r of a transport block (section 18)
+dw5    5:4     tb_context   transport-block context 0 to 3
+dw5    15:8    cb_index     codeblock index r within the transport block
+dw5    23:16   cb_count     codeblock count C of the transport block
 dw6    31:0    sb_addr      soft-buffer address bits 31:0
 dw7    7:0     sb_addr      soft-buffer address bits 39:32
 dw8    31:0    deadline     deadline bits 31:0
@@ -480,9 +489,31 @@ max_iter       max_iter <= 32
 sb_addr        bits 8:0 are 0 (512-byte aligned)
 =============  ==============================================================
 
-Every value of bg, new_data, et_enable, crc_type, rv, ofs_bank, llr_scale and
-deadline is valid. Job IDs need not be unique. Soft buffers of different jobs
-must either have the same address or not overlap.
+Every value of bg, new_data, et_enable, crc_type, rv, ofs_bank, llr_scale,
+deadline, tb_mark and tb_context is valid. Job IDs need not be unique. Soft
+buffers of different jobs must either have the same address or not overlap.
+
+A job with tb_mark 0 is unmarked. It ignores tb_context, cb_index and
+cb_count, which may hold any value, and is checked and handled exactly as
+described outside section 18. A job with tb_mark 1 is marked and must also
+meet the rules below. Here C is cb_count, r is cb_index, K' = K - F, L is 24
+when C > 1 and 0 when C = 1, and L_TB is 24 when C > 1 or crc_type is CRC24A,
+and 16 when C = 1 and crc_type is CRC16.
+
+=============  ==============================================================
+Field          Rule for a marked job
+=============  ==============================================================
+cb_count       C >= 1
+cb_index       r < C
+crc_type       CRC24B when C > 1, CRC24A or CRC16 when C = 1
+zc, filler     K' - L is a multiple of 8
+zc, filler     K' - L - L_TB >= 8, so that every share holds at least one
+               byte
+=============  ==============================================================
+
+A marked job that breaks one of these rules ends with status INVALID like any
+other invalid job. It takes no transport-block step and changes no context
+(section 18.4).
 
 7. Completion Record
 ====================
@@ -517,12 +548,18 @@ dw1      21:16   rows         active row count R
 dw1      24      bg           from the descriptor
 dw1      25      paired       1 = started as one job of a pair (section 17)
 dw2      15:0    ring_index   descriptor ring entry of the job
+dw3      0       tb_mark      from the descriptor
+dw3      5:4     tb_context   from the descriptor
+dw3      15:8    cb_index     from the descriptor
+dw3      23:16   cb_count     from the descriptor
 dw4-5    63:0    t_start      time at decode start
 dw6-7    63:0    t_finish     time in the finish cycle
 =======  ======  ===========  =====================================================
 
-All other bits are 0. The fields that depend on how far the job went are set
-as follows.
+All other bits are 0. The four fields of dw3 are copied from dw5 of the
+descriptor as the host wrote them, for every job and every status, so they
+read 0 when the host wrote 0 and may be nonzero on an unmarked job. The
+fields that depend on how far the job went are set as follows.
 
 ==============  =====  ========  ====  ====================  ====================
 Status          iters  iter_cap  rows  t_start               t_finish
@@ -863,12 +900,18 @@ the timing document ("Decode timing").
 12. Output Stream
 =================
 
-Every DECODED job sends one packet of ceil(K' / 64) beats,
+Every DECODED unmarked job sends one packet of ceil(K' / 64) beats,
 where K' = K - F. Bit i of beat b (``m_hd_tdata[i]``) is the hard decision of
 information bit 64 b + i, for 64 b + i < K'. The remaining bits of the last
 beat are 0. Packets follow job order, also within a pair (section 17.4). The
 block presents the TLAST beat only after every soft-buffer write of the job
 has its response, so the status in TUSER is final.
+
+A DECODED marked job sends one packet as well, in the same job order, but it
+carries only the job's share of the transport-block payload, with the
+codeblock CRC and on the last codeblock the transport-block CRC left out
+(section 18.2). Its TLAST beat also waits for the transport-block CRC result.
+TUSER is formed as for an unmarked job.
 
 =============  ===========================================================
 TUSER bits     Contents
@@ -880,7 +923,9 @@ TUSER bits     Contents
 The status in TUSER equals the status in the job's completion record. The
 CRC of the codeblock, selected by crc_type, is checked over the K' bits as in
 3GPP TS 38.212, section 5.1: the remainder of the K' bits must be 0. A nonzero
-remainder sets CRC_FAIL. With crc_type 0 no check is made.
+remainder sets CRC_FAIL. With crc_type 0 no check is made. The check is the
+same for a marked job and covers all K' bits, including those that its packet
+leaves out.
 
 13. Status
 ==========
@@ -916,12 +961,22 @@ Bit    Flag             Set when
 10     WRITE_ERROR      a soft-buffer write had an error response
 11     LATE             t_finish was after the deadline
 12     HDR_REJECT       the old header was not usable
+13     TB_CLOSED        the job closed its transport block (r = C - 1)
+14     TB_CRC_FAIL      the closed transport block was complete and its CRC
+                        check failed
+15     TB_INCOMPLETE    the closed transport block was incomplete, or the job
+                        (r = 0) abandoned an open transport block
 =====  ===============  ========================================================
 
 CRC_FAIL, NOT_CONFIRMED, EARLY_TERM, CAPPED and LATE are set only with
 DECODED. ZERO_OLD, READ_ERROR and HDR_REJECT can be set with DECODED,
 DEADLINE_SKIP and BANK_INVALID. WRITE_ERROR can be set with any code that
 writes the buffer.
+
+TB_CLOSED, TB_CRC_FAIL and TB_INCOMPLETE are set only by the transport-block
+step of section 18.4, and are always 0 on unmarked and INVALID jobs.
+TB_CLOSED and TB_INCOMPLETE can be set with every other code, and TB_CRC_FAIL
+only with DECODED and TB_CLOSED.
 
 13.2 Error table
 ----------------
@@ -939,6 +994,12 @@ packet length wrong                 LENGTH_ERROR   WRITE_ERROR possible   pendin
 minimum iterations do not fit       DEADLINE_SKIP  buffer flags           yes                          no
 offset bank invalid                 BANK_INVALID   buffer flags           yes                          no
 header not usable                   any of above   HDR_REJECT, ZERO_OLD   yes, from a zero old buffer  as code
+marked job closes a complete        DECODED        TB_CLOSED,             yes                          share
+transport block whose CRC fails                    TB_CRC_FAIL
+marked job closes an incomplete     any but        TB_CLOSED,             as code                      as code
+transport block                     INVALID        TB_INCOMPLETE
+marked job with r = 0 finds its     any but        TB_INCOMPLETE          as code                      as code
+context open                        INVALID
 soft-buffer read error              any of above   READ_ERROR, ZERO_OLD   yes, from a zero old buffer  as code
 soft-buffer write error             any of above   WRITE_ERROR            yes, final header flagged    as code
 descriptor read error               no record      none                   no                           no
@@ -1020,6 +1081,32 @@ but not yet checked
 packet for an unread descriptor while    held, and the no-data timeout ends the queued
 eight queued jobs await data             jobs (section 9.3)
 two queued jobs with the same job ID     the older one is matched first
+two marked jobs of a pair                each takes its transport-block step when it is handed
+                                         on, in job order, also when the second job finishes
+                                         first. Both get the flags they would get decoded
+                                         alone
+codeblocks of two transport blocks on    each step reads and writes only its own context, so
+different contexts, interleaved in job   both transport blocks are checked (section 18.8)
+order
+codeblocks of two transport blocks on    the r = 0 job of the second abandons the first and
+one context, interleaved in job order    carries TB_INCOMPLETE. A later codeblock of the first
+                                         continues the second when r, C and K' fit, and the
+                                         CRC of the transport block it closes then fails
+                                         except by chance (section 18.8)
+marked job ending INVALID inside an      no step and no change to the context. The transport
+open transport block                     block never closes without TB_INCOMPLETE or
+                                         TB_CRC_FAIL, except by the chance of a CRC match
+                                         (section 18.8)
+unmarked job between codeblocks of a     no step, the transport block continues with its next
+transport block                          codeblock
+reset while a context is open            every context closed, no flag for the dropped
+                                         transport block, and a later codeblock with r > 0 on
+                                         that context is an orphan (section 18.7)
+ring_reset or CTRL.enable cleared while  contexts unchanged. The open transport block continues
+a context is open                        with the next marked job on its context
+transport block of more codeblocks than  no wait. Every record follows its own packet, and no
+the descriptor queue or completion ring  job waits for a later codeblock of its transport
+holds                                    block
 =======================================  ======================================================
 
 16. Protocol Model Results
@@ -1303,3 +1390,255 @@ The assignment of half banks and of lanes to a job is not visible at the
 ports. The APP-write observation points that the testbench reads inside the
 block (Skerryn-LDPC Verification Plan, section 2.2) are not part of this
 interface and may change with the implementation.
+
+18. Transport-Block Desegmentation
+==================================
+
+18.1 Marked jobs
+----------------
+
+A transport block (TB) of C codeblocks is decoded as C jobs, one per
+codeblock. The host marks each of them with tb_mark, the codeblock index r
+(cb_index), the codeblock count C (cb_count) and one of four TB contexts
+(tb_context). For a marked job the output stage leaves the codeblock CRC out
+of the packet, and on the last codeblock the TB CRC as well, so the packet
+carries only the job's share of the TB payload. It also checks the TB CRC
+across the codeblocks of the TB in the chosen context and reports the result
+in the status of the job that closes the TB.
+
+A marked job is still a job of its own. It sends at most one packet with its
+own TLAST and writes one completion record, and nothing of its packet is
+carried over to another job. The rules of the descriptor queue, the
+completion ring, packet order and record order are unchanged, and so are
+decoding, decode timing and pairing. The codeblocks of a TB can be interleaved
+in job order with unmarked jobs and with the codeblocks of TBs on other
+contexts. Unmarked jobs are handled exactly as the sections above describe.
+
+18.2 Part, share and packet
+---------------------------
+
+The K' decoded information bits of a codeblock, fillers removed, are c\ :sub:`0`
+to c\ :sub:`K'-1`, the bits that an unmarked packet carries, in the same order
+(section 12). With L and L_TB as defined in section 6.3, the part of codeblock
+r is c\ :sub:`0` to c\ :sub:`K'-L-1`. For C > 1 the L bits after the part are
+the codeblock's CRC24B. The share of codeblock r is its part for r < C - 1.
+For r = C - 1 it is the part without its last L_TB bits, which are the TB
+CRC. The lengths in bits are given below. The validity rules make every share
+a whole number of bytes and at least one byte long.
+
+=================  ==============  ===================
+Codeblock          Part            Share S
+=================  ==============  ===================
+r < C - 1          K' - L          K' - L
+r = C - 1          K' - L          K' - L - L_TB
+=================  ==============  ===================
+
+A DECODED marked job sends one packet of ceil(S / 64) beats. Bit i of beat b
+(``m_hd_tdata[i]``) is share bit 64 b + i, and the bits of the last beat past
+S are 0. TUSER holds the job ID on every beat and the final status on the
+TLAST beat, equal to the status in the job's record, as for an unmarked job.
+A marked job that is not DECODED sends no packet.
+
+The shares of codeblocks 0 to C - 1, concatenated in that order, are the TB
+payload a\ :sub:`0` to a\ :sub:`A-1` (3GPP TS 38.212, section 5.2.2). Share r
+starts at payload byte r (K' - L) / 8. On the stream a payload byte n holds
+a\ :sub:`8n` in its bit 0 and a\ :sub:`8n+7` in its bit 7, so a host that
+stores the payload with the first bit of each byte as its most significant bit
+reverses the bits of every byte.
+
+The codeblock CRC check of section 12 is unchanged. It covers all K' bits and
+sets CRC_FAIL, although the packet leaves the codeblock CRC out. The TLAST
+beat of a marked packet is presented once the codeblock CRC result and the TB
+CRC result of the job are both known, and as before only after every
+soft-buffer write of the job has its response. This can present the TLAST
+beat a few cycles later than an unmarked packet would allow. Nothing else of
+the stream timing changes, and the decode timing is unchanged.
+
+18.3 TB CRC
+-----------
+
+The TB CRC check runs over the parts of codeblocks 0 to C - 1 in order, all
+K' - L bits of every part, so the last part includes the L_TB bits of the TB
+CRC that its share leaves out. It follows the bit-serial definition of the
+codeblock CRC check (3GPP TS 38.212, section 5.1), with the register at 0
+before the first bit of the part of codeblock 0. The check passes when the
+register is 0 after the last bit of the part of codeblock C - 1. The
+polynomial follows from C and crc_type as listed below.
+
+======  ==========  =========  ======  ======
+C       crc_type    TB CRC     L       L_TB
+======  ==========  =========  ======  ======
+> 1     CRC24B      CRC24A     24      24
+1       CRC24A      CRC24A     0       24
+1       CRC16       CRC16      0       16
+======  ==========  =========  ======  ======
+
+For C = 1 the part is all K' bits and the polynomial is that of the codeblock
+check, so a DECODED job with C = 1 gets TB_CRC_FAIL exactly when it gets
+CRC_FAIL. The register is kept in the context between the codeblocks of a TB
+and advances only over the parts of DECODED jobs (section 18.4).
+
+18.4 TB contexts and the TB step
+--------------------------------
+
+The block holds four TB contexts, numbered 0 to 3 and chosen by the host in
+tb_context. Each context holds the fields below. The contexts cannot be read
+through the registers.
+
+===========  =====================================================================
+Field        Meaning
+===========  =====================================================================
+open         a TB is open on the context
+next_r       the codeblock index that continues the open TB
+C            codeblock count of the open TB
+K'           information bits per codeblock of the open TB
+crc          running TB CRC register, 24 bits
+incomplete   a codeblock of the open TB was missing, out of order, mismatched or
+             not decoded
+===========  =====================================================================
+
+Every marked job whose status is not INVALID takes one TB step on its
+context, in job order, when the output stage handles it, whether or not it is
+DECODED. INVALID and unmarked jobs take no step and touch no context. With r,
+C and K' of the job, the step is as follows:
+
+1. If r = 0 and the context is open, the open TB is abandoned and the job's
+   status gets TB_INCOMPLETE. Then, for r = 0, the context opens afresh with
+   the job's C and K', crc 0 and incomplete 0.
+2. If r > 0 and the context is closed, it opens with incomplete 1, because the
+   job is an orphan codeblock. If r > 0 and the context is open, but r
+   differs from next_r or C or K' differs from the context's, incomplete
+   becomes 1. In both cases the context takes C and K' from the job.
+3. If the job is DECODED, crc advances over the job's part. Otherwise (NO_DATA,
+   LENGTH_ERROR, DEADLINE_SKIP or BANK_INVALID) incomplete becomes 1.
+4. next_r becomes r + 1.
+5. If r = C - 1, the TB closes. The job's status gets TB_CLOSED, TB_INCOMPLETE
+   if incomplete is 1, and TB_CRC_FAIL if incomplete is 0 and crc is not 0.
+   The context is closed.
+
+Only r, C and K' are compared. The base graph, Zc, filler count and the other
+descriptor fields of the codeblocks of a TB are not. While incomplete is 1 the
+value of crc has no visible effect, which includes its value after an orphan
+opens a context. The flags of the step are part of the job's final status, so
+the TLAST beat and the record carry them alike. Only a reset changes a context
+other than by a step (section 18.7).
+
+18.5 Flags
+----------
+
+The TB flags that a job can carry follow from the step. They are listed
+below.
+
+================================  ================================================
+Job                               TB flags in its status
+================================  ================================================
+unmarked or INVALID               none
+marked, 0 < r < C - 1             none
+marked, r = 0 and C > 1           TB_INCOMPLETE when it abandoned an open TB
+marked, r = C - 1 and C > 1       TB_CLOSED, with either TB_INCOMPLETE or
+                                  TB_CRC_FAIL or neither
+marked, C = 1                     TB_CLOSED, TB_INCOMPLETE when it abandoned an
+                                  open TB or is not DECODED, TB_CRC_FAIL when it
+                                  is DECODED and its CRC check fails
+================================  ================================================
+
+A TB with C > 1 was received correctly when the record of codeblock C - 1
+carries TB_CLOSED without TB_CRC_FAIL and TB_INCOMPLETE. Its payload is then
+the shares of the C packets. A TB with C = 1 was received correctly when its
+job is DECODED with TB_CLOSED and without TB_CRC_FAIL. TB_INCOMPLETE on a job
+with r = 0 can also report an earlier TB of its context that was abandoned. A
+DECODED job with C = 1 can never be incomplete itself, so TB_INCOMPLETE on it
+always means that an earlier TB of its context was abandoned. The CRC_FAIL
+flags of the codeblocks show which of them failed.
+
+18.6 Host use
+-------------
+
+A TB CRC can be checked only when every codeblock of the TB is posted marked,
+in order, in one pass on one context. To receive TBs that interleave in job
+order, for example those of two users, the host gives each TB its own
+context, so up to four TBs can be open at a time.
+
+A host that retransmits only the failed codeblocks of a TB posts them as
+unmarked jobs, or posts all C codeblocks again as marked jobs. An unmarked
+retransmission of codeblock r delivers all K' bits (section 12). The host
+takes the first K' - L of them as the part, places them at payload byte
+r (K' - L) / 8, and for r = C - 1 drops the last L_TB bits of the part from
+the payload. It then checks the TB CRC itself over the parts. A subset posted
+as marked jobs cannot pass the check. It closes with TB_INCOMPLETE when it
+includes codeblock C - 1, and otherwise leaves its context open until a job
+with r = 0 abandons it (section 18.8).
+
+18.7 Reset
+----------
+
+A reset closes all four contexts. A TB that is open at the reset is dropped
+without a flag, and the records that its codeblocks wrote before the reset
+stay valid. After the reset a marked job with r = 0 opens its context without
+TB_INCOMPLETE, and a marked job with r > 0 is an orphan. A host that reposts
+the codeblocks of a TB that was open at the reset therefore starts again from
+r = 0, or retransmits the missing codeblocks unmarked. CTRL.ring_reset and
+CTRL.enable do not change the contexts, and STATUS.idle does not depend on
+them, so the block can be idle while a context is open.
+
+18.8 Examples
+-------------
+
+The examples below give status words without the decode flags (such as
+EARLY_TERM) that a job may carry as well. TB_CLOSED is 0x2000, TB_CRC_FAIL
+0x4000 and TB_INCOMPLETE 0x8000.
+
+A TB of A = 20,496 bits with a CRC24A is segmented into C = 3 codeblocks of
+BG1 at Zc = 320, with F = 176 and K' = 6,864. The three jobs X0, X1 and X2
+have crc_type CRC24B, tb_context 0 and dw5 values 0x00030001, 0x00030101 and
+0x00030201. Each part is 6,840 bits (855 bytes), and an unmarked packet of
+the same codeblock would have 108 beats. The packets are listed below.
+
+======  =====  ===========  =====  ================  ==============  ===============
+Job     r      Share bits   Beats  Bits in last      Payload bytes   Status
+                                   beat
+======  =====  ===========  =====  ================  ==============  ===============
+X0      0      6,840        107    56                0 to 854        0x0000
+X1      1      6,840        107    56                855 to 1,709    0x0000
+X2      2      6,816        107    32                1,710 to 2,561  0x2000
+======  =====  ===========  =====  ================  ==============  ===============
+
+X0 opens context 0 with next_r 1, C 3 and K' 6,864. X1 continues it, and X2
+closes it with TB_CLOSED after the register has run over all 20,520 bits of
+the three parts. Had the register not ended at 0, X2 would carry 0x6000. X2's
+share ends 48 bits before its K' bits, and its TLAST beat waits until both
+checks have run over them.
+
+Let the descriptor of X1 carry crc_type CRC24A by mistake, with X0 and X2 as
+above on context 1. X1 ends INVALID (0x0001) without a packet, a TB flag or a
+step. X2 finds next_r at 1, so incomplete becomes 1 and X2 closes the TB with
+0xA000. The packets of X0 and X2 carry payload bytes 0 to 854 and 1,710 to
+2,561, and the host retransmits codeblock 1 unmarked, with a correct
+descriptor, to fill bytes 855 to 1,709.
+
+Two users' TBs X and Y of C = 2 each arrive in the job order X0 Y0 X1 Y1. With
+X on context 0 and Y on context 2, every step touches only its own context,
+X1 closes X and Y1 closes Y, and each carries 0x2000 when its TB passes. With
+both on context 0, Y0 abandons X and carries 0x8000. If X and Y have the same
+K', X1 then continues Y's TB and closes it with a register over the parts of
+Y0 and X1, so it carries 0x6000 (except by the one-in-2\ :sup:`24` chance of a
+CRC match). Y1 finds the context closed, opens it as an orphan and closes it
+at once with 0xA000. If the K' differ, X1 carries 0xA000 instead, and Y1 as
+before. Neither TB is checked, which is why interleaved TBs need their own
+contexts.
+
+After a reset, the host posts codeblock 1 of a TB of C = 3 as a marked job on
+context 3. It is an orphan. Its packet carries its share and its status has no
+TB flag, and context 3 is left open with next_r 2, C 3 and incomplete 1. If
+codeblock 2 follows on context 3, it closes the TB with 0xA000. If the next
+marked job on context 3 has r = 0 instead, it abandons the orphan's TB and
+carries 0x8000. An orphan with r = C - 1 closes its TB at once with 0xA000.
+
+The host posts W0 and W1 of a TB of C = 3 on context 2, but W2 is never
+posted marked, because its codeblock was lost or is retransmitted unmarked.
+The unmarked jobs that follow take no step. Context 2 stays open, and no
+record of W carries TB_CLOSED. The next marked job with r = 0 on context 2,
+Z0, abandons W, carries 0x8000 and opens the context afresh for Z, whose
+check goes on as usual. If Z has C = 1 and passes, Z0 carries 0xA000 with
+status DECODED. Its TB_INCOMPLETE refers to W, because a DECODED job with
+C = 1 cannot be incomplete itself.

@@ -253,7 +253,9 @@ Entry   w           o     m     w m + 4     Weighted  Magnitude
 
 The hard decision of codeword bit n = c Zc + l is 1 when APP[c][l] < 0 after
 the last iteration run. Information bits are columns 0 to Kb - 1, and the
-output carries bits 0 to K' - 1.
+output carries bits 0 to K' - 1. A job marked as a codeblock of a transport
+block sends only its share of them (Skerryn-LDPC Interface Specification,
+section 18.2).
 
 5. Early Termination
 ====================

@@ -106,8 +106,9 @@ dec_mem         APP banks, C2V store and offset side store
 deadline        time base, iteration cap and boundary checks against a reference
 front_end       job front end with the AXI arbiter and a memory model
 harq_dma        HARQ combiner and soft-buffer DMA
-out_stage       output stage: packets, CRC check, split buffers, release and
-                hand-off against a reference of the interface
+out_stage       output stage: packets, CRC check, shares and TB CRC, split
+                buffers, release and hand-off against a reference of the
+                interface
 rate_recovery   rate recovery
 check schedule  cycle re-simulation of the committed schedule tables
 check regs      software register header against the RTL register map
@@ -789,3 +790,176 @@ wgt_code7_applied                 weight code 7 (w = 15/8) is applied to an edge
 wgt_clamp_31                      a weighted magnitude minus its offset is above 31
                                   and is clamped to 31
 ================================  =================================================
+
+15. Transport-Block Desegmentation
+==================================
+
+The checks and tests of this section cover marked jobs, their shares and the
+TB CRC (Skerryn-LDPC Interface Specification, section 18). They run in
+``make test`` like those of the sections above.
+
+15.1 Checks
+-----------
+
+The bit-true model takes the TB step of the Interface Specification, section
+18.4, for every marked job that is not INVALID, in job order, on four
+contexts of its own that a reset closes. It forms the packet of a marked job
+from the job's share and sets the TB flags in its status. The compare of
+section 2 is unchanged and covers every beat, TUSER and record field,
+including dw3.
+
+TBs are built outside the model. A test draws a random payload, with its
+length A from py3gpp's TB size function where the test uses 3GPP sizes,
+attaches the TB CRC with py3gpp's CRC function and segments the result with
+py3gpp's segmentation function, which also attaches each codeblock's CRC24B.
+The codeblocks are then encoded and rate matched like those of unmarked jobs.
+Under the codeblock sizes of 3GPP TS 38.212, section 5.2.2, a TB of more than
+one codeblock needs a Zc of at least 208, which lies beyond the layout build
+and above H. Where a test needs more codeblocks than that allows, such as
+every C > 1 in the layout build and pairs inside a TB, the testbench segments
+by the same rules with the largest codeblock size lowered to the K of a Zc
+that it chooses. It draws A so that every part is a whole number of bytes and
+still takes both CRCs from py3gpp. Its segmentation is checked against
+py3gpp's on 3GPP sizes. Besides the model compare, the shares of every TB
+that closes with TB_CLOSED alone are concatenated and compared with the
+payload that was sent.
+
+The existing tests post unmarked jobs with dw5 written as 0, so their
+results do not change and their records carry 0 in dw3. The host model
+writes dw5 as each test gives it and, in tb_subset_retx, assembles the TB
+from shares and unmarked packets as the Interface Specification, section
+18.6, describes, then checks the TB CRC on its own.
+
+15.2 Top-level tests
+--------------------
+
+The top-level tests of TB desegmentation are listed below. They run on the
+layout build unless marked as product runs.
+
+====================  =======================================================  ======================
+Test                  Stimulus                                                 Checks
+====================  =======================================================  ======================
+tb_single             C = 1 with crc_type CRC24A and with CRC16 on both        shares, TB_CLOSED,
+                      graphs, with passing and failing CRCs                    TB_CRC_FAIL equal to
+                                                                               CRC_FAIL
+tb_multi              C = 2 to 9 on both graphs and one TB of C = 255, the     shares, payload,
+                      largest count that cb_count holds; a product run with    TB_CLOSED
+                      C = 2, 3 and 6 on 3GPP sizes
+tb_share_lengths      shares of every length modulo 8 bytes, for r < C - 1     beat count, bits past
+                      and for r = C - 1 with each L_TB                         S zero
+tb_crc_positions      the TB CRC ending at every byte position of a beat,      TLAST, TB CRC result
+                      for C > 1 and for C = 1 with each TB CRC, with the
+                      sink always ready and with backpressure on the last
+                      beat
+tb_crc_fail           a payload bit flipped after the TB CRC is attached and   TB_CRC_FAIL without
+                      before segmentation, so that every codeblock CRC         CRC_FAIL
+                      passes
+tb_not_decoded        each not-decoded cause inside a TB (no data, length      no packet,
+                      error, deadline skip, bank invalid) at r = 0, at         TB_INCOMPLETE,
+                      0 < r < C - 1 and at r = C - 1                           TB_CLOSED without a
+                                                                               packet
+tb_invalid_inside     an INVALID codeblock at r = 0, inside and at r = C - 1   no step, TB_INCOMPLETE
+                      of a TB
+tb_out_of_order       r swapped, repeated and skipped, and C or K' changed     TB_INCOMPLETE
+                      mid-TB
+tb_orphan             an orphan with r < C - 1 and with r = C - 1, on a        TB_INCOMPLETE, abandon
+                      context never opened and on one just closed, followed
+                      by its next codeblock and by a new TB with r = 0
+tb_missing_last       a TB without its last codeblock, followed by unmarked    every packet and
+                      jobs, a clean stop and a new TB on the same context      record, abandon flag
+tb_two_contexts       two TBs interleaved on different contexts, and on the    flags of the
+                      same context with equal and with different K'            Interface
+                                                                               Specification,
+                                                                               section 18.8
+tb_interleaved        four TBs on the four contexts interleaved in job         every TB checked
+                      order, with random C and unmarked jobs between
+tb_abandon            a job with r = 0 on an open context at every r of the    TB_INCOMPLETE on
+                      open TB, with a new TB of C = 1 and of C > 1             r = 0
+tb_back_to_back       TBs back to back on one context and on alternating       model
+                      contexts, full-rate stream
+tb_pairs              codeblocks of a TB decoding as pairs at Zc = H and       step order, flags,
+                      below, with the second job finishing first and with      model
+                      one job of a pair skipped by its deadline
+tb_subset_retx        a TB with two failed codeblocks, which are then          payload, TB CRC of the
+                      retransmitted as unmarked jobs, and then the whole TB    host model
+                      posted again marked
+tb_backpressure       random output backpressure across shares, and the sink   packets, decode start
+                      held for 20,000 cycles over the closing jobs of two
+                      TBs
+tb_reset_mid          a reset in the middle of a TB with two contexts open,    reset, first cycle
+                      an APB access in the first cycle after reset, then       access, orphan
+                      the rest of the TB and a new TB on the same context
+tb_long               C = 20, above the descriptor queue depth of 8, with      record order, no
+                      a completion ring of 8 entries that the host reads       hang
+                      only when it is full
+tb_invalid_marks      marked descriptors breaking each rule of the             INVALID, dw3 copy
+                      Interface Specification, section 6.3, and unmarked
+                      descriptors with any value in the other dw5 fields
+throughput_tb         product build: the jobs of throughput marked as one      throughput
+                      TB of C = 6 (A = 50,520, K' = 8,448)
+pair_throughput_tb    pair_throughput with every job marked, a product run     pair throughput
+                      at Zc = 192 and a layout run at Zc = 16
+====================  =======================================================  ======================
+
+Each test checks its premise on the model. In tb_crc_positions every byte
+position of the TB CRC's end must be reached for each TB CRC, and in
+tb_crc_fail the TB CRC must fail while no codeblock CRC does. In tb_long the
+completion ring must be full at least once while the TB is open.
+
+throughput_tb and pair_throughput_tb keep the limits of throughput and
+pair_throughput. Finish cycles, and completions of consecutive pairs, must
+come no further apart than T + 64 cycles, which is 2,972 cycles at
+T(BG1, 46, 8) = 2,908, and the TB of throughput_tb must close without
+TB_CRC_FAIL or TB_INCOMPLETE. Both print their figures on lines starting with
+``THROUGHPUT``.
+
+15.3 Unit tests
+---------------
+
+The output-stage unit test adds marked jobs. It checks the share masking for
+every share length modulo 64 bits and every beat count up to the largest
+K' of the build, with the bits past S zero and TLAST on the right beat. It
+checks the TB CRC engine against a bit-serial reference of the CRC of 3GPP TS
+38.212, section 5.1, for CRC24A and CRC16, over random parts of every length
+modulo 64 bits and ending at every byte position of a beat, with the register
+carried between jobs on all four contexts, and the TLAST of each marked packet
+against the cycle in which both CRC results are known.
+
+15.4 Cover points
+-----------------
+
+The cover points below belong to the list of section 5 and gate
+``cover_summary`` like the others. tb_orphan_seen and tb_crc_end_last_byte
+are seen from the model, and the others from the records.
+
+================================  =================================================
+Cover point                       Counted when
+================================  =================================================
+tb_closed_pass                    a job with C > 1 closes its TB with TB_CLOSED
+                                  and neither TB_CRC_FAIL nor TB_INCOMPLETE
+tb_crc_fail_seen                  a job closes its TB with TB_CRC_FAIL, and no
+                                  codeblock of the TB has CRC_FAIL
+tb_incomplete_seen                a job with C > 1 closes its TB with
+                                  TB_INCOMPLETE
+tb_abandon_seen                   a job with r = 0 carries TB_INCOMPLETE
+tb_orphan_seen                    a marked job with r > 0 finds its context
+                                  closed
+tb_context_3_used                 a TB on context 3 closes
+tb_single_crc16                   a DECODED job with C = 1 and crc_type CRC16
+                                  closes its TB without TB_CRC_FAIL
+tb_crc_end_last_byte              the part of a DECODED job that closes its TB
+                                  ends in the last byte of a beat
+================================  =================================================
+
+15.5 Checker assertions and mutants
+-----------------------------------
+
+The output-stage checker gains six assertions on marked jobs, covering the TB
+flags of unmarked and INVALID jobs, the beat count and zero bits of a share,
+one step per job in job order and the TLAST of a marked packet. Each has a
+planted fault in the checker fault table (``dv/checker_faults.tsv``) that
+must fire in its named test under ``make checker-faults``.
+
+Eight rows are added to the mutant table of section 11, drawn like rows m41
+to m48 over the lines added or changed for this feature (``--add 8``, with
+``--since`` at the last commit before them) and committed before any run.
