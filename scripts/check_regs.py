@@ -43,6 +43,38 @@ for name, pattern in constants.items():
         print(f"constant {name}: rtl {rtl_value} header {sw_value}")
         errors += 1
 
+# Status flags: flag k of the package sits above the status code
+code_w = re.search(r"typedef enum logic \[(\d+):0\] \{\s*ST_DECODED", package)
+code_w = int(code_w.group(1)) + 1 if code_w else None
+flags = {name: int(value) for name, value in re.findall(r"localparam int FL_(\w+)\s*=\s*(\d+);", package)}
+sw_flags = {name: int(value) for name, value in
+            re.findall(r"#define SK_FLAG_(\w+)\s+\(1u\s*<<\s*(\d+)\)", header)}
+for name in sorted(set(flags) | set(sw_flags)):
+    rtl_bit = flags[name] + code_w if name in flags and code_w else None
+    if rtl_bit is None or rtl_bit != sw_flags.get(name):
+        print(f"flag {name}: rtl status bit {rtl_bit} header {sw_flags.get(name)}")
+        errors += 1
+
+# Transport-block fields: descriptor dw5 and record dw3 share one layout
+tb_fields = {"tb_mark": "MARK", "tb_context": "CONTEXT", "cb_index": "CB_INDEX", "cb_count": "CB_COUNT"}
+for field, macro in tb_fields.items():
+    found = re.search(rf"#define SK_TB_{macro}(?:\(\w\))?\s+\(.*?<<\s*(\d+)\)", header)
+    sw_shift = int(found.group(1)) if found else None
+    found = re.search(rf"d\.{field}\s*=\s*raw\[(\d+)", package)
+    desc_shift = int(found.group(1)) - 5 * 32 if found else None
+    found = re.search(rf"raw\[(\d+)(?:\+:\w+)?\]\s*=\s*job\.desc\.{field};", package)
+    cpl_shift = int(found.group(1)) - 3 * 32 if found else None
+    if sw_shift is None or desc_shift != sw_shift or cpl_shift != sw_shift:
+        print(f"field {field}: rtl dw5 bit {desc_shift} dw3 bit {cpl_shift} header {sw_shift}")
+        errors += 1
+
+found = re.search(r"localparam int TB_CONTEXTS\s*=\s*(\d+);", package)
+rtl_value = int(found.group(1)) if found else None
+found = re.search(r"#define SK_TB_CONTEXTS\s+(\d+)u", header)
+if rtl_value is None or rtl_value != (int(found.group(1)) if found else None):
+    print(f"constant TB_CONTEXTS: rtl {rtl_value} header {found.group(1) if found else None}")
+    errors += 1
+
 probe = """#include "sk_ldpc_regs.h"
 _Static_assert(sizeof(sk_desc_t) == SK_DESC_BYTES, "descriptor size");
 _Static_assert(sizeof(sk_cpl_t) == SK_CPL_BYTES, "record size");
@@ -54,5 +86,6 @@ result = subprocess.run(["gcc", "-std=c11", "-Wall", "-Wextra", "-Werror", "-Isw
 if result.returncode != 0:
     errors += 1
 
-print(f"register header: {len(rtl)} registers, {len(bits)} bits, {errors} errors")
-sys.exit(1 if errors or not rtl or not bits else 0)
+print(f"register header: {len(rtl)} registers, {len(bits)} bits, {len(flags)} flags, "
+      f"{len(tb_fields)} TB fields, {errors} errors")
+sys.exit(1 if errors or not rtl or not bits or not flags else 0)

@@ -79,7 +79,8 @@ typedef struct {
     uint32_t e;         /* E 15:0 */
     uint32_t ncb;       /* Ncb 15:0 */
     uint32_t iter;      /* min_iter 5:0, max_iter 13:8, llr_scale 23:16 */
-    uint32_t reserved5;
+    uint32_t tb;        /* tb_mark 0, tb_context 5:4, cb_index 15:8,
+                           cb_count 23:16 */
     uint32_t sb_addr_lo;
     uint32_t sb_addr_hi; /* address bits 39:32 in 7:0 */
     uint32_t deadline_lo;
@@ -103,6 +104,16 @@ typedef struct {
 #define SK_CRC_24B               2u
 #define SK_CRC_16                3u
 
+/* transport-block marking, descriptor dw5 and record dw3 */
+#define SK_TB_CONTEXTS           4u
+#define SK_TB_MARK               (1u << 0)
+#define SK_TB_CONTEXT(x)         (((uint32_t)(x) & 3u) << 4)
+#define SK_TB_CB_INDEX(x)        (((uint32_t)(x) & 0xFFu) << 8)
+#define SK_TB_CB_COUNT(x)        (((uint32_t)(x) & 0xFFu) << 16)
+#define SK_DESC_TB(context, index, count)                                          \
+    (SK_TB_MARK | SK_TB_CONTEXT(context) | SK_TB_CB_INDEX(index) |                 \
+     SK_TB_CB_COUNT(count))
+
 /* ---------------------------------------------------------------------------
  * Completion record, 32 bytes
  * --------------------------------------------------------------------------- */
@@ -113,7 +124,7 @@ typedef struct {
     uint32_t word1;     /* iterations 5:0, cap 13:8, rows 21:16, bg 24,
                            paired 25 */
     uint32_t ring_index;
-    uint32_t reserved3;
+    uint32_t tb;        /* copy of descriptor dw5 fields */
     uint32_t t_start_lo;
     uint32_t t_start_hi;
     uint32_t t_finish_lo;
@@ -126,6 +137,10 @@ typedef struct {
 #define SK_CPL_CAP(c)            (((c)->word1 >> 8) & 0x3Fu)
 #define SK_CPL_ROWS(c)           (((c)->word1 >> 16) & 0x3Fu)
 #define SK_CPL_PAIRED(c)         (((c)->word1 >> 25) & 1u)
+#define SK_CPL_TB_MARK(c)        ((c)->tb & 1u)
+#define SK_CPL_TB_CONTEXT(c)     (((c)->tb >> 4) & 3u)
+#define SK_CPL_CB_INDEX(c)       (((c)->tb >> 8) & 0xFFu)
+#define SK_CPL_CB_COUNT(c)       (((c)->tb >> 16) & 0xFFu)
 
 /* ---------------------------------------------------------------------------
  * Status: code in 3:0, flags above
@@ -147,6 +162,42 @@ typedef struct {
 #define SK_FLAG_WRITE_ERROR      (1u << 10)
 #define SK_FLAG_LATE             (1u << 11)
 #define SK_FLAG_HDR_REJECT       (1u << 12)
+#define SK_FLAG_TB_CLOSED        (1u << 13)
+#define SK_FLAG_TB_CRC_FAIL      (1u << 14)
+#define SK_FLAG_TB_INCOMPLETE    (1u << 15)
+
+/* ---------------------------------------------------------------------------
+ * Transport-block shares of marked jobs
+ * --------------------------------------------------------------------------- */
+#define SK_TB_CB_CRC_BITS        24u
+
+/* information bits K' of a codeblock, fillers removed */
+static inline uint32_t sk_kprime(uint32_t bg2, uint32_t zc, uint32_t filler)
+{
+    return (bg2 ? 10u : 22u) * zc - filler;
+}
+
+/* part bits K' - L: the codeblock CRC is left out when count > 1 */
+static inline uint32_t sk_tb_part_bits(uint32_t kprime, uint32_t count)
+{
+    return (count > 1u) ? kprime - SK_TB_CB_CRC_BITS : kprime;
+}
+
+/* share bytes of codeblock index; the last one also drops the TB CRC */
+static inline uint32_t sk_tb_share_bytes(uint32_t kprime, uint32_t crc_type,
+                                         uint32_t index, uint32_t count)
+{
+    uint32_t bits = sk_tb_part_bits(kprime, count);
+    if (index + 1u == count)
+        bits -= (count == 1u && crc_type == SK_CRC_16) ? 16u : 24u;
+    return bits / 8u;
+}
+
+/* payload byte at which the share of codeblock index starts */
+static inline uint32_t sk_tb_share_offset(uint32_t kprime, uint32_t index, uint32_t count)
+{
+    return index * (sk_tb_part_bits(kprime, count) / 8u);
+}
 
 /* ---------------------------------------------------------------------------
  * Soft buffer: header beat, then one byte per circular-buffer position
