@@ -1093,9 +1093,10 @@ one context, interleaved in job order    carries TB_INCOMPLETE. A later codebloc
                                          continues the second when r, C and K' fit, and the
                                          CRC of the transport block it closes then fails
                                          except by chance (section 18.8)
-marked job ending INVALID inside an      no step and no change to the context. The transport
-open transport block                     block never closes without TB_INCOMPLETE or
-                                         TB_CRC_FAIL, except by the chance of a CRC match
+marked job ending INVALID inside an      no step and no change to the context. The next
+open transport block                     codeblock finds next_r unchanged, so the transport
+                                         block closes with TB_INCOMPLETE unless the same
+                                         codeblock is posted again, marked, in its place
                                          (section 18.8)
 unmarked job between codeblocks of a     no step, the transport block continues with its next
 transport block                          codeblock
