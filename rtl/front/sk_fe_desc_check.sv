@@ -26,6 +26,10 @@ module sk_fe_desc_check (
   localparam int KB_BG1 = 22;
   localparam int KB_BG2 = 10;
   localparam int GEOM_W = 16;
+  localparam int CB_CRC_BITS = TB_CB_CRC_BITS;
+  localparam int TB_CRC24_BITS = 24;
+  localparam int TB_CRC16_BITS = 16;
+  localparam int PART_MIN_BITS = 8;
 
   typedef enum logic [1:0] {
     S_IDLE,
@@ -230,6 +234,39 @@ module sk_fe_desc_check (
   end
 
   // ---------------------------------------------------------------------------
+  // Transport-block rules of a marked job
+  // ---------------------------------------------------------------------------
+  // The rules read kprime_q, so they are taken during the quotient steps and
+  // stay off the path of the check cycle.
+  logic            tb_multi;
+  logic [KP_W-1:0] cb_crc_bits;
+  logic [KP_W-1:0] tb_crc_bits;
+  logic [KP_W-1:0] part_bits;
+  logic            tb_count_ok;
+  logic            tb_crc_ok;
+  logic            tb_bytes_ok;
+  logic            tb_length_ok;
+  logic            tb_ok;
+
+  assign tb_multi = desc.cb_count > CB_W'(1);
+  assign cb_crc_bits = tb_multi ? KP_W'(CB_CRC_BITS) : '0;
+  assign tb_crc_bits = (!tb_multi && desc.crc_type == CRC_16) ? KP_W'(TB_CRC16_BITS)
+      : KP_W'(TB_CRC24_BITS);
+  assign part_bits = kprime_q - cb_crc_bits;
+
+  assign tb_count_ok = desc.cb_index < desc.cb_count;
+  assign tb_crc_ok = tb_multi ? desc.crc_type == CRC_24B
+      : desc.crc_type == CRC_24A || desc.crc_type == CRC_16;
+  assign tb_bytes_ok = part_bits[2:0] == '0;
+  assign tb_length_ok = kprime_q >= cb_crc_bits && part_bits >= tb_crc_bits + KP_W'(PART_MIN_BITS);
+
+  always_ff @(posedge clk) begin
+    if (state == S_QUOTIENT) begin
+      tb_ok <= !desc.tb_mark || (tb_count_ok && tb_crc_ok && tb_bytes_ok && tb_length_ok);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Job token
   // ---------------------------------------------------------------------------
   assign job_valid = state == S_PUSH;
@@ -241,7 +278,7 @@ module sk_fe_desc_check (
     job.k0          = k0_acc;
     job.zc_set      = zc_set_q;
     job.kprime      = kprime_q;
-    job.status.code = desc_ok ? ST_DECODED : ST_INVALID;
+    job.status.code = (desc_ok && tb_ok) ? ST_DECODED : ST_INVALID;
   end
 
 endmodule

@@ -1,5 +1,5 @@
 // =============================================================================
-// sk_front_end_chk.sv : APB, stream, ring and offset load assertions
+// sk_front_end_chk.sv : APB, stream, ring, descriptor and offset load assertions
 // =============================================================================
 module sk_front_end_chk
   import sk_pkg::*;
@@ -18,18 +18,21 @@ module sk_front_end_chk
     input logic                  pready,
     input logic                  pslverr,
 
-    input logic               s_llr_tvalid,
-    input logic               s_llr_tready,
-    input logic [IN_ID_W-1:0] s_llr_tid,
-    input logic               s_llr_tlast,
-    input logic               job_valid,
-    input logic               job_ready,
-    input job_t               job,
-    input logic               beat_valid,
-    input logic               beat_ready,
-    input logic               beat_last,
-    input logic               done_valid,
-    input logic               done_ready,
+    input logic                       s_llr_tvalid,
+    input logic                       s_llr_tready,
+    input logic         [IN_ID_W-1:0] s_llr_tid,
+    input logic                       s_llr_tlast,
+    input logic                       job_valid,
+    input logic                       job_ready,
+    input job_t                       job,
+    input logic                       beat_valid,
+    input logic                       beat_ready,
+    input logic                       beat_last,
+    input logic                       done_valid,
+    input logic                       done_ready,
+    input logic                       check_valid,
+    input status_code_e               check_code,
+    input desc_t                      check_desc,
 
     input logic [ RING_W-1:0] dring_size,
     input logic [ RING_W-1:0] dring_head,
@@ -136,6 +139,111 @@ module sk_front_end_chk
   assert property (!cpl_halted && cring_size >= 16'd2 |->
                    (32'(cring_write_ptr) + 32'(cring_size) - 32'(cring_tail)) % 32'(cring_size)
                    == 32'(open_writes));
+
+  // ---------------------------------------------------------------------------
+  // Descriptor validity
+  // ---------------------------------------------------------------------------
+  // Lifting sizes are a * 2^j up to 384 with a in {2, 3, 5, ..., 15}, which
+  // is every size up to 384 whose odd part is at most 15.
+  function automatic bit lifting_size(input int size);
+    int odd;
+    if (size < 2 || size > 384) begin
+      return 1'b0;
+    end
+    odd = size;
+    while (odd % 2 == 0) begin
+      odd = odd / 2;
+    end
+    return odd <= 15;
+  endfunction
+
+  int   zc;
+  int   k_full;
+  int   k_punct;
+  int   n_full;
+  int   qm_divisor;
+  int   kprime;
+  int   cb_crc_bits;
+  int   tb_crc_bits;
+  logic zc_met;
+  logic qm_listed;
+  logic e_met;
+  logic geometry_met;
+  logic iter_met;
+  logic base_met;
+  logic count_met;
+  logic crc_met;
+  logic bytes_met;
+  logic length_met;
+  logic checked_valid;
+  logic marked;
+  logic marked_valid;
+
+  // base rules, none of which reads dw5
+  always_comb begin
+    zc = int'(check_desc.zc);
+    k_full = zc * (check_desc.bg ? 10 : 22);
+    k_punct = k_full - 2 * zc;
+    n_full = zc * (check_desc.bg ? 50 : 66);
+    qm_listed = check_desc.qm inside {4'd1, 4'd2, 4'd4, 4'd6, 4'd8};
+    qm_divisor = qm_listed ? int'(check_desc.qm) : 1;
+    zc_met = lifting_size(zc) && zc <= ZC_MAX;
+    e_met = check_desc.e != '0 && int'(check_desc.e) <= E_MAX
+        && int'(check_desc.e) % qm_divisor == 0;
+    geometry_met = int'(check_desc.ncb) > k_punct && int'(check_desc.ncb) <= n_full
+        && int'(check_desc.filler) < k_punct;
+    iter_met = check_desc.min_iter != '0 && check_desc.min_iter <= check_desc.max_iter
+        && int'(check_desc.max_iter) <= ITER_MAX;
+    base_met = zc_met && qm_listed && e_met && geometry_met && iter_met
+        && check_desc.sb_addr[8:0] == '0;
+  end
+
+  // K', L and L_TB of a marked job, and its rules
+  always_comb begin
+    kprime      = k_full - int'(check_desc.filler);
+    cb_crc_bits = (check_desc.cb_count > 8'd1) ? 24 : 0;
+    tb_crc_bits = (check_desc.cb_count == 8'd1 && check_desc.crc_type == CRC_16) ? 16 : 24;
+    count_met   = check_desc.cb_count >= 8'd1 && check_desc.cb_index < check_desc.cb_count;
+    if (check_desc.cb_count > 8'd1) begin
+      crc_met = check_desc.crc_type == CRC_24B;
+    end else begin
+      crc_met = check_desc.crc_type == CRC_24A || check_desc.crc_type == CRC_16;
+    end
+    bytes_met  = (kprime - cb_crc_bits) % 8 == 0;
+    length_met = kprime - cb_crc_bits - tb_crc_bits >= 8;
+  end
+
+  assign checked_valid = check_code == ST_DECODED;
+  assign marked = check_valid && check_desc.tb_mark;
+  assign marked_valid = marked && checked_valid;
+
+  a_check_code :
+  assert property (check_valid |-> check_code inside {ST_DECODED, ST_INVALID});
+
+  // an unmarked job follows the base rules alone, whatever dw5 holds
+  a_unmarked_base_rules :
+  assert property (check_valid && !check_desc.tb_mark |-> checked_valid == base_met);
+
+  // a marked job leaving as valid meets every rule
+  a_marked_base_rules :
+  assert property (marked_valid |-> base_met);
+
+  a_marked_count :
+  assert property (marked_valid |-> count_met);
+
+  a_marked_crc_type :
+  assert property (marked_valid |-> crc_met);
+
+  a_marked_part_bytes :
+  assert property (marked_valid |-> bytes_met);
+
+  a_marked_part_length :
+  assert property (marked_valid |-> length_met);
+
+  // and one meeting every rule is valid
+  a_marked_rules_valid :
+  assert property (marked && base_met && count_met && crc_met && bytes_met && length_met
+                   |-> checked_valid);
 
   // ---------------------------------------------------------------------------
   // Offset table load
@@ -246,5 +354,11 @@ module sk_front_end_chk
 
   logic unused_done;
   assign unused_done = done_valid;
+
+  // descriptor fields that no validity rule reads
+  logic unused_desc;
+  assign unused_desc = ^{check_desc.job_id, check_desc.new_data, check_desc.et_enable,
+      check_desc.rv, check_desc.ofs_bank, check_desc.llr_scale, check_desc.sb_addr[ADDR_W-1:9],
+      check_desc.deadline, check_desc.tb_context};
 
 endmodule
