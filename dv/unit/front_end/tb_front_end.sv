@@ -663,7 +663,15 @@ module tb_front_end;
     int              llr_scale;
     longint unsigned sb_addr;
     longint unsigned deadline;
+    int              tb_mark;
+    int              tb_context;
+    int              cb_index;
+    int              cb_count;
+    int unsigned     dw5_reserved;
   } fields_t;
+
+  // dw5 bits outside tb_mark, tb_context, cb_index and cb_count
+  localparam int unsigned DW5_RESERVED = 32'hFF00_00CE;
 
   // Lifting sizes a * 2^j <= 384 with set index of a
   function automatic int zc_set_of(input int zc);
@@ -678,7 +686,7 @@ module tb_front_end;
     return -1;
   endfunction
 
-  function automatic bit ref_valid(input fields_t f);
+  function automatic bit ref_base_valid(input fields_t f);
     int k_punct;
     int n_full;
     k_punct = (f.bg == 0) ? 20 * f.zc : 8 * f.zc;
@@ -691,6 +699,29 @@ module tb_front_end;
     if (f.min_iter < 1 || f.min_iter > f.max_iter || f.max_iter > 32) return 0;
     if (f.sb_addr % 512 != 0) return 0;
     return 1;
+  endfunction
+
+  function automatic int ref_kprime(input fields_t f);
+    return ((f.bg == 0) ? 22 : 10) * f.zc - f.filler;
+  endfunction
+
+  // Rules of a codeblock r of a TB of C codeblocks, with L the codeblock CRC
+  // and L_TB the TB CRC length
+  function automatic bit ref_tb_valid(input fields_t f);
+    int cb_crc;
+    int tb_crc;
+    cb_crc = (f.cb_count > 1) ? 24 : 0;
+    tb_crc = (f.cb_count == 1 && f.crc_type == 3) ? 16 : 24;
+    if (f.cb_count < 1 || f.cb_index >= f.cb_count) return 0;
+    if (f.cb_count > 1 && f.crc_type != 2) return 0;
+    if (f.cb_count == 1 && !(f.crc_type inside {1, 3})) return 0;
+    if ((ref_kprime(f) - cb_crc) % 8 != 0) return 0;
+    if (ref_kprime(f) - cb_crc - tb_crc < 8) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit ref_valid(input fields_t f);
+    return ref_base_valid(f) && (f.tb_mark == 0 || ref_tb_valid(f));
   endfunction
 
   function automatic int ref_k0(input fields_t f);
@@ -720,7 +751,22 @@ module tb_front_end;
     raw[151:144] = 8'(f.llr_scale);
     raw[231:192] = 40'(f.sb_addr);
     raw[319:256] = f.deadline;
+    raw[191:160] = f.dw5_reserved & DW5_RESERVED;
+    raw[160]     = f.tb_mark[0];
+    raw[165:164] = 2'(f.tb_context);
+    raw[175:168] = 8'(f.cb_index);
+    raw[183:176] = 8'(f.cb_count);
     return raw;
+  endfunction
+
+  // Unmarked, with random values in every other dw5 bit
+  function automatic fields_t garble_dw5(input fields_t f);
+    f.tb_mark      = 0;
+    f.tb_context   = $urandom_range(3, 0);
+    f.cb_index     = $urandom_range(255, 0);
+    f.cb_count     = $urandom_range(255, 0);
+    f.dw5_reserved = $urandom();
+    return f;
   endfunction
 
   function automatic fields_t random_fields(input int job_id);
@@ -732,25 +778,72 @@ module tb_front_end;
     for (int zc = 2; zc <= ZC_MAX; zc++) begin
       if (zc_set_of(zc) >= 0) zcs.push_back(zc);
     end
-    f.job_id    = job_id;
-    f.bg        = $urandom_range(1, 0);
-    f.zc        = zcs[$urandom_range(zcs.size()-1, 0)];
-    f.qm        = qms[$urandom_range(4, 0)];
-    f.e         = f.qm * $urandom_range(E_MAX / f.qm, 1);
-    f.rv        = $urandom_range(3, 0);
-    k_punct     = (f.bg == 0) ? 20 * f.zc : 8 * f.zc;
-    n_full      = (f.bg == 0) ? 66 * f.zc : 50 * f.zc;
-    f.ncb       = chance(50) ? n_full : $urandom_range(n_full, k_punct + 1);
-    f.filler    = chance(30) ? 0 : $urandom_range(k_punct - 1, 0);
-    f.max_iter  = $urandom_range(32, 1);
-    f.min_iter  = $urandom_range(f.max_iter, 1);
-    f.new_data  = $urandom_range(1, 0);
-    f.et_enable = $urandom_range(1, 0);
-    f.crc_type  = $urandom_range(3, 0);
-    f.ofs_bank  = $urandom_range(1, 0);
-    f.llr_scale = $urandom_range(255, 0);
-    f.sb_addr   = longint'($urandom_range(32'hFFFF, 0)) << 9;
-    f.deadline  = {$urandom(), $urandom()};
+    f.job_id       = job_id;
+    f.bg           = $urandom_range(1, 0);
+    f.zc           = zcs[$urandom_range(zcs.size()-1, 0)];
+    f.qm           = qms[$urandom_range(4, 0)];
+    f.e            = f.qm * $urandom_range(E_MAX / f.qm, 1);
+    f.rv           = $urandom_range(3, 0);
+    k_punct        = (f.bg == 0) ? 20 * f.zc : 8 * f.zc;
+    n_full         = (f.bg == 0) ? 66 * f.zc : 50 * f.zc;
+    f.ncb          = chance(50) ? n_full : $urandom_range(n_full, k_punct + 1);
+    f.filler       = chance(30) ? 0 : $urandom_range(k_punct - 1, 0);
+    f.max_iter     = $urandom_range(32, 1);
+    f.min_iter     = $urandom_range(f.max_iter, 1);
+    f.new_data     = $urandom_range(1, 0);
+    f.et_enable    = $urandom_range(1, 0);
+    f.crc_type     = $urandom_range(3, 0);
+    f.ofs_bank     = $urandom_range(1, 0);
+    f.llr_scale    = $urandom_range(255, 0);
+    f.sb_addr      = longint'($urandom_range(32'hFFFF, 0)) << 9;
+    f.deadline     = {$urandom(), $urandom()};
+    f.tb_mark      = 0;
+    f.tb_context   = 0;
+    f.cb_index     = 0;
+    f.cb_count     = 0;
+    f.dw5_reserved = 0;
+    if (chance(50)) f = garble_dw5(f);
+    return f;
+  endfunction
+
+  // Marks a job as codeblock r of C, with crc_type and a K' that meet the TB
+  // rules. A Zc too small for them leaves the job as it was.
+  function automatic fields_t random_tb(input fields_t f);
+    int count;
+    int crc;
+    int k_full;
+    int least;
+    int first;
+    int kprime;
+    count  = chance(30) ? 1 : $urandom_range(255, 2);
+    crc    = (count > 1) ? 2 : (chance(50) ? 1 : 3);
+    k_full = ((f.bg == 0) ? 22 : 10) * f.zc;
+    least  = (count > 1) ? 56 : ((crc == 3) ? 24 : 32);
+    if (least <= 2 * f.zc) least = 2 * f.zc + 1;
+    first = (least + 7) / 8 * 8;
+    if (first > k_full) return f;
+    kprime         = first + 8 * $urandom_range((k_full - first) / 8, 0);
+    f.filler       = k_full - kprime;
+    f.crc_type     = crc;
+    f.tb_mark      = 1;
+    f.tb_context   = $urandom_range(3, 0);
+    f.cb_count     = count;
+    f.cb_index     = $urandom_range(count - 1, 0);
+    f.dw5_reserved = chance(30) ? $urandom() : 0;
+    return f;
+  endfunction
+
+  // Disturbs one TB field of a marked job; the result may still be valid
+  function automatic fields_t disturb_tb(input fields_t f);
+    int field;
+    field = $urandom_range(4, 0);
+    unique case (field)
+      0:       f.cb_index = $urandom_range(255, f.cb_count);
+      1:       f.cb_count = $urandom_range(2, 0);
+      2:       f.crc_type = $urandom_range(3, 0);
+      3:       f.filler = f.filler + $urandom_range(7, 1);
+      default: f.filler = f.filler + 8 * $urandom_range(4, 1);
+    endcase
     return f;
   endfunction
 
@@ -907,6 +1000,21 @@ module tb_front_end;
     if (job.desc != desc_unpack(desc_image(f))) begin
       fail($sformatf("job %0d descriptor fields differ", f.job_id));
     end
+    if (int'(job.desc.tb_mark) != f.tb_mark || int'(job.desc.tb_context) != f.tb_context
+        || int'(job.desc.cb_index) != f.cb_index || int'(job.desc.cb_count) != f.cb_count) begin
+      fail($sformatf(
+           "job %0d: TB fields %0d %0d %0d %0d, expected %0d %0d %0d %0d",
+           f.job_id,
+           job.desc.tb_mark,
+           job.desc.tb_context,
+           job.desc.cb_index,
+           job.desc.cb_count,
+           f.tb_mark,
+           f.tb_context,
+           f.cb_index,
+           f.cb_count
+           ));
+    end
     if (ref_valid(f)) begin
       if (int'(job.k0) != ref_k0(
               f
@@ -974,6 +1082,10 @@ module tb_front_end;
     raw[53:48]   = job.rows;
     raw[56]      = job.desc.bg;
     raw[79:64]   = job.ring_index;
+    raw[96]      = job.desc.tb_mark;
+    raw[101:100] = job.desc.tb_context;
+    raw[111:104] = job.desc.cb_index;
+    raw[119:112] = job.desc.cb_count;
     raw[191:128] = job.t_start;
     raw[255:192] = job.t_finish;
     return raw;
@@ -1256,6 +1368,10 @@ module tb_front_end;
       first = posted.size();
       for (int i = 0; i < count; i++) begin
         f = random_fields(100 + first + i);
+        if (chance(30)) begin
+          f = random_tb(f);
+          if (f.tb_mark != 0 && chance(30)) f = disturb_tb(f);
+        end
         if (chance(35)) begin
           f = break_field(f, $urandom_range(RULES - 1, 0));
         end
@@ -1285,6 +1401,158 @@ module tb_front_end;
       beats.delete();
       beat_lasts.delete();
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Transport-block marking
+  // ---------------------------------------------------------------------------
+  // Geometry with a chosen K' and every base rule met
+  function automatic fields_t with_kprime(input fields_t f, input int bg, input int zc,
+                                          input int kprime);
+    f.bg     = bg;
+    f.zc     = zc;
+    f.ncb    = ((bg == 0) ? 66 : 50) * zc;
+    f.filler = ((bg == 0) ? 22 : 10) * zc - kprime;
+    return f;
+  endfunction
+
+  function automatic fields_t marked(input fields_t f, input int crc_type, input int count,
+                                     input int index);
+    f.crc_type     = crc_type;
+    f.tb_mark      = 1;
+    f.tb_context   = $urandom_range(3, 0);
+    f.cb_count     = count;
+    f.cb_index     = index;
+    f.dw5_reserved = chance(50) ? $urandom() : 0;
+    return f;
+  endfunction
+
+  // One descriptor through the checks; intended is what the case was built
+  // for, and the expected outcome comes from the reference rules
+  task automatic tb_case(input string name, input fields_t f, input bit intended);
+    bit valid;
+    valid = ref_valid(f);
+    if (!ref_base_valid(f) || valid != intended) begin
+      fail($sformatf(
+           "test setup: %s breaks a base rule or is %0s", name, valid ? "valid" : "invalid"));
+    end
+    post_descriptor(f);
+    if (valid) begin
+      send_packet(f.job_id, packet_beats(f));
+      expect_token(f, (posted.size() - 1) % DRING_SIZE, ST_DECODED);
+      expect_beats();
+    end else begin
+      send_packet(f.job_id, 2, 1'b0);
+      expect_token(f, (posted.size() - 1) % DRING_SIZE, ST_INVALID);
+    end
+  endtask
+
+  task automatic test_tb_rules();
+    localparam int NONE = 0;
+    localparam int CRC24A = 1;
+    localparam int CRC24B = 2;
+    localparam int CRC16 = 3;
+    fields_t f;
+    int      id;
+    $display("transport-block marking rules");
+    id = 1500;
+
+    // r and C
+    f  = with_kprime(random_fields(id++), 0, 8, 128);
+    tb_case("r = C", marked(f, CRC24B, 3, 3), 1'b0);
+    tb_case("r = C + 1", marked(f, CRC24B, 3, 4), 1'b0);
+    tb_case("r = 255, C = 3", marked(f, CRC24B, 3, 255), 1'b0);
+    tb_case("r = 255, C = 254", marked(f, CRC24B, 254, 255), 1'b0);
+    tb_case("C = 0, r = 0", marked(f, CRC24A, 0, 0), 1'b0);
+    tb_case("C = 0, r = 7", marked(f, CRC16, 0, 7), 1'b0);
+    tb_case("r = C - 1", marked(f, CRC24B, 3, 2), 1'b1);
+    tb_case("r = 0, C = 2", marked(f, CRC24B, 2, 0), 1'b1);
+    tb_case("r = 0, C = 1", marked(f, CRC24A, 1, 0), 1'b1);
+
+    // crc_type against C
+    tb_case("C = 2 with CRC24A", marked(f, CRC24A, 2, 0), 1'b0);
+    tb_case("C = 2 with CRC16", marked(f, CRC16, 2, 1), 1'b0);
+    tb_case("C = 2 with no CRC", marked(f, NONE, 2, 1), 1'b0);
+    tb_case("C = 200 with CRC24A", marked(f, CRC24A, 200, 100), 1'b0);
+    tb_case("C = 1 with CRC24B", marked(f, CRC24B, 1, 0), 1'b0);
+    tb_case("C = 1 with no CRC", marked(f, NONE, 1, 0), 1'b0);
+    tb_case("C = 1 with CRC16", marked(f, CRC16, 1, 0), 1'b1);
+
+    // K' - L a whole number of bytes
+    for (int offset = 1; offset < 8; offset++) begin
+      f = with_kprime(random_fields(id++), 0, 8, 128 - offset);
+      tb_case($sformatf("C = 3, K' = %0d", 128 - offset), marked(f, CRC24B, 3, 1), 1'b0);
+      tb_case($sformatf("C = 1, CRC24A, K' = %0d", 128 - offset), marked(f, CRC24A, 1, 0), 1'b0);
+    end
+    f = with_kprime(random_fields(id++), 1, 3, 25);
+    tb_case("C = 1, CRC16, K' = 25", marked(f, CRC16, 1, 0), 1'b0);
+    f = with_kprime(random_fields(id++), 1, 6, 60);
+    tb_case("C = 2, K' = 60", marked(f, CRC24B, 2, 1), 1'b0);
+    f = with_kprime(random_fields(id++), 0, 32, 701);
+    tb_case("C = 5, K' = 701", marked(f, CRC24B, 5, 4), 1'b0);
+
+    // K' - L - L_TB below 8, down to the smallest K' of whole bytes
+    f = with_kprime(random_fields(id++), 1, 2, 8);
+    tb_case("C = 1, CRC16, K' = 8", marked(f, CRC16, 1, 0), 1'b0);
+    f = with_kprime(random_fields(id++), 1, 2, 16);
+    tb_case("C = 1, CRC16, K' = 16", marked(f, CRC16, 1, 0), 1'b0);
+    tb_case("C = 1, CRC24A, K' = 16", marked(f, CRC24A, 1, 0), 1'b0);
+    tb_case("C = 2, K' = 16", marked(f, CRC24B, 2, 0), 1'b0);
+    f = with_kprime(random_fields(id++), 1, 4, 24);
+    tb_case("C = 1, CRC24A, K' = 24", marked(f, CRC24A, 1, 0), 1'b0);
+    tb_case("C = 2, K' = 24", marked(f, CRC24B, 2, 1), 1'b0);
+    f = with_kprime(random_fields(id++), 1, 6, 48);
+    tb_case("C = 2, K' = 48", marked(f, CRC24B, 2, 0), 1'b0);
+
+    // K' - L - L_TB = 8
+    f = with_kprime(random_fields(id++), 1, 3, 24);
+    tb_case("C = 1, CRC16, K' = 24", marked(f, CRC16, 1, 0), 1'b1);
+    f = with_kprime(random_fields(id++), 1, 4, 32);
+    tb_case("C = 1, CRC24A, K' = 32", marked(f, CRC24A, 1, 0), 1'b1);
+    f = with_kprime(random_fields(id++), 1, 6, 56);
+    tb_case("C = 2, r = 1, K' = 56", marked(f, CRC24B, 2, 1), 1'b1);
+    f = with_kprime(random_fields(id++), 0, 4, 56);
+    tb_case("C = 255, r = 0, K' = 56", marked(f, CRC24B, 255, 0), 1'b1);
+
+    // the largest K' and C
+    f = with_kprime(random_fields(id++), 0, 32, 704);
+    tb_case("C = 255, r = 254, K' = 704", marked(f, CRC24B, 255, 254), 1'b1);
+    tb_case("C = 1, CRC16, K' = 704", marked(f, CRC16, 1, 0), 1'b1);
+
+    // reserved dw5 bits are ignored on a marked job
+    f = marked(with_kprime(random_fields(id++), 0, 8, 128), CRC24B, 3, 2);
+    f.dw5_reserved = DW5_RESERVED;
+    tb_case("marked, reserved bits set", f, 1'b1);
+
+    // unmarked jobs ignore every other dw5 bit
+    f              = with_kprime(random_fields(id++), 1, 2, 5);
+    f.dw5_reserved = 32'hFFFF_FFFE;
+    f.tb_context   = 3;
+    f.cb_index     = 255;
+    f.cb_count     = 255;
+    tb_case("unmarked, dw5 all ones but tb_mark", f, 1'b1);
+    f = with_kprime(random_fields(id++), 1, 2, 8);
+    f.crc_type = NONE;
+    f.cb_count = 0;
+    f.cb_index = 9;
+    tb_case("unmarked, C = 0, r = 9, K' = 8", f, 1'b1);
+    f = with_kprime(random_fields(id++), 0, 8, 129);
+    f.crc_type = CRC24A;
+    f.cb_count = 3;
+    f.cb_index = 3;
+    tb_case("unmarked, C = 3, r = 3, CRC24A, K' = 129", f, 1'b1);
+    for (int i = 0; i < 6; i++) begin
+      tb_case("unmarked, random dw5", garble_dw5(random_fields(id++)), 1'b1);
+    end
+
+    // marked jobs on random geometry, some disturbed
+    for (int i = 0; i < 24; i++) begin
+      f = random_tb(random_fields(id++));
+      if (f.tb_mark == 0) f = marked(with_kprime(f, 0, 8, 128), CRC24B, 3, 0);
+      if (i % 2 == 1) f = disturb_tb(f);
+      if (ref_base_valid(f)) tb_case($sformatf("random %0d", i), f, ref_valid(f));
+    end
+    wait_head(dring_tail);
   endtask
 
   task automatic test_idle_rules();
@@ -1531,6 +1799,8 @@ module tb_front_end;
       for (int i = 0; i < 7; i++) begin
         fields_t f;
         f = random_fields(700 + i);
+        if (i % 2 == 0) f = random_tb(f);
+        if (i == 1) f = garble_dw5(f);
         post_descriptor(f);
         send_packet(f.job_id, 1);
         expect_token(f, i % DRING_SIZE, ST_DECODED);
@@ -2163,6 +2433,7 @@ module tb_front_end;
 
     test_registers();
     test_descriptors();
+    test_tb_rules();
     test_idle_rules();
     test_matching();
     test_timer_full_queue();
