@@ -1,5 +1,5 @@
 // =============================================================================
-// sk_out_stage.sv : hard-decision buffers, output stream and CRC check
+// sk_out_stage.sv : hard-decision buffers, output stream and CRC checks
 // =============================================================================
 module sk_out_stage
   import sk_pkg::*;
@@ -30,6 +30,12 @@ module sk_out_stage
   localparam int ACC_W = OUT_DATA_W + LANES;
   localparam int CNT_W = $clog2(ACC_W + 1);
   localparam int CRC_W = 24;
+  localparam int BEAT_W = KP_W - $clog2(OUT_DATA_W) + 1;
+  localparam int BEAT_SHIFT = $clog2(OUT_DATA_W);
+  localparam logic [KP_W:0] BITS_ROUND = (KP_W + 1)'(OUT_DATA_W - 1);
+  localparam int TB_CB_CRC = 24;
+  localparam int TB_CRC_LONG = 24;
+  localparam int TB_CRC_SHORT = 16;
 
   // A token can arrive while the last hard-decision writes of its job are
   // still in the inverse shifter, so the first column read waits SETTLE cycles.
@@ -44,6 +50,7 @@ module sk_out_stage
     S_SETTLE,
     S_PACK,
     S_MERGE,
+    S_CLOSE,
     S_DRAIN,
     S_HANDOFF
   } state_e;
@@ -161,6 +168,8 @@ module sk_out_stage
   logic   [      ZC_W-1:0] col_bits;
   logic   [     LANES-1:0] col_mask;
   logic   [     ACC_W-1:0] merged;
+  logic   [    BEAT_W-1:0] beat_index;
+  logic   [OUT_DATA_W-1:0] tail;
 
   // output register
   logic                    o_valid;
@@ -171,7 +180,12 @@ module sk_out_stage
   logic                    beat_avail;
   logic                    beat_last;
   logic                    beat_take;
+  logic                    beat_shown;
+  logic                    beat_tail;
+  logic                    close_take;
+  logic                    o_load;
   logic   [     CRC_W-1:0] crc_next;
+  logic   [     CRC_W-1:0] crc_final;
 
   // ===========================================================================
   // CRC over one beat, first bit in bit 0
@@ -252,6 +266,70 @@ module sk_out_stage
   endfunction
 
   // ===========================================================================
+  // Transport-block share and TB check
+  // ===========================================================================
+  logic                   tb_job;
+  logic                   tb_step_alone;
+  logic                   tb_start;
+  logic                   tb_step;
+  logic                   tb_beat;
+  logic [            2:0] tb_pad;
+  logic [    FLAGS_W-1:0] tb_flags;
+  logic [TB_CONTEXTS-1:0] tb_open;
+  logic                   cb_last;
+  logic [       KP_W-1:0] part_bits;
+  logic [       KP_W-1:0] share_bits;
+  logic [       KP_W-1:0] tb_crc_bits;
+  logic [     BEAT_W-1:0] part_beats;
+  logic [     BEAT_W-1:0] share_beats;
+  logic [ OUT_DATA_W-1:0] share_mask;
+
+  assign tb_job = head.desc.tb_mark && (head.status.code != ST_INVALID);
+  assign cb_last = head.desc.cb_index == head.desc.cb_count - CB_W'(1);
+  assign tb_crc_bits = (head.desc.cb_count != CB_W'(1) || head.desc.crc_type != CRC_16)
+                       ? KP_W'(TB_CRC_LONG) : KP_W'(TB_CRC_SHORT);
+  assign part_bits = (head.desc.cb_count != CB_W'(1)) ? head.kprime - KP_W'(TB_CB_CRC)
+                                                      : head.kprime;
+  assign share_bits = cb_last ? part_bits - tb_crc_bits : part_bits;
+  assign part_beats = BEAT_W'(({1'b0, part_bits} + BITS_ROUND) >> BEAT_SHIFT);
+  assign share_beats = BEAT_W'(({1'b0, share_bits} + BITS_ROUND) >> BEAT_SHIFT);
+
+  // Parts and shares are whole bytes, so the last beat of each keeps
+  // share_bits[5:3] bytes, or all eight when that is zero.
+  always_comb begin
+    for (int i = 0; i < OUT_DATA_W; i++) begin
+      share_mask[i] = (share_bits[5:3] == '0) || ((i / 8) < int'(share_bits[5:3]));
+    end
+  end
+
+  assign tb_pad = (beat_index == part_beats - BEAT_W'(1)) ? 3'(-part_bits[5:3]) : 3'd0;
+  assign tb_beat = beat_take && tb_job && (beat_index < part_beats);
+
+  // a marked job without a packet takes its step as it is picked up
+  assign tb_step_alone = (state == S_IDLE) && token_valid[0] && !head.hd_valid && tb_job;
+  assign tb_start = (state == S_IDLE) && token_valid[0] && head.hd_valid && tb_job;
+  assign tb_step = tb_step_alone || close_take;
+
+  sk_tb_check u_tb_check (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .mark        (head.desc.tb_mark),
+      .tb_context  (head.desc.tb_context),
+      .cb_index    (head.desc.cb_index),
+      .cb_count    (head.desc.cb_count),
+      .kprime      (head.kprime),
+      .crc_type    (head.desc.crc_type),
+      .code        (head.status.code),
+      .start       (tb_start),
+      .beat_valid  (tb_beat),
+      .beat_data   (acc[OUT_DATA_W-1:0]),
+      .beat_pad    (tb_pad),
+      .step        (tb_step),
+      .flags       (tb_flags),
+      .context_open(tb_open)
+  );
+
+  // ===========================================================================
   // Beat formation
   // ===========================================================================
   assign col_bits = (load_left < KP_W'(head.desc.zc)) ? ZC_W'(load_left) : head.desc.zc;
@@ -264,18 +342,28 @@ module sk_out_stage
 
   assign merged = acc | (ACC_W'(rd_data & col_mask) << cnt);
 
+  // A marked job sends only its share. Beats past the share are packed and
+  // checked but not sent, and the last share beat waits in the tail register
+  // until both CRC results are known.
   assign beat_avail   = (state == S_PACK)
                         && ((cnt >= CNT_W'(OUT_DATA_W)) || (load_left == '0 && cnt != '0));
   assign beat_last = (load_left == '0) && (cnt <= CNT_W'(OUT_DATA_W));
-  assign beat_take = beat_avail && (!o_valid || m_hd_tready);
+  assign beat_shown = !tb_job || (beat_index < share_beats - BEAT_W'(1));
+  assign beat_tail = tb_job && (beat_index == share_beats - BEAT_W'(1));
+  assign beat_take = beat_avail && (!beat_shown || !o_valid || m_hd_tready);
+  assign close_take = (state == S_CLOSE) && (!o_valid || m_hd_tready);
+  assign o_load = (beat_take && beat_shown) || close_take;
   assign crc_next = crc_beat(crc, acc[OUT_DATA_W-1:0], head.desc.crc_type);
-  assign status_update = beat_take && beat_last;
+  assign crc_final = (state == S_CLOSE) ? crc : crc_next;
+
+  assign status_update = (beat_take && beat_last && !tb_job) || close_take || tb_step_alone;
 
   always_comb begin
     final_status = head.status;
-    if (head.desc.crc_type != CRC_NONE && crc_next != '0) begin
+    if (state != S_IDLE && head.desc.crc_type != CRC_NONE && crc_final != '0) begin
       final_status.flags[FL_CRC_FAIL] = 1'b1;
     end
+    final_status.flags = final_status.flags | tb_flags;
   end
 
   assign rd_en   = (state == S_PACK) && !beat_avail && (load_left != '0);
@@ -293,6 +381,7 @@ module sk_out_stage
       col_next     <= '0;
       settle_count <= '0;
       crc          <= '0;
+      beat_index   <= '0;
     end else begin
       case (state)
         // a job without hard decisions sends no packet
@@ -303,6 +392,7 @@ module sk_out_stage
             load_left    <= head.kprime;
             col_next     <= '0;
             crc          <= '0;
+            beat_index   <= '0;
             settle_count <= '0;
             state        <= head.hd_valid ? S_SETTLE : S_HANDOFF;
           end
@@ -317,11 +407,12 @@ module sk_out_stage
 
         S_PACK: begin
           if (beat_take) begin
-            acc <= acc >> OUT_DATA_W;
-            cnt <= (cnt >= CNT_W'(OUT_DATA_W)) ? cnt - CNT_W'(OUT_DATA_W) : '0;
-            crc <= crc_next;
+            acc        <= acc >> OUT_DATA_W;
+            cnt        <= (cnt >= CNT_W'(OUT_DATA_W)) ? cnt - CNT_W'(OUT_DATA_W) : '0;
+            crc        <= crc_next;
+            beat_index <= beat_index + BEAT_W'(1);
             if (beat_last) begin
-              state <= S_DRAIN;
+              state <= tb_job ? S_CLOSE : S_DRAIN;
             end
           end else if (rd_en) begin
             state <= S_MERGE;
@@ -334,6 +425,13 @@ module sk_out_stage
           load_left <= load_left - KP_W'(col_bits);
           col_next  <= col_next + COL_W'(1);
           state     <= S_PACK;
+        end
+
+        // both CRC results known, the tail beat goes out with TLAST
+        S_CLOSE: begin
+          if (close_take) begin
+            state <= S_DRAIN;
+          end
         end
 
         // wait for the last beat to leave the output register
@@ -363,13 +461,19 @@ module sk_out_stage
       o_data  <= '0;
       o_last  <= 1'b0;
       o_user  <= '0;
-    end else if (beat_take) begin
+    end else if (o_load) begin
       o_valid <= 1'b1;
-      o_data  <= acc[OUT_DATA_W-1:0];
-      o_last  <= beat_last;
-      o_user  <= {beat_last ? final_status : status_t'('0), head.desc.job_id};
+      o_data  <= close_take ? tail : acc[OUT_DATA_W-1:0];
+      o_last  <= close_take || (beat_last && !tb_job);
+      o_user  <= {status_update ? final_status : status_t'('0), head.desc.job_id};
     end else if (m_hd_tready) begin
       o_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_take && beat_tail) begin
+      tail <= acc[OUT_DATA_W-1:0] & share_mask;
     end
   end
 
