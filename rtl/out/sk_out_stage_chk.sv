@@ -4,31 +4,33 @@
 module sk_out_stage_chk
   import sk_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic   [           1:0] reserved,
-    input logic   [           1:0] token_valid,
-    input logic                    engine_active,
-    input logic                    hd_claim,
-    input logic                    hd_claim_buf,
-    input sides_t                  hd_valid,
-    input logic                    hd_buf_sel,
-    input logic                    m_hd_tvalid,
-    input logic                    m_hd_tready,
-    input logic   [OUT_DATA_W-1:0] m_hd_tdata,
-    input logic                    m_hd_tlast,
-    input logic   [OUT_USER_W-1:0] m_hd_tuser,
-    input logic   [           1:0] hd_free,
-    input logic                    job_in_valid,
-    input logic                    job_in_ready,
-    input logic                    job_in_hd_valid,
-    input logic                    job_in_hd_buf,
-    input logic                    job_in_hd_release,
-    input logic   [  JOB_ID_W-1:0] job_in_job_id,
-    input logic                    job_out_valid,
-    input logic                    job_out_ready,
-    input job_t                    job_out_job,
-    input logic                    busy
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic   [            1:0] reserved,
+    input logic   [            1:0] token_valid,
+    input logic                     engine_active,
+    input logic                     hd_claim,
+    input logic                     hd_claim_buf,
+    input sides_t                   hd_valid,
+    input logic                     hd_buf_sel,
+    input logic                     m_hd_tvalid,
+    input logic                     m_hd_tready,
+    input logic   [ OUT_DATA_W-1:0] m_hd_tdata,
+    input logic                     m_hd_tlast,
+    input logic   [ OUT_USER_W-1:0] m_hd_tuser,
+    input logic   [            1:0] hd_free,
+    input logic                     job_in_valid,
+    input logic                     job_in_ready,
+    input logic                     job_in_hd_valid,
+    input logic                     job_in_hd_buf,
+    input logic                     job_in_hd_release,
+    input logic   [   JOB_ID_W-1:0] job_in_job_id,
+    input logic                     job_out_valid,
+    input logic                     job_out_ready,
+    input job_t                     job_out_job,
+    input logic                     busy,
+    input logic   [TB_CONTEXTS-1:0] tb_open,
+    input logic                     tb_step
 );
 
   localparam int TOKENS = 2;
@@ -207,6 +209,97 @@ module sk_out_stage_chk
   a_busy_queued :
   assert property (@(posedge clk) disable iff (!rst_n) count == '0 || busy);
 
+  // ---------------------------------------------------------------------------
+  // Transport blocks
+  // ---------------------------------------------------------------------------
+  // The token offered for hand-off is the head token at every cycle, so the
+  // TB flags are checked on it while it is held, before and after the step.
+  localparam int USER_FLAGS = JOB_ID_W + 4;
+  localparam int SHARE_BEATS_W = 16;
+
+  logic                     head_held;
+  logic                     head_marked;
+  logic                     head_last;
+  logic [SHARE_BEATS_W-1:0] packet_beats;
+  logic [SHARE_BEATS_W-1:0] share_beats;
+
+  // beats of a marked packet, from the lengths of the share
+  function automatic logic [SHARE_BEATS_W-1:0] share_beats_of(
+      input logic [KP_W-1:0] kprime, input logic [CB_W-1:0] cb_index,
+      input logic [CB_W-1:0] cb_count, input logic [1:0] crc_type);
+    int crc_bits;
+    int tb_crc_bits;
+    int share;
+    crc_bits    = (cb_count > CB_W'(1)) ? 24 : 0;
+    tb_crc_bits = (cb_count > CB_W'(1) || crc_type == CRC_24A) ? 24 : 16;
+    share       = int'(kprime) - crc_bits;
+    if (cb_index == cb_count - CB_W'(1)) share = share - tb_crc_bits;
+    return SHARE_BEATS_W'((share + OUT_DATA_W - 1) / OUT_DATA_W);
+  endfunction
+
+  assign head_held = count != '0;
+  assign head_marked = job_out_job.desc.tb_mark && job_out_job.status.code != ST_INVALID;
+  assign head_last = job_out_job.desc.cb_index == job_out_job.desc.cb_count - CB_W'(1);
+  assign share_beats = share_beats_of(
+      job_out_job.kprime,
+      job_out_job.desc.cb_index,
+      job_out_job.desc.cb_count,
+      job_out_job.desc.crc_type
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      packet_beats <= '0;
+    end else if (m_hd_tvalid && m_hd_tready) begin
+      packet_beats <= m_hd_tlast ? '0 : packet_beats + SHARE_BEATS_W'(1);
+    end
+  end
+
+  // a context closes only on the step of its TB's last codeblock
+  a_tb_close_last :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      rst_n
+  ) || ($past(
+      tb_open
+  ) & ~tb_open) == '0 || $past(
+      tb_step && head_last
+  ) && ($past(
+      tb_open
+  ) & ~tb_open) == (TB_CONTEXTS'(1) << $past(
+      job_out_job.desc.tb_context
+  )));
+
+  a_tb_closed_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(head_held && job_out_job.status.flags[FL_TB_CLOSED]) || head_last);
+
+  a_tb_crc_fail_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!(head_held && job_out_job.status.flags[FL_TB_CRC_FAIL])
+     || job_out_job.status.flags[FL_TB_CLOSED])
+    && (!(m_hd_tvalid && m_hd_tlast && m_hd_tuser[USER_FLAGS+FL_TB_CRC_FAIL])
+        || m_hd_tuser[USER_FLAGS+FL_TB_CLOSED]));
+
+  // no TB flag on an unmarked or INVALID job, in its token or its TUSER
+  a_tb_flags_marked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!(head_held && !head_marked)
+     || job_out_job.status.flags[FL_TB_INCOMPLETE:FL_TB_CLOSED] == '0)
+    && (!(m_hd_tvalid && head_held && !head_marked)
+        || m_hd_tuser[USER_FLAGS+FL_TB_CLOSED+:3] == '0));
+
+  a_tb_packet_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(m_hd_tvalid && m_hd_tready && m_hd_tlast && head_held && head_marked)
+    || packet_beats + SHARE_BEATS_W'(1) == share_beats)
+  else
+    $error(
+        "out stage: marked job %0d sent %0d beats, share has %0d",
+        job_out_job.desc.job_id,
+        packet_beats + SHARE_BEATS_W'(1),
+        share_beats
+    );
+
 endmodule
 
 bind sk_out_stage sk_out_stage_chk u_chk (
@@ -234,5 +327,7 @@ bind sk_out_stage sk_out_stage_chk u_chk (
     .job_out_valid    (job_out.valid),
     .job_out_ready    (job_out.ready),
     .job_out_job      (job_out.job),
-    .busy             (busy)
+    .busy             (busy),
+    .tb_open          (tb_open),
+    .tb_step          (tb_step)
 );
