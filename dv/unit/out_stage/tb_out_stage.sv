@@ -5,7 +5,7 @@ module tb_out_stage;
   import sk_pkg::*;
 
   localparam int CYCLE_LIMIT = 600_000;
-  localparam int STARTS = 320;
+  localparam int STARTS = 1200;
   localparam int RESETS = 3;
   localparam int KB_BG1 = 22;
   localparam int KB_BG2 = 10;
@@ -17,6 +17,11 @@ module tb_out_stage;
   // The decoder may hand a job on up to this many cycles before the last
   // column of that job leaves its inverse shifter.
   localparam int TRAIL_MAX = 2;
+
+  // transport blocks
+  localparam int TB_C_MAX = 5;
+  localparam int TB_PART_BYTES_SPAN = 24;
+  localparam int TB_MARK_PERCENT = 75;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -124,6 +129,26 @@ module tb_out_stage;
     width     = crc_length(crc_type);
     generator = (crc_type == CRC_24A) ? GEN_24A : (crc_type == CRC_24B) ? GEN_24B : GEN_16;
     value     = '0;
+    for (int i = 0; i < length; i++) begin
+      feedback = value[width-1] ^ word[i];
+      value    = value << 1;
+      if (width == 16) value[23:16] = '0;
+      if (feedback) value = value ^ generator;
+    end
+    return value;
+  endfunction
+
+  // The same bit-serial CRC continued from a given state
+  function automatic logic [23:0] crc_advance(input logic [23:0] state,
+                                              input logic [K_MAX-1:0] word, input int length,
+                                              input logic [1:0] crc_type);
+    logic [23:0] value;
+    logic [23:0] generator;
+    logic        feedback;
+    int          width;
+    width     = crc_length(crc_type);
+    generator = (crc_type == CRC_24A) ? GEN_24A : GEN_16;
+    value     = state;
     for (int i = 0; i < length; i++) begin
       feedback = value[width-1] ^ word[i];
       value    = value << 1;
@@ -273,6 +298,161 @@ module tb_out_stage;
     job_intent[number]  = intent;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Transport-block plans, TS 38.212 section 5.2.2
+  // ---------------------------------------------------------------------------
+  // Each context has a plan: a TB of C codeblocks with its codewords, and the
+  // next codeblock to issue. Jobs are marked from the plans, mostly in order,
+  // with abandoned TBs, orphans, codeblocks out of order and changed C or K'.
+  typedef struct {
+    bit         active;
+    int         count;
+    int         kprime;
+    logic [1:0] crc_type;
+    int         next;
+  } plan_t;
+
+  plan_t             plans            [TB_CONTEXTS];
+  logic  [K_MAX-1:0] plan_word        [TB_CONTEXTS] [TB_C_MAX];
+
+  int                cov_out_of_order;
+  int                cov_changed;
+
+  function automatic int tb_crc_bits(input int count, input logic [1:0] crc_type);
+    return (count > 1 || crc_type == CRC_24A) ? 24 : 16;
+  endfunction
+
+  function automatic int cb_crc_bits(input int count);
+    return (count > 1) ? 24 : 0;
+  endfunction
+
+  // A codeword of C > 1 carries CRC24B after its part.
+  function automatic logic [K_MAX-1:0] attach_cb_crc(input logic [K_MAX-1:0] word, input int part);
+    logic [23:0] remainder;
+    remainder = crc_remainder(word, part, CRC_24B);
+    for (int k = 0; k < 24; k++) word[part+k] = remainder[23-k];
+    return word;
+  endfunction
+
+  // Draws a TB whose codeblocks fit k_full, returns 0 when none fits.
+  function automatic bit make_plan(input int context_index, input int k_full);
+    plan_t             plan;
+    bit                tb_bits   [$];
+    int                part;
+    int                bytes_min;
+    int                bytes_max;
+    int                payload;
+    int                flip;
+    logic  [     23:0] remainder;
+    logic  [K_MAX-1:0] word;
+
+    plan.count    = ($urandom_range(0, 9) < 3) ? 1 : $urandom_range(2, TB_C_MAX);
+    plan.crc_type = (plan.count > 1) ? CRC_24B : ($urandom_range(0, 1) ? CRC_24A : CRC_16);
+    bytes_min     = (tb_crc_bits(plan.count, plan.crc_type) + 8) / 8;
+    bytes_max     = (k_full - cb_crc_bits(plan.count)) / 8;
+    if (bytes_max < bytes_min) return 1'b0;
+    if (bytes_max > bytes_min + TB_PART_BYTES_SPAN) bytes_max = bytes_min + TB_PART_BYTES_SPAN;
+    // part length in bytes, its residue modulo 8 drawn first
+    part = bytes_min + (($urandom_range(0, 7) - bytes_min) % 8 + 8) % 8;
+    if (part > bytes_max) part = $urandom_range(bytes_min, bytes_max);
+    else part += 8 * $urandom_range(0, (bytes_max - part) / 8);
+    part        = 8 * part;
+    plan.kprime = part + cb_crc_bits(plan.count);
+    plan.next   = 0;
+    plan.active = 1'b1;
+
+    // payload and TB CRC, sometimes with one bit flipped after the CRC
+    payload     = plan.count * part - tb_crc_bits(plan.count, plan.crc_type);
+    word        = '0;
+    for (int i = 0; i < payload; i++) tb_bits.push_back(1'($urandom()));
+    remainder = '0;
+    foreach (tb_bits[i]) begin
+      word[0]   = tb_bits[i];
+      remainder = crc_advance(remainder, word, 1, (plan.count > 1) ? CRC_24A : plan.crc_type);
+    end
+    for (int k = tb_crc_bits(plan.count, plan.crc_type) - 1; k >= 0; k--) begin
+      tb_bits.push_back(remainder[k]);
+    end
+    if ($urandom_range(0, 2) == 0) begin
+      flip          = $urandom_range(0, tb_bits.size() - 1);
+      tb_bits[flip] = !tb_bits[flip];
+    end
+
+    // segmentation, then the codeblock CRC over each part
+    for (int r = 0; r < plan.count; r++) begin
+      word = random_word();
+      for (int i = 0; i < part; i++) word[i] = tb_bits[r*part+i];
+      if (plan.count > 1) word = attach_cb_crc(word, part);
+      if ($urandom_range(0, 15) == 0) begin
+        flip       = $urandom_range(0, plan.kprime - 1);
+        word[flip] = !word[flip];
+      end
+      plan_word[context_index][r] = word;
+    end
+    plans[context_index] = plan;
+    return 1'b1;
+  endfunction
+
+  // Marks a job from a context's plan. A job whose lifting size cannot hold
+  // the plan's K' stays unmarked.
+  task automatic mark_job(input int number, inout job_t token);
+    int               context_index;
+    int               k_full;
+    int               draw;
+    int               index;
+    int               count;
+    int               kprime;
+    logic [      1:0] crc_type;
+    logic [K_MAX-1:0] word;
+
+    context_index = $urandom_range(0, TB_CONTEXTS - 1);
+    k_full        = (token.desc.bg ? KB_BG2 : KB_BG1) * int'(token.desc.zc);
+    draw          = $urandom_range(0, 99);
+    if (plans[context_index].active && draw >= 3 && plans[context_index].kprime > k_full) return;
+    if (!plans[context_index].active || draw < 3) begin
+      if (!make_plan(context_index, k_full)) return;
+      // an orphan starts a TB in its middle
+      if (draw >= 3 && draw < 8 && plans[context_index].count > 1) begin
+        plans[context_index].next = $urandom_range(1, plans[context_index].count - 1);
+      end
+      draw = 99;
+    end
+
+    index    = plans[context_index].next;
+    count    = plans[context_index].count;
+    kprime   = plans[context_index].kprime;
+    crc_type = plans[context_index].crc_type;
+    word     = plan_word[context_index][index];
+
+    // codeblock out of order
+    if (draw >= 8 && draw < 12 && count > 1) begin
+      index = (index + 1 < count) ? index + 1 : index - 1;
+      word  = plan_word[context_index][index];
+      cov_out_of_order++;
+    end else if (draw >= 12 && draw < 16 && count > 1) begin
+      // C or K' changed in mid-TB, with a valid codeword of its own
+      if ($urandom_range(0, 1) == 0 && count < TB_C_MAX) begin
+        count++;
+      end else if (kprime + 8 <= k_full) begin
+        kprime += 8;
+      end else begin
+        kprime -= 8;
+      end
+      word = attach_cb_crc(random_word(), kprime - 24);
+      cov_changed++;
+    end
+    plans[context_index].next = index + 1;
+    if (index + 1 >= plans[context_index].count) plans[context_index].active = 1'b0;
+
+    token.desc.tb_mark    = 1'b1;
+    token.desc.tb_context = TB_CTX_W'(context_index);
+    token.desc.cb_index   = CB_W'(index);
+    token.desc.cb_count   = CB_W'(count);
+    token.desc.crc_type   = crc_type;
+    token.kprime          = KP_W'(kprime);
+    job_word[number]      = word;
+  endtask
+
   function automatic sides_t side_of(input int side);
     return (side == SIDE_UPPER) ? SIDES_UPPER : SIDES_LOWER;
   endfunction
@@ -285,13 +465,15 @@ module tb_out_stage;
     token  = random_token();
     number = job_count;
     job_count++;
-    token.desc.job_id               = JOB_ID_W'(number);
-    token.desc.zc                   = ZC_W'(zc);
-    token.desc.bg                   = bg;
-    token.sides                     = sides;
-    token.paired                    = role != ROLE_ALONE;
-    token.hd_valid                  = decoded;
-    token.status.flags[FL_CRC_FAIL] = 1'b0;
+    token.desc.job_id                                 = JOB_ID_W'(number);
+    token.desc.zc                                     = ZC_W'(zc);
+    token.desc.bg                                     = bg;
+    token.sides                                       = sides;
+    token.paired                                      = role != ROLE_ALONE;
+    token.hd_valid                                    = decoded;
+    token.status.flags[FL_CRC_FAIL]                   = 1'b0;
+    token.status.flags[FL_TB_INCOMPLETE:FL_TB_CLOSED] = '0;
+    token.desc.tb_mark                                = 1'b0;
     if (decoded) begin
       token.status.code = ST_DECODED;
       set_code(number, token);
@@ -305,6 +487,9 @@ module tb_out_stage;
         3: token.status.code = ST_DEADLINE;
         default: token.status.code = ST_BANK_INVALID;
       endcase
+    end
+    if (decoded_count > FORCED && $urandom_range(0, 99) < (decoded ? TB_MARK_PERCENT : 30)) begin
+      mark_job(number, token);
     end
     job_token[number] = token;
     job_role[number]  = role;
@@ -563,9 +748,152 @@ module tb_out_stage;
     return result;
   endfunction
 
-  function automatic int beats_of(input job_t token);
-    return (int'(token.kprime) + OUT_DATA_W - 1) / OUT_DATA_W;
+  function automatic bit marked(input job_t token);
+    return token.desc.tb_mark && token.status.code != ST_INVALID;
   endfunction
+
+  // bits sent: the share of a marked job, all K' bits otherwise
+  function automatic int sent_bits_of(input job_t token);
+    int count;
+    int share;
+    if (!marked(token)) return int'(token.kprime);
+    count = int'(token.desc.cb_count);
+    share = int'(token.kprime) - cb_crc_bits(count);
+    if (int'(token.desc.cb_index) == count - 1) begin
+      share -= tb_crc_bits(count, token.desc.crc_type);
+    end
+    return share;
+  endfunction
+
+  function automatic int beats_of(input job_t token);
+    return (sent_bits_of(token) + OUT_DATA_W - 1) / OUT_DATA_W;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Transport-block contexts, stepped in job order as each job reaches the head
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit          open;
+    int          next;
+    int          count;
+    int          kprime;
+    logic [23:0] crc;
+    bit          incomplete;
+    bit          cb_failed;
+  } tb_context_t;
+
+  tb_context_t model_ctx           [TB_CONTEXTS];
+  bit          head_stepped;
+
+  int          cov_tb_good_single  [          4];
+  int          cov_tb_good_multi;
+  int          cov_tb_crc_fail;
+  int          cov_tb_fail_good_cb;
+  int          cov_tb_abandon;
+  int          cov_tb_orphan;
+  int          cov_tb_mismatch;
+  int          cov_tb_not_decoded  [          8];
+  int          cov_tb_invalid;
+  int          cov_tb_share_mod    [          8];
+  int          cov_tb_end_byte     [          8];
+  int          cov_tb_all_open;
+  int          cov_tb_reset_open;
+
+  function automatic int open_contexts();
+    int open;
+    open = 0;
+    foreach (model_ctx[c]) open += model_ctx[c].open;
+    return open;
+  endfunction
+
+  function automatic logic [FLAGS_W-1:0] tb_step(input job_t token);
+    logic        [FLAGS_W-1:0] flags;
+    tb_context_t               state;
+    int                        c;
+    int                        index;
+    int                        count;
+    int                        kprime;
+    int                        part;
+    int                        number;
+    logic        [        1:0] tb_crc;
+
+    flags = '0;
+    if (!marked(token)) begin
+      if (token.desc.tb_mark) cov_tb_invalid += open_contexts() != 0;
+      return flags;
+    end
+    c      = int'(token.desc.tb_context);
+    index  = int'(token.desc.cb_index);
+    count  = int'(token.desc.cb_count);
+    kprime = int'(token.kprime);
+    number = int'(token.desc.job_id);
+    part   = kprime - cb_crc_bits(count);
+    tb_crc = (count > 1) ? CRC_24A : token.desc.crc_type;
+    state  = model_ctx[c];
+    if (open_contexts() == TB_CONTEXTS) cov_tb_all_open++;
+
+    if (index == 0) begin
+      if (state.open) begin
+        flags[FL_TB_INCOMPLETE] = 1'b1;
+        cov_tb_abandon++;
+      end
+      state = '{1'b1, 0, count, kprime, 24'd0, 1'b0, 1'b0};
+    end else begin
+      if (!state.open) begin
+        state.open       = 1'b1;
+        state.incomplete = 1'b1;
+        cov_tb_orphan++;
+      end else if (index != state.next || count != state.count || kprime != state.kprime) begin
+        state.incomplete = 1'b1;
+        cov_tb_mismatch++;
+      end
+      state.count  = count;
+      state.kprime = kprime;
+    end
+
+    if (token.status.code == ST_DECODED) begin
+      state.crc = crc_advance(state.crc, job_word[number], part, tb_crc);
+      if (token.desc.crc_type != CRC_NONE && crc_remainder(
+              job_word[number], kprime, token.desc.crc_type
+          ) != '0) begin
+        state.cb_failed = 1'b1;
+      end
+      if (count > 1) cov_tb_share_mod[(sent_bits_of(token)/8)%8]++;
+    end else begin
+      state.incomplete = 1'b1;
+      cov_tb_not_decoded[token.status.code]++;
+    end
+    state.next = index + 1;
+
+    if (index == count - 1) begin
+      flags[FL_TB_CLOSED] = 1'b1;
+      if (state.incomplete) begin
+        flags[FL_TB_INCOMPLETE] = 1'b1;
+      end else if (state.crc != '0) begin
+        flags[FL_TB_CRC_FAIL] = 1'b1;
+        cov_tb_crc_fail++;
+        if (!state.cb_failed) cov_tb_fail_good_cb++;
+      end else if (count == 1) begin
+        cov_tb_good_single[token.desc.crc_type]++;
+      end else begin
+        cov_tb_good_multi++;
+      end
+      if (!state.incomplete && count > 1) cov_tb_end_byte[(part/8+7)%8]++;
+      state.open = 1'b0;
+    end
+    model_ctx[c] = state;
+    return flags;
+  endfunction
+
+  // the head job's TB flags, once it is the oldest job held
+  task automatic step_head();
+    job_t head;
+    if (expect_queue.size() == 0 || head_stepped) return;
+    head              = expect_queue[0];
+    head.status.flags = head.status.flags | tb_step(head);
+    expect_queue[0]   = head;
+    head_stepped      = 1'b1;
+  endtask
 
   function automatic bit mid_packet();
     return expect_queue.size() != 0 && expect_queue[0].hd_valid && sent > 0 &&
@@ -581,7 +909,7 @@ module tb_out_stage;
     number = int'(head.desc.job_id);
     for (int i = 0; i < OUT_DATA_W; i++) begin
       index   = sent * OUT_DATA_W + i;
-      data[i] = (index < int'(head.kprime)) ? job_word[number][index] : 1'b0;
+      data[i] = (index < sent_bits_of(head)) ? job_word[number][index] : 1'b0;
     end
     last = sent == beats_of(head) - 1;
     user = {last ? head.status : status_t'('0), head.desc.job_id};
@@ -634,6 +962,7 @@ module tb_out_stage;
       fail($sformatf("job_in.ready %b with %0d jobs held", job_in.ready, expect_queue.size()));
     end
     if (expect_queue.size() == 2) cov_queue_two++;
+    step_head();
 
     // A held job must reach the stream or the hand-off within a bounded time.
     if (expect_queue.size() != 0 && m_hd_tvalid !== 1'b1 && job_out.valid !== 1'b1) stalled++;
@@ -696,7 +1025,8 @@ module tb_out_stage;
         end
         if (job_out.ready) begin
           void'(expect_queue.pop_front());
-          sent = 0;
+          sent         = 0;
+          head_stepped = 1'b0;
           if (head.hd_valid && head.hd_release) held[head.hd_buf] = 1'b0;
           count_handoff(head);
         end else begin
@@ -730,6 +1060,9 @@ module tb_out_stage;
       end else if (mid_packet()) begin
         cov_reset_mid_packet++;
       end
+      if (!in_reset && open_contexts() != 0) cov_tb_reset_open++;
+      foreach (model_ctx[c]) model_ctx[c].open = 1'b0;
+      head_stepped = 1'b0;
       in_reset = 1'b1;
       expect_queue.delete();
       sent    = 0;
@@ -924,6 +1257,33 @@ module tb_out_stage;
     $display(
         "tb_out_stage: beats beside writes %0d, beside other-buffer writes %0d, trailing hand-ons %0d",
         cov_write_beside, cov_write_other, cov_trail);
+    $display(
+        "tb_out_stage: TB good C=1 24A %0d, 16 %0d, C>1 %0d, CRC fail %0d (good codeblocks %0d)",
+        cov_tb_good_single[CRC_24A], cov_tb_good_single[CRC_16], cov_tb_good_multi,
+        cov_tb_crc_fail, cov_tb_fail_good_cb);
+    $display(
+        "tb_out_stage: TB abandoned %0d, orphans %0d, mismatches %0d (out of order %0d, changed %0d)",
+        cov_tb_abandon, cov_tb_orphan, cov_tb_mismatch, cov_out_of_order, cov_changed);
+    $display(
+        "tb_out_stage: TB not decoded %0d/%0d/%0d/%0d, INVALID in a TB %0d, all open %0d, reset open %0d",
+        cov_tb_not_decoded[ST_NO_DATA], cov_tb_not_decoded[ST_LENGTH_ERROR],
+        cov_tb_not_decoded[ST_DEADLINE], cov_tb_not_decoded[ST_BANK_INVALID], cov_tb_invalid,
+        cov_tb_all_open, cov_tb_reset_open);
+    $display("tb_out_stage: TB share bytes mod 8 %p, TB CRC end byte %p", cov_tb_share_mod,
+             cov_tb_end_byte);
+    foreach (cov_tb_share_mod[i]) begin
+      if (cov_tb_share_mod[i] == 0 || cov_tb_end_byte[i] == 0) begin
+        fail("testbench: a share length or TB CRC end position was not reached");
+      end
+    end
+    if (cov_tb_good_single[CRC_24A] == 0 || cov_tb_good_single[CRC_16] == 0
+        || cov_tb_good_multi == 0 || cov_tb_fail_good_cb == 0 || cov_tb_abandon == 0
+        || cov_tb_orphan == 0 || cov_out_of_order == 0 || cov_changed == 0
+        || cov_tb_not_decoded[ST_NO_DATA] == 0 || cov_tb_not_decoded[ST_LENGTH_ERROR] == 0
+        || cov_tb_not_decoded[ST_DEADLINE] == 0 || cov_tb_not_decoded[ST_BANK_INVALID] == 0
+        || cov_tb_invalid == 0 || cov_tb_all_open == 0 || cov_tb_reset_open == 0) begin
+      fail("testbench: a transport-block case was not reached");
+    end
     if (cov_full == 0 || cov_lower_alone == 0 || cov_upper_alone == 0 || cov_nopkt == 0
         || cov_pair_lower_first == 0 || cov_pair_upper_first == 0 || cov_skip_first == 0
         || cov_skip_second == 0 || cov_skip_both == 0 || cov_buffer[0] == 0 || cov_buffer[1] == 0
