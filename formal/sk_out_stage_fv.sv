@@ -96,6 +96,32 @@ module sk_out_stage_fv
   logic held_job;
   job_t held_token;
 
+  // A marked job that is not INVALID meets the validity rules of the front
+  // end: r < C, CRC24B with C > 1, CRC24A or CRC16 with C = 1, whole-byte
+  // parts and a share of at least one byte.
+  function automatic logic tb_valid(input job_t job);
+    int   part;
+    int   share;
+    logic count_ok;
+    logic crc_ok;
+    part  = int'(job.kprime) - ((job.desc.cb_count > CB_W'(1)) ? 24 : 0);
+    share = part;
+    if (job.desc.cb_index == job.desc.cb_count - CB_W'(1)) begin
+      share = share - ((job.desc.cb_count > CB_W'(1) || job.desc.crc_type == CRC_24A) ? 24 : 16);
+    end
+    count_ok = job.desc.cb_count != '0 && job.desc.cb_index < job.desc.cb_count;
+    crc_ok = (job.desc.cb_count > CB_W'(1)) ? job.desc.crc_type == CRC_24B
+                                            : job.desc.crc_type == CRC_24A || job.desc.crc_type == CRC_16;
+    return !job.desc.tb_mark || job.status.code == ST_INVALID
+        || count_ok && crc_ok && part % 8 == 0 && share >= 8;
+  endfunction
+
+  // The status entering the stage carries no TB flag, and the lifting size
+  // is one the build supports.
+  function automatic logic tb_clean(input job_t job);
+    return job.status.flags[FL_TB_INCOMPLETE:FL_TB_CLOSED] == '0 && job.desc.zc <= ZC_W'(ZC_MAX);
+  endfunction
+
   always_ff @(posedge clk) begin
     held_job   <= rst_n && job_in_valid && !job_in.ready;
     held_token <= job_in_job;
@@ -118,6 +144,9 @@ module sk_out_stage_fv
       if (held_job) begin
         assume (job_in_valid && job_in_job == held_token);
       end
+      if (job_in_valid) begin
+        assume (tb_valid(job_in_job) && tb_clean(job_in_job));
+      end
     end
   end
 
@@ -130,9 +159,67 @@ module sk_out_stage_fv
     if (rst_n && u_dut.u_chk.count == 2'd2) begin
       assert (u_dut.token[1].hd_valid == u_dut.u_chk.queue[1].hd_valid);
       assert (u_dut.token[1].hd_buf == u_dut.u_chk.queue[1].hd_buf);
-      assert ((u_dut.token[1].hd_valid && u_dut.token[1].hd_release)
-              == u_dut.u_chk.queue[1].frees);
+      assert ((u_dut.token[1].hd_valid && u_dut.token[1].hd_release) == u_dut.u_chk.queue[1].frees);
       assert (u_dut.token[1].desc.job_id == u_dut.u_chk.queue[1].job_id);
+    end
+  end
+
+  // Queued tokens keep the TB rules, and the head takes its TB flags only in
+  // its step. The packet of a marked head follows its share: the beats sent
+  // or in the output register match the beats packed, the last share beat
+  // waiting in the tail register.
+  // state codes of sk_out_stage, in the order of its state_e
+  localparam logic [2:0] PACK_IDLE = 3'd0;
+  localparam logic [2:0] PACK_SETTLE = 3'd1;
+  localparam logic [2:0] PACK_PACK = 3'd2;
+  localparam logic [2:0] PACK_MERGE = 3'd3;
+  localparam logic [2:0] PACK_CLOSE = 3'd4;
+  localparam logic [2:0] PACK_DRAIN = 3'd5;
+  localparam logic [2:0] PACK_HANDOFF = 3'd6;
+
+  logic [ 2:0] state;
+  logic [31:0] packed_bits;
+  logic [31:0] shown_beats;
+
+  assign state = u_dut.state;
+
+  assign packed_bits = 32'(u_dut.beat_index) * OUT_DATA_W + 32'(u_dut.cnt) + 32'(u_dut.load_left);
+
+  assign shown_beats = (u_dut.tb_job && u_dut.beat_index >= u_dut.share_beats)
+                       ? 32'(u_dut.share_beats) - 1 : 32'(u_dut.beat_index);
+
+  always_comb begin
+    if (rst_n && u_dut.u_chk.count != '0) begin
+      assert (tb_valid(u_dut.token[0]) && u_dut.token[0].desc.zc <= ZC_W'(ZC_MAX));
+      if (state != PACK_DRAIN && state != PACK_HANDOFF) begin
+        assert (tb_clean(u_dut.token[0]));
+      end
+    end
+    if (rst_n && u_dut.u_chk.count == 2'd2) begin
+      assert (tb_valid(u_dut.token[1]) && tb_clean(u_dut.token[1]));
+    end
+    if (rst_n && (state == PACK_IDLE || state == PACK_SETTLE || state == PACK_HANDOFF)) begin
+      assert (!u_dut.o_valid && u_dut.u_chk.packet_beats == '0);
+    end
+    if (rst_n && state == PACK_SETTLE) begin
+      assert (u_dut.beat_index == '0 && u_dut.cnt == '0 && u_dut.load_left == u_dut.head.kprime);
+    end
+    if (rst_n && (state == PACK_PACK || state == PACK_MERGE)) begin
+      assert (packed_bits == 32'(u_dut.head.kprime));
+      assert (32'(u_dut.u_chk.packet_beats) + 32'(u_dut.o_valid) == shown_beats);
+    end
+    if (rst_n && state == PACK_CLOSE) begin
+      assert (u_dut.tb_job);
+      assert (32'(u_dut.u_chk.packet_beats) + 32'(u_dut.o_valid) == 32'(u_dut.share_beats) - 1);
+    end
+    if (rst_n && (state == PACK_PACK || state == PACK_MERGE || state == PACK_CLOSE)) begin
+      assert (!u_dut.o_valid || !u_dut.o_last);
+    end
+    if (rst_n && state == PACK_DRAIN) begin
+      assert (!u_dut.o_valid || u_dut.o_last);
+      assert (!u_dut.o_valid || !u_dut.tb_job
+              || 32'(u_dut.u_chk.packet_beats) + 1 == 32'(u_dut.share_beats));
+      assert (u_dut.o_valid || u_dut.u_chk.packet_beats == '0);
     end
   end
 
