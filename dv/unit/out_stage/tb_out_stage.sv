@@ -57,7 +57,7 @@ module tb_out_stage;
   logic [OUT_USER_W-1:0] m_hd_tuser;
   logic                  busy;
 
-  sk_out_stage u_dut (
+  sk_out_stage u_out_stage (
       .clk        (clk),
       .rst_n      (rst_n),
       .hd         (hd),
