@@ -12,6 +12,14 @@ REQUIRED = (
     "wgt_code8_applied",
     "wgt_code7_applied",
     "wgt_clamp_31",
+    "tb_closed_pass",
+    "tb_crc_fail_seen",
+    "tb_incomplete_seen",
+    "tb_abandon_seen",
+    "tb_orphan_seen",
+    "tb_context_3_used",
+    "tb_single_crc16",
+    "tb_crc_end_last_byte",
 )
 
 

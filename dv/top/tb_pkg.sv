@@ -72,7 +72,9 @@ package sk_tb_pkg;
       "pair_first_out_early", "pair_one_skipped", "pair_upper_alone", "pair_full_behind_halves",
       "pair_hd_buffers_full",
       "wgt_fmt1_load_pass", "wgt_fmt1_crc_fail", "wgt_fmt1_decode", "wgt_code8_applied",
-      "wgt_code7_applied", "wgt_clamp_31"
+      "wgt_code7_applied", "wgt_clamp_31",
+      "tb_closed_pass", "tb_crc_fail_seen", "tb_incomplete_seen", "tb_abandon_seen",
+      "tb_orphan_seen", "tb_context_3_used", "tb_single_crc16", "tb_crc_end_last_byte"
   };
   int unsigned cover_hits[string];
 
@@ -201,6 +203,70 @@ package sk_tb_pkg;
   endclass
 
   // ===========================================================================
+  // Transport blocks
+  // ===========================================================================
+  // TB flags as status bits 15:13
+  localparam int TBF_CLOSED = 1;
+  localparam int TBF_CRC_FAIL = 2;
+  localparam int TBF_INCOMPLETE = 4;
+  localparam int TB_CRC24B_BITS = 24;
+
+  // generator polynomials without the x^L term
+  localparam int POLY_CRC24A = 32'h0086_4CFB;
+  localparam int POLY_CRC16 = 32'h0000_1021;
+
+  // one bit-serial CRC step, initial state 0
+  function automatic int crc_advance(int state, bit value, int length, int poly);
+    bit top = state[length-1] ^ value;
+    int mask = (1 << length) - 1;
+    state = (state << 1) & mask;
+    if (top) state = state ^ poly;
+    return state;
+  endfunction
+
+  // A TB as the generator built it: the bit sequence b (payload followed by
+  // the TB CRC) and the LLRs of every codeblock
+  class tb_transport;
+    string name;
+    int    group;
+    int    bg;
+    int    zc;
+    int    filler;
+    int    crc_type;
+    int    count;
+    int    kprime;
+    int    size;
+    int    qm;
+    int    e;
+    int    llr_scale;
+    bit    altered;
+    int    tb_crc_bits;
+    bit    bits[$];
+    byte   llr[$];
+
+    function int cb_crc_bits();
+      return count > 1 ? TB_CRC24B_BITS : 0;
+    endfunction
+
+    function int part_bits();
+      return kprime - cb_crc_bits();
+    endfunction
+
+    // share of codeblock r of a TB of C codeblocks with this K'
+    function int share_bits(int r, int c);
+      return r == c - 1 ? part_bits() - tb_crc_bits : part_bits();
+    endfunction
+
+    function bit part_bit(int part, int i);
+      return bits[part * part_bits() + i];
+    endfunction
+
+    function byte llr_of(int part, int i);
+      return llr[part * e + i];
+    endfunction
+  endclass
+
+  // ===========================================================================
   // Job: descriptor, stimulus and expected outcome
   // ===========================================================================
   typedef class tb_out_packet;
@@ -233,6 +299,16 @@ package sk_tb_pkg;
     int              write_error = WERR_NONE;
     bit              expect_record = 1;
     string           name = "";
+
+    // transport-block marking, descriptor dw5
+    bit              tb_mark = 0;
+    int              tb_context = 0;
+    int              cb_index = 0;
+    int              cb_count = 0;
+    tb_transport     transport;
+    int              part_index = -1;
+    int              want_tb_flags = -1;
+    int              record_tb_flags = -1;
 
     int              handle = -1;
     int              ring_index;
@@ -334,6 +410,10 @@ package sk_tb_pkg;
       raw[151:144] = llr_scale[7:0];
       raw[231:192] = sb_addr[39:0];
       raw[319:256] = deadline;
+      raw[160]     = tb_mark;
+      raw[165:164] = tb_context[1:0];
+      raw[175:168] = cb_index[7:0];
+      raw[183:176] = cb_count[7:0];
       return raw;
     endfunction
 
@@ -342,6 +422,8 @@ package sk_tb_pkg;
       handle = sk_model_job_open(job_id, bg == 1 ? 0 : 1, zc, qm, e, rv, ncb, filler, crc_type,
                                  llr_scale, sb_addr, new_data, et_enable, min_iter, max_iter,
                                  ofs_bank, deadline);
+      if (tb_mark || tb_context != 0 || cb_index != 0 || cb_count != 0)
+        sk_model_job_tb(handle, tb_mark, tb_context, cb_index, cb_count);
       for (int i = 0; i < e && i < llr.size(); i++) sk_model_job_llr(handle, i, int'(llr[i]));
       sk_model_job_packet(handle, packet_outcome);
       sk_model_job_inject(handle, read_error, write_error);
@@ -389,9 +471,21 @@ package sk_tb_pkg;
     endfunction
 
     function string describe();
-      return $sformatf("job %0d (%s BG%0d Zc %0d Qm %0d E %0d rv %0d Ncb %0d F %0d)", job_id,
-                       name, bg, zc, qm, e, rv, ncb, filler);
+      string marking = "";
+      if (tb_mark) marking = $sformatf(" TB context %0d r %0d C %0d", tb_context, cb_index, cb_count);
+      return $sformatf("job %0d (%s BG%0d Zc %0d Qm %0d E %0d rv %0d Ncb %0d F %0d%s)", job_id,
+                       name, bg, zc, qm, e, rv, ncb, filler, marking);
     endfunction
+
+    function int kprime();
+      return k_full() - filler;
+    endfunction
+
+    // TB CRC length for this job's C and crc_type
+    function int tb_crc_length();
+      return cb_count > 1 || crc_type != int'(CRC_16) ? 24 : 16;
+    endfunction
+
   endclass
 
   // ===========================================================================
@@ -1065,6 +1159,10 @@ package sk_tb_pkg;
   // ===========================================================================
   // Scoreboard
   // ===========================================================================
+  class tb_posting;
+    tb_job jobs[$];
+  endclass
+
   class tb_scoreboard;
     virtual sk_tb_sys_if sys;
     tb_timer             timer;
@@ -1097,6 +1195,22 @@ package sk_tb_pkg;
     longint              ctrl_cycle[$];
     logic [31:0]         ctrl_value[$];
 
+    // TB contexts as the rules give them, kept apart from the model
+    bit                  context_open[TB_CONTEXTS];
+    int                  context_next[TB_CONTEXTS];
+    int                  context_count[TB_CONTEXTS];
+    int                  context_kprime[TB_CONTEXTS];
+    int                  context_crc[TB_CONTEXTS];
+    bit                  context_incomplete[TB_CONTEXTS];
+    bit                  context_unknown[TB_CONTEXTS];
+
+    // TBs posted whole, whose shares must give the payload
+    tb_posting           postings[$];
+    int                  tbs_reassembled = 0;
+    int                  shares_checked = 0;
+    bit [7:0]            share_residues = '0;
+    bit [7:0]            crc_end_bytes = '0;
+
     function new(virtual sk_tb_sys_if sys, tb_timer timer, tb_dram dram);
       this.sys = sys;
       this.timer = timer;
@@ -1125,7 +1239,204 @@ package sk_tb_pkg;
       for (int s = 0; s < SIDES; s++) side_job[s] = null;
       pair_open = null;
       last_recorded = null;
+      tb_reset();
     endfunction
+
+    // -------------------------------------------------------------------------
+    // TB contexts
+    // -------------------------------------------------------------------------
+    function void tb_reset();
+      for (int c = 0; c < TB_CONTEXTS; c++) begin
+        context_open[c] = 0;
+        context_next[c] = 0;
+        context_count[c] = 0;
+        context_kprime[c] = 0;
+        context_crc[c] = 0;
+        context_incomplete[c] = 0;
+        context_unknown[c] = 0;
+      end
+    endfunction
+
+    // The TB step of a marked job that is not INVALID, in job order. Returns
+    // the TB flags. The part is taken as sent unless its codeblock CRC failed,
+    // and a TB holding such a part has an unknown CRC result (bit 3).
+    function int tb_shadow_step(tb_job j, int status);
+      int  c = j.tb_context;
+      int  flags = 0;
+      int  length = j.tb_crc_length();
+      int  poly = length == 16 ? POLY_CRC16 : POLY_CRC24A;
+      if (j.cb_index == 0) begin
+        if (context_open[c]) flags |= TBF_INCOMPLETE;
+        context_open[c] = 1;
+        context_incomplete[c] = 0;
+        context_unknown[c] = 0;
+        context_crc[c] = 0;
+      end else if (!context_open[c] || j.cb_index != context_next[c] ||
+                   j.cb_count != context_count[c] || j.kprime() != context_kprime[c]) begin
+        if (!context_open[c]) context_crc[c] = 0;
+        context_open[c] = 1;
+        context_incomplete[c] = 1;
+      end
+      context_count[c] = j.cb_count;
+      context_kprime[c] = j.kprime();
+
+      if ((status & 15) == ST_DECODED) begin
+        if (j.transport == null || status[4+FL_CRC_FAIL]) context_unknown[c] = 1;
+        else
+          for (int i = 0; i < j.transport.part_bits(); i++)
+            context_crc[c] = crc_advance(context_crc[c], j.transport.part_bit(j.part_index, i),
+                                         length, poly);
+      end else begin
+        context_incomplete[c] = 1;
+      end
+      context_next[c] = j.cb_index + 1;
+
+      if (j.cb_index == j.cb_count - 1) begin
+        flags |= TBF_CLOSED;
+        if (context_incomplete[c]) flags |= TBF_INCOMPLETE;
+        else if (context_unknown[c]) flags |= 8;
+        else if (context_crc[c] != 0) flags |= TBF_CRC_FAIL;
+        context_open[c] = 0;
+      end
+      return flags;
+    endfunction
+
+    // the model's TB step, the rules' flags and the cover points of a job
+    function int tb_step(tb_job j, int status, logic [15:0] seen);
+      bit was_open = j.tb_context < TB_CONTEXTS ? context_open[j.tb_context] : 0;
+      int stepped = sk_model_tb_step(j.handle);
+      int expected;
+      bit stepping = j.tb_mark && (status & 15) != ST_INVALID;
+      tb_check(sk_model_job_status(j.handle) == stepped,
+               $sformatf("%s model status %h after the TB step, which returned %h", j.describe(),
+                         sk_model_job_status(j.handle), stepped));
+      tb_check(stepped[12:0] == status[12:0],
+               $sformatf("%s TB step changed the status from %h to %h", j.describe(), status,
+                         stepped));
+      if (!stepping) begin
+        tb_check(stepped[15:13] == 0, $sformatf("%s %s job with TB flags %h", j.describe(),
+                                                j.tb_mark ? "INVALID" : "unmarked", stepped));
+        return stepped;
+      end
+      expected = tb_shadow_step(j, status);
+      if (expected & 8)
+        tb_check(stepped[13] && stepped[15] == 0,
+                 $sformatf("%s TB flags %b from the model, expected closed and complete",
+                           j.describe(), stepped[15:13]));
+      else
+        tb_check(stepped[15:13] == expected[2:0],
+                 $sformatf("%s TB flags %b from the model, %b by the TB rules", j.describe(),
+                           stepped[15:13], expected[2:0]));
+      if (j.want_tb_flags >= 0)
+        tb_check(seen[15:13] == j.want_tb_flags[2:0],
+                 $sformatf("%s TB flags %b in the record, the test expects %b", j.describe(),
+                           seen[15:13], j.want_tb_flags[2:0]));
+
+      // cover points from what the block reported
+      if (seen[13] && !seen[14] && !seen[15]) begin
+        cover_hit("tb_closed_pass");
+        if (j.cb_count == 1 && j.crc_type == int'(CRC_16)) cover_hit("tb_single_crc16");
+        if ((status & 15) == ST_DECODED && (j.kprime() - (j.cb_count > 1 ? 24 : 0)) % 64 == 0)
+          cover_hit("tb_crc_end_last_byte");
+      end
+      if (seen[14]) cover_hit("tb_crc_fail_seen");
+      if (seen[15]) cover_hit("tb_incomplete_seen");
+      if (seen[15] && j.cb_index == 0 && was_open) cover_hit("tb_abandon_seen");
+      if (j.cb_index > 0 && !was_open) cover_hit("tb_orphan_seen");
+      if (j.tb_context == 3) cover_hit("tb_context_3_used");
+      if (seen[13] && (status & 15) == ST_DECODED)
+        crc_end_bytes[((j.kprime() - (j.cb_count > 1 ? 24 : 0)) / 8 - 1) % 8] = 1'b1;
+      return stepped;
+    endfunction
+
+    // dw3 copies the marking fields of the descriptor
+    function void check_record_marking(tb_job j, logic [255:0] raw);
+      tb_check(raw[96] == j.tb_mark && raw[101:100] == j.tb_context[1:0] &&
+               raw[111:104] == j.cb_index[7:0] && raw[119:112] == j.cb_count[7:0],
+               $sformatf("%s record dw3 %h, expected mark %0b context %0d r %0d C %0d", j.describe(),
+                         raw[127:96], j.tb_mark, j.tb_context, j.cb_index, j.cb_count));
+      tb_check(raw[95:80] == 0 && raw[99:97] == 0 && raw[103:102] == 0 && raw[127:120] == 0 &&
+               raw[63:58] == 0 && raw[55:54] == 0 && raw[47:46] == 0 && raw[39:38] == 0,
+               $sformatf("%s record reserved bits set: %h", j.describe(), raw));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Shares against the TB bit sequence
+    // -------------------------------------------------------------------------
+    // A marked packet carries the first S bits of its part, S as the
+    // descriptor's r and C give it. An unmarked packet of a TB codeblock
+    // carries the whole part first. Checked only with the codeblock CRC passing.
+    function void check_share(tb_job j, tb_out_packet p);
+      int bits;
+      if (j.transport == null || j.part_index < 0 || j.final_status[4+FL_CRC_FAIL]) return;
+      if (j.tb_mark) begin
+        bits = j.transport.share_bits(j.cb_index, j.cb_count);
+        tb_check(sk_model_job_share_bits(j.handle) == bits,
+                 $sformatf("%s model share of %0d bits, expected %0d", j.describe(),
+                           sk_model_job_share_bits(j.handle), bits));
+        tb_check(p.data.size() == (bits + 63) / 64,
+                 $sformatf("%s share packet of %0d beats for %0d bits", j.describe(),
+                           p.data.size(), bits));
+        share_residues[(bits / 8) % 8] = 1'b1;
+      end else begin
+        bits = j.transport.part_bits();
+      end
+      for (int i = 0; i < bits; i++) begin
+        if (i / 64 >= p.data.size() || p.data[i/64][i%64] !== j.transport.part_bit(j.part_index, i)) begin
+          tb_error($sformatf("%s packet bit %0d differs from bit %0d of the TB bit sequence",
+                             j.describe(), i, j.part_index * j.transport.part_bits() + i));
+          return;
+        end
+      end
+      if (j.tb_mark)
+        for (int i = bits; i < 64 * p.data.size(); i++)
+          if (p.data[i/64][i%64] !== 1'b0) begin
+            tb_error($sformatf("%s packet bit %0d past the share of %0d bits is not 0",
+                               j.describe(), i, bits));
+            return;
+          end
+      shares_checked++;
+      check_count++;
+    endfunction
+
+    function void add_posting(tb_job jobs[$]);
+      tb_posting posting = new();
+      posting.jobs = jobs;
+      postings.push_back(posting);
+    endfunction
+
+    // every posted TB whose codeblocks were all decoded: the shares in order
+    // give the payload
+    function void check_postings();
+      foreach (postings[n]) begin
+        tb_job       jobs[$] = postings[n].jobs;
+        tb_transport t = jobs[0].transport;
+        bit          joined[$];
+        bit          whole = 1;
+        foreach (jobs[r]) begin
+          if (jobs[r].dropped || jobs[r].out_packet == null ||
+              jobs[r].final_status[4+FL_CRC_FAIL]) whole = 0;
+        end
+        if (!whole || t == null) continue;
+        foreach (jobs[r]) begin
+          int bits = t.share_bits(r, t.count);
+          for (int i = 0; i < bits; i++) joined.push_back(jobs[r].out_packet.data[i/64][i%64]);
+        end
+        tb_check(joined.size() == t.size,
+                 $sformatf("%s: shares hold %0d bits, payload %0d", t.name, joined.size(), t.size));
+        for (int i = 0; i < t.size && i < joined.size(); i++) begin
+          if (joined[i] !== t.bits[i]) begin
+            tb_error($sformatf("%s: reassembled payload bit %0d (byte %0d) differs", t.name, i,
+                               i / 8));
+            break;
+          end
+        end
+        tbs_reassembled++;
+      end
+      tb_note($sformatf("transport blocks: %0d shares checked against the TB bit sequence, %0d posted TBs reassembled",
+                        shares_checked, tbs_reassembled));
+    endfunction
+
 
     // -------------------------------------------------------------------------
     // APP writes: un-rotate and compare with the model's write of that index
@@ -1299,8 +1610,10 @@ package sk_tb_pkg;
       iters = sk_model_job_iters(j.handle);
       cap = sk_model_job_cap(j.handle);
       rows = sk_model_job_rows(j.handle);
+      status = tb_step(j, status, raw[31:16]);
       if (sk_model_job_decoded(j.handle) && t_finish > j.deadline) status |= 1 << 11;
       j.final_status = status;
+      j.record_tb_flags = int'(raw[31:29]);
       tb_note($sformatf("record %s: status %h (expected %h), iterations %0d cap %0d rows %0d, t_start %0d t_finish %0d, paired %0b, APP sides %b",
                         j.describe(), raw[31:16], status[15:0], raw[37:32], raw[45:40], raw[53:48],
                         t_start, t_finish, raw[57], j.app_sides));
@@ -1310,8 +1623,7 @@ package sk_tb_pkg;
       tb_check(raw[79:64] == j.ring_index[15:0],
                $sformatf("%s ring index %0d, expected %0d", j.describe(), raw[79:64], j.ring_index));
       tb_check(raw[56] == (j.bg == 2), $sformatf("%s record bg bit", j.describe()));
-      tb_check(raw[127:80] == 0 && raw[63:58] == 0 && raw[55:54] == 0 && raw[47:46] == 0 &&
-               raw[39:38] == 0, $sformatf("%s record reserved bits set: %h", j.describe(), raw));
+      check_record_marking(j, raw);
 
       // a decode start lies between the submission and the record
       if ((status & 15) inside {ST_DECODED, ST_DEADLINE, ST_BANK_INVALID} &&
@@ -1706,7 +2018,7 @@ package sk_tb_pkg;
     // runs it to its cap, which needs a deadline that cannot bind
     function void finish_unrecorded(tb_job j);
       void'(sk_model_job_finish(j.handle, 0, 0));
-      j.final_status = sk_model_job_status(j.handle);
+      j.final_status = sk_model_tb_step(j.handle);
       if (sk_model_job_decoded(j.handle)) awaiting_packet.push_back(j);
       match_packets();
     endfunction
@@ -1755,6 +2067,7 @@ package sk_tb_pkg;
           end
         end
         check_count++;
+        check_share(j, p);
       end
     endfunction
 
@@ -1771,6 +2084,7 @@ package sk_tb_pkg;
 
     function void final_check();
       drain_write_events();
+      check_postings();
       cover_hd_buffers();
       cover_pair_buffers();
       check_pair_open();

@@ -23,6 +23,25 @@ package sk_tb_tests;
   localparam int V_BG1_E4096 = 8;
   localparam int V_BG1_ZC32 = 9;
 
+  // transport blocks of dv/tests/cases/tb_cases.hex, by generator group
+  localparam int TB_CASE_WORDS = 65536;
+  localparam int TB_FILE_MAGIC = 32'h534B_5442;
+  localparam int TB_HEADER_WORDS = 16;
+  localparam int TBG_SINGLE = 1;
+  localparam int TBG_MULTI = 2;
+  localparam int TBG_LENGTHS = 3;
+  localparam int TBG_POSITIONS = 4;
+  localparam int TBG_FAIL = 5;
+  localparam int TBG_GENERAL = 6;
+  localparam int TBG_PAIR = 7;
+  localparam int TBG_LONG = 8;
+  localparam int TBG_SMALLEST = 9;
+
+  // watchdog in cycles, longer for the 255-codeblock TB
+  function automatic longint cycle_limit(string test);
+    return test == "tb_multi" ? 64'd4_000_000 : 64'd600_000;
+  endfunction
+
   localparam longint unsigned OFS_IMAGE_ADDR = 40'h00_0003_0000;
 
   // format-1 images, apart from the format-0 slots and 16 KiB each
@@ -46,6 +65,8 @@ package sk_tb_tests;
     tb_scoreboard        sb;
     tb_host              host;
     int unsigned         vec[VEC_COUNT][$];
+    int unsigned         tb_words[$];
+    tb_transport         transports[$];
     int                  next_id = 1;
     int                  next_buffer = 0;
     string               test_name;
@@ -136,6 +157,7 @@ package sk_tb_tests;
       sink.flush();
       sb.drop_all();
       sk_model_reset();
+      sk_model_tb_reset();
       repeat (length) @(negedge sys.clk);
       sys.rst_n = 1;
       timer.restart(sys.cycle);
@@ -363,7 +385,7 @@ package sk_tb_tests;
         "err_ofs_read":       t_err_ofs_read();
         "err_cpl_write":      t_err_cpl_write();
         "deadline_cap_late":  t_deadline_cap_late();
-        "throughput":         t_throughput();
+        "throughput":         t_throughput(0);
         "smoke_zc384":        t_smoke_zc384();
         "all_zc":             t_all_zc();
         "cpl_backpressure":   t_cpl_backpressure();
@@ -394,7 +416,7 @@ package sk_tb_tests;
         "pair_retx_outstanding": t_pair_retx_outstanding();
         "pair_hd_backpressure": t_pair_hd_backpressure();
         "pair_reset_mid":     t_pair_reset_mid();
-        "pair_throughput":    t_pair_throughput();
+        "pair_throughput":    t_pair_throughput(0);
         "wgt_same_results":   t_wgt_same_results();
         "ofs_zero_fmt1":      t_ofs_zero_fmt1();
         "wgt_normalized":     t_wgt_normalized();
@@ -407,6 +429,28 @@ package sk_tb_tests;
         "ofs_fmt1_read_error": t_ofs_fmt1_read_error();
         "ofs_fmt1_reset":     t_ofs_fmt1_reset();
         "pair_weighted":      t_pair_weighted();
+        "tb_single":          t_tb_single();
+        "tb_multi":           t_tb_multi();
+        "tb_share_lengths":   t_tb_share_lengths();
+        "tb_crc_positions":   t_tb_crc_positions();
+        "tb_crc_fail":        t_tb_crc_fail();
+        "tb_not_decoded":     t_tb_not_decoded();
+        "tb_invalid_inside":  t_tb_invalid_inside();
+        "tb_out_of_order":    t_tb_out_of_order();
+        "tb_orphan":          t_tb_orphan();
+        "tb_missing_last":    t_tb_missing_last();
+        "tb_two_contexts":    t_tb_two_contexts();
+        "tb_interleaved":     t_tb_interleaved();
+        "tb_abandon":         t_tb_abandon();
+        "tb_back_to_back":    t_tb_back_to_back();
+        "tb_pairs":           t_tb_pairs();
+        "tb_subset_retx":     t_tb_subset_retx();
+        "tb_backpressure":    t_tb_backpressure();
+        "tb_reset_mid":       t_tb_reset_mid();
+        "tb_long":            t_tb_long();
+        "tb_invalid_marks":   t_tb_invalid_marks();
+        "throughput_tb":      t_throughput(1);
+        "pair_throughput_tb": t_pair_throughput(1);
         default: tb_error($sformatf("unknown test %s", name));
       endcase
       finish_test();
@@ -1367,7 +1411,9 @@ package sk_tb_tests;
     // -------------------------------------------------------------------------
     // Product build: throughput and largest lifting size
     // -------------------------------------------------------------------------
-    task t_throughput();
+    // With marked set, the jobs are the codeblocks of one all-zero TB.
+    task t_throughput(bit marked);
+      tb_transport zero;
       tb_job jobs[$];
       tb_axi_event_t records[$];
       int count = 6;
@@ -1379,6 +1425,7 @@ package sk_tb_tests;
         return;
       end
       void'($value$plusargs("jobs=%d", count));
+      zero = zero_transport(1, ZC_MAX, count);
       host.init();
       load_table(0, "uniform", 1);
       source.gap_pct = 0;
@@ -1388,9 +1435,11 @@ package sk_tb_tests;
         j.et_enable = 0;
         j.min_iter = 1;
         j.max_iter = 8;
+        if (marked) mark_job(j, zero, i, 0);
         jobs.push_back(j);
         submit_and_send(j);
       end
+      if (marked) sb.add_posting(jobs);
       wait_records();
 
       // completion spacing against T + 64
@@ -2874,7 +2923,9 @@ package sk_tb_tests;
     // -------------------------------------------------------------------------
     // Pair throughput at Zc = H
     // -------------------------------------------------------------------------
-    task t_pair_throughput();
+    // With marked set, the jobs are the codeblocks of one all-zero TB.
+    task t_pair_throughput(bit marked);
+      tb_transport zero;
       tb_job jobs[$];
       int count = ZC_MAX > 32 ? 7 : 9;
       longint gap_max = 0;
@@ -2885,6 +2936,7 @@ package sk_tb_tests;
       load_table(0, "uniform", 1);
       source.gap_pct = 0;
       sink.ready_pct = 100;
+      zero = zero_transport(1, HALF_LANES, count);
       for (int k = 0; k < count; k++) begin
         tb_job j = new(next_id++, 1, HALF_LANES);
         j.e = j.ncb;
@@ -2895,9 +2947,11 @@ package sk_tb_tests;
         j.name = $sformatf("Zc %0d", HALF_LANES);
         j.sb_addr = new_buffer();
         noisy_zero_codeword(j);
+        if (marked) mark_job(j, zero, k, 0);
         jobs.push_back(j);
         pair_submit(j);
       end
+      if (marked) sb.add_posting(jobs);
       for (int k = 1; k + 1 < count; k += 2) expect_pair(jobs[k], jobs[k+1]);
       wait_records(300000);
 
@@ -3615,6 +3669,7 @@ package sk_tb_tests;
       sink.flush();
       sb.drop_all();
       sk_model_reset();
+      sk_model_tb_reset();
       repeat (length - 1) @(negedge sys.clk);
       host.apb.psel = 1;
       host.apb.penable = 0;
@@ -3704,6 +3759,695 @@ package sk_tb_tests;
       load_weighted(0, "mild", 0, 0, 1, 2);
       pair_group('{2, 1, 1}, '{12, HALF_LANES, 4}, '{0, 0, 1});
       wait_records(300000);
+    endtask
+
+    // =========================================================================
+    // Transport blocks
+    // =========================================================================
+    // TBs of dv/tests/cases/tb_cases.hex, parsed once
+    function void load_transports();
+      int unsigned w[$] = tb_words;
+      if (transports.size() > 0) return;
+      if (w.size() < 2 || w[0] != TB_FILE_MAGIC) begin
+        tb_error("transport-block cases missing or malformed");
+        return;
+      end
+      for (int n = 0; n < int'(w[1]); n++) begin
+        tb_transport t = new();
+        int          at = w[2+n];
+        int          bit_words, llr_words;
+        t.group = w[at];
+        t.bg = w[at+1];
+        t.zc = w[at+2];
+        t.filler = w[at+3];
+        t.crc_type = w[at+4];
+        t.count = w[at+5];
+        t.kprime = w[at+6];
+        t.size = w[at+7];
+        t.qm = w[at+8];
+        t.e = w[at+9];
+        t.llr_scale = w[at+10];
+        t.altered = w[at+11];
+        bit_words = w[at+12];
+        llr_words = w[at+13];
+        t.tb_crc_bits = w[at+14];
+        t.name = $sformatf("TB %0d", n);
+        at += TB_HEADER_WORDS;
+        for (int i = 0; i < t.size + t.tb_crc_bits; i++) t.bits.push_back(w[at+i/32][i%32]);
+        at += bit_words;
+        for (int r = 0; r < t.count; r++)
+          for (int i = 0; i < t.e; i++) t.llr.push_back(byte'(w[at+r*llr_words+i/4] >> (8 * (i % 4))));
+        transports.push_back(t);
+      end
+    endfunction
+
+    // the nth TB of a group
+    function tb_transport transport(int group, int nth = 0);
+      int seen = 0;
+      load_transports();
+      foreach (transports[i]) begin
+        if (transports[i].group != group) continue;
+        if (seen == nth) return transports[i];
+        seen++;
+      end
+      tb_error($sformatf("no TB %0d in group %0d", nth, group));
+      return transports.size() > 0 ? transports[0] : null;
+    endfunction
+
+    function int group_size(int group);
+      int n = 0;
+      load_transports();
+      foreach (transports[i]) if (transports[i].group == group) n++;
+      return n;
+    endfunction
+
+    // codeblock part of a TB, marked as r = index (the part unless given)
+    function tb_job tb_codeblock(tb_transport t, int part, int context_id, int index = -1);
+      tb_job j = new(next_id++, t.bg, t.zc);
+      j.qm = t.qm;
+      j.e = t.e;
+      j.filler = t.filler;
+      j.crc_type = t.crc_type;
+      j.llr_scale = t.llr_scale;
+      j.min_iter = 1;
+      j.max_iter = 8;
+      j.et_enable = 1;
+      for (int i = 0; i < t.e; i++) j.llr.push_back(t.llr_of(part, i));
+      j.tb_mark = 1;
+      j.tb_context = context_id;
+      j.cb_index = index < 0 ? part : index;
+      j.cb_count = t.count;
+      j.transport = t;
+      j.part_index = part;
+      j.name = $sformatf("%s part %0d", t.name, part);
+      j.sb_addr = new_buffer();
+      return j;
+    endfunction
+
+    // every codeblock of a TB in order on one context, its payload checked
+    // when all are decoded
+    function void tb_whole(tb_transport t, int context_id, ref tb_job jobs[$]);
+      jobs.delete();
+      for (int r = 0; r < t.count; r++) jobs.push_back(tb_codeblock(t, r, context_id));
+      for (int r = 0; r + 1 < t.count; r++) jobs[r].want_tb_flags = 0;
+      jobs[t.count-1].want_tb_flags = t.altered ? TBF_CLOSED | TBF_CRC_FAIL : TBF_CLOSED;
+      sb.add_posting(jobs);
+    endfunction
+
+    task send_all(tb_job jobs[$]);
+      foreach (jobs[i]) submit_and_send(jobs[i]);
+    endtask
+
+    task post_tb(tb_transport t, int context_id, output tb_job jobs[$]);
+      tb_whole(t, context_id, jobs);
+      send_all(jobs);
+    endtask
+
+    // all-zero TB of the all-zero codewords: CRC24A and CRC24B of zeros are 0
+    function tb_transport zero_transport(int bg, int zc, int count);
+      tb_transport t = new();
+      t.name = $sformatf("zero TB BG%0d Zc %0d", bg, zc);
+      t.bg = bg;
+      t.zc = zc;
+      t.count = count;
+      t.kprime = (bg == 1 ? 22 : 10) * zc;
+      t.crc_type = int'(CRC_24B);
+      t.tb_crc_bits = 24;
+      t.size = count * (t.kprime - 24) - 24;
+      repeat (t.size + 24) t.bits.push_back(1'b0);
+      return t;
+    endfunction
+
+    function void mark_job(tb_job j, tb_transport t, int part, int context_id);
+      j.crc_type = t.crc_type;
+      j.tb_mark = 1;
+      j.tb_context = context_id;
+      j.cb_index = part;
+      j.cb_count = t.count;
+      j.transport = t;
+      j.part_index = part;
+      j.want_tb_flags = part == t.count - 1 ? TBF_CLOSED : 0;
+    endfunction
+
+    task tb_setup(int nodata_timeout = 0);
+      host.dring_size = 16;
+      host.init(nodata_timeout);
+      load_table(0, "zero");
+      load_transports();
+    endtask
+
+    function void expect_tb(tb_job j, int code, int flags = -1);
+      tb_check(j.recorded && (j.final_status & 15) == code,
+               $sformatf("%s: recorded %0b, status %h, expected code %0d", j.describe(), j.recorded,
+                         j.final_status, code));
+      if (flags >= 0) check_tb_flags(j, flags);
+    endfunction
+
+    // TB flags in the record as the test expects them, for jobs already recorded
+    function void check_tb_flags(tb_job j, int flags);
+      tb_check(j.recorded && j.record_tb_flags == flags,
+               $sformatf("%s: TB flags %b in the record, expected %b", j.describe(),
+                         j.record_tb_flags[2:0], flags[2:0]));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Single codeblocks, counts, share lengths and CRC positions
+    // -------------------------------------------------------------------------
+    task t_tb_single();
+      tb_job jobs[$];
+      tb_setup();
+      for (int n = 0; n < group_size(TBG_SINGLE); n++)
+        post_tb(transport(TBG_SINGLE, n), n % TB_CONTEXTS, jobs);
+      wait_records();
+    endtask
+
+    task t_tb_multi();
+      tb_job jobs[$];
+      tb_setup();
+      for (int n = 0; n < group_size(TBG_MULTI); n++)
+        post_tb(transport(TBG_MULTI, n), n % TB_CONTEXTS, jobs);
+      post_tb(transport(TBG_SMALLEST), 2, jobs);
+      tb_check(jobs.size() == 255, $sformatf("largest TB of %0d codeblocks", jobs.size()));
+      wait_records(400000);
+    endtask
+
+    task t_tb_share_lengths();
+      tb_job jobs[$];
+      tb_setup();
+      for (int n = 0; n < group_size(TBG_LENGTHS); n++)
+        post_tb(transport(TBG_LENGTHS, n), 1, jobs);
+      wait_records();
+      tb_check(sb.share_residues == 8'hFF,
+               $sformatf("share lengths modulo 8 bytes seen: %b", sb.share_residues));
+    endtask
+
+    task t_tb_crc_positions();
+      tb_job jobs[$];
+      tb_setup();
+      for (int n = 0; n < group_size(TBG_POSITIONS); n++)
+        post_tb(transport(TBG_POSITIONS, n), n % 2, jobs);
+      post_tb(transport(TBG_SINGLE, 0), 0, jobs);
+      wait_records();
+      tb_check(sb.crc_end_bytes == 8'hFF,
+               $sformatf("TB CRC end bytes within a beat seen: %b", sb.crc_end_bytes));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // TB CRC failure, codeblocks not decoded and INVALID codeblocks
+    // -------------------------------------------------------------------------
+    task t_tb_crc_fail();
+      tb_job jobs[$];
+      tb_job all[$];
+      tb_setup();
+      for (int n = 0; n < group_size(TBG_FAIL); n++) begin
+        post_tb(transport(TBG_FAIL, n), n, jobs);
+        foreach (jobs[i]) all.push_back(jobs[i]);
+      end
+      post_tb(transport(TBG_GENERAL, 0), 0, jobs);
+      wait_records();
+      foreach (all[i])
+        tb_check(all[i].recorded && (all[i].final_status & 15) == ST_DECODED &&
+                 !all[i].final_status[4+FL_CRC_FAIL],
+                 $sformatf("%s: status %h, expected DECODED with its codeblock CRC passing",
+                           all[i].describe(), all[i].final_status));
+    endtask
+
+    task t_tb_not_decoded();
+      tb_job a[$], b[$], c[$], d[$], e[$];
+      tb_setup();
+
+      // no data: r = 1 has no packet, r = 2's packet ends it
+      tb_whole(transport(TBG_GENERAL, 0), 0, a);
+      a[1].send_packet = 0;
+      a[1].packet_outcome = PKT_NONE;
+      a[2].want_tb_flags = TBF_CLOSED | TBF_INCOMPLETE;
+      send_all(a);
+
+      // length error on r = 2 of 4
+      tb_whole(transport(TBG_GENERAL, 3), 1, b);
+      b[2].beat_delta = -1;
+      b[2].packet_outcome = PKT_LENGTH;
+      b[3].want_tb_flags = TBF_CLOSED | TBF_INCOMPLETE;
+      send_all(b);
+
+      // deadline skip on r = 0
+      tb_whole(transport(TBG_GENERAL, 4), 2, c);
+      c[0].deadline = 100;
+      c[3].want_tb_flags = TBF_CLOSED | TBF_INCOMPLETE;
+      send_all(c);
+
+      // bank invalid on the last codeblock, which closes the TB
+      tb_whole(transport(TBG_GENERAL, 6), 3, d);
+      d[1].ofs_bank = 1;
+      d[1].want_tb_flags = TBF_CLOSED | TBF_INCOMPLETE;
+      send_all(d);
+
+      // every context closed again: fresh TBs pass
+      post_tb(transport(TBG_GENERAL, 1), 0, e);
+      post_tb(transport(TBG_GENERAL, 7), 3, e);
+      wait_records();
+      expect_tb(a[1], ST_NO_DATA, 0);
+      expect_tb(b[2], ST_LENGTH_ERROR, 0);
+      expect_tb(c[0], ST_DEADLINE, 0);
+      expect_tb(d[1], ST_BANK_INVALID, TBF_CLOSED | TBF_INCOMPLETE);
+      check_tb_flags(d[1], TBF_CLOSED | TBF_INCOMPLETE);
+    endtask
+
+    task t_tb_invalid_inside();
+      tb_job a[$], b[$], c[$];
+      tb_setup();
+
+      // INVALID middle codeblock: the next one finds r out of order
+      tb_whole(transport(TBG_GENERAL, 0), 0, a);
+      a[1].sb_addr = a[1].sb_addr + 64;
+      a[1].want_tb_flags = 0;
+      a[2].want_tb_flags = TBF_CLOSED | TBF_INCOMPLETE;
+      send_all(a);
+
+      // INVALID last codeblock: the TB stays open until the next r = 0
+      tb_whole(transport(TBG_GENERAL, 3), 1, b);
+      b[3].zc = 17;
+      b[3].want_tb_flags = 0;
+      send_all(b);
+      tb_whole(transport(TBG_GENERAL, 1), 1, c);
+      c[0].want_tb_flags = TBF_INCOMPLETE;
+      send_all(c);
+      wait_records();
+      expect_tb(a[1], ST_INVALID, 0);
+      expect_tb(b[3], ST_INVALID, 0);
+      check_tb_flags(c[0], TBF_INCOMPLETE);
+      check_tb_flags(c[2], TBF_CLOSED);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Order, orphans, missing codeblocks and contexts
+    // -------------------------------------------------------------------------
+    task t_tb_out_of_order();
+      tb_transport x = transport(TBG_GENERAL, 3);
+      tb_transport y = transport(TBG_GENERAL, 0);
+      tb_transport z = transport(TBG_GENERAL, 2);
+      int order[4] = '{0, 2, 1, 3};
+      tb_job j, last[$], clean[$];
+      tb_setup();
+
+      // r out of order: 0 2 1 3
+      foreach (order[i]) begin
+        j = tb_codeblock(x, order[i], 0);
+        j.want_tb_flags = i == 3 ? TBF_CLOSED | TBF_INCOMPLETE : 0;
+        submit_and_send(j);
+      end
+
+      // C changed mid-TB: r = 1 claims C = 4, then r = 2 of C = 3
+      j = tb_codeblock(y, 0, 1);
+      j.want_tb_flags = 0;
+      submit_and_send(j);
+      j = tb_codeblock(y, 1, 1);
+      j.cb_count = 4;
+      j.want_tb_flags = 0;
+      submit_and_send(j);
+      j = tb_codeblock(y, 2, 1);
+      j.want_tb_flags = TBF_CLOSED | TBF_INCOMPLETE;
+      submit_and_send(j);
+      last.push_back(j);
+
+      // K' changed mid-TB: r = 2 from a TB of the same C with 8 fillers
+      for (int r = 0; r < 2; r++) begin
+        j = tb_codeblock(y, r, 2);
+        j.want_tb_flags = 0;
+        submit_and_send(j);
+      end
+      j = tb_codeblock(z, 2, 2);
+      j.want_tb_flags = TBF_CLOSED | TBF_INCOMPLETE;
+      submit_and_send(j);
+      last.push_back(j);
+
+      post_tb(transport(TBG_GENERAL, 1), 1, clean);
+      wait_records();
+    endtask
+
+    task t_tb_orphan();
+      tb_transport x = transport(TBG_GENERAL, 0);
+      tb_transport y = transport(TBG_GENERAL, 6);
+      tb_job j, clean[$];
+      tb_setup();
+
+      // r = 1 and 2 of 3 on a closed context
+      j = tb_codeblock(x, 1, 2);
+      j.want_tb_flags = 0;
+      submit_and_send(j);
+      j = tb_codeblock(x, 2, 2);
+      j.want_tb_flags = TBF_CLOSED | TBF_INCOMPLETE;
+      submit_and_send(j);
+
+      // the last codeblock alone opens and closes its context
+      j = tb_codeblock(y, 1, 3);
+      j.want_tb_flags = TBF_CLOSED | TBF_INCOMPLETE;
+      submit_and_send(j);
+
+      // both contexts closed: no abandon on the next r = 0
+      post_tb(transport(TBG_GENERAL, 1), 2, clean);
+      post_tb(transport(TBG_GENERAL, 7), 3, clean);
+      wait_records();
+    endtask
+
+    task t_tb_missing_last();
+      tb_transport x = transport(TBG_GENERAL, 3);
+      int vectors[4] = '{V_SMOKE_BG2, V_SMOKE_BG1, V_BG2_ZC32, V_BG1_ZC32};
+      tb_job j, plain[$], next[$];
+      tb_setup();
+      for (int r = 0; r < x.count - 1; r++) begin
+        j = tb_codeblock(x, r, 1);
+        j.want_tb_flags = 0;
+        submit_and_send(j);
+      end
+      foreach (vectors[i]) begin
+        j = from_vector(vectors[i]);
+        plain.push_back(j);
+        submit_and_send(j);
+      end
+      wait_records();
+      wait_idle();
+
+      // the open TB is abandoned by the next r = 0 on its context
+      tb_whole(transport(TBG_GENERAL, 0), 1, next);
+      next[0].want_tb_flags = TBF_INCOMPLETE;
+      send_all(next);
+      wait_records();
+      foreach (plain[i]) check_tb_flags(plain[i], 0);
+    endtask
+
+    task t_tb_two_contexts();
+      tb_transport x = transport(TBG_GENERAL, 0);
+      tb_transport y = transport(TBG_GENERAL, 1);
+      tb_transport z = transport(TBG_GENERAL, 2);
+      tb_job xs[$], ys[$], j;
+      tb_setup();
+
+      // X on context 0 and Y on context 1, interleaved
+      tb_whole(x, 0, xs);
+      tb_whole(y, 1, ys);
+      for (int r = 0; r < x.count; r++) begin
+        submit_and_send(xs[r]);
+        submit_and_send(ys[r]);
+      end
+
+      // one context: X0 X1 then Y2 of the same C and K', whose parts do not
+      // form a TB, so the TB CRC fails
+      for (int r = 0; r < 2; r++) begin
+        j = tb_codeblock(x, r, 0);
+        j.want_tb_flags = 0;
+        submit_and_send(j);
+      end
+      j = tb_codeblock(y, 2, 0);
+      j.want_tb_flags = TBF_CLOSED | TBF_CRC_FAIL;
+      submit_and_send(j);
+
+      // Y whole on the same context, then X0 X1 and Z2 of another K'
+      tb_whole(y, 0, ys);
+      send_all(ys);
+      for (int r = 0; r < 2; r++) begin
+        j = tb_codeblock(x, r, 0);
+        j.want_tb_flags = 0;
+        submit_and_send(j);
+      end
+      j = tb_codeblock(z, 2, 0);
+      j.want_tb_flags = TBF_CLOSED | TBF_INCOMPLETE;
+      submit_and_send(j);
+      wait_records();
+    endtask
+
+    // four TBs of different counts, one codeblock of each in turn
+    task t_tb_interleaved();
+      int          picks[4] = '{0, 3, 4, 5};
+      tb_job       jobs[4][$];
+      int          most = 0;
+      tb_setup();
+      for (int c = 0; c < 4; c++) begin
+        tb_whole(transport(TBG_GENERAL, picks[c]), c, jobs[c]);
+        if (jobs[c].size() > most) most = jobs[c].size();
+      end
+      for (int r = 0; r < most; r++)
+        for (int c = 0; c < 4; c++)
+          if (r < jobs[c].size()) submit_and_send(jobs[c][r]);
+      wait_records();
+    endtask
+
+    task t_tb_abandon();
+      tb_transport x = transport(TBG_GENERAL, 3);
+      tb_job j, ys[$], single[$], tail[$];
+      tb_setup();
+
+      // X0 X1 of 4, then Y whole on the same context
+      for (int r = 0; r < 2; r++) begin
+        j = tb_codeblock(x, r, 2);
+        j.want_tb_flags = 0;
+        submit_and_send(j);
+      end
+      tb_whole(transport(TBG_GENERAL, 0), 2, ys);
+      ys[0].want_tb_flags = TBF_INCOMPLETE;
+      send_all(ys);
+
+      // X0 again, abandoned by a single-codeblock TB, which closes at once
+      j = tb_codeblock(x, 0, 2);
+      j.want_tb_flags = 0;
+      submit_and_send(j);
+      tb_whole(transport(TBG_SINGLE, 0), 2, single);
+      single[0].want_tb_flags = TBF_CLOSED | TBF_INCOMPLETE;
+      send_all(single);
+
+      post_tb(transport(TBG_GENERAL, 1), 2, tail);
+      wait_records();
+    endtask
+
+    task t_tb_back_to_back();
+      int    singles[2] = '{1, 3};
+      int    generals[5] = '{0, 3, 6, 5, 1};
+      tb_job jobs[$];
+      tb_setup();
+      sink.ready_pct = 25;
+      source.gap_pct = 5;
+      foreach (generals[i]) begin
+        post_tb(transport(TBG_GENERAL, generals[i]), i % 2, jobs);
+        if (i < 2) post_tb(transport(TBG_SINGLE, singles[i]), 0, jobs);
+      end
+      post_tb(transport(TBG_POSITIONS, 0), 1, jobs);
+      wait_records();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Pairs, retransmission, backpressure, reset and long TBs
+    // -------------------------------------------------------------------------
+    task t_tb_pairs();
+      tb_job lead, xs[$], ys[$];
+      host.dring_size = 32;
+      host.init();
+      load_table(0, "zero");
+      load_transports();
+      lead = leader_job();
+      pair_submit(lead);
+      expect_alone(lead);
+      tb_whole(transport(TBG_PAIR, 0), 0, xs);
+      tb_whole(transport(TBG_PAIR, 1), 1, ys);
+      foreach (xs[r]) xs[r].min_iter = 2;
+      foreach (ys[r]) ys[r].min_iter = 2;
+      foreach (xs[r]) pair_submit(xs[r]);
+      foreach (ys[r]) pair_submit(ys[r]);
+      wait_records(300000);
+      tb_check(sb.paired_count() >= 2, $sformatf("%0d paired records among the TB codeblocks",
+                                                 sb.paired_count()));
+    endtask
+
+    task t_tb_subset_retx();
+      tb_transport x = transport(TBG_GENERAL, 3);
+      tb_job jobs[$], retx[$], next[$], j;
+      tb_setup();
+
+      // codeblock 1 lost in the channel, codeblock 2 without data
+      tb_whole(x, 0, jobs);
+      jobs[1].llr.delete();
+      for (int i = 0; i < x.e; i++) jobs[1].llr.push_back(byte'(rng.range(-128, 127)));
+      jobs[2].send_packet = 0;
+      jobs[2].packet_outcome = PKT_NONE;
+      jobs[3].want_tb_flags = TBF_CLOSED | TBF_INCOMPLETE;
+      send_all(jobs);
+
+      // both sent again unmarked, with the marking fields left in place
+      for (int r = 1; r <= 2; r++) begin
+        j = tb_codeblock(x, r, 0);
+        j.tb_mark = 0;
+        j.want_tb_flags = -1;
+        j.name = {j.name, " retx unmarked"};
+        retx.push_back(j);
+        submit_and_send(j);
+      end
+
+      // context 0 is closed: no abandon on the next r = 0
+      post_tb(transport(TBG_GENERAL, 0), 0, next);
+      wait_records();
+      foreach (retx[i]) begin
+        expect_tb(retx[i], ST_DECODED, 0);
+        check_tb_flags(retx[i], 0);
+      end
+      if (!jobs[1].final_status[4+FL_CRC_FAIL])
+        tb_note($sformatf("%s decoded despite random LLRs", jobs[1].describe()));
+      expect_tb(jobs[2], ST_NO_DATA, 0);
+    endtask
+
+    task t_tb_backpressure();
+      tb_job jobs[$];
+      longint release_cycle;
+      int late = 0;
+      tb_setup();
+      source.gap_pct = 5;
+      sink.hold_until = sys.cycle + 20000;
+      release_cycle = sink.hold_until;
+      for (int n = 0; n < group_size(TBG_LENGTHS); n++)
+        post_tb(transport(TBG_LENGTHS, n), n % 4, jobs);
+      post_tb(transport(TBG_MULTI, 4), 1, jobs);
+      while (sys.cycle < release_cycle + 2000) @(posedge sys.clk);
+      sink.ready_pct = 30;
+      sink.hold_until = sys.cycle + 5000;
+      wait_records();
+      foreach (sb.finished[i]) if (sb.finished[i].decode_cycle > release_cycle) late++;
+      tb_check(late > 0, "no decode waited for the output backpressure to end");
+    endtask
+
+    task t_tb_reset_mid();
+      tb_transport x = transport(TBG_GENERAL, 3);
+      tb_transport y = transport(TBG_GENERAL, 4);
+      tb_job xs[$], ys[$], j, fresh[$];
+      int waited = 0;
+      tb_setup();
+      tb_whole(x, 0, xs);
+      tb_whole(y, 1, ys);
+      send_all(xs);
+      send_all(ys);
+      while (sb.records < 2 && waited < 200000) begin
+        @(posedge sys.clk);
+        waited++;
+      end
+      tb_check(sb.records >= 2 && sb.records < xs.size() + ys.size(),
+               $sformatf("%0d records before the reset", sb.records));
+      apply_reset();
+      apb_first_cycle_check();
+      tb_setup();
+
+      // the reset closed every context: the rest of X is orphaned, Y starts
+      // afresh without an abandon
+      for (int r = 2; r < x.count; r++) begin
+        j = tb_codeblock(x, r, 0);
+        j.want_tb_flags = r == x.count - 1 ? TBF_CLOSED | TBF_INCOMPLETE : 0;
+        submit_and_send(j);
+      end
+      post_tb(y, 1, fresh);
+      post_tb(transport(TBG_GENERAL, 0), 0, fresh);
+      wait_records();
+    endtask
+
+    // more codeblocks than queue entries and free ring entries: records of
+    // the first codeblocks are written before the last one is posted
+    task t_tb_long();
+      tb_transport x = transport(TBG_LONG);
+      tb_job jobs[$];
+      tb_setup();
+      tb_check(x.count > QUEUE_ENTRIES && x.count > host.cring_size - 1,
+               $sformatf("TB of %0d codeblocks, queue %0d, ring %0d", x.count, QUEUE_ENTRIES,
+                         host.cring_size));
+      post_tb(x, 3, jobs);
+      wait_records();
+      tb_check(record_response(jobs[0]) >= 0 && jobs[$].decode_cycle >= 0 &&
+               record_response(jobs[0]) < jobs[$].decode_cycle,
+               $sformatf("record of the first codeblock written in cycle %0d, last codeblock decoded from cycle %0d",
+                         record_response(jobs[0]), jobs[$].decode_cycle));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Marked descriptors breaking each validity rule
+    // -------------------------------------------------------------------------
+    function tb_job invalid_mark(tb_transport t, int context_id, string rule);
+      tb_job j = tb_codeblock(t, 1, context_id);
+      j.name = rule;
+      j.want_tb_flags = 0;
+      case (rule)
+        "C 0": begin
+          j.cb_count = 0;
+          j.cb_index = 0;
+        end
+        "r equal to C": j.cb_index = t.count;
+        "r above C": j.cb_index = 200;
+        "C > 1 with CRC24A": j.crc_type = int'(CRC_24A);
+        "C > 1 with CRC16": j.crc_type = int'(CRC_16);
+        "C > 1 without CRC": j.crc_type = int'(CRC_NONE);
+        "C 1 with CRC24B": begin
+          j.cb_count = 1;
+          j.cb_index = 0;
+        end
+        "C 1 without CRC": begin
+          j.cb_count = 1;
+          j.cb_index = 0;
+          j.crc_type = int'(CRC_NONE);
+        end
+        "part not whole bytes": j.filler = 4;
+        "share below a byte": begin
+          j.zc = 6;
+          j.filler = 12;
+          j.ncb = 50 * 6;
+        end
+        "single CRC16 share below a byte": begin
+          j.zc = 2;
+          j.filler = 4;
+          j.ncb = 50 * 2;
+          j.cb_count = 1;
+          j.cb_index = 0;
+          j.crc_type = int'(CRC_16);
+        end
+        "single CRC24A share below a byte": begin
+          j.zc = 3;
+          j.filler = 6;
+          j.ncb = 50 * 3;
+          j.cb_count = 1;
+          j.cb_index = 0;
+          j.crc_type = int'(CRC_24A);
+        end
+        default: tb_error($sformatf("unknown rule %s", rule));
+      endcase
+      if (j.zc != t.zc) begin
+        j.e = 96;
+        j.llr.delete();
+        for (int i = 0; i < j.e; i++) j.llr.push_back(byte'(rng.range(-128, 127)));
+      end
+      j.transport = null;
+      j.part_index = -1;
+      return j;
+    endfunction
+
+    task t_tb_invalid_marks();
+      string rules[12] = '{"C 0", "r equal to C", "r above C", "C > 1 with CRC24A",
+                           "C > 1 with CRC16", "C > 1 without CRC", "C 1 with CRC24B",
+                           "C 1 without CRC", "part not whole bytes", "share below a byte",
+                           "single CRC16 share below a byte", "single CRC24A share below a byte"};
+      tb_transport x = transport(TBG_GENERAL, 1);
+      tb_job xs[$], ys[$], bad[$];
+      tb_setup();
+
+      // X0 opens context 1, the invalid jobs come on context 1 and on the
+      // closed context 2, then X1 X2 close X and Y runs on context 2
+      tb_whole(x, 1, xs);
+      submit_and_send(xs[0]);
+      foreach (rules[i]) begin
+        tb_job j = invalid_mark(x, i % 2 == 0 ? 1 : 2, rules[i]);
+        bad.push_back(j);
+        submit_and_send(j);
+      end
+      submit_and_send(xs[1]);
+      submit_and_send(xs[2]);
+      tb_whole(transport(TBG_GENERAL, 0), 2, ys);
+      send_all(ys);
+      wait_records();
+      foreach (bad[i]) expect_tb(bad[i], ST_INVALID, 0);
+      check_tb_flags(xs[2], TBF_CLOSED);
+      check_tb_flags(ys[0], 0);
+      check_tb_flags(ys[2], TBF_CLOSED);
     endtask
   endclass
 

@@ -116,6 +116,18 @@ module tb_top;
     end
   endtask
 
+  // transport blocks of dv/tests/cases/tb_cases.hex
+  logic [31:0] tb_case_mem[TB_CASE_WORDS];
+
+  task automatic load_transport_words(tb_env env, string root);
+    for (int i = 0; i < TB_CASE_WORDS; i++) tb_case_mem[i] = 32'hx;
+    $readmemh($sformatf("%s/dv/tests/cases/tb_cases.hex", root), tb_case_mem);
+    for (int i = 0; i < TB_CASE_WORDS; i++) begin
+      if ($isunknown(tb_case_mem[i])) break;
+      env.tb_words.push_back(tb_case_mem[i]);
+    end
+  endtask
+
   // ===========================================================================
   // APP-write monitor on the observation points
   // ===========================================================================
@@ -215,7 +227,7 @@ module tb_top;
     if (!$value$plusargs("test=%s", test)) test = "smoke_bg2";
     if (!$value$plusargs("root=%s", root)) root = ".";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 600000;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = cycle_limit(test);
 
     sys.rst_n = 1'b0;
     sys.time_load = 1'b0;
@@ -239,6 +251,7 @@ module tb_top;
     env.sb.check_app_writes = 1'b0;
 `endif
     load_vectors(env, root);
+    load_transport_words(env, root);
     $display("test %s seed %0d build LANES %0d ZC_MAX %0d E_MAX %0d", test, seed, LANES, ZC_MAX,
              E_MAX);
 
