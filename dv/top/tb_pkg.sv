@@ -1211,6 +1211,10 @@ package sk_tb_pkg;
     bit [7:0]            share_residues = '0;
     bit [7:0]            crc_end_bytes = '0;
 
+    // The model holds 256 jobs, so a run with more gives back the slots of
+    // jobs whose record and packet are checked.
+    bit                  release_models = 0;
+
     function new(virtual sk_tb_sys_if sys, tb_timer timer, tb_dram dram);
       this.sys = sys;
       this.timer = timer;
@@ -1687,6 +1691,7 @@ package sk_tb_pkg;
       cover_record(j, status, t_start, limit);
       pair_record(j, raw);
       match_packets();
+      release_done();
     endfunction
 
     // -------------------------------------------------------------------------
@@ -2068,6 +2073,19 @@ package sk_tb_pkg;
         end
         check_count++;
         check_share(j, p);
+      end
+    endfunction
+
+    function void release_done();
+      if (!release_models) return;
+      foreach (finished[i]) begin
+        tb_job j = finished[i];
+        bit    waiting = 0;
+        if (j.handle < 0) continue;
+        foreach (awaiting_packet[k]) if (awaiting_packet[k] == j) waiting = 1;
+        if (waiting) continue;
+        sk_model_job_close(j.handle);
+        j.handle = -1;
       end
     endfunction
 

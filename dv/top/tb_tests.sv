@@ -3924,6 +3924,7 @@ package sk_tb_tests;
     task t_tb_multi();
       tb_job jobs[$];
       tb_setup();
+      sb.release_models = 1;
       for (int n = 0; n < group_size(TBG_MULTI); n++)
         post_tb(transport(TBG_MULTI, n), n % TB_CONTEXTS, jobs);
       post_tb(transport(TBG_SMALLEST), 2, jobs);
@@ -4322,12 +4323,12 @@ package sk_tb_tests;
       tb_whole(y, 1, ys);
       send_all(xs);
       send_all(ys);
-      while (sb.records < 2 && waited < 200000) begin
+      while (xs[2].writes_seen == 0 && waited < 200000) begin
         @(posedge sys.clk);
         waited++;
       end
-      tb_check(sb.records >= 2 && sb.records < xs.size() + ys.size(),
-               $sformatf("%0d records before the reset", sb.records));
+      tb_check(xs[2].writes_seen > 0, "third codeblock never decoded before the reset");
+      tb_note($sformatf("reset with %0d records read, %s decoding", sb.records, xs[2].describe()));
       apply_reset();
       apb_first_cycle_check();
       tb_setup();

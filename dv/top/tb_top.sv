@@ -228,6 +228,7 @@ module tb_top;
     if (!$value$plusargs("root=%s", root)) root = ".";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = cycle_limit(test);
+    void'($value$plusargs("error_limit=%d", error_print_limit));
 
     sys.rst_n = 1'b0;
     sys.time_load = 1'b0;
