@@ -191,9 +191,10 @@ Numerics Specification, section 4.3, and Interface Specification, section 8).
        the C2V and side stores a cycle earlier and forms the weighted old C2V
        a stage before the APP word arrives, so the V2C stage does only the
        subtract.
-     - synthesis of sk_cnu_lane alone at 2,500 ps (+1,411.7 ps worst
-       register-to-register slack, 660 cells), make synth of the product
-       build, check schedule (P(BG1, 46) = 361)
+     - synthesis of sk_cnu_lane alone at 2,500 ps (make synth
+       TOP=sk_cnu_lane: +935.8 ps worst setup slack with the 500 ps port
+       delays of the SDC, 660 cells), make synth of the product build, check
+       schedule (P(BG1, 46) = 361)
    * - W2
      - A format-1 image of zero bytes, with the weight code read as the
        weight itself, gives every edge a weight of 0. Every C2V is then 0,
