@@ -116,7 +116,7 @@ measured on this tree, with both features in.
 ## Measured results
 
 Each figure names the make target that measured it. The layout runs the whole
-32-lane build in one piece (356,093 cells after synthesis) from the same
+32-lane build in one piece (364,587 cells after synthesis) from the same
 config.mk and SDC, and make synth times the full 384-lane build.
 
 | quantity | target | measured | measured by |
@@ -127,13 +127,15 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | pair completion spacing, back-to-back BG1 pairs at Zc 192, 8 iterations | at most T + 64 (T = 2,908) | T + 9 (2,917), every job after the first paired | make test (pair_throughput, 384-lane build) |
 | pair completion spacing at Zc 16 | at most T + 64 | T + 9 (2,917) | make test (pair_throughput, layout build) |
 | decode finish cycle against the formula | zero deviation | zero deviation on every job of the regression, paired or not, every lifting size on the 384-lane build | make test (top-level and dec_core tests, all_zc) |
-| gap to the floating-point model at 10% BLER | at most 0.3 dB | 0.05 dB (BG2, Zc 16, QPSK, 8 iterations, 2,000 codeblocks a point) | make accuracy |
-| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +277.0 ps worst setup slack, 0 total negative slack, 507,643 cells (96,553 registers) | make synth |
-| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 411,854 of 411,854 nets routed, 0 DRC violations, setup +64.3 ps (WC) and +813.8 ps (BC), hold +26.9 ps (WC) and +14.2 ps (BC) | make pnr |
+| gap to the floating-point model at 10% BLER, uniform offset table | at most 0.3 dB | 0.05 dB (BG2, Zc 16, QPSK, 8 iterations, 2,000 codeblocks a point) | make accuracy |
+| gap to the floating-point weighted model at 10% BLER, uniform weight 0.75 and offset 0 | at most 0.3 dB | 0.09 dB (same conditions) | make accuracy |
+| one check-node lane of the product build at 2,500 ps, slow corner | no negative setup slack | +935.8 ps worst setup slack with the SDC's port delays, 660 cells | make synth TOP=sk_cnu_lane |
+| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +266.4 ps worst setup slack, 0 total negative slack, 552,186 cells (100,129 registers) | make synth |
+| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 429,333 of 429,333 nets routed, 0 DRC violations, setup +22.6 ps (WC) and +817.1 ps (BC), hold +30.5 ps (WC) and +10.5 ps (BC) | make pnr |
 | routed netlist against the RTL | equivalent | equivalent | make pnr |
-| synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 260 checks, every control output known | make gatesim |
-| line and branch coverage of rtl/ | at least 90% | 99.1% of lines, 99.0% of branches (layout-build runs) | make coverage |
-| mutants killed | 38 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 2 gone with their lines), at most 2 waived | 37 killed, 1 waived as proved equivalent | make mutants |
+| synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 336 checks, every control output known | make gatesim |
+| line and branch coverage of rtl/ | at least 90% | 98.2% of lines, 99.0% of branches (layout-build runs) | make coverage |
+| mutants killed | 45 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 3 gone with their lines), at most 2 waived | 44 killed, 1 waived as proved equivalent | make mutants |
 | output-stage checker assertions seen to fire | every one | 17 of 17 fired | make checker-faults |
 
 ## Verification
