@@ -500,7 +500,7 @@ only (``a_read_committed``).
 11. Mutants
 ===========
 
-``make mutants`` applies the 45 one-line faults of ``dv/mutants.tsv`` to
+``make mutants`` applies the 53 one-line faults of ``dv/mutants.tsv`` to
 copies of the tree and runs the test named for each. The first 30 rows were
 drawn once with ``shuf`` across the units, half in control logic, and the table
 says that they are deliberate test bugs. Rows m31 to m40 were drawn the same
@@ -509,7 +509,11 @@ way over the lines added or changed for pair decoding
 drawn the same way over the lines added or changed for per-edge weights
 (``--add 8``, with ``--since`` at the last commit before them). The draw put
 all eight in the offset loader and the register file, four in control logic
-and four in the data path. Rows m01 and
+and four in the data path. Rows m49 to m56 were drawn the same way over the
+lines added or changed for transport-block desegmentation, three in the
+descriptor check and five in the output stage and its TB check, four in
+control logic and four in the data path. The output stage's rows run since
+then, because its unit test passes. Rows m01 and
 m04 left the table because pair decoding removed their lines, and row m09
 because the offset loader's word serializer was rewritten for the two image
 formats. Mutant m16

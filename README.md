@@ -4,8 +4,9 @@ Skerryn-LDPC is a 5G NR PUSCH LDPC decoder subsystem in SystemVerilog. It
 recovers the rate-matched LLRs of a codeblock, combines them with the HARQ soft
 buffer in DRAM, decodes with a 384-lane layered offset min-sum decoder whose
 offsets and weights are trained per edge and per iteration, and streams the
-hard decisions.
-Every decode ends on a cycle given in advance by a published formula.
+hard decisions. Codeblocks marked as parts of a transport block stream only
+their share of its payload, and the transport-block CRC is checked across
+them. Every decode ends on a cycle given in advance by a published formula.
 
 ## Block diagram
 
@@ -31,7 +32,7 @@ Every decode ends on a cycle given in advance by a published formula.
                                              | hard decisions, job
    +-----------------------------------------v------------+
    | output stage: 2 split hard-decision buffers, CRC,     |--> hard-decision
-   | 64-bit stream                                         |    stream (64 bit)
+   | 64-bit stream, TB check with 4 contexts and TB CRC    |    stream (64 bit)
    +-------------------------------------------------------+
    AXI4 arbiter (256-bit data, 40-bit address): descriptors, offsets,
    soft buffers, completion records
@@ -54,6 +55,13 @@ Every decode ends on a cycle given in advance by a published formula.
   bytes, one byte an entry) carries both. OFS_CTRL.format selects the format
   of a load, and STATUS shows the format of each valid bank. Decode timing is
   unchanged.
+- Transport-block desegmentation: a descriptor can mark its job as codeblock
+  r of a transport block of C codeblocks on one of four TB contexts. The
+  packet of a marked job carries only its share of the TB payload, without
+  the codeblock CRC and, on the last codeblock, without the TB CRC. The TB
+  CRC is checked across the codeblocks, and the last codeblock's record and
+  TLAST status carry TB_CLOSED, TB_CRC_FAIL and TB_INCOMPLETE. Every job
+  still sends its own packet and writes its own record.
 - Exact decode time T(bg, R, I) = T_START + I x P(bg, R) + T_TAIL(bg, R),
   with an iteration cap from the job's deadline and early termination at
   iteration boundaries.
@@ -96,7 +104,7 @@ listed in tools/README.rst.
 | model | Murphi models of the soft-buffer protocol and the layer pipeline |
 | coverage | line and branch coverage of the Verilator builds of every test, gate 90% |
 | formal | proofs of the APP half banks and offset banks, soft-buffer order, deinterleave stores, column scoreboard, AXI arbiter, output stage and C2V store write buffer |
-| mutants | 38 one-line faults on copies of the RTL, each against the test that should catch it |
+| mutants | 53 one-line faults on copies of the RTL, each against the test that should catch it |
 | checker-faults | one planted fault per output-stage checker assertion, which must fire |
 | accuracy | gap of the bit-true model to the floating-point model at 10% BLER |
 | synth | synthesis and timing of the 384-lane product build |
@@ -110,13 +118,15 @@ the requirements' later work, followed it: the Interface Specification,
 section 17, gives its rules, and the descriptor queue grew from four to eight
 entries for it. Per-edge weights, the second feature, came next: the
 Numerics Specification, section 4.3, gives the arithmetic and the Interface
-Specification, section 8, the two image formats. Each figure below was
-measured on this tree, with both features in.
+Specification, section 8, the two image formats. Transport-block
+desegmentation, the third, followed: the Interface Specification, section
+18, gives its rules. Each figure below was measured on this tree, with all
+three features in.
 
 ## Measured results
 
 Each figure names the make target that measured it. The layout runs the whole
-32-lane build in one piece (364,587 cells after synthesis) from the same
+32-lane build in one piece (368,786 cells after synthesis) from the same
 config.mk and SDC, and make synth times the full 384-lane build.
 
 | quantity | target | measured | measured by |
@@ -124,19 +134,21 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | P(BG1, 46), cycles per full BG1 iteration | at most 363 (1.15 per edge) | 361 (1.14 per edge) | make test (schedule check, throughput) |
 | P(BG2, 42) | | 243 | make test (schedule check) |
 | completion spacing, back-to-back BG1 at Zc 384, 8 iterations | at most T + 64 (T = 2,908) | T + 8 (2,916) | make test (throughput, 384-lane build) |
+| the same with the jobs marked as one transport block | at most T + 64 | T + 8 (2,916) | make test (throughput_tb, 384-lane build) |
 | pair completion spacing, back-to-back BG1 pairs at Zc 192, 8 iterations | at most T + 64 (T = 2,908) | T + 9 (2,917), every job after the first paired | make test (pair_throughput, 384-lane build) |
 | pair completion spacing at Zc 16 | at most T + 64 | T + 9 (2,917) | make test (pair_throughput, layout build) |
+| pair completion spacing at Zc 192 with the jobs marked as one transport block | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_tb, 384-lane build) |
 | decode finish cycle against the formula | zero deviation | zero deviation on every job of the regression, paired or not, every lifting size on the 384-lane build | make test (top-level and dec_core tests, all_zc) |
 | gap to the floating-point model at 10% BLER, uniform offset table | at most 0.3 dB | 0.05 dB (BG2, Zc 16, QPSK, 8 iterations, 2,000 codeblocks a point) | make accuracy |
 | gap to the floating-point weighted model at 10% BLER, uniform weight 0.75 and offset 0 | at most 0.3 dB | 0.09 dB (same conditions) | make accuracy |
 | one check-node lane of the product build at 2,500 ps, slow corner | no negative setup slack | +935.8 ps worst setup slack with the SDC's port delays, 660 cells | make synth TOP=sk_cnu_lane |
-| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +266.4 ps worst setup slack, 0 total negative slack, 552,186 cells (100,129 registers) | make synth |
-| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 429,333 of 429,333 nets routed, 0 DRC violations, setup +22.6 ps (WC) and +817.1 ps (BC), hold +30.5 ps (WC) and +10.5 ps (BC) | make pnr |
+| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +191.9 ps worst setup slack, 0 total negative slack, 557,584 cells (100,859 registers) | make synth |
+| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 438,706 of 438,706 nets routed, 0 DRC violations, setup +2.3 ps (WC) and +795.7 ps (BC), hold +42.4 ps (WC) and +4.7 ps (BC) | make pnr |
 | routed netlist against the RTL | equivalent | equivalent | make pnr |
 | synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 336 checks, every control output known | make gatesim |
 | line and branch coverage of rtl/ | at least 90% | 98.2% of lines, 99.0% of branches (layout-build runs) | make coverage |
-| mutants killed | 45 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 3 gone with their lines), at most 2 waived | 44 killed, 1 waived as proved equivalent | make mutants |
-| output-stage checker assertions seen to fire | every one | 17 of 17 fired | make checker-faults |
+| mutants killed | 53 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 3 gone with their lines), at most 2 waived | 52 killed, 1 waived as proved equivalent | make mutants |
+| output-stage checker assertions seen to fire | every one | 22 of 22 fired | make checker-faults |
 
 ## Verification
 
@@ -180,9 +192,17 @@ decoded or released once, and the claim rule.
   levels did not decide its second level within 8 minutes.
 - The offset bank proof assumes the decode start rule of the decode control,
   which its checker asserts in every test but no proof covers.
-- Not built (later work of the requirements): transport-block
-  desegmentation and CRC, non-uniform 4-bit soft-buffer storage, and
-  layer-level early termination.
+- Not built (later work of the requirements): non-uniform 4-bit soft-buffer
+  storage and layer-level early termination.
+- The layout build (Zc at most 32) cannot hold a transport block that 3GPP
+  segmentation splits into several codeblocks, because that needs Zc of 208
+  or more. Its multi-codeblock tests segment by the same rules with a
+  smaller largest codeblock, with both CRCs from py3gpp. A transport block
+  of 3GPP sizes with several codeblocks runs only in the 384-lane
+  throughput_tb test, whose payload is all zero.
+- The output-stage proof assumes that marked jobs reaching it meet the
+  descriptor validity rules, which the front end's checker asserts in every
+  simulation but no proof covers.
 - The C2V store and the offset side store are read a cycle ahead of the APP
   word since weights came in. The rules this relies on (no C2V write while the
   store's write buffer is full, no read of a row before its own write, no
