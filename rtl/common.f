@@ -2,6 +2,7 @@ rtl/sk_pkg.sv
 rtl/gen/sk_sched_pkg.sv
 rtl/ram/sk_ram_pkg.sv
 rtl/input/sk_input_pkg.sv
+rtl/out/sk_crc_pkg.sv
 rtl/if/sk_app_load_if.sv
 rtl/if/sk_axi_if.sv
 rtl/if/sk_beat_if.sv
@@ -44,5 +45,6 @@ rtl/front/sk_fe_regs.sv
 rtl/front/sk_front_end.sv
 rtl/front/sk_ofs_loader.sv
 rtl/front/sk_time_base.sv
+rtl/out/sk_tb_check.sv
 rtl/out/sk_out_stage.sv
 rtl/sk_ldpc_top.sv

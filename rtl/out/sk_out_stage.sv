@@ -3,6 +3,7 @@
 // =============================================================================
 module sk_out_stage
   import sk_pkg::*;
+  import sk_crc_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -29,21 +30,15 @@ module sk_out_stage
   localparam int HD_ADDR_W = $clog2(HD_DEPTH);
   localparam int ACC_W = OUT_DATA_W + LANES;
   localparam int CNT_W = $clog2(ACC_W + 1);
-  localparam int CRC_W = 24;
   localparam int BEAT_W = KP_W - $clog2(OUT_DATA_W) + 1;
   localparam int BEAT_SHIFT = $clog2(OUT_DATA_W);
   localparam logic [KP_W:0] BITS_ROUND = (KP_W + 1)'(OUT_DATA_W - 1);
-  localparam int TB_CB_CRC = 24;
   localparam int TB_CRC_LONG = 24;
   localparam int TB_CRC_SHORT = 16;
 
   // A token can arrive while the last hard-decision writes of its job are
   // still in the inverse shifter, so the first column read waits SETTLE cycles.
   localparam int SETTLE = 4;
-
-  localparam logic [CRC_W-1:0] POLY_24A = 24'h864CFB;
-  localparam logic [CRC_W-1:0] POLY_24B = 24'h800063;
-  localparam logic [CRC_W-1:0] POLY_16 = 24'h001021;
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -190,71 +185,9 @@ module sk_out_stage
   // ===========================================================================
   // CRC over one beat, first bit in bit 0
   // ===========================================================================
-  // The bit-serial update below is only evaluated at elaboration. It is linear
-  // in the state and the data, so each register bit of the next state is the
-  // parity of fixed taps, and one XOR tree per polynomial replaces a chain of
-  // 64 dependent steps that does not fit the clock.
-  typedef logic [CRC_W-1:0] crc_t;
-  typedef logic [OUT_DATA_W-1:0] beat_t;
-
-  typedef struct packed {
-    logic [CRC_W-1:0][CRC_W-1:0]      state_taps;
-    logic [CRC_W-1:0][OUT_DATA_W-1:0] data_taps;
-  } crc_taps_t;
-
-  function automatic crc_t crc_serial(input crc_t state_in, input beat_t data,
-                                      input logic [1:0] crc_type);
-    crc_t       value;
-    crc_t       poly;
-    logic       feedback;
-    logic [4:0] top;
-    value = state_in;
-    poly  = (crc_type == CRC_24A) ? POLY_24A : (crc_type == CRC_24B) ? POLY_24B : POLY_16;
-    top   = (crc_type == CRC_16) ? 15 : 23;
-    for (int i = 0; i < OUT_DATA_W; i++) begin
-      feedback = value[top] ^ data[i];
-      value    = value << 1;
-      if (crc_type == CRC_16) begin
-        value[CRC_W-1:16] = '0;
-      end
-      if (feedback) begin
-        value = value ^ poly;
-      end
-    end
-    return value;
-  endfunction
-
-  function automatic crc_taps_t crc_taps(input logic [1:0] crc_type);
-    crc_taps_t taps;
-    crc_t      response;
-    taps = '0;
-    for (int k = 0; k < CRC_W; k++) begin
-      response = crc_serial(crc_t'(1) << k, '0, crc_type);
-      for (int j = 0; j < CRC_W; j++) begin
-        taps.state_taps[j][k] = response[j];
-      end
-    end
-    for (int i = 0; i < OUT_DATA_W; i++) begin
-      response = crc_serial('0, beat_t'(1) << i, crc_type);
-      for (int j = 0; j < CRC_W; j++) begin
-        taps.data_taps[j][i] = response[j];
-      end
-    end
-    return taps;
-  endfunction
-
   localparam crc_taps_t TAPS_24A = crc_taps(CRC_24A);
   localparam crc_taps_t TAPS_24B = crc_taps(CRC_24B);
   localparam crc_taps_t TAPS_16 = crc_taps(CRC_16);
-
-  function automatic crc_t crc_apply(input crc_taps_t taps, input crc_t state_in,
-                                     input beat_t data);
-    crc_t value;
-    for (int j = 0; j < CRC_W; j++) begin
-      value[j] = ^(state_in & taps.state_taps[j]) ^ ^(data & taps.data_taps[j]);
-    end
-    return value;
-  endfunction
 
   function automatic crc_t crc_beat(input crc_t state_in, input beat_t data,
                                     input logic [1:0] crc_type);
@@ -288,7 +221,7 @@ module sk_out_stage
   assign cb_last = head.desc.cb_index == head.desc.cb_count - CB_W'(1);
   assign tb_crc_bits = (head.desc.cb_count != CB_W'(1) || head.desc.crc_type != CRC_16)
                        ? KP_W'(TB_CRC_LONG) : KP_W'(TB_CRC_SHORT);
-  assign part_bits = (head.desc.cb_count != CB_W'(1)) ? head.kprime - KP_W'(TB_CB_CRC)
+  assign part_bits = (head.desc.cb_count != CB_W'(1)) ? head.kprime - KP_W'(TB_CB_CRC_BITS)
                                                       : head.kprime;
   assign share_bits = cb_last ? part_bits - tb_crc_bits : part_bits;
   assign part_beats = BEAT_W'(({1'b0, part_bits} + BITS_ROUND) >> BEAT_SHIFT);

@@ -3,6 +3,7 @@
 // =============================================================================
 module sk_tb_check
   import sk_pkg::*;
+  import sk_crc_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -32,14 +33,7 @@ module sk_tb_check
   // ===========================================================================
   // Constants
   // ===========================================================================
-  localparam int CRC_W = 24;
   localparam int PADS = 8;
-
-  localparam logic [CRC_W-1:0] POLY_24A = 24'h864CFB;
-  localparam logic [CRC_W-1:0] POLY_16 = 24'h001021;
-
-  typedef logic [CRC_W-1:0] crc_t;
-  typedef logic [OUT_DATA_W-1:0] beat_t;
 
   // ===========================================================================
   // CRC over one beat with trailing zero bytes removed
@@ -49,27 +43,7 @@ module sk_tb_check
   // state by x^(8 pad), which the unshift below undoes. It is the inverse of
   // that many zero steps and exists because both generators have a constant
   // term. The taps of both are computed at elaboration.
-  typedef struct packed {
-    logic [CRC_W-1:0][CRC_W-1:0]      state_taps;
-    logic [CRC_W-1:0][OUT_DATA_W-1:0] data_taps;
-  } beat_taps_t;
-
   typedef logic [PADS-1:0][CRC_W-1:0][CRC_W-1:0] unshift_taps_t;
-
-  function automatic crc_t crc_step(input crc_t state_in, input logic data, input logic crc16);
-    crc_t value;
-    logic feedback;
-    value    = state_in;
-    feedback = (crc16 ? value[15] : value[CRC_W-1]) ^ data;
-    value    = value << 1;
-    if (crc16) begin
-      value[CRC_W-1:16] = '0;
-    end
-    if (feedback) begin
-      value = value ^ (crc16 ? POLY_16 : POLY_24A);
-    end
-    return value;
-  endfunction
 
   // inverse of a step with a zero data bit
   function automatic crc_t crc_unstep(input crc_t state_in, input logic crc16);
@@ -87,31 +61,6 @@ module sk_tb_check
       value[CRC_W-1] = 1'b1;
     end
     return value;
-  endfunction
-
-  function automatic beat_taps_t beat_taps(input logic crc16);
-    beat_taps_t taps;
-    crc_t       response;
-    taps = '0;
-    for (int k = 0; k < CRC_W; k++) begin
-      response = crc_t'(1) << k;
-      for (int i = 0; i < OUT_DATA_W; i++) begin
-        response = crc_step(response, 1'b0, crc16);
-      end
-      for (int j = 0; j < CRC_W; j++) begin
-        taps.state_taps[j][k] = response[j];
-      end
-    end
-    for (int b = 0; b < OUT_DATA_W; b++) begin
-      response = '0;
-      for (int i = 0; i < OUT_DATA_W; i++) begin
-        response = crc_step(response, i == b, crc16);
-      end
-      for (int j = 0; j < CRC_W; j++) begin
-        taps.data_taps[j][b] = response[j];
-      end
-    end
-    return taps;
   endfunction
 
   function automatic unshift_taps_t unshift_taps(input logic crc16);
@@ -132,19 +81,10 @@ module sk_tb_check
     return taps;
   endfunction
 
-  localparam beat_taps_t BEAT_24A = beat_taps(1'b0);
-  localparam beat_taps_t BEAT_16 = beat_taps(1'b1);
+  localparam crc_taps_t BEAT_24A = crc_taps(CRC_24A);
+  localparam crc_taps_t BEAT_16 = crc_taps(CRC_16);
   localparam unshift_taps_t UNSHIFT_24A = unshift_taps(1'b0);
   localparam unshift_taps_t UNSHIFT_16 = unshift_taps(1'b1);
-
-  function automatic crc_t beat_apply(input beat_taps_t taps, input crc_t state_in,
-                                      input beat_t data);
-    crc_t value;
-    for (int j = 0; j < CRC_W; j++) begin
-      value[j] = ^(state_in & taps.state_taps[j]) ^ ^(data & taps.data_taps[j]);
-    end
-    return value;
-  endfunction
 
   function automatic crc_t unshift_apply(input unshift_taps_t taps, input crc_t state_in,
                                          input logic [2:0] pad);
@@ -195,8 +135,8 @@ module sk_tb_check
     end
   end
 
-  assign shifted_24a = beat_apply(BEAT_24A, running, masked);
-  assign shifted_16 = beat_apply(BEAT_16, running, masked);
+  assign shifted_24a = crc_apply(BEAT_24A, running, masked);
+  assign shifted_16 = crc_apply(BEAT_16, running, masked);
   assign running_next = use_crc16 ? unshift_apply(
       UNSHIFT_16, shifted_16, beat_pad
   ) : unshift_apply(

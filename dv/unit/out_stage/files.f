@@ -7,6 +7,7 @@ rtl/ram/sk_ram_1p_macro.sv
 rtl/ram/sk_ram_1r1w_macro.sv
 rtl/ram/sk_ram_1p.sv
 rtl/ram/sk_ram_1r1w.sv
+rtl/out/sk_crc_pkg.sv
 rtl/out/sk_tb_check.sv
 rtl/out/sk_out_stage.sv
 rtl/out/sk_out_stage_chk.sv
