@@ -500,7 +500,7 @@ only (``a_read_committed``).
 11. Mutants
 ===========
 
-``make mutants`` applies the 53 one-line faults of ``dv/mutants.tsv`` to
+``make mutants`` applies the 52 one-line faults of ``dv/mutants.tsv`` to
 copies of the tree and runs the test named for each. The first 30 rows were
 drawn once with ``shuf`` across the units, half in control logic, and the table
 says that they are deliberate test bugs. Rows m31 to m40 were drawn the same
@@ -516,7 +516,9 @@ control logic and four in the data path. The output stage's rows run since
 then, because its unit test passes. Rows m01 and
 m04 left the table because pair decoding removed their lines, and row m09
 because the offset loader's word serializer was rewritten for the two image
-formats. Mutant m16
+formats. Row m30 left when the bit-serial CRC of the output stage moved into
+the CRC package shared with the transport-block check, which writes its
+polynomial choice differently. Mutant m16
 survives and is waived because ``formal/mutants/run.sh m16`` proves it
 equivalent to the shipped RTL with eqy. The target runs that proof too.
 
@@ -958,12 +960,17 @@ tb_crc_end_last_byte              the part of a DECODED job that closes its TB
 15.5 Checker assertions and mutants
 -----------------------------------
 
-The output-stage checker gains six assertions on marked jobs, covering the TB
-flags of unmarked and INVALID jobs, the beat count and zero bits of a share,
-one step per job in job order and the TLAST of a marked packet. Each has a
-planted fault in the checker fault table (``dv/checker_faults.tsv``) that
-must fire in its named test under ``make checker-faults``.
+The output-stage checker gains five assertions on marked jobs: a context
+closes only on a step with r = C - 1 (``a_tb_close_last``), TB_CLOSED only
+when r = C - 1 (``a_tb_closed_last``), TB_CRC_FAIL only with TB_CLOSED
+(``a_tb_crc_fail_closed``), no TB flag on an unmarked or INVALID job
+(``a_tb_flags_marked``) and exactly ceil(S / 64) beats in a marked packet
+(``a_tb_packet_beats``). Each has a planted fault, rows c18 to c22 of the
+checker fault table (``dv/checker_faults.tsv``), that must fire in its named
+test under ``make checker-faults``. That TLAST comes only after every
+soft-buffer write response of its job is checked, as for unmarked jobs, by
+``a_packet_of_head`` with the soft-buffer checker, because the output stage
+does not see the write responses.
 
-Eight rows are added to the mutant table of section 11, drawn like rows m41
-to m48 over the lines added or changed for this feature (``--add 8``, with
-``--since`` at the last commit before them) and committed before any run.
+Rows m49 to m56 of the mutant table (section 11) were drawn over the lines
+added or changed for this feature and committed before any run.
