@@ -104,7 +104,7 @@ listed in tools/README.rst.
 | model | Murphi models of the soft-buffer protocol and the layer pipeline |
 | coverage | line and branch coverage of the Verilator builds of every test, gate 90% |
 | formal | proofs of the APP half banks and offset banks, soft-buffer order, deinterleave stores, column scoreboard, AXI arbiter, output stage and C2V store write buffer |
-| mutants | 53 one-line faults on copies of the RTL, each against the test that should catch it |
+| mutants | 52 one-line faults on copies of the RTL, each against the test that should catch it |
 | checker-faults | one planted fault per output-stage checker assertion, which must fire |
 | accuracy | gap of the bit-true model to the floating-point model at 10% BLER |
 | synth | synthesis and timing of the 384-lane product build |
@@ -145,9 +145,9 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +191.9 ps worst setup slack, 0 total negative slack, 557,584 cells (100,859 registers) | make synth |
 | layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 438,706 of 438,706 nets routed, 0 DRC violations, setup +2.3 ps (WC) and +795.7 ps (BC), hold +42.4 ps (WC) and +4.7 ps (BC) | make pnr |
 | routed netlist against the RTL | equivalent | equivalent | make pnr |
-| synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 336 checks, every control output known | make gatesim |
-| line and branch coverage of rtl/ | at least 90% | 98.2% of lines, 99.0% of branches (layout-build runs) | make coverage |
-| mutants killed | 53 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 3 gone with their lines), at most 2 waived | 52 killed, 1 waived as proved equivalent | make mutants |
+| synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 340 checks, every control output known | make gatesim |
+| line and branch coverage of rtl/ | at least 90% | 99.0% of lines, 99.0% of branches (layout-build runs) | make coverage |
+| mutants killed | 52 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 4 gone with their lines), at most 2 waived | 51 killed, 1 waived as proved equivalent | make mutants |
 | output-stage checker assertions seen to fire | every one | 22 of 22 fired | make checker-faults |
 
 ## Verification
