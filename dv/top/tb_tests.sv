@@ -148,6 +148,15 @@ package sk_tb_tests;
 
     // reset of the block with the memory behind it
     task apply_reset(int length = 8);
+      assert_reset();
+      repeat (length) @(negedge sys.clk);
+      sys.rst_n = 1;
+      timer.restart(sys.cycle);
+      host.service_on = 1;
+    endtask
+
+    // first reset cycle, with the models reset alongside
+    task assert_reset();
       @(negedge sys.clk);
       if (sys.rst_n === 1'b1 && dram.outstanding() > 0) cover_hit("reset_axi_outstanding");
       sys.rst_n = 0;
@@ -158,10 +167,29 @@ package sk_tb_tests;
       sb.drop_all();
       sk_model_reset();
       sk_model_tb_reset();
-      repeat (length) @(negedge sys.clk);
+    endtask
+
+    // Called in a reset cycle at the falling edge with the APB port held. The
+    // STATUS read set up here has its access phase in the first cycle after
+    // reset, where it must complete with the reset value.
+    task first_cycle_status_read();
+      host.apb.psel = 1;
+      host.apb.penable = 0;
+      host.apb.pwrite = 0;
+      host.apb.paddr = REG_STATUS;
+      @(negedge sys.clk);
       sys.rst_n = 1;
       timer.restart(sys.cycle);
-      host.service_on = 1;
+      host.apb.penable = 1;
+      @(posedge sys.clk);
+      tb_check(host.apb.pready == 1, "APB access in the first cycle after reset not ready");
+      tb_check(host.apb.prdata == 32'h1, $sformatf("STATUS after reset %h", host.apb.prdata));
+      tb_check(host.apb.pslverr == 0, "PSLVERR in the first cycle after reset");
+      @(negedge sys.clk);
+      host.apb.psel = 0;
+      host.apb.penable = 0;
+      host.apb_busy = 0;
+      cover_hit("apb_first_cycle");
     endtask
 
     // -------------------------------------------------------------------------
@@ -640,25 +668,9 @@ package sk_tb_tests;
       host.apb_busy = 1;
       @(negedge sys.clk);
       sys.rst_n = 0;
-      host.apb.psel = 1;
-      host.apb.penable = 0;
-      host.apb.pwrite = 0;
-      host.apb.paddr = REG_STATUS;
-      @(negedge sys.clk);
-      sys.rst_n = 1;
-      timer.restart(sys.cycle);
-      host.apb.penable = 1;
-      @(posedge sys.clk);
-      tb_check(host.apb.pready == 1, "APB access in the first cycle after reset not ready");
-      tb_check(host.apb.prdata == 32'h1, $sformatf("STATUS after reset %h", host.apb.prdata));
-      tb_check(host.apb.pslverr == 0, "PSLVERR in the first cycle after reset");
-      @(negedge sys.clk);
-      host.apb.psel = 0;
-      host.apb.penable = 0;
-      host.apb_busy = 0;
+      first_cycle_status_read();
       host.read(REG_ID, value);
       tb_check(value == ID_VALUE, $sformatf("ID after reset %h", value));
-      cover_hit("apb_first_cycle");
     endtask
 
     task t_apb_first_cycle();
@@ -3660,35 +3672,10 @@ package sk_tb_tests;
     task reset_first_access(int length = 8);
       while (host.apb_busy) @(posedge sys.clk);
       host.apb_busy = 1;
-      @(negedge sys.clk);
-      if (sys.rst_n === 1'b1 && dram.outstanding() > 0) cover_hit("reset_axi_outstanding");
-      sys.rst_n = 0;
-      host.service_on = 0;
-      dram.reset();
-      source.flush();
-      sink.flush();
-      sb.drop_all();
-      sk_model_reset();
-      sk_model_tb_reset();
+      assert_reset();
       repeat (length - 1) @(negedge sys.clk);
-      host.apb.psel = 1;
-      host.apb.penable = 0;
-      host.apb.pwrite = 0;
-      host.apb.paddr = REG_STATUS;
-      @(negedge sys.clk);
-      sys.rst_n = 1;
-      timer.restart(sys.cycle);
-      host.apb.penable = 1;
-      @(posedge sys.clk);
-      tb_check(host.apb.pready == 1, "APB access in the first cycle after reset not ready");
-      tb_check(host.apb.prdata == 32'h1, $sformatf("STATUS after reset %h", host.apb.prdata));
-      tb_check(host.apb.pslverr == 0, "PSLVERR in the first cycle after reset");
-      @(negedge sys.clk);
-      host.apb.psel = 0;
-      host.apb.penable = 0;
-      host.apb_busy = 0;
+      first_cycle_status_read();
       host.service_on = 1;
-      cover_hit("apb_first_cycle");
     endtask
 
     task t_ofs_fmt1_reset();
