@@ -229,25 +229,44 @@ package sk_pkg;
   localparam logic [1:0] CRC_24B = 2'd2;
   localparam logic [1:0] CRC_16 = 2'd3;
 
+  // Transport-block CRC lengths of a marked job. A part leaves out the
+  // codeblock's CRC24B when C > 1, and the TB CRC is CRC16 only for C = 1
+  // with crc_type CRC16.
+  localparam int TB_CRC24_BITS = 24;
+  localparam int TB_CRC16_BITS = 16;
+
+  function automatic logic tb_crc16(input logic [CB_W-1:0] cb_count, input logic [1:0] crc_type);
+    return cb_count <= CB_W'(1) && crc_type == CRC_16;
+  endfunction
+
+  function automatic logic [KP_W-1:0] tb_cb_crc_length(input logic [CB_W-1:0] cb_count);
+    return (cb_count > CB_W'(1)) ? KP_W'(TB_CB_CRC_BITS) : '0;
+  endfunction
+
+  function automatic logic [KP_W-1:0] tb_crc_length(input logic [CB_W-1:0] cb_count,
+                                                    input logic [1:0] crc_type);
+    return tb_crc16(cb_count, crc_type) ? KP_W'(TB_CRC16_BITS) : KP_W'(TB_CRC24_BITS);
+  endfunction
+
   // Byte image to fields; dword n is bits [32n+31:32n]
   function automatic desc_t desc_unpack(input logic [DESC_W-1:0] raw);
     desc_t d;
-    d.job_id    = raw[15:0];
-    d.bg        = raw[16];
-    d.new_data  = raw[17];
-    d.et_enable = raw[18];
-    d.crc_type  = raw[21:20];
-    d.qm        = raw[27:24];
-    d.rv        = raw[29:28];
-    d.ofs_bank  = raw[31];
-    d.zc        = raw[32+:ZC_W];
-    d.filler    = raw[48+:16];
-    d.e         = raw[64+:E_W];
-    d.ncb       = raw[96+:NCB_W];
-    d.min_iter  = raw[128+:ITER_W];
-    d.max_iter  = raw[136+:ITER_W];
-    d.llr_scale = raw[144+:SCALE_W];
-    d.sb_addr   = raw[192+:ADDR_W];
+    d.job_id     = raw[15:0];
+    d.bg         = raw[16];
+    d.new_data   = raw[17];
+    d.et_enable  = raw[18];
+    d.crc_type   = raw[21:20];
+    d.qm         = raw[27:24];
+    d.rv         = raw[29:28];
+    d.ofs_bank   = raw[31];
+    d.zc         = raw[32+:ZC_W];
+    d.filler     = raw[48+:16];
+    d.e          = raw[64+:E_W];
+    d.ncb        = raw[96+:NCB_W];
+    d.min_iter   = raw[128+:ITER_W];
+    d.max_iter   = raw[136+:ITER_W];
+    d.llr_scale  = raw[144+:SCALE_W];
+    d.sb_addr    = raw[192+:ADDR_W];
     d.deadline   = raw[256+:TIME_W];
     d.tb_mark    = raw[160];
     d.tb_context = raw[164+:TB_CTX_W];

@@ -26,9 +26,6 @@ module sk_fe_desc_check (
   localparam int KB_BG1 = 22;
   localparam int KB_BG2 = 10;
   localparam int GEOM_W = 16;
-  localparam int CB_CRC_BITS = TB_CB_CRC_BITS;
-  localparam int TB_CRC24_BITS = 24;
-  localparam int TB_CRC16_BITS = 16;
   localparam int PART_MIN_BITS = 8;
 
   typedef enum logic [1:0] {
@@ -249,9 +246,8 @@ module sk_fe_desc_check (
   logic            tb_ok;
 
   assign tb_multi = desc.cb_count > CB_W'(1);
-  assign cb_crc_bits = tb_multi ? KP_W'(CB_CRC_BITS) : '0;
-  assign tb_crc_bits = (!tb_multi && desc.crc_type == CRC_16) ? KP_W'(TB_CRC16_BITS)
-      : KP_W'(TB_CRC24_BITS);
+  assign cb_crc_bits = tb_cb_crc_length(desc.cb_count);
+  assign tb_crc_bits = tb_crc_length(desc.cb_count, desc.crc_type);
   assign part_bits = kprime_q - cb_crc_bits;
 
   assign tb_count_ok = desc.cb_index < desc.cb_count;

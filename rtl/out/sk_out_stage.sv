@@ -33,8 +33,6 @@ module sk_out_stage
   localparam int BEAT_W = KP_W - $clog2(OUT_DATA_W) + 1;
   localparam int BEAT_SHIFT = $clog2(OUT_DATA_W);
   localparam logic [KP_W:0] BITS_ROUND = (KP_W + 1)'(OUT_DATA_W - 1);
-  localparam int TB_CRC_LONG = 24;
-  localparam int TB_CRC_SHORT = 16;
 
   // A token can arrive while the last hard-decision writes of its job are
   // still in the inverse shifter, so the first column read waits SETTLE cycles.
@@ -219,10 +217,8 @@ module sk_out_stage
 
   assign tb_job = head.desc.tb_mark && (head.status.code != ST_INVALID);
   assign cb_last = head.desc.cb_index == head.desc.cb_count - CB_W'(1);
-  assign tb_crc_bits = (head.desc.cb_count != CB_W'(1) || head.desc.crc_type != CRC_16)
-                       ? KP_W'(TB_CRC_LONG) : KP_W'(TB_CRC_SHORT);
-  assign part_bits = (head.desc.cb_count != CB_W'(1)) ? head.kprime - KP_W'(TB_CB_CRC_BITS)
-                                                      : head.kprime;
+  assign tb_crc_bits = tb_crc_length(head.desc.cb_count, head.desc.crc_type);
+  assign part_bits = head.kprime - tb_cb_crc_length(head.desc.cb_count);
   assign share_bits = cb_last ? part_bits - tb_crc_bits : part_bits;
   assign part_beats = BEAT_W'(({1'b0, part_bits} + BITS_ROUND) >> BEAT_SHIFT);
   assign share_beats = BEAT_W'(({1'b0, share_bits} + BITS_ROUND) >> BEAT_SHIFT);
