@@ -126,7 +126,7 @@ three features in.
 ## Measured results
 
 Each figure names the make target that measured it. The layout runs the whole
-32-lane build in one piece (368,786 cells after synthesis) from the same
+32-lane build in one piece (368,767 cells after synthesis) from the same
 config.mk and SDC, and make synth times the full 384-lane build.
 
 | quantity | target | measured | measured by |
@@ -142,8 +142,8 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | gap to the floating-point model at 10% BLER, uniform offset table | at most 0.3 dB | 0.05 dB (BG2, Zc 16, QPSK, 8 iterations, 2,000 codeblocks a point) | make accuracy |
 | gap to the floating-point weighted model at 10% BLER, uniform weight 0.75 and offset 0 | at most 0.3 dB | 0.09 dB (same conditions) | make accuracy |
 | one check-node lane of the product build at 2,500 ps, slow corner | no negative setup slack | +935.8 ps worst setup slack with the SDC's port delays, 660 cells | make synth TOP=sk_cnu_lane |
-| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +191.9 ps worst setup slack, 0 total negative slack, 557,584 cells (100,859 registers) | make synth |
-| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 438,706 of 438,706 nets routed, 0 DRC violations, setup +2.3 ps (WC) and +795.7 ps (BC), hold +42.4 ps (WC) and +4.7 ps (BC) | make pnr |
+| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +268.0 ps worst setup slack, 0 total negative slack, 558,572 cells (100,861 registers) | make synth |
+| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 428,869 of 428,869 nets routed, 0 DRC violations, setup +90.2 ps (WC) and +859.5 ps (BC), hold +27.5 ps (WC) and +11.0 ps (BC) | make pnr |
 | routed netlist against the RTL | equivalent | equivalent | make pnr |
 | synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 340 checks, every control output known | make gatesim |
 | line and branch coverage of rtl/ | at least 90% | 99.0% of lines, 99.0% of branches (layout-build runs) | make coverage |
