@@ -133,6 +133,68 @@ package sk_pkg;
   localparam int C2V_WORD_W = $bits(c2v_word_t);
 
   // ---------------------------------------------------------------------------
+  // Soft-buffer storage formats
+  // ---------------------------------------------------------------------------
+  // A 4-bit code is a sign and an index q into the job's magnitudes L0 = 0 <
+  // L1 < ... < L7. Code (1, 0) is never written and reads as 0.
+  localparam logic SB_FORMAT_BYTE = 1'b0;
+  localparam logic SB_FORMAT_NIBBLE = 1'b1;
+  localparam int SB_LEVELS = 8;
+  localparam int SB_INDEX_W = $clog2(SB_LEVELS);
+  localparam int SB_CODE_W = SB_INDEX_W + 1;
+
+  // L1 to L7 of a job, or the rounding thresholds T1 to T7 between them
+  typedef mag_t [SB_LEVELS-1:1] sb_levels_t;
+
+  typedef struct packed {
+    logic                  sign;
+    logic [SB_INDEX_W-1:0] index;
+  } sb_code_t;
+
+  // 0 < L1 < L2 < ... < L7; L7 <= 31 holds by width
+  function automatic logic sb_levels_valid(input sb_levels_t levels);
+    logic valid;
+    valid = levels[1] != '0;
+    for (int i = 2; i < SB_LEVELS; i++) begin
+      valid &= levels[i] > levels[i-1];
+    end
+    return valid;
+  endfunction
+
+  // T_i = ceil((L_{i-1} + L_i) / 2), so a tie rounds away from zero
+  function automatic sb_levels_t sb_thresholds(input sb_levels_t levels);
+    sb_levels_t thresholds;
+    mag_t below;
+    logic [MAG_W:0] sum;
+    below = '0;
+    for (int i = 1; i < SB_LEVELS; i++) begin
+      sum           = (MAG_W + 1)'(levels[i]) + (MAG_W + 1)'(below) + (MAG_W + 1)'(1);
+      thresholds[i] = mag_t'(sum >> 1);
+      below         = levels[i];
+    end
+    return thresholds;
+  endfunction
+
+  // nearest level: q counts the thresholds at or below |v|
+  function automatic sb_code_t sb_quantize(input ch_t value, input sb_levels_t thresholds);
+    sb_code_t code;
+    mag_t magnitude;
+    magnitude = value[CH_W-1] ? mag_t'(-value) : mag_t'(value);
+    code.index = '0;
+    for (int i = 1; i < SB_LEVELS; i++) begin
+      code.index += SB_INDEX_W'(magnitude >= thresholds[i]);
+    end
+    code.sign = value[CH_W-1] && (code.index != '0);
+    return code;
+  endfunction
+
+  function automatic ch_t sb_dequantize(input sb_code_t code, input sb_levels_t levels);
+    mag_t magnitude;
+    magnitude = (code.index == '0) ? '0 : levels[code.index];
+    return code.sign ? -ch_t'(magnitude) : ch_t'(magnitude);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Bus and stream widths
   // ---------------------------------------------------------------------------
   localparam int AXI_DATA_W = 256;
@@ -222,6 +284,8 @@ package sk_pkg;
     logic [TB_CTX_W-1:0] tb_context;
     logic [CB_W-1:0]     cb_index;
     logic [CB_W-1:0]     cb_count;
+    logic                sb_format;
+    sb_levels_t          sb_levels;
   } desc_t;
 
   localparam logic [1:0] CRC_NONE = 2'd0;
@@ -272,6 +336,10 @@ package sk_pkg;
     d.tb_context = raw[164+:TB_CTX_W];
     d.cb_index   = raw[168+:CB_W];
     d.cb_count   = raw[176+:CB_W];
+    d.sb_format  = raw[320];
+    for (int i = 1; i < SB_LEVELS; i++) begin
+      d.sb_levels[i] = raw[320+8*i+:MAG_W];
+    end
     return d;
   endfunction
 
@@ -340,6 +408,8 @@ package sk_pkg;
     logic [15:0]         filler;
     logic [JOB_ID_W-1:0] writer;
     logic [NCOL_MAX-1:0] coverage;
+    logic                sb_format;
+    sb_levels_t          sb_levels;
   } hdr_t;
 
   function automatic logic [AXI_DATA_W-1:0] hdr_pack(input hdr_t h);
@@ -355,6 +425,10 @@ package sk_pkg;
     raw[64+:16]        = h.filler;
     raw[96+:JOB_ID_W]  = h.writer;
     raw[128+:NCOL_MAX] = h.coverage;
+    raw[20]            = h.sb_format;
+    for (int i = 1; i < SB_LEVELS; i++) begin
+      raw[192+8*i+:MAG_W] = h.sb_levels[i];
+    end
     return raw;
   endfunction
 
@@ -373,6 +447,10 @@ package sk_pkg;
     h.filler      = raw[64+:16];
     h.writer      = raw[96+:JOB_ID_W];
     h.coverage    = raw[128+:NCOL_MAX];
+    h.sb_format   = raw[20];
+    for (int i = 1; i < SB_LEVELS; i++) begin
+      h.sb_levels[i] = raw[192+8*i+:MAG_W];
+    end
     return h;
   endfunction
 
