@@ -32,6 +32,11 @@
 #define JOB_SLOTS   256
 #define SB_SLOTS    1024
 #define SB_BYTES    (32 * (1 + (66 * ZC_LIMIT + 31) / 32))
+#define SB_LEVELS   8
+#define SB_LEVEL_W  5
+#define SB_SIGN     8
+#define HDR_FORMAT  20
+#define HDR_LEVELS  24
 
 /* ----------------------------------------------------------------------------
  * CRC types and transport-block lengths
@@ -69,6 +74,8 @@ typedef struct {
     uint64_t sb_addr;
     int      new_data, et_enable, min_iter, max_iter, ofs_bank;
     uint64_t deadline;
+    int      sb_format;
+    int      sb_levels[SB_LEVELS];
     /* inputs */
     int8_t  *llr;
     int      packet;
@@ -780,6 +787,63 @@ void sk_model_sb_forget(uint64_t addr)
     }
 }
 
+/* ----------------------------------------------------------------------------
+ * 4-bit codes
+ * Level 0 is always 0, so code (1, 0) reads as 0 and is never formed.
+ * -------------------------------------------------------------------------- */
+static int sb_levels_ok(const int *levels)
+{
+    for (int i = 1; i < SB_LEVELS; i++)
+        if (levels[i] <= levels[i - 1])
+            return 0;
+    return 1;
+}
+
+static int sb_quantize(int value, const int *levels)
+{
+    int magnitude = value < 0 ? -value : value;
+    int index = 0;
+    for (int i = 1; i < SB_LEVELS; i++)
+        if (magnitude >= (levels[i - 1] + levels[i] + 1) / 2)
+            index++;
+    return (value < 0 && index > 0 ? SB_SIGN : 0) | index;
+}
+
+static int sb_dequantize(int code, const int *levels)
+{
+    int magnitude = levels[code & (SB_LEVELS - 1)];
+    return (code & SB_SIGN) ? -magnitude : magnitude;
+}
+
+static void sb_level_table(int *levels, int l1, int l2, int l3, int l4, int l5, int l6, int l7)
+{
+    const int given[SB_LEVELS - 1] = {l1, l2, l3, l4, l5, l6, l7};
+    levels[0] = 0;
+    for (int i = 1; i < SB_LEVELS; i++)
+        levels[i] = given[i - 1] & ((1 << SB_LEVEL_W) - 1);
+}
+
+int sk_model_sb_quantize(int value, int l1, int l2, int l3, int l4, int l5, int l6, int l7)
+{
+    int levels[SB_LEVELS];
+    sb_level_table(levels, l1, l2, l3, l4, l5, l6, l7);
+    return sb_quantize(value, levels);
+}
+
+int sk_model_sb_dequantize(int code, int l1, int l2, int l3, int l4, int l5, int l6, int l7)
+{
+    int levels[SB_LEVELS];
+    sb_level_table(levels, l1, l2, l3, l4, l5, l6, l7);
+    return sb_dequantize(code, levels);
+}
+
+int sk_model_sb_levels_valid(int l1, int l2, int l3, int l4, int l5, int l6, int l7)
+{
+    int levels[SB_LEVELS];
+    sb_level_table(levels, l1, l2, l3, l4, l5, l6, l7);
+    return sb_levels_ok(levels);
+}
+
 static uint32_t get32(const uint8_t *p) { return p[0] | (p[1] << 8) | (p[2] << 16) | ((uint32_t)p[3] << 24); }
 
 static void put32(uint8_t *p, uint32_t v)
@@ -870,6 +934,20 @@ void sk_model_job_inject(int h, int read_error, int write_error)
         j->read_error = read_error;
         j->write_error = write_error;
     }
+}
+
+void sk_model_job_sb_format(int h, int format, int l1, int l2, int l3, int l4, int l5, int l6,
+                            int l7)
+{
+    job_t *j = job_get(h);
+    if (!j)
+        return;
+    if (j->prepared) {
+        fail("job %d: soft-buffer format set after prepare", h);
+        return;
+    }
+    j->sb_format = format & 1;
+    sb_level_table(j->sb_levels, l1, l2, l3, l4, l5, l6, l7);
 }
 
 void sk_model_job_tb(int h, int tb_mark, int tb_context, int cb_index, int cb_count)
@@ -973,6 +1051,8 @@ static int descriptor_ok(job_t *j)
         return 0;
     if (j->tb_mark && !tb_marking_ok(j))
         return 0;
+    if (j->sb_format && !sb_levels_ok(j->sb_levels))
+        return 0;
     return 1;
 }
 
@@ -1034,6 +1114,44 @@ static int sext6(int byte)
 }
 
 /* ----------------------------------------------------------------------------
+ * Stored form of a position: a byte, or a nibble of byte 32 + p / 2
+ * -------------------------------------------------------------------------- */
+static int sb_span_bytes(const job_t *j)
+{
+    if (j->sb_format)
+        return 32 * (1 + (j->ncb + 63) / 64);
+    return 32 * (1 + (j->ncb + 31) / 32);
+}
+
+static int sb_stored(const job_t *j, const uint8_t *bytes, int p)
+{
+    if (j->sb_format)
+        return (bytes[32 + p / 2] >> (4 * (p & 1))) & 15;
+    return bytes[32 + p];
+}
+
+static void sb_put(const job_t *j, uint8_t *bytes, int p, int stored)
+{
+    if (j->sb_format) {
+        int shift = 4 * (p & 1);
+        uint8_t *byte = &bytes[32 + p / 2];
+        *byte = (uint8_t)((*byte & ~(15 << shift)) | ((stored & 15) << shift));
+    } else {
+        bytes[32 + p] = (uint8_t)stored;
+    }
+}
+
+static int sb_decode(const job_t *j, int stored)
+{
+    return j->sb_format ? sb_dequantize(stored, j->sb_levels) : sext6(stored);
+}
+
+static int sb_encode(const job_t *j, int value)
+{
+    return j->sb_format ? sb_quantize(value, j->sb_levels) : (uint8_t)value;
+}
+
+/* ----------------------------------------------------------------------------
  * Soft-buffer combine, header and APP bank load
  * -------------------------------------------------------------------------- */
 static void write_header(uint8_t *hdr, const job_t *j, int pending, int write_error, int zero_old,
@@ -1052,6 +1170,33 @@ static void write_header(uint8_t *hdr, const job_t *j, int pending, int write_er
     put32(hdr + 16, cov[0]);
     put32(hdr + 20, cov[1]);
     put32(hdr + 24, cov[2]);
+
+    /* format and levels, which a byte-format header writes as 0 */
+    if (j->sb_format) {
+        hdr[2] |= 1 << (HDR_FORMAT - 16);
+        for (int i = 1; i < SB_LEVELS; i++)
+            hdr[HDR_LEVELS + i] = (uint8_t)j->sb_levels[i];
+    }
+}
+
+/* Geometry, format and, for a 4-bit job, the levels. Level bits are reserved
+ * in the byte format, so they are never compared there. */
+static int header_usable(const job_t *j, const uint8_t *hdr)
+{
+    uint32_t dw0 = get32(hdr);
+    uint32_t dw1 = get32(hdr + 4);
+    uint32_t dw2 = get32(hdr + 8);
+    int      usable;
+    usable = (dw0 & 0xFFFF) == HDR_MAGIC && ((dw0 >> 17) & 1) == 0 && ((dw0 >> 18) & 1) == 0 &&
+             (int)((dw0 >> 16) & 1) == j->bg && (int)(dw1 & 0x1FF) == j->zc &&
+             (int)((dw1 >> 16) & 0xFFFF) == j->ncb && (int)(dw2 & 0xFFFF) == j->filler;
+    if ((int)((dw0 >> HDR_FORMAT) & 1) != j->sb_format)
+        usable = 0;
+    if (j->sb_format)
+        for (int i = 1; i < SB_LEVELS; i++)
+            if ((hdr[HDR_LEVELS + i] & ((1 << SB_LEVEL_W) - 1)) != j->sb_levels[i])
+                usable = 0;
+    return usable;
 }
 
 static void combine(job_t *j)
@@ -1068,12 +1213,7 @@ static void combine(job_t *j)
     if (old)
         memcpy(old_hdr, old->bytes, 32);
     if (!j->new_data) {
-        uint32_t dw0 = get32(old_hdr);
-        uint32_t dw1 = get32(old_hdr + 4);
-        uint32_t dw2 = get32(old_hdr + 8);
-        usable = (dw0 & 0xFFFF) == HDR_MAGIC && ((dw0 >> 17) & 1) == 0 && ((dw0 >> 18) & 1) == 0 &&
-                 (int)((dw0 >> 16) & 1) == j->bg && (int)(dw1 & 0x1FF) == j->zc &&
-                 (int)((dw1 >> 16) & 0xFFFF) == j->ncb && (int)(dw2 & 0xFFFF) == j->filler;
+        usable = header_usable(j, old_hdr);
         /* a rejected header ends the read, so a later read error cannot occur */
         if (!usable) {
             j->flags |= 1 << SK_FL_HDR_REJECT;
@@ -1094,7 +1234,7 @@ static void combine(job_t *j)
         if (p >= j->pf0 && p < j->pf1) {
             j->combined[p] = CH_MAX;
         } else {
-            int o = usable ? sext6(old->bytes[32 + p]) : 0;
+            int o = usable ? sb_decode(j, sb_stored(j, old->bytes, p)) : 0;
             j->combined[p] = (int8_t)sat(o + j->new_sum[p], CH_MAX);
         }
     }
@@ -1113,11 +1253,11 @@ static void combine(job_t *j)
     if (j->rows > graph[j->bg].rows)
         j->rows = graph[j->bg].rows;
 
-    j->sb_bytes = 32 * (1 + (j->ncb + 31) / 32);
+    j->sb_bytes = sb_span_bytes(j);
     j->sb_image = (uint8_t *)calloc(j->sb_bytes, 1);
     write_header(j->sb_image, j, 0, j->write_error ? 1 : 0, zero_old, j->coverage);
     for (int p = 0; p < j->ncb; p++)
-        j->sb_image[32 + p] = (uint8_t)j->combined[p];
+        sb_put(j, j->sb_image, p, sb_encode(j, j->combined[p]));
     j->sb_mode = SK_SB_WRITTEN;
     if (j->write_error)
         j->flags |= 1 << SK_FL_WRITE_ERROR;
@@ -1127,9 +1267,9 @@ static void combine(job_t *j)
     {
         sbuf_t *b = sb_find(j->sb_addr, 1);
         if (b && j->write_error == SK_WERR_HEADER) {
+            memset(j->sb_image + 32, 0, j->sb_bytes - 32);
             for (int p = 0; p < j->ncb; p++)
-                j->sb_image[32 + p] = b->bytes[32 + p];
-            memset(j->sb_image + 32 + j->ncb, 0, j->sb_bytes - 32 - j->ncb);
+                sb_put(j, j->sb_image, p, sb_stored(j, b->bytes, p));
         }
         if (b) {
             memcpy(b->bytes, j->sb_image, j->sb_bytes);

@@ -51,6 +51,10 @@ extern "C" {
 #define SK_SB_WRITTEN       1
 #define SK_SB_FLUSHED       2
 
+/* soft-buffer formats */
+#define SK_SB_FORMAT_BYTE   0
+#define SK_SB_FORMAT_NIBBLE 1
+
 /* ----------------------------------------------------------------------------
  * Set-up
  * -------------------------------------------------------------------------- */
@@ -96,6 +100,11 @@ void sk_model_sb_set(uint64_t addr, int offset, int value);
 int  sk_model_sb_get(uint64_t addr, int offset);
 void sk_model_sb_forget(uint64_t addr);
 
+/* 4-bit code of a 6-bit value, its value, and the table rule, under L1..L7 */
+int  sk_model_sb_quantize(int value, int l1, int l2, int l3, int l4, int l5, int l6, int l7);
+int  sk_model_sb_dequantize(int code, int l1, int l2, int l3, int l4, int l5, int l6, int l7);
+int  sk_model_sb_levels_valid(int l1, int l2, int l3, int l4, int l5, int l6, int l7);
+
 /* ----------------------------------------------------------------------------
  * Jobs
  * -------------------------------------------------------------------------- */
@@ -108,6 +117,8 @@ void sk_model_job_llr_block(int h, const int8_t *values, int count);
 void sk_model_job_packet(int h, int outcome);
 void sk_model_job_inject(int h, int read_error, int write_error);
 void sk_model_job_tb(int h, int tb_mark, int tb_context, int cb_index, int cb_count);
+void sk_model_job_sb_format(int h, int format, int l1, int l2, int l3, int l4, int l5, int l6,
+                            int l7);
 int  sk_model_job_prepare(int h);
 int  sk_model_job_finish(int h, uint64_t tau, int iter_limit);
 void sk_model_job_close(int h);
