@@ -33,6 +33,11 @@ TB_CONTEXTS = 4
 FORMAT_0_BYTES = 5152
 FORMAT_1_BYTES = 10272
 
+# Soft-buffer formats and what a job leaves in its buffer
+SB_FORMAT_BYTE = 0
+SB_FORMAT_NIBBLE = 1
+SB_UNTOUCHED, SB_WRITTEN, SB_FLUSHED = range(3)
+
 _INT = ctypes.c_int
 _U64 = ctypes.c_uint64
 _U32 = ctypes.c_uint32
@@ -67,11 +72,15 @@ _SIGNATURES = {
     "sk_model_sb_set": (None, [_U64, _INT, _INT]),
     "sk_model_sb_get": (_INT, [_U64, _INT]),
     "sk_model_sb_forget": (None, [_U64]),
+    "sk_model_sb_quantize": (_INT, [_INT] * 8),
+    "sk_model_sb_dequantize": (_INT, [_INT] * 8),
+    "sk_model_sb_levels_valid": (_INT, [_INT] * 7),
     "sk_model_job_open": (_INT, [_INT] * 10 + [_U64] + [_INT] * 5 + [_U64]),
     "sk_model_job_llr_block": (None, [_INT, ctypes.c_void_p, _INT]),
     "sk_model_job_packet": (None, [_INT, _INT]),
     "sk_model_job_inject": (None, [_INT, _INT, _INT]),
     "sk_model_job_tb": (None, [_INT] * 5),
+    "sk_model_job_sb_format": (None, [_INT] * 9),
     "sk_model_job_prepare": (_INT, [_INT]),
     "sk_model_job_finish": (_INT, [_INT, _U64, _INT]),
     "sk_model_job_close": (None, [_INT]),
@@ -129,13 +138,35 @@ class Model:
 
     def open_job(self, job_id=0, bg=1, zc=16, qm=2, e=400, rv=0, ncb=None, filler=0, crc_type=0,
                  llr_scale=16, sb_addr=0x10000, new_data=1, et_enable=0, min_iter=1, max_iter=8,
-                 ofs_bank=0, deadline=(1 << 64) - 1):
+                 ofs_bank=0, deadline=(1 << 64) - 1, sb_format=SB_FORMAT_BYTE, levels=None):
+        """Opens a job; levels are L1..L7 of a 4-bit buffer (sb_format 1)."""
         bgi = 0 if bg == 1 else 1
         if ncb is None:
             ncb = (66 if bg == 1 else 50) * zc
-        return self.lib.sk_model_job_open(job_id, bgi, zc, qm, e, rv, ncb, filler, crc_type,
-                                          llr_scale, sb_addr, new_data, et_enable, min_iter,
-                                          max_iter, ofs_bank, deadline)
+        h = self.lib.sk_model_job_open(job_id, bgi, zc, qm, e, rv, ncb, filler, crc_type,
+                                       llr_scale, sb_addr, new_data, et_enable, min_iter,
+                                       max_iter, ofs_bank, deadline)
+        if h >= 0 and (sb_format != SB_FORMAT_BYTE or levels is not None):
+            self.lib.sk_model_job_sb_format(h, sb_format, *_level_args(levels))
+        return h
+
+    def quantize(self, value, levels):
+        return self.lib.sk_model_sb_quantize(int(value), *_level_args(levels))
+
+    def dequantize(self, code, levels):
+        return self.lib.sk_model_sb_dequantize(int(code), *_level_args(levels))
+
+    def levels_valid(self, levels):
+        return bool(self.lib.sk_model_sb_levels_valid(*_level_args(levels)))
+
+    def sb_image(self, h):
+        """Expected soft-buffer image of a job, header beat first."""
+        count = self.lib.sk_model_job_sb_bytes(h)
+        return np.array([self.lib.sk_model_job_sb_byte(h, i) for i in range(count)], dtype=np.uint8)
+
+    def sb_store(self, addr, count):
+        """The model's own soft-buffer bytes at addr."""
+        return np.array([self.lib.sk_model_sb_get(addr, i) for i in range(count)], dtype=np.uint8)
 
     def set_llr(self, h, llr):
         buf = np.ascontiguousarray(np.asarray(llr, dtype=np.int8))
@@ -148,6 +179,15 @@ class Model:
         for i in range(n):
             bits[i] = (words[i >> 6] >> (i & 63)) & 1
         return bits
+
+
+def _level_args(levels):
+    if levels is None:
+        return [0] * 7
+    levels = [int(v) for v in levels]
+    if len(levels) != 7:
+        raise ValueError("a level table holds L1 to L7")
+    return levels
 
 
 def offset_image(table):
