@@ -38,6 +38,10 @@ SB_FORMAT_BYTE = 0
 SB_FORMAT_NIBBLE = 1
 SB_UNTOUCHED, SB_WRITTEN, SB_FLUSHED = range(3)
 
+# Injected soft-buffer write errors and packet outcomes
+WERR_NONE, WERR_DATA, WERR_HEADER = range(3)
+PKT_OK, PKT_NONE, PKT_LENGTH = range(3)
+
 _INT = ctypes.c_int
 _U64 = ctypes.c_uint64
 _U32 = ctypes.c_uint32
