@@ -68,6 +68,8 @@ module sk_fe_desc_check (
   logic              iter_ok;
   logic              addr_ok;
   logic              zc_ok;
+  logic              levels_ok;
+  logic              fields_ok;
   logic [       4:0] digit_sum;
   logic [       2:0] mod3_sum;
 
@@ -144,6 +146,11 @@ module sk_fe_desc_check (
       && 32'(desc.max_iter) <= ITER_MAX;
   assign addr_ok = desc.sb_addr[8:0] == '0;
 
+  // level table of the 4-bit format
+  assign levels_ok = desc.sb_format == SB_FORMAT_BYTE || sb_levels_valid(desc.sb_levels);
+
+  assign fields_ok = zc_ok && qm_ok && e_ok && ncb_ok && filler_ok && iter_ok && addr_ok && levels_ok;
+
   // ---------------------------------------------------------------------------
   // k0 quotient, one bit a cycle
   // ---------------------------------------------------------------------------
@@ -211,7 +218,7 @@ module sk_fe_desc_check (
   always_ff @(posedge clk) begin
     case (state)
       S_CHECK: begin
-        desc_ok            <= zc_ok && qm_ok && e_ok && ncb_ok && filler_ok && iter_ok && addr_ok;
+        desc_ok            <= fields_ok;
         dividend           <= PROD_W'(rv_factor) * PROD_W'(desc.ncb);
         divisor            <= PROD_W'(n_full);
         quot_times_divisor <= '0;
