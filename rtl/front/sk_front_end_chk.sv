@@ -170,6 +170,8 @@ module sk_front_end_chk
   logic e_met;
   logic geometry_met;
   logic iter_met;
+  logic levels_met;
+  logic format_met;
   logic base_met;
   logic count_met;
   logic crc_met;
@@ -178,6 +180,18 @@ module sk_front_end_chk
   logic checked_valid;
   logic marked;
   logic marked_valid;
+
+  // Every pair of levels in order and L1 above 0. The byte format ignores the
+  // levels, whatever they hold.
+  always_comb begin
+    levels_met = check_desc.sb_levels[1] != '0;
+    for (int low = 1; low < SB_LEVELS; low++) begin
+      for (int high = low + 1; high < SB_LEVELS; high++) begin
+        levels_met &= int'(check_desc.sb_levels[low]) < int'(check_desc.sb_levels[high]);
+      end
+    end
+    format_met = (check_desc.sb_format == SB_FORMAT_BYTE) || levels_met;
+  end
 
   // base rules, none of which reads dw5
   always_comb begin
@@ -195,7 +209,7 @@ module sk_front_end_chk
     iter_met = check_desc.min_iter != '0 && check_desc.min_iter <= check_desc.max_iter
         && int'(check_desc.max_iter) <= ITER_MAX;
     base_met = zc_met && qm_listed && e_met && geometry_met && iter_met
-        && check_desc.sb_addr[8:0] == '0;
+        && check_desc.sb_addr[8:0] == '0 && format_met;
   end
 
   // K', L and L_TB of a marked job, and its rules
@@ -223,6 +237,10 @@ module sk_front_end_chk
   // an unmarked job follows the base rules alone, whatever dw5 holds
   a_unmarked_base_rules :
   assert property (check_valid && !check_desc.tb_mark |-> checked_valid == base_met);
+
+  // a valid 4-bit job has its levels in order
+  a_sb_levels_rule :
+  assert property (check_valid && checked_valid && check_desc.sb_format |-> levels_met);
 
   // a marked job leaving as valid meets every rule
   a_marked_base_rules :
