@@ -20,6 +20,16 @@ REQUIRED = (
     "tb_context_3_used",
     "tb_single_crc16",
     "tb_crc_end_last_byte",
+    "sb4_job",
+    "sb4_odd_walk",
+    "sb4_even_walk",
+    "sb4_tie",
+    "sb4_reject_format",
+    "sb4_reject_levels",
+    "sb4_restart",
+    "sb4_flush",
+    "sb4_pair",
+    "sb4_write_error",
 )
 
 

@@ -56,6 +56,9 @@ package sk_model_dpi;
                                                    input int write_error);
   import "DPI-C" function void sk_model_job_tb(input int h, input int tb_mark, input int tb_context,
                                                input int cb_index, input int cb_count);
+  import "DPI-C" function void sk_model_job_sb_format(input int h, input int format, input int l1,
+                                                      input int l2, input int l3, input int l4,
+                                                      input int l5, input int l6, input int l7);
   import "DPI-C" function int sk_model_job_prepare(input int h);
   import "DPI-C" function int sk_model_job_finish(input int h, input longint unsigned tau,
                                                   input int iter_limit);

@@ -74,7 +74,9 @@ package sk_tb_pkg;
       "wgt_fmt1_load_pass", "wgt_fmt1_crc_fail", "wgt_fmt1_decode", "wgt_code8_applied",
       "wgt_code7_applied", "wgt_clamp_31",
       "tb_closed_pass", "tb_crc_fail_seen", "tb_incomplete_seen", "tb_abandon_seen",
-      "tb_orphan_seen", "tb_context_3_used", "tb_single_crc16", "tb_crc_end_last_byte"
+      "tb_orphan_seen", "tb_context_3_used", "tb_single_crc16", "tb_crc_end_last_byte",
+      "sb4_job", "sb4_odd_walk", "sb4_even_walk", "sb4_tie", "sb4_reject_format",
+      "sb4_reject_levels", "sb4_restart", "sb4_flush", "sb4_pair", "sb4_write_error"
   };
   int unsigned cover_hits[string];
 
@@ -267,6 +269,56 @@ package sk_tb_pkg;
   endclass
 
   // ===========================================================================
+  // Soft values and their 4-bit stored form
+  // Written from the specification apart from the model and the design, as a
+  // second reference for 4-bit buffers.
+  // ===========================================================================
+  // level table L0 = 0 to L7
+  typedef int sb_table_t[SB_LEVELS];
+
+  function automatic int sat31(int value);
+    return value > MAG_MAX ? MAG_MAX : value < -MAG_MAX ? -MAG_MAX : value;
+  endfunction
+
+  // scaled and quantized LLR, Numerics Specification section 3.1
+  function automatic int channel_value(int llr, int scale);
+    return sat31((llr * scale + 8) >>> 4);
+  endfunction
+
+  function automatic int sb_threshold(sb_table_t levels, int i);
+    return (levels[i-1] + levels[i] + 1) / 2;
+  endfunction
+
+  // a threshold that lies exactly between its two levels
+  function automatic bit sb_tie(sb_table_t levels, int i);
+    return (levels[i-1] + levels[i]) % 2 == 0;
+  endfunction
+
+  function automatic int sb_code_of(int value, sb_table_t levels);
+    int magnitude = value < 0 ? -value : value;
+    int index = 0;
+    for (int i = 1; i < SB_LEVELS; i++) if (magnitude >= sb_threshold(levels, i)) index++;
+    return value < 0 && index > 0 ? 8 | index : index;
+  endfunction
+
+  function automatic int sb_level_of(int code, sb_table_t levels);
+    int magnitude = levels[code & 7];
+    return code & 8 ? -magnitude : magnitude;
+  endfunction
+
+  function automatic bit sb_table_valid(sb_table_t levels);
+    if (levels[1] <= 0 || levels[SB_LEVELS-1] > MAG_MAX) return 0;
+    for (int i = 2; i < SB_LEVELS; i++) if (levels[i] <= levels[i-1]) return 0;
+    return 1;
+  endfunction
+
+  function automatic string sb_table_text(sb_table_t levels);
+    string text = $sformatf("%0d", levels[1]);
+    for (int i = 2; i < SB_LEVELS; i++) text = $sformatf("%s,%0d", text, levels[i]);
+    return text;
+  endfunction
+
+  // ===========================================================================
   // Job: descriptor, stimulus and expected outcome
   // ===========================================================================
   typedef class tb_out_packet;
@@ -309,6 +361,19 @@ package sk_tb_pkg;
     int              part_index = -1;
     int              want_tb_flags = -1;
     int              record_tb_flags = -1;
+
+    // soft-buffer format and levels, descriptor dw10 and dw11, with bits of
+    // their reserved positions
+    int              sb_format = SB_FORMAT_BYTE;
+    sb_table_t       sb_levels = '{default: 0};
+    logic [63:0]     sb_reserved = '0;
+
+    // the buffer header that the job found, and what its 4-bit check saw
+    logic [255:0]    old_header;
+    bit              old_header_known = 0;
+    logic [15:0]     codes_seen = '0;
+    int              ties_seen = 0;
+    int              codes_kept = 0;
 
     int              handle = -1;
     int              ring_index;
@@ -389,6 +454,49 @@ package sk_tb_pkg;
       return (e + 31) / 32;
     endfunction
 
+    function bit levels_written();
+      foreach (sb_levels[i]) if (sb_levels[i] != 0) return 1;
+      return 0;
+    endfunction
+
+    function bit nibbles();
+      return sb_format == SB_FORMAT_NIBBLE;
+    endfunction
+
+    // soft-buffer beats, the header included, Interface Specification 10.1
+    function int sb_span();
+      return 32 * (1 + (nibbles() ? (ncb + 63) / 64 : (ncb + 31) / 32));
+    endfunction
+
+    // 32-position walk beats of the combine
+    function int walk_beats();
+      return (ncb + 31) / 32;
+    endfunction
+
+    function bit filler_at(int p);
+      return p >= k_full() - 2 * zc - filler && p < k_full() - 2 * zc;
+    endfunction
+
+    // New sum and coverage of every position, Numerics Specification sections
+    // 3.2 to 3.5
+    function void new_sums(ref int sums[], ref bit covered[]);
+      int starts[2][4] = '{'{0, 17, 33, 56}, '{0, 13, 25, 43}};
+      int n = (bg == 1 ? 66 : 50) * zc;
+      int k0 = ((starts[bg-1][rv] * ncb) / n) * zc;
+      int h = e / qm;
+      int step = 0;
+      sums = new[ncb];
+      covered = new[ncb];
+      for (int k = 0; k < e;) begin
+        int p = (k0 + step) % ncb;
+        step++;
+        if (filler_at(p)) continue;
+        sums[p] += channel_value(int'(llr[(k % h) * qm + k / h]), llr_scale);
+        covered[p] = 1;
+        k++;
+      end
+    endfunction
+
     // Descriptor image, Interface Specification section 6.2
     function logic [511:0] pack();
       logic [511:0] raw;
@@ -414,6 +522,9 @@ package sk_tb_pkg;
       raw[165:164] = tb_context[1:0];
       raw[175:168] = cb_index[7:0];
       raw[183:176] = cb_count[7:0];
+      raw[383:320] = sb_reserved;
+      raw[320]     = sb_format[0];
+      for (int i = 1; i < SB_LEVELS; i++) raw[320+8*i+:MAG_W] = sb_levels[i][MAG_W-1:0];
       return raw;
     endfunction
 
@@ -424,6 +535,9 @@ package sk_tb_pkg;
                                  ofs_bank, deadline);
       if (tb_mark || tb_context != 0 || cb_index != 0 || cb_count != 0)
         sk_model_job_tb(handle, tb_mark, tb_context, cb_index, cb_count);
+      if (sb_format != SB_FORMAT_BYTE || levels_written())
+        sk_model_job_sb_format(handle, sb_format, sb_levels[1], sb_levels[2], sb_levels[3],
+                               sb_levels[4], sb_levels[5], sb_levels[6], sb_levels[7]);
       for (int i = 0; i < e && i < llr.size(); i++) sk_model_job_llr(handle, i, int'(llr[i]));
       sk_model_job_packet(handle, packet_outcome);
       sk_model_job_inject(handle, read_error, write_error);
@@ -473,6 +587,7 @@ package sk_tb_pkg;
     function string describe();
       string marking = "";
       if (tb_mark) marking = $sformatf(" TB context %0d r %0d C %0d", tb_context, cb_index, cb_count);
+      if (nibbles()) marking = {marking, " 4-bit ", sb_table_text(sb_levels)};
       return $sformatf("job %0d (%s BG%0d Zc %0d Qm %0d E %0d rv %0d Ncb %0d F %0d%s)", job_id,
                        name, bg, zc, qm, e, rv, ncb, filler, marking);
     endfunction
@@ -1215,6 +1330,14 @@ package sk_tb_pkg;
     // jobs whose record and packet are checked.
     bit                  release_models = 0;
 
+    // Last header and 4-bit data seen at each buffer address: the old buffer
+    // of the next job there
+    logic [255:0]        last_header[longint unsigned];
+    logic [7:0]          shadow[longint unsigned][$];
+    int                  sb4_checked = 0;
+    int                  sb4_reference_skipped = 0;
+    bit                  thresholds_seen[2][SB_LEVELS];
+
     function new(virtual sk_tb_sys_if sys, tb_timer timer, tb_dram dram);
       this.sys = sys;
       this.timer = timer;
@@ -1234,6 +1357,8 @@ package sk_tb_pkg;
       foreach (pending[i]) begin
         if (pending[i].handle >= 0) sk_model_job_close(pending[i].handle);
         sk_model_sb_forget(pending[i].sb_addr);
+        last_header.delete(pending[i].sb_addr);
+        shadow.delete(pending[i].sb_addr);
         pending[i].dropped = 1;
       end
       pending.delete();
@@ -1556,25 +1681,143 @@ package sk_tb_pkg;
       if (hdr[15:0] != HDR_MAGIC) return;
       if (mode == SB_WRITTEN && pending_bit) return;
       j.sb_checked = 1;
+      j.old_header_known = last_header.exists(j.sb_addr);
+      if (j.old_header_known) j.old_header = last_header[j.sb_addr];
+      last_header[j.sb_addr] = hdr;
+      check_header_table(j, hdr);
       for (int i = 0; i < 32; i++) begin
         logic [7:0] mask = i < 4 ? ~header_mask[8*i+:8] : 8'hFF;
         if ((hdr[8*i+:8] & mask) !== (8'(sk_model_job_sb_byte(j.handle, i)) & mask)) begin
           tb_error($sformatf("%s soft-buffer header byte %0d is %02h, expected %02h (header %h)",
                              j.describe(), i, hdr[8*i+:8], sk_model_job_sb_byte(j.handle, i), hdr));
+          shadow.delete(j.sb_addr);
           return;
         end
       end
       check_count++;
-      if (mode != SB_WRITTEN || j.write_error != WERR_NONE) return;
+      if (mode != SB_WRITTEN || j.write_error != WERR_NONE) begin
+        shadow.delete(j.sb_addr);
+        return;
+      end
+      tb_check(bytes == j.sb_span(),
+               $sformatf("%s model buffer image of %0d bytes, expected %0d", j.describe(), bytes,
+                         j.sb_span()));
+      compare_image(j, bytes);
+      if (j.nibbles()) check_codes(j);
+      else shadow.delete(j.sb_addr);
+    endfunction
+
+    // every data byte of the buffer against the model's image
+    function void compare_image(tb_job j, int bytes);
       for (int i = 32; i < bytes; i++) begin
         logic [7:0] seen = dram.read_byte(j.sb_addr + i);
         if (seen !== 8'(sk_model_job_sb_byte(j.handle, i))) begin
-          tb_error($sformatf("%s soft-buffer position %0d is %0d, expected %0d", j.describe(),
-                             i - 32, seen, byte'(sk_model_job_sb_byte(j.handle, i))));
+          if (j.nibbles())
+            tb_error($sformatf("%s soft-buffer byte %0d (positions %0d and %0d) is %02h, expected %02h",
+                               j.describe(), i, 2 * (i - 32), 2 * (i - 32) + 1, seen,
+                               8'(sk_model_job_sb_byte(j.handle, i))));
+          else
+            tb_error($sformatf("%s soft-buffer position %0d is %0d, expected %0d", j.describe(),
+                               i - 32, seen, byte'(sk_model_job_sb_byte(j.handle, i))));
           return;
         end
       end
       check_count++;
+    endfunction
+
+    // Format and levels of a header: a byte-format header carries 0 in every
+    // level byte whatever its descriptor held, and reserved bits are 0.
+    function void check_header_table(tb_job j, logic [255:0] hdr);
+      bit ok = hdr[20] == j.sb_format[0];
+      for (int i = 1; i < SB_LEVELS; i++)
+        if (hdr[192+8*i+:8] != (j.nibbles() ? 8'(j.sb_levels[i]) : 8'h00)) ok = 0;
+      tb_check(ok, $sformatf("%s header format %0b and level bytes %h, expected format %0d levels %s",
+                             j.describe(), hdr[20], hdr[255:200], j.sb_format,
+                             j.nibbles() ? sb_table_text(j.sb_levels) : "0"));
+    endfunction
+
+    function logic [3:0] nibble_at(longint unsigned base, int p);
+      logic [7:0] value = dram.read_byte(base + 32 + p / 2);
+      return p % 2 == 0 ? value[3:0] : value[7:4];
+    endfunction
+
+    // Every code of a 4-bit buffer against the second reference. The old
+    // value is the level of the code seen after the previous job on the
+    // buffer, unless the old buffer was taken as zero (new data, or zero_old
+    // in the header). A position without a new value keeps its code.
+    function void check_codes(tb_job j);
+      int         sums[];
+      bit         covered[];
+      logic [7:0] old_bytes[$];
+      bit         zero_old = j.new_data || sk_model_job_sb_byte(j.handle, 2) & 8;
+      int         errors = 0;
+      sb4_checked++;
+      if (j.llr.size() < j.e || (!zero_old && !shadow.exists(j.sb_addr))) begin
+        sb4_reference_skipped++;
+      end else begin
+        if (!zero_old) old_bytes = shadow[j.sb_addr];
+        j.new_sums(sums, covered);
+        for (int p = 0; p < 64 * ((j.ncb + 63) / 64); p++) begin
+          logic [3:0] seen = nibble_at(j.sb_addr, p);
+          int         old_code = zero_old ? 0 : (p % 2 == 0 ? old_bytes[p/2][3:0] : old_bytes[p/2][7:4]);
+          int         combined = 0;
+          int         expected = 0;
+          if (p < j.ncb) begin
+            combined = j.filler_at(p) ? MAG_MAX : sat31(sb_level_of(old_code, j.sb_levels) + sums[p]);
+            expected = sb_code_of(combined, j.sb_levels);
+            if (!j.filler_at(p)) note_thresholds(j, combined);
+            if (!zero_old && !covered[p] && !j.filler_at(p) && old_code != 8) begin
+              if (seen !== 4'(old_code))
+                tb_error($sformatf("%s position %0d not sent, code %h changed to %h", j.describe(),
+                                   p, old_code, seen));
+              if (old_code != 0) j.codes_kept++;
+            end
+          end
+          j.codes_seen[seen] = 1'b1;
+          if (seen !== 4'(expected)) begin
+            errors++;
+            if (errors <= 3)
+              tb_error($sformatf("%s position %0d holds code %h, expected %h (old code %h, new sum %0d, combined %0d)",
+                                 j.describe(), p, seen, expected, old_code,
+                                 p < j.ncb ? sums[p] : 0, combined));
+          end
+        end
+        tb_check(errors == 0, $sformatf("%s %0d positions differ from the second reference",
+                                        j.describe(), errors));
+        if (j.ties_seen > 0) cover_hit("sb4_tie");
+      end
+      shadow[j.sb_addr] = {};
+      for (int i = 32; i < j.sb_span(); i++) shadow[j.sb_addr].push_back(dram.read_byte(j.sb_addr + i));
+    endfunction
+
+    // a buffer left in memory by a reset becomes the old buffer of the next job
+    function void adopt_buffer(longint unsigned base, int span);
+      last_header[base] = dram.read_beat(base);
+      shadow[base] = {};
+      for (int i = 32; i < span; i++) shadow[base].push_back(dram.read_byte(base + i));
+    endfunction
+
+    // combined values on a threshold, and exact ties between two levels
+    function void note_thresholds(tb_job j, int combined);
+      int magnitude = combined < 0 ? -combined : combined;
+      for (int i = 1; i < SB_LEVELS; i++) begin
+        if (magnitude != sb_threshold(j.sb_levels, i)) continue;
+        thresholds_seen[combined < 0][i] = 1;
+        if (sb_tie(j.sb_levels, i)) j.ties_seen++;
+      end
+    endfunction
+
+    // Why a usable-looking old header was rejected: 1 for a format change, 2
+    // for a level change between 4-bit jobs, 0 otherwise
+    function int reject_cause(tb_job j);
+      logic [255:0] h = j.old_header;
+      bit table_differs = 0;
+      if (!j.old_header_known || h[15:0] != HDR_MAGIC || h[17] || h[18] ||
+          h[16] != (j.bg == 2) || h[40:32] != j.zc || h[63:48] != j.ncb || h[79:64] != j.filler)
+        return 0;
+      if (h[20] != j.sb_format[0]) return 1;
+      for (int i = 1; i < SB_LEVELS; i++) if (h[192+8*i+:MAG_W] != j.sb_levels[i]) table_differs = 1;
+      return j.nibbles() && table_differs ? 2 : 0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1759,6 +2002,7 @@ package sk_tb_pkg;
       b.partner = a;
       pairs_formed++;
       cover_hit("pair_formed");
+      if (a.nibbles() || b.nibbles()) cover_hit("sb4_pair");
       if (a.record_code == ST_DEADLINE || b.record_code == ST_DEADLINE)
         cover_hit("pair_one_skipped");
       tb_note($sformatf("%s, t_start %0d", names, a.record_t_start));
@@ -1925,6 +2169,7 @@ package sk_tb_pkg;
       if (code == ST_DEADLINE && t_start > j.deadline) cover_hit("deadline_past_at_start");
       if (sk_model_job_sb_mode(j.handle) == SB_FLUSHED && j.sb_checked)
         cover_hit("flush_without_packet");
+      cover_sb4(j, status);
       if (code != ST_DECODED) return;
 
       j.decode_cycle = timer.cycle_of(t_start, sys.cycle);
@@ -1953,6 +2198,22 @@ package sk_tb_pkg;
         if (ofs_load_bank[i] == j.ofs_bank && ofs_load_cycle[i] >= j.decode_cycle &&
             ofs_load_cycle[i] < j.finish_cycle)
           cover_hit("ofs_load_bank_busy");
+    endfunction
+
+    function void cover_sb4(tb_job j, int status);
+      int mode = sk_model_job_sb_mode(j.handle);
+      if (status[4+FL_HDR_REJECT]) begin
+        int cause = reject_cause(j);
+        if (cause == 1) cover_hit("sb4_reject_format");
+        if (cause == 2) cover_hit("sb4_reject_levels");
+      end
+      if (!j.nibbles() || !j.sb_checked) return;
+      if (mode == SB_FLUSHED) cover_hit("sb4_flush");
+      if (mode != SB_WRITTEN) return;
+      cover_hit("sb4_job");
+      cover_hit(j.walk_beats() % 2 ? "sb4_odd_walk" : "sb4_even_walk");
+      if (status[4+FL_READ_ERROR]) cover_hit("sb4_restart");
+      if (status[4+FL_WRITE_ERROR]) cover_hit("sb4_write_error");
     endfunction
 
     // -------------------------------------------------------------------------
@@ -2102,6 +2363,11 @@ package sk_tb_pkg;
 
     function void final_check();
       drain_write_events();
+      if (sb4_checked > 0) begin
+        tb_note($sformatf("4-bit buffers: %0d checked, %0d of them without the second reference",
+                          sb4_checked, sb4_reference_skipped));
+        tb_check(sb4_reference_skipped == 0, "4-bit buffer left out of the second reference");
+      end
       check_postings();
       cover_hd_buffers();
       cover_pair_buffers();
@@ -2419,7 +2685,7 @@ package sk_tb_pkg;
       j.ring_index = tail;
       j.submit_cycle = sys.cycle;
       dram.write_bytes(dring_base + 64 * tail, j.pack(), 64);
-      if (j.sb_addr % 512 == 0) dram.add_buffer(j.sb_addr, 32 * (1 + (j.ncb + 31) / 32));
+      if (j.sb_addr % 512 == 0) dram.add_buffer(j.sb_addr, j.sb_span());
       if (j.handle < 0) j.prepare();
       sb.add(j);
       tail = (tail + 1) % dring_size;
