@@ -71,6 +71,11 @@ package sk_tb_tests;
     int                  next_buffer = 0;
     string               test_name;
 
+    // share of jobs from the builders below that get a 4-bit buffer, and
+    // the shape of their level table
+    int                  sb4_percent = 0;
+    string               sb4_shape = "any";
+
     function new(virtual sk_tb_sys_if sys, virtual sk_tb_apb_if apb, virtual sk_tb_axi_if axi,
                  virtual sk_tb_llr_if llr, virtual sk_tb_hd_if hd, longint unsigned seed);
       this.sys = sys;
@@ -223,6 +228,7 @@ package sk_tb_tests;
       for (int i = 0; i < j.e; i++) j.llr.push_back(byte'(w[16+i]));
       j.name = $sformatf("vec_%02d", index);
       j.sb_addr = new_buffer();
+      draw_format(j);
       return j;
     endfunction
 
@@ -256,6 +262,7 @@ package sk_tb_tests;
       for (int i = 0; i < j.e; i++) j.llr.push_back(byte'(rng.range(-128, 127)));
       j.name = "random";
       j.sb_addr = new_buffer();
+      draw_format(j);
       return j;
     endfunction
 
@@ -479,6 +486,25 @@ package sk_tb_tests;
         "tb_invalid_marks":   t_tb_invalid_marks();
         "throughput_tb":      t_throughput(1);
         "pair_throughput_tb": t_pair_throughput(1);
+        "sb4_harq_process":   t_sb4_harq_process();
+        "sb4_harq_product":   t_sb4_harq_product();
+        "sb4_tables":         t_sb4_tables();
+        "sb4_ties":           t_sb4_ties();
+        "sb4_retx_outstanding": t_retx_outstanding("spread");
+        "sb4_read_error":     t_sb4_read_error();
+        "sb4_write_error":    t_err_sb_write("any");
+        "sb4_reject_format":  t_sb4_reject_format();
+        "sb4_reject_levels":  t_sb4_reject_levels();
+        "sb4_byte_levels_ignored": t_sb4_byte_levels_ignored();
+        "sb4_flush":          t_sb4_flush();
+        "sb4_invalid_levels": t_sb4_invalid_levels();
+        "sb4_mixed":          t_sb4_mixed();
+        "sb4_pairs":          t_sb4_pairs();
+        "sb4_tb":             t_sb4_tb();
+        "sb4_backpressure":   t_sb4_backpressure();
+        "sb4_reset_mid":      reset_in_writeback("spread", 1);
+        "throughput_sb4":     t_throughput(0, "spread");
+        "pair_throughput_sb4": t_pair_throughput(0, "spread");
         default: tb_error($sformatf("unknown test %s", name));
       endcase
       finish_test();
@@ -532,6 +558,7 @@ package sk_tb_tests;
           r.filler = j.filler;
           r.sb_addr = j.sb_addr;
           r.new_data = 0;
+          same_table(r, j);
           r.e = r.qm * rng.range(1, (3 * (r.ncb - r.filler) < E_MAX ? 3 * (r.ncb - r.filler) : E_MAX) / r.qm);
           r.llr.delete();
           for (int k = 0; k < r.e; k++) r.llr.push_back(byte'(rng.range(-128, 127)));
@@ -572,20 +599,38 @@ package sk_tb_tests;
       wait_records();
     endtask
 
-    task t_retx_outstanding();
+    // With shape given, both jobs keep 4-bit buffers with a table of that shape.
+    task t_retx_outstanding(string shape = "");
       tb_job a, b;
       host.init();
       load_table(0, "zero");
       dram.lat_min = 150;
       dram.lat_max = 200;
       a = from_vector(V_HARQ_RV0);
+      if (shape != "") set_sb4(a, shape);
       b = from_vector(V_HARQ_RV2);
       b.new_data = 0;
       b.sb_addr = a.sb_addr;
+      same_table(b, a);
       submit_and_send(a);
       submit_and_send(b);
       wait_records();
+      if (shape != "") check_retx_outstanding(a, b);
     endtask
+
+    // the retransmission's descriptor arrived before the final header
+    // response of the first job, and it combined with that buffer
+    function void check_retx_outstanding(tb_job a, tb_job b);
+      tb_axi_event_t responses[$];
+      longint unsigned desc_addr = host.dring_base + 64 * b.ring_index;
+      longint arrived = dram.desc_done.exists(desc_addr) ? dram.desc_done[desc_addr] : -1;
+      log_at(LOG_B, a.sb_addr, a.sb_addr, responses);
+      tb_check(responses.size() >= 2 && arrived >= 0 && arrived < responses[1].cycle,
+               $sformatf("stimulus: %s descriptor in cycle %0d, final header response of %s in cycle %0d",
+                         b.describe(), arrived, a.describe(),
+                         responses.size() >= 2 ? responses[1].cycle : -1));
+      expect_combined(b);
+    endfunction
 
     task t_bank_swap();
       tb_job a, b;
@@ -789,23 +834,37 @@ package sk_tb_tests;
       wait_records();
     endtask
 
-    task t_err_sb_write();
-      tb_job a, b, c;
+    // With shape given, every job keeps a 4-bit buffer, and a retransmission
+    // follows the failed pending header as well.
+    task t_err_sb_write(string shape = "");
+      tb_job a, b, c, d;
       host.init();
       load_table(0, "zero");
       a = from_vector(V_HARQ_RV0);
+      if (shape != "") set_sb4(a, shape);
       a.write_error = WERR_DATA;
       dram.error_at(a.sb_addr + 32 * 2, a.sb_addr + 32 * 2 + 31, 1, 1);
       b = from_vector(V_HARQ_RV2);
       b.new_data = 0;
       b.sb_addr = a.sb_addr;
+      same_table(b, a);
       c = from_vector(V_SMOKE_BG2);
+      if (shape != "") set_sb4(c, shape);
       c.write_error = WERR_HEADER;
       dram.error_at(c.sb_addr, c.sb_addr + 31, 1, 1);
       submit_and_send(a);
       submit_and_send(b);
       submit_and_send(c);
+      if (shape != "") begin
+        d = retransmission(c, V_SMOKE_BG2);
+        submit_and_send(d);
+      end
       wait_records();
+      if (shape == "") return;
+      expect_flags(a, 1 << FL_WRITE_ERROR, 0);
+      expect_flags(c, 1 << FL_WRITE_ERROR, 0);
+      expect_rejected(b);
+      expect_rejected(d);
     endtask
 
     task t_err_bank_invalid();
@@ -851,12 +910,13 @@ package sk_tb_tests;
       tb_job r = from_vector(index);
       r.sb_addr = first.sb_addr;
       r.new_data = 0;
+      same_table(r, first);
       r.name = {r.name, " retx"};
       return r;
     endfunction
 
     function longint unsigned buffer_span(tb_job j);
-      return 32 * (1 + (j.ncb + 31) / 32);
+      return j.sb_span();
     endfunction
 
     // AXI log entries of one kind with an address in lo to hi, in order
@@ -1094,6 +1154,14 @@ package sk_tb_tests;
 
     // a reset lands after the retransmission's first data write
     task t_reset_writeback();
+      reset_in_writeback("", 0);
+    endtask
+
+    // A reset lands after a retransmission's data write to the first beat of
+    // the second half, with shape given on 4-bit buffers, and with
+    // first_access an APB access in the first cycle after it. A usable header
+    // must lie over unchanged data.
+    task reset_in_writeback(string shape, bit first_access);
       tb_job p, b, c;
       logic [7:0] old_image[$];
       logic [255:0] header;
@@ -1103,6 +1171,7 @@ package sk_tb_tests;
       host.init();
       load_table(0, "zero");
       p = from_vector(V_HARQ_RV0);
+      if (shape != "") set_sb4(p, shape);
       x = p.sb_addr;
       span = buffer_span(p);
       submit_and_send(p);
@@ -1110,7 +1179,7 @@ package sk_tb_tests;
       for (int i = 0; i < span; i++) old_image.push_back(dram.read_byte(x + i));
 
       b = retransmission(p, V_HARQ_RV2);
-      dram.watch_lo = x + 32;
+      dram.watch_lo = shape == "" ? x + 32 : x + 32 * (span / 64);
       dram.watch_hi = x + span;
       dram.watch_hits = 0;
       submit_and_send(b);
@@ -1119,12 +1188,15 @@ package sk_tb_tests;
         waited++;
       end
       tb_check(dram.watch_hits > 0, "no data write of the retransmission landed");
-      apply_reset();
+      if (shape != "")
+        tb_check(b.writes_seen == 0 && dram.outstanding() > 0,
+                 $sformatf("stimulus: reset with %0d APP writes of %s and %0d transactions out",
+                           b.writes_seen, b.describe(), dram.outstanding()));
+      if (first_access) reset_first_access();
+      else apply_reset();
 
       header = dram.read_beat(x);
-      usable = header[15:0] == HDR_MAGIC && !header[17] && !header[18] &&
-               header[16] == (p.bg == 2) && header[40:32] == p.zc && header[63:48] == p.ncb &&
-               header[79:64] == p.filler;
+      usable = header_usable(header, p);
       intact = 1;
       for (int i = 32; i < span; i++) if (dram.read_byte(x + i) !== old_image[i]) intact = 0;
       tb_note($sformatf("after the reset the header is %s and the data %s",
@@ -1133,6 +1205,7 @@ package sk_tb_tests;
 
       // the model takes the buffer as left in memory
       for (int i = 0; i < span; i++) sk_model_sb_set(x, i, dram.read_byte(x + i));
+      sb.adopt_buffer(x, span);
       host.init();
       load_table(0, "zero");
       c = retransmission(p, V_HARQ_RV2);
@@ -1140,25 +1213,56 @@ package sk_tb_tests;
       wait_records();
     endtask
 
+    // the header rule of the Interface Specification, section 10.3, for a
+    // job like j
+    function bit header_usable(logic [255:0] header, tb_job j);
+      bit same_table = 1;
+      for (int i = 1; i < SB_LEVELS; i++)
+        if (header[192+8*i+:MAG_W] != j.sb_levels[i]) same_table = 0;
+      return header[15:0] == HDR_MAGIC && !header[17] && !header[18] &&
+             header[16] == (j.bg == 2) && header[40:32] == j.zc && header[63:48] == j.ncb &&
+             header[79:64] == j.filler && header[20] == j.sb_format[0] &&
+             (!j.nibbles() || same_table);
+    endfunction
+
     // -------------------------------------------------------------------------
     // Soft-buffer ordering
     // -------------------------------------------------------------------------
     task t_flush_then_retx();
-      tb_job p, a, r;
-      tb_axi_event_t headers[$], responses[$];
       host.init();
       load_table(0, "zero");
+      flush_then_retx("", 0);
+    endtask
+
+    // A new-data job without usable data between a write-back and a
+    // retransmission: no packet, or with length_error a short one. With shape
+    // given, the jobs keep 4-bit buffers.
+    task flush_then_retx(string shape, bit length_error);
+      tb_job p, a, r;
+      tb_axi_event_t headers[$], responses[$];
       p = from_vector(V_HARQ_RV0);
+      if (shape != "") set_sb4(p, shape);
       a = from_vector(V_HARQ_RV0);
+      if (shape != "") set_sb4(a, shape);
       a.sb_addr = p.sb_addr;
-      a.send_packet = 0;
-      a.packet_outcome = PKT_NONE;
-      a.name = "new data, no packet";
+      if (length_error) begin
+        a.beat_delta = -1;
+        a.packet_outcome = PKT_LENGTH;
+        a.name = "new data, short packet";
+      end else begin
+        a.send_packet = 0;
+        a.packet_outcome = PKT_NONE;
+        a.name = "new data, no packet";
+      end
       r = retransmission(p, V_HARQ_RV2);
       submit_and_send(p);
-      host.submit(a);
+      submit_and_send(a);
       submit_and_send(r);
       wait_records();
+      if (shape != "") begin
+        expect_code(a, length_error ? ST_LENGTH_ERROR : ST_NO_DATA);
+        tb_check(a.sb_checked, $sformatf("%s flush header not seen", a.describe()));
+      end
 
       // header writes: p pending, p final, flush, r pending, r final
       log_at(LOG_AW, p.sb_addr, p.sb_addr, headers);
@@ -1423,8 +1527,10 @@ package sk_tb_tests;
     // -------------------------------------------------------------------------
     // Product build: throughput and largest lifting size
     // -------------------------------------------------------------------------
-    // With marked set, the jobs are the codeblocks of one all-zero TB.
-    task t_throughput(bit marked);
+    // With marked set, the jobs are the codeblocks of one all-zero TB. With
+    // shape given, every job keeps a 4-bit buffer, and from the third on each
+    // is a retransmission on the buffer of the job two before it.
+    task t_throughput(bit marked, string shape = "");
       tb_transport zero;
       tb_job jobs[$];
       tb_axi_event_t records[$];
@@ -1448,11 +1554,13 @@ package sk_tb_tests;
         j.min_iter = 1;
         j.max_iter = 8;
         if (marked) mark_job(j, zero, i, 0);
+        if (shape != "") sb4_stream_job(j, jobs, 2, shape);
         jobs.push_back(j);
         submit_and_send(j);
       end
       if (marked) sb.add_posting(jobs);
       wait_records();
+      if (shape != "") foreach (jobs[i]) if (!jobs[i].new_data) expect_combined(jobs[i]);
 
       // completion spacing against T + 64
       for (int i = 1; i < jobs.size(); i++) begin
@@ -2038,6 +2146,7 @@ package sk_tb_tests;
       j.name = "half";
       j.sb_addr = new_buffer();
       noisy_zero_codeword(j);
+      draw_format(j);
       return j;
     endfunction
 
@@ -2067,6 +2176,7 @@ package sk_tb_tests;
       j.name = "full";
       j.sb_addr = new_buffer();
       noisy_zero_codeword(j);
+      draw_format(j);
       return j;
     endfunction
 
@@ -2082,6 +2192,7 @@ package sk_tb_tests;
       j.name = "leader";
       j.sb_addr = new_buffer();
       noisy_zero_codeword(j);
+      draw_format(j);
       return j;
     endfunction
 
@@ -2935,8 +3046,9 @@ package sk_tb_tests;
     // -------------------------------------------------------------------------
     // Pair throughput at Zc = H
     // -------------------------------------------------------------------------
-    // With marked set, the jobs are the codeblocks of one all-zero TB.
-    task t_pair_throughput(bit marked);
+    // With marked set, the jobs are the codeblocks of one all-zero TB. With
+    // shape given, the jobs keep 4-bit buffers as in t_throughput.
+    task t_pair_throughput(bit marked, string shape = "");
       tb_transport zero;
       tb_job jobs[$];
       int count = ZC_MAX > 32 ? 7 : 9;
@@ -2960,12 +3072,14 @@ package sk_tb_tests;
         j.sb_addr = new_buffer();
         noisy_zero_codeword(j);
         if (marked) mark_job(j, zero, k, 0);
+        if (shape != "") sb4_stream_job(j, jobs, 2, shape);
         jobs.push_back(j);
         pair_submit(j);
       end
       if (marked) sb.add_posting(jobs);
       for (int k = 1; k + 1 < count; k += 2) expect_pair(jobs[k], jobs[k+1]);
       wait_records(300000);
+      if (shape != "") foreach (jobs[k]) if (!jobs[k].new_data) expect_combined(jobs[k]);
 
       for (int k = 3; k + 1 < count; k += 2) begin
         longint previous = jobs[k-2].finish_cycle > jobs[k-1].finish_cycle ?
@@ -3828,6 +3942,7 @@ package sk_tb_tests;
       j.part_index = part;
       j.name = $sformatf("%s part %0d", t.name, part);
       j.sb_addr = new_buffer();
+      draw_format(j);
       return j;
     endfunction
 
@@ -4437,6 +4552,615 @@ package sk_tb_tests;
       check_tb_flags(ys[0], 0);
       check_tb_flags(ys[2], TBF_CLOSED);
     endtask
+
+    // =========================================================================
+    // 4-bit soft buffers
+    // =========================================================================
+    // Level tables L1 to L7 of the shapes below, every one valid:
+    //   low          1 to 7
+    //   high         25 to 31
+    //   wide         1, 2, 4, 8, 14, 22, 31
+    //   spread       2, 4, 7, 11, 16, 22, 31
+    //   even         2, 4, 6, 8, 12, 16, 20, every threshold an exact tie
+    //   wide_random  L1 of 1 to 3 and L7 = 31, the others drawn between
+    //   random       seven magnitudes drawn from 1 to 31
+    //   any          one of the shapes above, drawn
+    function void level_table(string shape, output sb_table_t levels);
+      string shapes[8] = '{"low", "high", "wide", "spread", "even", "wide_random", "random",
+                           "random"};
+      int    picked[$];
+      int    lowest = 1;
+      int    highest = MAG_MAX;
+      if (shape == "any") shape = shapes[rng.range(0, 7)];
+      levels = '{default: 0};
+      case (shape)
+        "low":    levels = '{0, 1, 2, 3, 4, 5, 6, 7};
+        "high":   levels = '{0, 25, 26, 27, 28, 29, 30, 31};
+        "wide":   levels = '{0, 1, 2, 4, 8, 14, 22, 31};
+        "spread": levels = '{0, 2, 4, 7, 11, 16, 22, 31};
+        "even":   levels = '{0, 2, 4, 6, 8, 12, 16, 20};
+        default: begin
+          if (shape == "wide_random") begin
+            picked.push_back(rng.range(1, 3));
+            picked.push_back(MAG_MAX);
+            lowest = 4;
+            highest = MAG_MAX - 1;
+          end
+          while (picked.size() < SB_LEVELS - 1) begin
+            int value = rng.range(lowest, highest);
+            bit taken = 0;
+            foreach (picked[k]) if (picked[k] == value) taken = 1;
+            if (!taken) picked.push_back(value);
+          end
+          picked.sort();
+          for (int i = 1; i < SB_LEVELS; i++) levels[i] = picked[i-1];
+        end
+      endcase
+      tb_check(sb_table_valid(levels), $sformatf("stimulus: table %s of shape %s is not valid",
+                                                 sb_table_text(levels), shape));
+    endfunction
+
+    function void set_sb4(tb_job j, string shape);
+      j.sb_format = SB_FORMAT_NIBBLE;
+      level_table(shape, j.sb_levels);
+    endfunction
+
+    function void same_table(tb_job j, tb_job from);
+      j.sb_format = from.sb_format;
+      j.sb_levels = from.sb_levels;
+    endfunction
+
+    // A share of the jobs made by the builders gets a 4-bit buffer. Nothing
+    // is drawn at 0, so byte-format runs keep their stimulus.
+    function void draw_format(tb_job j);
+      if (sb4_percent == 0) return;
+      if (sb4_percent >= 100 || rng.chance(sb4_percent)) set_sb4(j, sb4_shape);
+    endfunction
+
+    // a 4-bit job of a stream, once there is one a retransmission on the
+    // buffer of the job distance places before it
+    function void sb4_stream_job(tb_job j, tb_job jobs[$], int distance, string shape);
+      tb_job first;
+      set_sb4(j, shape);
+      if (jobs.size() < distance) return;
+      first = jobs[jobs.size()-distance];
+      j.sb_addr = first.sb_addr;
+      j.new_data = 0;
+      j.rv = 2;
+      same_table(j, first);
+      j.name = {j.name, " retx"};
+    endfunction
+
+    // retransmission with the first job's geometry and table, and new LLRs
+    function tb_job retx_of(tb_job first);
+      tb_job r = new(next_id++, first.bg, first.zc);
+      r.qm = first.qm;
+      r.e = first.e;
+      r.rv = 2;
+      r.ncb = first.ncb;
+      r.filler = first.filler;
+      r.crc_type = first.crc_type;
+      r.llr_scale = first.llr_scale;
+      r.min_iter = first.min_iter;
+      r.max_iter = first.max_iter;
+      r.et_enable = first.et_enable;
+      r.sb_addr = first.sb_addr;
+      r.new_data = 0;
+      same_table(r, first);
+      for (int i = 0; i < r.e; i++) r.llr.push_back(byte'(rng.range(-60, 60)));
+      r.name = {first.name, " retx"};
+      return r;
+    endfunction
+
+    // status flags in the record: every bit of set present, none of clear
+    function void expect_flags(tb_job j, int set, int clear);
+      int flags = int'(j.record_raw[31:20]);
+      tb_check(j.recorded && (flags & set) == set && (flags & clear) == 0,
+               $sformatf("%s: recorded %0b, status %h, flags must include %h and exclude %h",
+                         j.describe(), j.recorded, j.record_raw[31:16], set, clear));
+    endfunction
+
+    function void expect_rejected(tb_job j);
+      expect_flags(j, (1 << FL_HDR_REJECT) | (1 << FL_ZERO_OLD), 0);
+    endfunction
+
+    // a retransmission that combined with its old buffer
+    function void expect_combined(tb_job j);
+      expect_flags(j, 0, (1 << FL_HDR_REJECT) | (1 << FL_ZERO_OLD));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // HARQ processes and level tables
+    // -------------------------------------------------------------------------
+    // One HARQ process of three transmissions (rv 0, 2, 3) on a 4-bit buffer.
+    // The first repeats positions, the second leaves most positions unsent.
+    task harq_process(int bg, int zc, int ncb, int filler, int qms[3], string shape,
+                      ref tb_job jobs[$]);
+      int    rvs[3] = '{0, 2, 3};
+      int    length = ncb - filler;
+      int    lengths[3];
+      tb_job first;
+      lengths[0] = length + length / 4 + qms[0];
+      lengths[1] = length / 4;
+      lengths[2] = length / 2 + rng.range(0, length / 2);
+      for (int t = 0; t < 3; t++) begin
+        tb_job j = new(next_id++, bg, zc);
+        int    e = lengths[t] < E_MAX ? lengths[t] : E_MAX;
+        j.ncb = ncb;
+        j.filler = filler;
+        j.qm = qms[t];
+        j.rv = rvs[t];
+        j.e = j.qm * (e / j.qm > 0 ? e / j.qm : 1);
+        j.crc_type = rng.range(0, 3);
+        j.llr_scale = rng.chance(50) ? 16 : rng.range(8, 24);
+        j.min_iter = 1;
+        j.max_iter = rng.range(1, 3);
+        j.et_enable = rng.chance(50);
+        for (int i = 0; i < j.e; i++) j.llr.push_back(byte'(rng.range(-40, 40)));
+        if (t == 0) begin
+          j.sb_addr = new_buffer();
+          set_sb4(j, shape);
+          first = j;
+        end else begin
+          j.sb_addr = first.sb_addr;
+          j.new_data = 0;
+          same_table(j, first);
+        end
+        j.name = $sformatf("HARQ rv %0d", rvs[t]);
+        jobs.push_back(j);
+        submit_and_send(j);
+      end
+    endtask
+
+    // Every transmission decoded and every retransmission combined, and the
+    // cases that the processes are meant to reach
+    function void check_harq(tb_job jobs[$], bit every_case);
+      bit qm_seen[9];
+      int repeated = 0, kept = 0, limited = 0, fillers = 0, odd = 0, even = 0, qms = 0;
+      foreach (qm_seen[q]) qm_seen[q] = 0;
+      foreach (jobs[i]) begin
+        tb_job j = jobs[i];
+        expect_code(j, ST_DECODED);
+        if (!j.new_data) expect_combined(j);
+        qm_seen[j.qm] = 1;
+        if (j.e > j.ncb - j.filler) repeated++;
+        kept += j.codes_kept;
+        if (j.ncb < (j.bg == 1 ? 66 : 50) * j.zc) limited++;
+        if (j.filler > 0) fillers++;
+        if (j.walk_beats() % 2) odd++;
+        else even++;
+      end
+      foreach (qm_seen[q]) qms += qm_seen[q];
+      tb_note($sformatf("SB4 %0d transmissions: %0d with repetition, %0d limited, %0d with fillers, %0d odd and %0d even walks, %0d Qm values, %0d unsent codes kept",
+                        jobs.size(), repeated, limited, fillers, odd, even, qms, kept));
+      tb_check(repeated > 0 && kept > 0 && fillers > 0,
+               "stimulus: no repetition, no kept code or no fillers");
+      if (every_case)
+        tb_check(qms == 5 && limited > 0 && odd > 0 && even > 0,
+                 "stimulus: a Qm, a limited buffer or a walk-beat parity missing");
+    endfunction
+
+    // Processes at the smallest Zc on both graphs: full buffers and limited
+    // ones, odd and even walk-beat counts, every Qm over the run
+    task t_sb4_harq_process();
+      int    qms[5] = '{1, 2, 4, 6, 8};
+      int    offset = rng.range(0, 4);
+      tb_job jobs[$];
+      host.init();
+      load_table(0, "uniform", 1);
+      for (int g = 0; g < 4; g++) begin
+        int bg = g < 2 ? 2 : 1;
+        int zc = 2;
+        int floor = (bg == 1 ? 20 : 8) * zc;
+        int n = (bg == 1 ? 66 : 50) * zc;
+        int ncb, filler;
+        int picks[3];
+        case (g)
+          0: ncb = n;
+          1: ncb = rng.chance(50) ? rng.range(floor + 1, 32) : rng.range(65, 96);
+          2: ncb = n;
+          default: ncb = rng.chance(50) ? rng.range(floor + 1, 64) : rng.range(97, 128);
+        endcase
+        filler = g == 1 && rng.chance(50) ? 0 : rng.range(1, floor - 1);
+        for (int t = 0; t < 3; t++) picks[t] = qms[(offset + 3 * g + t) % 5];
+        harq_process(bg, zc, ncb, filler, picks, "any", jobs);
+      end
+      wait_records();
+      check_harq(jobs, 1);
+    endtask
+
+    task t_sb4_harq_product();
+      tb_job jobs[$];
+      if (ZC_MAX < 384) begin
+        tb_error("sb4_harq_product runs on the product build");
+        return;
+      end
+      host.init();
+      load_table(0, "uniform", 1);
+      harq_process(1, 384, 66 * 384, rng.range(100, 400), '{2, 6, 8}, "spread", jobs);
+      wait_records();
+      check_harq(jobs, 0);
+    endtask
+
+    // a process a table, each table reaching all 15 codes
+    task t_sb4_tables();
+      string shapes[7] = '{"low", "high", "wide", "spread", "even", "wide_random", "random"};
+      tb_job processes[7][$];
+      host.init();
+      load_table(0, "zero");
+      foreach (shapes[s]) harq_process(2, 16, 800, 24, '{2, 4, 8}, shapes[s], processes[s]);
+      wait_records();
+      foreach (shapes[s]) begin
+        logic [15:0] codes = '0;
+        for (int t = 0; t < processes[s].size(); t++) codes |= processes[s][t].codes_seen;
+        tb_note($sformatf("SB4 table %s (%s): codes %b written", shapes[s],
+                          sb_table_text(processes[s][0].sb_levels), codes));
+        tb_check(codes == 16'hFEFF, $sformatf("stimulus: table %s reached codes %b", shapes[s],
+                                              codes));
+        check_harq(processes[s], 0);
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Values on the thresholds
+    // -------------------------------------------------------------------------
+    // Each value lands alone on its position: Qm 1, rv 0, no fillers, E = Ncb
+    // and scale 1.0, so position p holds value p of the list.
+    function tb_job placed_job(sb_table_t levels, int values[$]);
+      tb_job j = new(next_id++, 2, 8);
+      j.qm = 1;
+      j.e = j.ncb;
+      j.min_iter = 1;
+      j.max_iter = 2;
+      j.sb_format = SB_FORMAT_NIBBLE;
+      j.sb_levels = levels;
+      j.sb_addr = new_buffer();
+      j.name = "placed values";
+      for (int k = 0; k < j.e; k++) j.llr.push_back(byte'(values[k % values.size()]));
+      return j;
+    endfunction
+
+    // Values on, below and above every threshold, of both signs, first alone
+    // and then as the sum of an old level and a new value
+    task t_sb4_ties();
+      string shapes[3] = '{"even", "spread", "high"};
+      tb_job jobs[$];
+      host.init();
+      load_table(0, "zero");
+      foreach (shapes[s]) begin
+        sb_table_t levels;
+        int        targets[$];
+        int        second[$];
+        tb_job     a, b;
+        level_table(shapes[s], levels);
+        for (int i = 1; i < SB_LEVELS; i++) begin
+          for (int d = -1; d <= 1; d++) begin
+            int value = sb_threshold(levels, i) + d;
+            if (value < 0 || value > MAG_MAX) continue;
+            targets.push_back(value);
+            targets.push_back(-value);
+          end
+        end
+        a = placed_job(levels, targets);
+        for (int p = 0; p < a.ncb; p++) begin
+          int old = sb_level_of(sb_code_of(targets[p%targets.size()], levels), levels);
+          second.push_back(sat31(targets[(p+5)%targets.size()] - old));
+        end
+        b = placed_job(levels, second);
+        b.sb_addr = a.sb_addr;
+        b.new_data = 0;
+        b.name = "placed sums";
+        submit_and_send(a);
+        submit_and_send(b);
+        jobs.push_back(a);
+        jobs.push_back(b);
+      end
+      wait_records();
+      foreach (jobs[i]) begin
+        bit ties = 0;
+        for (int k = 1; k < SB_LEVELS; k++) if (sb_tie(jobs[i].sb_levels, k)) ties = 1;
+        expect_code(jobs[i], ST_DECODED);
+        if (!jobs[i].new_data) expect_combined(jobs[i]);
+        tb_note($sformatf("SB4 %s: %0d values on an exact tie", jobs[i].describe(),
+                          jobs[i].ties_seen));
+        if (ties) tb_check(jobs[i].ties_seen > 0, $sformatf("stimulus: %s met no tie",
+                                                            jobs[i].describe()));
+      end
+      for (int sign = 0; sign < 2; sign++)
+        for (int i = 1; i < SB_LEVELS; i++)
+          tb_check(sb.thresholds_seen[sign][i],
+                   $sformatf("stimulus: no %s value on threshold T%0d",
+                             sign ? "negative" : "positive", i));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Errors
+    // -------------------------------------------------------------------------
+    // Read error on the second read burst of a retransmission whose new value
+    // is +5 everywhere: after the restart every sent position holds the code
+    // of +5, which stands for +4 in the table 2, 4, 7, 11, 16, 22, 31.
+    task t_sb4_read_error();
+      tb_job a, b;
+      int    sums[];
+      bit    covered[];
+      int    code, sent = 0, held = 0;
+      longint unsigned x;
+      host.init();
+      load_table(0, "zero");
+      a = from_vector(V_HARQ_RV0);
+      set_sb4(a, "spread");
+      x = a.sb_addr;
+      b = retransmission(a, V_HARQ_RV2);
+      b.llr.delete();
+      repeat (b.e) b.llr.push_back(8'sd5);
+      b.llr_scale = 16;
+      b.read_error = 1;
+      tb_check(buffer_span(b) > 32 * 17, "stimulus: the buffer has no second read burst");
+      dram.error_at(x + 32 * 17, x + 32 * 17 + 31, 0, 1);
+      submit_and_send(a);
+      submit_and_send(b);
+      wait_records();
+      expect_flags(b, (1 << FL_READ_ERROR) | (1 << FL_ZERO_OLD), 1 << FL_HDR_REJECT);
+
+      code = sb_code_of(5, b.sb_levels);
+      tb_check(sb_level_of(code, b.sb_levels) == 4, "stimulus: +5 is stored as itself");
+      b.new_sums(sums, covered);
+      for (int p = 0; p < b.ncb; p++) begin
+        if (!covered[p]) continue;
+        sent++;
+        if (sb.nibble_at(x, p) == code) held++;
+      end
+      tb_note($sformatf("SB4 after the restart %0d of %0d sent positions hold code %h", held,
+                        sent, code));
+      tb_check(sent > 0 && held == sent,
+               $sformatf("%0d of %0d sent positions hold the code of +5 after the restart", held,
+                         sent));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Header rejects
+    // -------------------------------------------------------------------------
+    // byte to 4-bit and 4-bit to byte on one buffer, then a new process of
+    // each format
+    task t_sb4_reject_format();
+      tb_job a, b, c, d, e, f, g;
+      host.init();
+      load_table(0, "zero");
+      a = from_vector(V_HARQ_RV0);
+      b = retransmission(a, V_HARQ_RV2);
+      set_sb4(b, "spread");
+      b.name = "4-bit after byte";
+      c = retransmission(a, V_HARQ_RV0);
+      c.name = "byte after 4-bit";
+      d = from_vector(V_HARQ_RV0);
+      d.sb_addr = a.sb_addr;
+      set_sb4(d, "wide");
+      e = retransmission(d, V_HARQ_RV2);
+      f = from_vector(V_HARQ_RV2);
+      f.sb_addr = a.sb_addr;
+      g = retransmission(f, V_HARQ_RV0);
+      submit_and_send(a);
+      submit_and_send(b);
+      submit_and_send(c);
+      submit_and_send(d);
+      submit_and_send(e);
+      submit_and_send(f);
+      submit_and_send(g);
+      wait_records();
+      expect_rejected(b);
+      expect_rejected(c);
+      expect_combined(e);
+      expect_combined(g);
+      tb_check(sb.reject_cause(b) == 1 && sb.reject_cause(c) == 1,
+               "stimulus: an old header differed in more than its format");
+    endtask
+
+    // each level changed alone by one, then a retransmission with the new table
+    task t_sb4_reject_levels();
+      tb_job previous, r, s;
+      tb_job changed[$], kept[$];
+      host.init();
+      load_table(0, "zero");
+      previous = from_vector(V_HARQ_RV0);
+      set_sb4(previous, "spread");
+      submit_and_send(previous);
+      for (int i = 1; i < SB_LEVELS; i++) begin
+        int above = i == SB_LEVELS - 1 ? MAG_MAX + 1 : previous.sb_levels[i+1];
+        r = retransmission(previous, V_HARQ_RV2);
+        r.sb_levels[i] = r.sb_levels[i] + 1 < above ? r.sb_levels[i] + 1 : r.sb_levels[i] - 1;
+        r.name = $sformatf("L%0d changed", i);
+        tb_check(sb_table_valid(r.sb_levels),
+                 $sformatf("stimulus: changed table %s", sb_table_text(r.sb_levels)));
+        s = retransmission(r, V_HARQ_RV0);
+        submit_and_send(r);
+        submit_and_send(s);
+        changed.push_back(r);
+        kept.push_back(s);
+        previous = s;
+      end
+      wait_records();
+      foreach (changed[i]) begin
+        expect_rejected(changed[i]);
+        tb_check(sb.reject_cause(changed[i]) == 2,
+                 $sformatf("stimulus: %s found a header differing in more than a level",
+                           changed[i].describe()));
+        expect_combined(kept[i]);
+      end
+    endtask
+
+    // Level bits of byte-format descriptors, valid tables or not, and the
+    // reserved bits of dw10 and dw11 in both formats change nothing.
+    task t_sb4_byte_levels_ignored();
+      sb_table_t broken[3];
+      tb_job     a, b, c, d, e;
+      broken[0] = '{0, 0, 0, 31, 5, 5, 1, 17};
+      broken[1] = '{0, 9, 8, 7, 6, 5, 4, 3};
+      broken[2] = '{default: MAG_MAX};
+      host.init();
+      load_table(0, "zero");
+      a = from_vector(V_HARQ_RV0);
+      a.sb_levels = broken[0];
+      a.sb_reserved = rng.next();
+      b = retransmission(a, V_HARQ_RV2);
+      b.sb_levels = broken[1];
+      b.sb_reserved = rng.next();
+      c = retransmission(a, V_HARQ_RV0);
+      c.sb_levels = broken[2];
+      c.sb_reserved = '1;
+      d = from_vector(V_HARQ_RV0);
+      set_sb4(d, "spread");
+      d.sb_reserved = '1;
+      e = retransmission(d, V_HARQ_RV2);
+      e.sb_reserved = rng.next();
+      submit_and_send(a);
+      submit_and_send(b);
+      submit_and_send(c);
+      submit_and_send(d);
+      submit_and_send(e);
+      wait_records();
+      expect_code(a, ST_DECODED);
+      expect_code(d, ST_DECODED);
+      expect_combined(b);
+      expect_combined(c);
+      expect_combined(e);
+    endtask
+
+    task t_sb4_flush();
+      host.init();
+      load_table(0, "zero");
+      flush_then_retx("spread", 0);
+      flush_then_retx("any", 1);
+    endtask
+
+    // Every broken rule of the table: L1 = 0, and each pair of neighbours
+    // equal and swapped. The jobs end INVALID and leave the buffer alone,
+    // which a retransmission with the first table then combines with.
+    task t_sb4_invalid_levels();
+      tb_job           a, r;
+      tb_job           broken[$];
+      logic [7:0]      image[$];
+      longint unsigned x, span;
+      int              mark, touched = 0, changed = 0;
+      host.init();
+      load_table(0, "zero");
+      a = from_vector(V_HARQ_RV0);
+      set_sb4(a, "spread");
+      x = a.sb_addr;
+      span = buffer_span(a);
+      submit_and_send(a);
+      wait_records();
+      for (int i = 0; i < span; i++) image.push_back(dram.read_byte(x + i));
+      mark = dram.log.size();
+
+      for (int rule = 0; rule < 2 * SB_LEVELS - 3; rule++) begin
+        tb_job j = from_vector(rule % 2 ? V_HARQ_RV2 : V_HARQ_RV0);
+        int    i = rule < SB_LEVELS - 1 ? rule : rule - SB_LEVELS + 2;
+        j.sb_addr = x;
+        j.new_data = rule % 3 == 0;
+        same_table(j, a);
+        if (rule == 0) begin
+          j.sb_levels[1] = 0;
+          j.name = "L1 = 0";
+        end else if (rule < SB_LEVELS - 1) begin
+          j.sb_levels[i+1] = j.sb_levels[i];
+          j.name = $sformatf("L%0d = L%0d", i + 1, i);
+        end else begin
+          j.sb_levels[i] = a.sb_levels[i+1];
+          j.sb_levels[i+1] = a.sb_levels[i];
+          j.name = $sformatf("L%0d and L%0d swapped", i, i + 1);
+        end
+        tb_check(!sb_table_valid(j.sb_levels),
+                 $sformatf("stimulus: table %s is valid", sb_table_text(j.sb_levels)));
+        broken.push_back(j);
+        submit_and_send(j);
+      end
+      wait_records();
+      foreach (broken[i]) expect_code(broken[i], ST_INVALID);
+      for (int i = mark; i < dram.log.size(); i++)
+        if (dram.log[i].id == AXI_ID_SOFT && dram.log[i].kind inside {LOG_AR, LOG_AW} &&
+            dram.log[i].addr >= x && dram.log[i].addr < x + span)
+          touched++;
+      for (int i = 0; i < span; i++) if (dram.read_byte(x + i) !== image[i]) changed++;
+      tb_check(touched == 0 && changed == 0,
+               $sformatf("%0d soft-buffer accesses and %0d changed bytes after %0d INVALID jobs",
+                         touched, changed, broken.size()));
+
+      r = retransmission(a, V_HARQ_RV2);
+      submit_and_send(r);
+      wait_records();
+      expect_combined(r);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // 4-bit jobs among the others
+    // -------------------------------------------------------------------------
+    task t_sb4_mixed();
+      int counts[2] = '{0, 0};
+      sb4_percent = 50;
+      t_random_jobs();
+      foreach (sb.finished[i]) counts[sb.finished[i].sb_format]++;
+      tb_note($sformatf("SB4 %0d byte-format and %0d 4-bit jobs", counts[0], counts[1]));
+      tb_check(counts[0] > 0 && counts[1] > 0, "stimulus: one format never drawn");
+    endtask
+
+    // pairs of 4-bit jobs, a byte job paired with a 4-bit one, and a pair of
+    // retransmissions on their buffers
+    task t_sb4_pairs();
+      tb_job lead, a, b, r, s;
+      sb4_percent = 100;
+      pair_setup();
+      pair_group('{1, 2, 1}, '{2, HALF_LANES, 8}, '{0, 1, 0});
+      lead = leader_job();
+      pair_submit(lead);
+      expect_alone(lead);
+      a = half_job(2, 8);
+      a.sb_format = SB_FORMAT_BYTE;
+      a.sb_levels = '{default: 0};
+      b = partner(a);
+      r = partner(a);
+      r.sb_addr = a.sb_addr;
+      r.new_data = 0;
+      r.rv = 2;
+      same_table(r, a);
+      r.name = "retx";
+      s = partner(a);
+      s.sb_addr = b.sb_addr;
+      s.new_data = 0;
+      s.rv = 2;
+      same_table(s, b);
+      s.name = "retx";
+      pair_submit(a);
+      pair_submit(b);
+      pair_submit(r);
+      pair_submit(s);
+      expect_pair(a, b);
+      expect_pair(r, s);
+      wait_records(300000);
+      expect_combined(r);
+      expect_combined(s);
+    endtask
+
+    task t_sb4_tb();
+      sb4_percent = 100;
+      t_tb_back_to_back();
+    endtask
+
+    // output backpressure and a slow AXI port on 4-bit jobs, then their
+    // retransmissions with the output held again
+    task t_sb4_backpressure();
+      tb_job retx[$];
+      sb4_percent = 100;
+      dram.ready_pct = 30;
+      dram.gap_pct = 40;
+      t_hd_backpressure();
+      foreach (sb.finished[i]) retx.push_back(retx_of(sb.finished[i]));
+      sink.ready_pct = 20;
+      sink.hold_until = sys.cycle + 8000;
+      foreach (retx[i]) submit_and_send(retx[i]);
+      wait_records();
+      foreach (retx[i]) expect_combined(retx[i]);
+    endtask
+
   endclass
 
 endpackage
