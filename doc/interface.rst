@@ -23,7 +23,9 @@ adjacent jobs whose lifting size is at most half the lanes can decode together
 in one pass of the decoder (section 17). A job can be marked as one codeblock
 of a transport block, and its packet then carries only its share of the
 transport block's payload, while the block checks the transport-block CRC
-across the codeblocks (section 18).
+across the codeblocks (section 18). A job keeps its soft buffer at 8 bits a
+position or, to halve the buffer and its DRAM traffic, at 4 bits a position as
+a code into a table of levels that its descriptor carries (section 10).
 
 Both base graphs and every lifting size up to the build's largest are
 supported. The two builds differ only in the parameters below.
@@ -466,7 +468,18 @@ dw6    31:0    sb_addr      soft-buffer address bits 31:0
 dw7    7:0     sb_addr      soft-buffer address bits 39:32
 dw8    31:0    deadline     deadline bits 31:0
 dw9    31:0    deadline     deadline bits 63:32
+dw10   0       sb_format    soft-buffer format, 0 = byte, 1 = 4-bit (section 10.1)
+dw10   12:8    L1           level 1 of the 4-bit format
+dw10   20:16   L2           level 2
+dw10   28:24   L3           level 3
+dw11   4:0     L4           level 4
+dw11   12:8    L5           level 5
+dw11   20:16   L6           level 6
+dw11   28:24   L7           level 7
 =====  ======  ===========  ======================================================
+
+Level L\ :sub:`i` is held in bits 4:0 of descriptor byte 40 + i. The levels of
+a byte-format job are ignored, whatever their value (section 6.3).
 
 6.3 Validity rules
 ------------------
@@ -487,11 +500,20 @@ filler         filler < K - 2 Zc
 min_iter       1 <= min_iter <= max_iter
 max_iter       max_iter <= 32
 sb_addr        bits 8:0 are 0 (512-byte aligned)
+L1 to L7       with sb_format 1, 0 < L1 < L2 < ... < L7 (L7 <= 31 holds by
+               width)
 =============  ==============================================================
 
 Every value of bg, new_data, et_enable, crc_type, rv, ofs_bank, llr_scale,
-deadline, tb_mark and tb_context is valid. Job IDs need not be unique. Soft
-buffers of different jobs must either have the same address or not overlap.
+deadline, tb_mark, tb_context and sb_format is valid. Job IDs need not be
+unique. Soft buffers of different jobs must either have the same address or
+not overlap, where a buffer extends over the beats of its job's format
+(section 10.1).
+
+With sb_format 0 the level fields are reserved and ignored. Any value is
+valid, and the levels then affect neither the job, nor the header it reads,
+nor the buffer it writes. A 4-bit job whose levels break the rule above ends
+INVALID like any other invalid job and leaves its buffer untouched.
 
 A job with tb_mark 0 is unmarked. It ignores tb_context, cb_index and
 cb_count, which may hold any value, and is checked and handled exactly as
