@@ -800,10 +800,30 @@ counted as stray. The job is neither combined nor decoded.
 -----------
 
 A soft buffer at address A (512-byte aligned) holds one header beat at A and
-one byte per circular-buffer position p = 0 to Ncb - 1 at A + 32 + p. A
-position's byte is its 6-bit soft value sign-extended to 8 bits. The buffer
-spans 1 + ceil(Ncb / 32) beats. Bytes of the last beat past Ncb are written as
-0.
+the stored values of the circular-buffer positions p = 0 to Ncb - 1 in the
+data beats after it. The job's sb_format selects one of the two layouts below.
+
+==========  ==========================================  ===============  ========================
+Format      Position p                                  Data beats       Data beat j + 1 holds
+==========  ==========================================  ===============  ========================
+0 (byte)    byte A + 32 + p                             ceil(Ncb / 32)   positions 32 j to
+                                                                         32 j + 31
+1 (4-bit)   byte A + 32 + floor(p / 2), bits 3:0 for    ceil(Ncb / 64)   positions 64 j to
+            even p and bits 7:4 for odd p                                64 j + 63
+==========  ==========================================  ===============  ========================
+
+In the byte format a position's byte is its 6-bit soft value sign-extended to
+8 bits, and the buffer spans 1 + ceil(Ncb / 32) beats. In the 4-bit format a
+position's nibble is a code with the sign in bit 3 and the level index in bits
+2:0, which stands for a value of the job's level table (Skerryn-LDPC Numerics
+Specification, section 3.8), and the buffer spans 1 + ceil(Ncb / 64) beats. A
+4-bit data beat holds 64 positions, the lower 32 in bytes 0 to 15 and the
+upper 32 in bytes 16 to 31. In either format the bytes or nibbles of the last
+beat past Ncb are written as 0.
+
+For example, position 100 of a 4-bit buffer is held in bits 3:0 of byte
+A + 82, which is byte 18 of beat 2, and position 101 in bits 7:4 of the same
+byte.
 
 10.2 Header
 -----------
@@ -820,6 +840,7 @@ dw0    17      pending        1 = write-back not finished
 dw0    18      write_error    1 = a write of the data had an error response
 dw0    19      zero_old       1 = formed from an old buffer taken as zero after a
                               read error or a rejected header
+dw0    20      sb_format      format of the data beats, 0 = byte, 1 = 4-bit
 dw1    8:0     zc             lifting size
 dw1    31:16   ncb            circular-buffer length
 dw2    15:0    filler         filler count F
@@ -827,40 +848,86 @@ dw3    15:0    writer         job ID of the writer
 dw4    31:0    coverage       columns 0 to 31, bit c = column c covered
 dw5    31:0    coverage       columns 32 to 63
 dw6    3:0     coverage       columns 64 to 67
-dw7    31:0    reserved       0
+dw6    12:8    L1             level 1 of a 4-bit buffer
+dw6    20:16   L2             level 2
+dw6    28:24   L3             level 3
+dw7    4:0     L4             level 4
+dw7    12:8    L5             level 5
+dw7    20:16   L6             level 6
+dw7    28:24   L7             level 7
 =====  ======  =============  ======================================================
 
 A column is covered when at least one of its positions has received a value
 in this or an earlier combined transmission.
 
+Level L\ :sub:`i` is held in bits 4:0 of header byte 24 + i. Every header that
+a job writes (pending, final or flush) carries the job's format. A 4-bit header
+carries the job's levels, and a byte-format header has every level bit 0,
+whatever the levels of the job's descriptor hold.
+
 10.3 Walk and write order
 -------------------------
 
 For each job that reaches the load stage the soft-buffer DMA (ID 2) walks the
-buffer once in beat order. Reads and writes use INCR bursts of at most 16 beats
-that start and end on the buffer's 512-byte boundaries. Up to eight read
-bursts are outstanding. The header is the first beat of the first read burst.
+buffer once in position order, in walk beats of 32 positions, at up to one
+walk beat a cycle in both formats. Reads and writes use INCR bursts of at
+most 16 beats that start and end on the buffer's 512-byte boundaries. Up to
+eight read bursts are outstanding. The header is the first beat of the first
+read burst.
+
+In the byte format a walk beat is one data beat. In the 4-bit format data
+beat j + 1 carries walk beats 2 j and 2 j + 1, in its bytes 0 to 15 and 16 to
+31. The read side splits each data beat into its two walk beats. The write
+side holds the first walk beat of a data beat until the second is formed and
+writes the two together, and when the walk has an odd number of walk beats it
+writes the last data beat with its upper half 0. A 16-beat burst therefore
+covers 512 positions in the byte format and 1,024 in the 4-bit format. The
+beats of a walk without error responses are listed below, with
+W = ceil(Ncb / 32) walk beats.
+
+=================================  ====================  ====================
+Beats of one walk                  Byte format           4-bit format
+=================================  ====================  ====================
+data beats D                       W                     ceil(W / 2)
+beats read, header usable          1 + D                 1 + D
+beats read, new_data               0                     0
+beats written                      D + 2                 D + 2
+=================================  ====================  ====================
+
+For example, a BG1 job at Zc = 16 with Ncb = 1,056 has 33 walk beats. In the
+byte format it reads 34 beats in bursts of 16, 16 and 2 beats and writes 35.
+In the 4-bit format it reads 18 beats in bursts of 16 and 2 beats and writes
+19, and the last data beat carries walk beat 32 in its lower half and 0 in its
+upper half.
 
 A job without new_data reads the header and checks it. The old buffer is
-usable when the magic is 0x5342, pending and write_error are 0, and bg, zc,
-ncb and filler equal the job's. The zero_old bit is no reason to reject it. If
-the header is usable, every position is combined with its old value. If not,
-the old buffer is taken as zero for the whole walk, status flags HDR_REJECT
-and ZERO_OLD are set, and the remaining beats of the first burst are discarded
-without a further read. A job with new_data reads nothing, takes the old
-buffer as zero and starts with empty coverage, with no flag.
+usable when every condition below holds:
+
+- the magic is 0x5342, and pending and write_error are 0,
+- bg, zc, ncb, filler and sb_format equal the job's,
+- for a 4-bit job, L1 to L7 equal the job's.
+
+The zero_old bit is no reason to reject it. The levels are not compared for a
+byte-format job, whose descriptor may carry any level bits. If the header is
+usable, every position is combined with its old value, which is the
+position's byte in the byte format and the value of its code in the 4-bit
+format. If not, the old buffer is taken as zero for the whole walk, status
+flags HDR_REJECT and ZERO_OLD are set, and the remaining beats of the first
+burst are discarded without a further read. A job with new_data reads
+nothing, takes the old buffer as zero and starts with empty coverage, with no
+flag.
 
 The writes then follow in this order:
 
-1. The pending header: pending 1, write_error 0, zero_old 0 and the coverage
-   known at that point (old coverage, if usable, OR the coverage of this
-   transmission).
+1. The pending header: pending 1, write_error 0, zero_old 0, the job's format
+   and levels, and the coverage known at that point (old coverage, if usable,
+   OR the coverage of this transmission).
 2. After the pending header's write response, the data beats, each holding
-   the combined values of its positions (Skerryn-LDPC Numerics Specification,
-   section 3).
+   the combined values of its positions in the job's format (Skerryn-LDPC
+   Numerics Specification, sections 3.6 and 3.8).
 3. After every data write response, the final header: pending 0, write_error
    1 if any data write had an error response, zero_old as defined in section
-   10.2, and the final coverage.
+   10.2, the job's format and levels, and the final coverage.
 
 If the pending header's write response is an error, no data beat is written,
 status flag WRITE_ERROR is set and the final header is written at once with
@@ -869,11 +936,16 @@ rejects.
 
 A read error response on any beat whose data is still in use restarts the walk
 from the first position with the old buffer taken as zero, without a re-read.
-Status flags READ_ERROR and ZERO_OLD are set. The data beats are written again,
-so the written buffer and the loaded APP bank hold exactly the new values.
-Data writes of the first pass that were already issued are overwritten by the
-second pass at the same addresses, in order. Read data still arriving for the
-first pass is discarded, and error responses on discarded beats are ignored.
+Status flags READ_ERROR and ZERO_OLD are set. The data beats are written
+again, so the loaded APP bank holds exactly the new values, and the written
+buffer holds them in the byte format and their codes in the 4-bit format. For
+example, with the levels 2, 4, 7, 11, 16, 22 and 31, a position whose new
+value is +5 is loaded into the APP bank as +5 and written as the code of +5,
+which stands for +4. Data writes of the first pass that were already issued
+are overwritten by the second pass at the same addresses, in order. A restart
+never splits a 4-bit data beat between the passes, so no data beat written
+mixes walk beats of the two. Read data still arriving for the first pass
+is discarded, and error responses on discarded beats are ignored.
 
 The final coverage gives the active row count R (Skerryn-LDPC Numerics
 Specification, section 3.7).
@@ -889,16 +961,42 @@ write-back to a buffer at the same address is outstanding. A read therefore
 never overtakes an outstanding write to the same buffer, and the next job on a
 buffer reads the final header of the previous one. Note that it is not enough
 to wait for the writes in flight, because the final header is sent only after
-the data responses (section 16.1).
+the data responses (section 16.1). These rules do not depend on the format,
+and a job of either format waits for the write-back of an earlier job of
+either format at the same address.
 
 10.5 Jobs without usable data
 -----------------------------
 
 A valid job that ends with NO_DATA or LENGTH_ERROR and has new_data set writes
-one pending header to its buffer (flush) with its own geometry, writer ID, an
-empty coverage, write_error 0 and zero_old 0, so the next job on that buffer
-takes the old buffer as zero. Without new_data the buffer is not touched. An
-INVALID job never touches its buffer.
+one pending header to its buffer (flush) with its own geometry, format and
+levels (every level bit 0 in the byte format), writer ID, an empty coverage,
+write_error 0 and zero_old 0, so the next job on that buffer takes the old
+buffer as zero. Without new_data the buffer is not touched. An INVALID job
+never touches its buffer.
+
+10.6 Storage format and host use
+--------------------------------
+
+The format and, in the 4-bit format, the level table belong to the data of a
+buffer. A job combines with the old buffer only when the header records its
+own format and levels (section 10.3). A host that wants a new table or a new
+format for a HARQ process therefore starts the process with new_data. A
+retransmission with another format or table is not an error. Its header is
+rejected with HDR_REJECT and ZERO_OLD, the old buffer is taken as zero, and
+the job writes a buffer of its own format and table, with which later
+retransmissions of that format and table combine.
+
+A buffer extends over the beats of its job's format. A host that uses both
+formats on one address allocates the byte-format size, 32 (1 + ceil(Ncb / 32))
+bytes, so that the buffer overlaps no other (section 6.3). A 4-bit job neither
+reads nor writes the beats past its own 1 + ceil(Ncb / 64), which keep what an
+earlier byte-format job left there.
+
+An INVALID job never touches its buffer (section 10.5). A new-data job that
+ends INVALID, for example for a broken level table, therefore leaves the old
+header usable, and a retransmission after it with the old format and table
+combines with the old buffer as if the INVALID job had not been posted.
 
 11. Deadline and Iteration Cap
 ==============================
@@ -1055,6 +1153,10 @@ write-back is outstanding                write response, then combines with the 
 new-data job or flush on a buffer with   the first write waits for the earlier job's write
 an outstanding write-back                responses, so the earlier final header never lands
                                          after the flush
+jobs of different formats or level       ordered as above. The later job, unless it has
+tables on one soft buffer                new_data, rejects the earlier job's header
+                                         (HDR_REJECT, ZERO_OLD) and combines with a zero old
+                                         buffer (section 10.6)
 offset load and a decode on one bank     the load waits until the decode ends, and the decode
                                          uses the old table throughout
 job naming a loading bank                the job waits before decode start until the load ends,
@@ -1174,7 +1276,9 @@ header (section 10.3)                      memory, the data writes land, and the
 
 The model leaves out bursts longer than one buffer, more than one buffer,
 the coverage bitmap, the zero_old bit and the length error, which behaves as a
-flush. It allows one reset per run, before the last job.
+flush. It allows one reset per run, before the last job. It also leaves out
+the storage format of section 10.1, which changes how many data beats a walk
+has and how they are packed, but no rule of order.
 
 16.2 Decode pipeline
 --------------------
