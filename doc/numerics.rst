@@ -14,7 +14,10 @@ The decoder works on 6-bit channel values and 8-bit a-posteriori (APP) values.
 Every adder and store in front of a saturation is sized from the bound of its
 worst-case sum, so nothing wraps, and saturation happens only where this
 specification says so. The arithmetic below is bit-exact. The reference model
-and the RTL must agree on every APP word of every iteration.
+and the RTL must agree on every APP word of every iteration. The soft buffer in
+DRAM holds each position either as a byte or as a 4-bit code into a table of
+levels (section 3.8), and the combine, the APP load and the decode work on
+6-bit values in both formats.
 
 A positive value favours bit 0. sat\ :sub:`m`\ (x) clamps x to the range
 -m to +m. The operator >>> is an arithmetic shift right (floor division by a
@@ -37,6 +40,11 @@ channel and soft value       s6         sat31, so -31 to 31
 new sum of a position        s21        E_MAX x 31 = 1,015,808 < 2\ :sup:`20`
 old plus new sum             s21        1,015,808 + 31 < 2\ :sup:`20`
 combined soft value          s6         sat31(old + new sum), saturated once
+stored byte                  s8         combined value sign-extended
+stored code (s, q)           u1 + u3    sign and level index 0 to 7
+level L_i                    u5         1 to 31
+level sum L_{i-1} + L_i + 1  u6         30 + 31 + 1 = 62
+threshold T_i                u5         62 >> 1 = 31
 APP                          s8         sat127 at every write
 V2C = APP - C2V_old          s9         127 + 31 = 158
 min1, min2                   u5         min(\|V2C\|, 31)
@@ -135,8 +143,10 @@ never saturated before they are combined with the old value. For example, old
 
 Let old(p) be the position's value in the old soft buffer, or 0 when the old
 buffer is taken as zero (new data, rejected header or read error, see the
-Skerryn-LDPC Interface Specification, section 10.3). The value written back and
-loaded into the APP bank is:
+Skerryn-LDPC Interface Specification, section 10.3). In the byte format the
+value is the position's byte, and in the 4-bit format it is the value of the
+position's code (section 3.8). The combined value below is loaded into the APP
+bank and written back in the job's format:
 
 =========================================  ==========================================
 Position                                   Combined value
@@ -145,7 +155,8 @@ filler                                     +31
 any other p < Ncb                          sat31(old(p) + new(p))
 =========================================  ==========================================
 
-An uncovered position has new(p) = 0 and keeps its old value.
+An uncovered position has new(p) = 0 and keeps its old value, which in the
+4-bit format is its old code (section 3.8).
 
 3.7 APP bank load and active rows
 ---------------------------------
@@ -167,6 +178,80 @@ this transmission, or in the old coverage when the old header is usable. With
 c_max the highest covered column and Kb = 22 for BG1 and 10 for BG2, the
 active row count is R = max(4, c_max - Kb + 1), and R = 4 when nothing is
 covered. R is at most 46 for BG1 and 42 for BG2.
+
+3.8 Stored form
+---------------
+
+A job's sb_format selects how its soft buffer stores a position (Skerryn-LDPC
+Interface Specification, section 10.1). The byte format stores the combined
+value itself, sign-extended to 8 bits. The 4-bit format stores a code (s, q),
+a sign s in bit 3 of the nibble and a level index q in bits 2:0, which stands
+for a value of the job's level table L0 = 0 < L1 < ... < L7 <= 31:
+
+    value(s, q) = -L_q when s = 1, and +L_q when s = 0
+
+The code (1, 0) is never written and reads as 0, so the codes give the 15
+values 0, ±L1 to ±L7. A nibble 0x8 placed in a buffer by other means reads as
+0, and an uncovered position writes it back as (0, 0).
+
+A combined value v is stored as the code of the nearest level, and a value
+halfway between two levels is stored as the level further from zero. With
+m = \|v\| and the thresholds
+
+    T_i = ceil((L_{i-1} + L_i) / 2), for i = 1 to 7,
+
+the code is:
+
+    q = the number of i in 1 to 7 with m >= T_i
+
+    s = 1 when v < 0 and q > 0, and s = 0 otherwise
+
+Every level lies between its own threshold and the next one,
+L_{i-1} < T_i <= L_i < T_{i+1} with T_8 taken as 32, so storing a level gives
+back its own code.
+A position that a transmission does not cover therefore keeps its code
+exactly, and the combine of section 3.6 holds with old(p) taken as the stored
+value. The APP bank is loaded with the combined value v, never with its stored
+value, so only the next transmission sees what the storage loses. A filler is
+loaded as +31 and stored as code (0, 7), which reads as +L7, and every later
+transmission forces it to +31 again. The nibbles past Ncb are written as 0.
+
+The codes of a few values are worked out below for the level table 2, 4, 7,
+11, 16, 22, 31, whose thresholds are 1, 3, 6, 9, 14, 19 and 27.
+
+=======  ===  ===  ============  ======  ============
+v        m    q    Code (s, q)   Nibble  Stored value
+=======  ===  ===  ============  ======  ============
+0        0    0    (0, 0)        0x0     0
++1       1    1    (0, 1)        0x1     +2
+-1       1    1    (1, 1)        0x9     -2
++5       5    2    (0, 2)        0x2     +4
++6       6    3    (0, 3)        0x3     +7
++9       9    4    (0, 4)        0x4     +11
+-9       9    4    (1, 4)        0xC     -11
+-26      26   6    (1, 6)        0xE     -22
++27      27   7    (0, 7)        0x7     +31
+-31      31   7    (1, 7)        0xF     -31
+=======  ===  ===  ============  ======  ============
+
+The value 9 lies halfway between 7 and 11 and is stored as 11. A table with
+L7 below 31 stores every magnitude from T7 to 31 as L7.
+
+3.9 Recommended level table
+---------------------------
+
+The host chooses the level table of each job. The table below is the one that
+the specification recommends for 4-bit buffers. It is chosen by measurement
+at the HARQ accuracy point of the Skerryn-LDPC Verification Plan, section
+16.6, where the bit-true model with 4-bit storage must come within 0.3 dB of
+the floating-point model with unquantized combining.
+
+==============================  =============================================
+Quantity                        Value
+==============================  =============================================
+recommended level table         L1 to L7 = (to be measured)
+gap at the HARQ accuracy point  (to be measured)
+==============================  =============================================
 
 4. Decoder Update
 =================
@@ -316,3 +401,31 @@ The offset side store has one entry per BG1 graph edge ID, which also covers
 the 197 edges of BG2. Word n of an offset bank holds entries 8n to 8n + 7 of
 the format-1 image order, entry i of the word in bits 8i + 7 to 8i. The
 (316 + 197) x 20 entries use 82,080 of the 82,176 bits of a bank.
+
+The soft-buffer read buffer keeps its size in both formats. In the 4-bit
+format each of its beats holds two walk beats, so the eight bursts in flight
+cover 8,192 positions instead of 4,096.
+
+The soft buffers lie in DRAM, and their size and traffic follow from the
+format (Skerryn-LDPC Interface Specification, section 10). A buffer spans
+1 + ceil(Ncb / 32) beats of 32 bytes in the byte format and 1 + ceil(Ncb / 64)
+beats in the 4-bit format. A load with a usable header reads the whole buffer
+and writes it back with a pending and a final header, so it reads 1 + D beats
+and writes D + 2, where D is the number of data beats. A new-data load only
+writes. The figures below are given at the largest Ncb of each build, which is
+N of BG1 at ZC_MAX.
+
+=======  ======  ======  ============  ============  ==============  ===========
+Build    Ncb     Format  Buffer beats  Buffer bytes  Load beats,     Load bytes
+                                                     read + written
+=======  ======  ======  ============  ============  ==============  ===========
+product  25,344  byte    793           25,376        793 + 794       50,784
+product  25,344  4-bit   397           12,704        397 + 398       25,440
+layout   2,112   byte    67            2,144         67 + 68         4,320
+layout   2,112   4-bit   34            1,088         34 + 35         2,208
+=======  ======  ======  ============  ============  ==============  ===========
+
+The walk forms up to one walk beat of 32 positions a cycle in both formats.
+The 4-bit format therefore halves the footprint of a buffer and the DRAM
+traffic of a load, but not the walk, which takes at least ceil(Ncb / 32)
+cycles in both.
