@@ -75,17 +75,110 @@ if rtl_value is None or rtl_value != (int(found.group(1)) if found else None):
     print(f"constant TB_CONTEXTS: rtl {rtl_value} header {found.group(1) if found else None}")
     errors += 1
 
-probe = """#include "sk_ldpc_regs.h"
+# Soft-buffer format and levels: descriptor dw10 and dw11, header dw0, dw6 and dw7
+def package_int(name):
+    found = re.search(rf"localparam (?:int|logic) {name}\s*=\s*(?:1'b)?(\d+);", package)
+    return int(found.group(1)) if found else None
+
+mag_w = package_int("MAG_W")
+sb_levels = package_int("SB_LEVELS")
+level_index = r"\[(\d+)\+(\d+)\*i\+:MAG_W\]"
+positions = {
+    "desc": (re.search(r"d\.sb_format\s*=\s*raw\[(\d+)\];", package),
+             re.search(rf"d\.sb_levels\[i\]\s*=\s*raw{level_index};", package)),
+    "hdr_pack": (re.search(r"raw\[(\d+)\]\s*=\s*h\.sb_format;", package),
+                 re.search(rf"raw{level_index}\s*=\s*h\.sb_levels\[i\];", package)),
+    "hdr_unpack": (re.search(r"h\.sb_format\s*=\s*raw\[(\d+)\];", package),
+                   re.search(rf"h\.sb_levels\[i\]\s*=\s*raw{level_index};", package)),
+}
+header_bits = {field: re.search(rf"raw\[(\d+)\]\s*=\s*h\.{field};", package)
+               for field in ("bg", "pending", "write_error", "zero_old")}
+ncb_values = (1, 31, 32, 33, 63, 64, 65, 1056, 2112, 25344)
+
+probe = """#include <stddef.h>
+#include <stdio.h>
+#include "sk_ldpc_regs.h"
 _Static_assert(sizeof(sk_desc_t) == SK_DESC_BYTES, "descriptor size");
 _Static_assert(sizeof(sk_cpl_t) == SK_CPL_BYTES, "record size");
+int main(void)
+{
+    printf("desc_word %u\\n", (unsigned)(offsetof(sk_desc_t, sb_word0) / 4u));
+    printf("desc_format %u\\n", SK_DESC_SB_FORMAT(1u));
+    printf("hdr_word %u\\n", SK_HDR_LEVEL_WORD);
+    printf("hdr_format %u\\n", SK_HDR_SB_FORMAT);
+    printf("hdr_bg %u\\nhdr_pending %u\\n", SK_HDR_BG, SK_HDR_PENDING);
+    printf("hdr_write_error %u\\nhdr_zero_old %u\\n", SK_HDR_WRITE_ERROR, SK_HDR_ZERO_OLD);
+    printf("nibble %u\\nlevels %u\\n", SK_SB_FORMAT_NIBBLE, SK_SB_LEVELS);
+    for (unsigned i = 1; i < SK_SB_LEVELS; i++) {
+        printf("level_word%u %u\\n", i, SK_SB_LEVEL_WORD(i));
+        printf("level_mask%u %u\\n", i, SK_SB_LEVEL(i, ~0u));
+        printf("level_get%u %u\\n", i, SK_SB_LEVEL_GET(SK_SB_LEVEL(i, 21u), i));
+    }
+    printf("pos100 %u %u\\npos101 %u %u\\n", SK_SOFT4_BYTE(100), SK_SOFT4_SHIFT(100),
+           SK_SOFT4_BYTE(101), SK_SOFT4_SHIFT(101));
+    static const unsigned ncb[] = {""" + ", ".join(map(str, ncb_values)) + """};
+    for (unsigned n = 0; n < sizeof ncb / sizeof ncb[0]; n++)
+        printf("size%u %u %u %u\\n", ncb[n], sk_soft_bytes(ncb[n]),
+               sk_soft_format_bytes(ncb[n], SK_SB_FORMAT_BYTE),
+               sk_soft_format_bytes(ncb[n], SK_SB_FORMAT_NIBBLE));
+    return 0;
+}
 """
-with tempfile.NamedTemporaryFile("w", suffix=".c", delete=False) as source:
-    source.write(probe)
-result = subprocess.run(["gcc", "-std=c11", "-Wall", "-Wextra", "-Werror", "-Isw",
-                         "-fsyntax-only", source.name])
+with tempfile.TemporaryDirectory() as build:
+    source = f"{build}/probe.c"
+    open(source, "w").write(probe)
+    result = subprocess.run(["gcc", "-std=c11", "-Wall", "-Wextra", "-Werror", "-Isw",
+                             "-o", f"{build}/probe", source])
+    output = subprocess.run([f"{build}/probe"], capture_output=True, text=True).stdout \
+        if result.returncode == 0 else ""
 if result.returncode != 0:
     errors += 1
+sw_soft = {line.split()[0]: [int(value) for value in line.split()[1:]]
+           for line in output.splitlines()}
+
+def sw_value(name, index=0):
+    return sw_soft[name][index] if name in sw_soft else None
+
+def compare(name, rtl_value, sw_value_seen):
+    global errors
+    if rtl_value is None or rtl_value != sw_value_seen:
+        print(f"{name}: rtl {rtl_value} header {sw_value_seen}")
+        errors += 1
+
+def rtl_field(lsb, width):
+    return (lsb // 32, ((1 << width) - 1) << (lsb % 32)) if lsb is not None and width else None
+
+compare("constant SB_FORMAT_NIBBLE", package_int("SB_FORMAT_NIBBLE"), sw_value("nibble"))
+compare("constant SB_LEVELS", sb_levels, sw_value("levels"))
+soft_fields = 0
+for place, (format_bit, levels) in positions.items():
+    word = sw_value("desc_word" if place == "desc" else "hdr_word")
+    if place == "desc":
+        sw_format = (word, sw_value("desc_format"))
+    else:
+        sw_format = (0, sw_value("hdr_format"))
+    compare(f"field {place} sb_format (word, mask)",
+            rtl_field(int(format_bit.group(1)) if format_bit else None, 1), sw_format)
+    soft_fields += 1
+    for i in range(1, sb_levels or 0):
+        lsb = int(levels.group(1)) + int(levels.group(2)) * i if levels else None
+        level_word = sw_value(f"level_word{i}")
+        sw_level = (word + level_word if None not in (word, level_word) else None,
+                    sw_value(f"level_mask{i}"))
+        compare(f"field {place} L{i} (word, mask)", rtl_field(lsb, mag_w), sw_level)
+        soft_fields += 1
+for i in range(1, sb_levels or 0):
+    compare(f"field L{i} read back", 21, sw_value(f"level_get{i}"))
+for field, found in header_bits.items():
+    compare(f"field hdr {field} (word, mask)",
+            rtl_field(int(found.group(1)) if found else None, 1), (0, sw_value(f"hdr_{field}")))
+
+compare("position 100 of a 4-bit buffer", (82, 0), (sw_value("pos100"), sw_value("pos100", 1)))
+compare("position 101 of a 4-bit buffer", (82, 4), (sw_value("pos101"), sw_value("pos101", 1)))
+for ncb in ncb_values:
+    expected = [32 * (1 + -(-ncb // 32)), 32 * (1 + -(-ncb // 32)), 32 * (1 + -(-ncb // 64))]
+    compare(f"soft-buffer bytes at Ncb {ncb}", expected, sw_soft.get(f"size{ncb}"))
 
 print(f"register header: {len(rtl)} registers, {len(bits)} bits, {len(flags)} flags, "
-      f"{len(tb_fields)} TB fields, {errors} errors")
+      f"{len(tb_fields)} TB fields, {soft_fields} soft-buffer fields, {errors} errors")
 sys.exit(1 if errors or not rtl or not bits or not flags else 0)

@@ -85,7 +85,9 @@ typedef struct {
     uint32_t sb_addr_hi; /* address bits 39:32 in 7:0 */
     uint32_t deadline_lo;
     uint32_t deadline_hi;
-    uint32_t reserved[6];
+    uint32_t sb_word0;  /* sb_format 0, L1 12:8, L2 20:16, L3 28:24 */
+    uint32_t sb_word1;  /* L4 4:0, L5 12:8, L6 20:16, L7 28:24 */
+    uint32_t reserved[4];
 } sk_desc_t;
 
 #define SK_DESC_WORD0(job_id, bg, new_data, et, crc_type, qm, rv, bank)           \
@@ -113,6 +115,28 @@ typedef struct {
 #define SK_DESC_TB(context, index, count)                                          \
     (SK_TB_MARK | SK_TB_CONTEXT(context) | SK_TB_CB_INDEX(index) |                 \
      SK_TB_CB_COUNT(count))
+
+/* soft-buffer format and level table, descriptor dw10 and dw11 */
+#define SK_SB_FORMAT_BYTE        0u
+#define SK_SB_FORMAT_NIBBLE      1u
+#define SK_SB_LEVELS             8u
+#define SK_SB_LEVEL_MAX          31u
+#define SK_DESC_SB_FORMAT(f)     (((uint32_t)(f) & 1u) << 0)
+
+/* L_i (i = 1 to 7) is bits 4:0 of descriptor byte 40 + i and of header byte
+   24 + i, so it sits in word SK_SB_LEVEL_WORD(i) counted from descriptor dw10
+   or header dw6 */
+#define SK_SB_LEVEL_WORD(i)      ((uint32_t)(i) >> 2)
+#define SK_SB_LEVEL_SHIFT(i)     (((uint32_t)(i) & 3u) * 8u)
+#define SK_SB_LEVEL(i, level)    (((uint32_t)(level) & 0x1Fu) << SK_SB_LEVEL_SHIFT(i))
+#define SK_SB_LEVEL_GET(word, i) (((uint32_t)(word) >> SK_SB_LEVEL_SHIFT(i)) & 0x1Fu)
+
+#define SK_DESC_SB_WORD0(format, l1, l2, l3)                                       \
+    (SK_DESC_SB_FORMAT(format) | SK_SB_LEVEL(1, l1) | SK_SB_LEVEL(2, l2) |         \
+     SK_SB_LEVEL(3, l3))
+#define SK_DESC_SB_WORD1(l4, l5, l6, l7)                                           \
+    (SK_SB_LEVEL(4, l4) | SK_SB_LEVEL(5, l5) | SK_SB_LEVEL(6, l6) |                \
+     SK_SB_LEVEL(7, l7))
 
 /* ---------------------------------------------------------------------------
  * Completion record, 32 bytes
@@ -200,19 +224,48 @@ static inline uint32_t sk_tb_share_offset(uint32_t kprime, uint32_t index, uint3
 }
 
 /* ---------------------------------------------------------------------------
- * Soft buffer: header beat, then one byte per circular-buffer position
+ * Soft buffer: header beat, then a byte or a 4-bit code per position
  * --------------------------------------------------------------------------- */
 #define SK_SOFT_ALIGN            512u
+#define SK_SOFT_BEAT_BYTES       32u
 #define SK_SOFT_HDR_BYTES        32u
 #define SK_HDR_MAGIC             0x5342u
 #define SK_HDR_BG                (1u << 16)
 #define SK_HDR_PENDING           (1u << 17)
 #define SK_HDR_WRITE_ERROR       (1u << 18)
 #define SK_HDR_ZERO_OLD          (1u << 19)
+#define SK_HDR_SB_FORMAT         (1u << 20)
 
+/* header words: L1 to L3 in dw6 above coverage 3:0, L4 to L7 in dw7 */
+#define SK_HDR_LEVEL_WORD        6u
+
+/* 4-bit code: sign in bit 3, level index in 2:0 */
+#define SK_SB_CODE_SIGN          0x8u
+#define SK_SB_CODE_INDEX         0x7u
+
+/* byte and nibble shift of position p in a 4-bit buffer */
+#define SK_SOFT4_BYTE(p)         (SK_SOFT_HDR_BYTES + ((uint32_t)(p) >> 1))
+#define SK_SOFT4_SHIFT(p)        (((uint32_t)(p) & 1u) * 4u)
+
+static inline uint32_t sk_soft_data_beats(uint32_t ncb, uint32_t format)
+{
+    return (format == SK_SB_FORMAT_NIBBLE) ? (ncb + 63u) / 64u : (ncb + 31u) / 32u;
+}
+
+static inline uint32_t sk_soft_beats(uint32_t ncb, uint32_t format)
+{
+    return 1u + sk_soft_data_beats(ncb, format);
+}
+
+static inline uint32_t sk_soft_format_bytes(uint32_t ncb, uint32_t format)
+{
+    return SK_SOFT_BEAT_BYTES * sk_soft_beats(ncb, format);
+}
+
+/* byte-format size, also the allocation for an address used in both formats */
 static inline uint32_t sk_soft_bytes(uint32_t ncb)
 {
-    return SK_SOFT_HDR_BYTES + ((ncb + 31u) & ~31u);
+    return sk_soft_format_bytes(ncb, SK_SB_FORMAT_BYTE);
 }
 
 /* ---------------------------------------------------------------------------
