@@ -19,7 +19,12 @@ Specification, section 17), and P3 was found while writing its specification.
 Findings W1 to W3 come from the review of per-edge weights (Skerryn-LDPC
 Numerics Specification, section 4.3, and Interface Specification, section 8).
 Findings T1 to T6 come from the review of transport-block desegmentation
-(Skerryn-LDPC Interface Specification, section 18).
+(Skerryn-LDPC Interface Specification, section 18). The review of 4-bit
+soft-buffer storage (Skerryn-LDPC Interface Specification, section 10, and
+Numerics Specification, section 3.8) found no serious fault after checking the
+quantizer over every valid level table, the packing of walk beats into DRAM
+beats and the counter widths at the largest Ncb, and its two minor findings
+are Q1 and Q2.
 
 .. list-table::
    :header-rows: 1
@@ -281,3 +286,29 @@ Findings T1 to T6 come from the review of transport-block desegmentation
        else of the stream timing changes.
      - top-level test tb_crc_positions (the TB CRC ending at every byte
        position of a beat) and unit test out_stage
+   * - Q1
+     - Levels 2, 4, 7, 11, 16, 22 and 31, a position with new(p) = +5 and a
+       read error on the second read burst of a 4-bit walk. The restart
+       loads +5 into the APP bank and writes the code of +5, which stands for
+       +4, so the rule that a restart leaves the buffer and the APP bank
+       holding exactly the new values does not hold.
+     - low
+     - After a restart in the 4-bit format the APP bank holds the new values
+       and the buffer holds their codes. The restart rule (Interface
+       Specification, section 10.3), the model's soft-buffer compare and the
+       DRAM check say so.
+     - top-level test sb4_read_error (APP bank and buffer checked after the
+       restart), unit test harq_dma (read error on a 4-bit walk)
+   * - Q2
+     - A host fills L1 to L7 in every descriptor. A byte-format first
+       transmission writes a header without levels, and its retransmission
+       compares L1 = 2 with 0 and is rejected, so no byte-format buffer of
+       that host ever combines.
+     - low
+     - The level bits are reserved and ignored in a byte-format descriptor
+       and written as 0 in a byte-format header. Levels are compared only
+       when the header and the job are both 4-bit.
+     - top-level tests sb4_byte_levels_ignored (nonzero level bits on a
+       byte-format process, which must combine), sb4_reject_levels and
+       sb4_reject_format (HDR_REJECT and ZERO_OLD on a changed table and on
+       a changed format)
