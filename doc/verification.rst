@@ -111,7 +111,8 @@ out_stage       output stage: packets, CRC check, shares and TB CRC, split
                 interface
 rate_recovery   rate recovery
 check schedule  cycle re-simulation of the committed schedule tables
-check regs      software register header against the RTL register map
+check regs      software register header against the RTL register map and the
+                descriptor and header fields of the package
 ==============  ================================================================
 
 3.1 Decoder-Core Cases
@@ -389,7 +390,8 @@ uniform format-1 table of weight 0.75 (code 14) and offset 0 into the
 bit-true model and compares it with a floating-point model of the same
 weighted min-sum, in which the C2V magnitude is max(w m - o, 0) with w = 0.75
 and no rounding. Its gap is held to the same 0.3 dB, and the target fails
-when either gap is above it.
+when either gap is above it. The HARQ point of 4-bit storage is given in
+section 16.6.
 
 9. Coverage
 ===========
@@ -974,3 +976,202 @@ does not see the write responses.
 
 Rows m49 to m56 of the mutant table (section 11) were drawn over the lines
 added or changed for this feature and committed before any run.
+
+16. 4-Bit Soft-Buffer Storage
+=============================
+
+The checks and tests of this section cover the 4-bit soft-buffer format, its
+level tables and the header rules of both formats (Skerryn-LDPC Interface
+Specification, sections 6.3 and 10, and Numerics Specification, section 3.8).
+They run in ``make test`` like those of the sections above.
+
+16.1 Checks
+-----------
+
+The bit-true model takes the format and levels of a job from
+``sk_model_job_sb_format``, called after ``sk_model_job_open``, and treats a
+job without the call as byte format. It checks the old header by the rule of
+the Interface Specification, section 10.3, reads an old 4-bit position as the
+value of its code, combines as for byte buffers and stores the combined values
+as codes by the Numerics Specification, section 3.8. It gives the expected
+buffer image, header and data beats, through the soft-buffer calls that serve
+byte buffers. Its store keeps the raw bytes of each address in both formats,
+so a format change on one address is checked against the bytes that lie in
+DRAM. The compare of section 2 is unchanged. It covers every APP write, and
+the header and every byte of each buffer after its write-back, including the
+nibbles past Ncb. After a read-error restart the model expects the APP bank
+to hold the new values and the buffer their codes (design review, finding
+Q1).
+
+The existing tests post byte-format jobs, so their expected results do not
+change. The host model writes dw10 and dw11 as each test gives them, and
+sb4_byte_levels_ignored fills the level bits of byte-format descriptors.
+
+16.2 Top-level tests
+--------------------
+
+The top-level tests of 4-bit storage are listed below. They run on the layout
+build unless marked as product runs.
+
+=======================  =======================================================  ======================
+Test                     Stimulus                                                 Checks
+=======================  =======================================================  ======================
+sb4_harq_process         one 4-bit HARQ process of three transmissions (rv 0, 2   model, unsent
+                         and 3) with repetition within a transmission, fillers,   positions keep their
+                         a limited buffer and punctured columns, every Qm, at     code
+                         the smallest Zc, with odd and even walk-beat counts,
+                         on seeds 1 and 2
+sb4_harq_product         product build: the same at Zc = 384 with Ncb = 25,344    model
+sb4_tables               level tables at their extremes (1 to 7 packed, 25 to     model
+                         31 packed, wide tables up to 31) and random valid
+                         tables
+sb4_ties                 combined values exactly on each threshold of several     ties away from zero
+                         tables
+sb4_retx_outstanding     a retransmission arriving while the previous 4-bit       read ordering
+                         write-back is outstanding
+sb4_read_error           a read error on the second read burst of a 4-bit walk    APP bank new values,
+                                                                                  buffer their codes
+sb4_write_error          write error responses on a 4-bit walk, then the next     header flags,
+                         job on the buffer                                        HDR_REJECT
+sb4_reject_format        a retransmission after a format change, byte to 4-bit    HDR_REJECT, ZERO_OLD
+                         and 4-bit to byte
+sb4_reject_levels        a 4-bit retransmission with a changed level table        HDR_REJECT, ZERO_OLD
+sb4_byte_levels_ignored  a byte-format HARQ process whose descriptors carry       combines normally
+                         nonzero level bits
+sb4_flush                4-bit new-data jobs ending NO_DATA and LENGTH_ERROR      pending header with
+                                                                                  format and levels
+sb4_invalid_levels       4-bit descriptors breaking each rule of the level        INVALID, buffer
+                         table                                                    untouched
+sb4_mixed                byte and 4-bit jobs back to back on different buffers,   model
+                         random
+sb4_pairs                4-bit jobs decoded as pairs                              pairing, model
+sb4_tb                   4-bit jobs in a marked transport block                   shares, TB flags,
+                                                                                  model
+sb4_backpressure         output and AXI backpressure on 4-bit jobs                model
+sb4_reset_mid            a reset in the middle of a 4-bit walk, then an access    reset, first cycle
+                         in the first cycle after reset                           access
+throughput_sb4           product build: the jobs of throughput with 4-bit         throughput
+                         buffers
+pair_throughput_sb4      product build: pair_throughput with 4-bit buffers        pair throughput
+=======================  =======================================================  ======================
+
+Each test checks its premise on the model. In sb4_harq_process a position
+covered by one transmission must go uncovered in a later one, and both walk
+parities must occur. In sb4_ties every threshold of each table must be met by
+a combined value, among them a tie between two levels. In sb4_read_error the
+error must fall on the second read burst and at least one new value must
+differ from the value of its code, so that finding Q1 is visible. In
+sb4_invalid_levels each rule is broken on its own (L1 = 0, two equal levels,
+a level below the one before it) at several positions of the table. In
+sb4_reject_levels one case changes a single level by one.
+
+throughput_sb4 and pair_throughput_sb4 keep the limits of throughput and
+pair_throughput. Finish cycles, and completions of consecutive pairs, must
+come no further apart than T + 64 cycles, which is 2,972 cycles at
+T(BG1, 46, 8) = 2,908. Both print their figures on lines starting with
+``THROUGHPUT``.
+
+16.3 Unit tests and proofs
+--------------------------
+
+The HARQ unit test (harq_dma) adds the 4-bit cases below, checked against its
+own reference of the Interface Specification, section 10, and Numerics
+Specification, section 3.8.
+
+=======================  =============================================================
+Case                     Checks
+=======================  =============================================================
+walks                    4-bit walks of odd and even walk-beat counts up to the
+                         build's largest Ncb: the read split, the write packing, the
+                         upper half 0 in the last beat of an odd walk, and the beats
+                         read and written in each format
+combine                  old codes read as their levels, uncovered positions written
+                         back with their old codes, fillers loaded as +31, every
+                         threshold of several tables, and APP columns loaded with the
+                         combined values rather than their stored values
+headers                  a header of the other format, one with other levels, and
+                         byte-format jobs with nonzero level bits on a byte-format
+                         header; the format and levels of the pending, final and
+                         flush headers
+read error               a read error on the second read burst of a 4-bit walk: the
+                         APP columns hold the new values and the written beats their
+                         codes (finding Q1)
+write error              error responses on a 4-bit data beat and on the pending
+                         header
+back to back             4-bit and byte-format walks back to back at one walk beat a
+                         cycle
+=======================  =============================================================
+
+The soft-buffer order proof of section 10 (sk_harq_dma) takes the format of
+each job as a free input, with Ncb up to 992 as before, so a 4-bit walk spans
+17 beats and two read bursts. Its properties are unchanged, since the format
+changes no rule of order (Interface Specification, section 16.1), and they
+must hold in both formats.
+
+16.4 Cover points
+-----------------
+
+The cover points below belong to the list of section 5 and gate
+``cover_summary`` like the others. sb4_tie and the two reject points are seen
+from the model, and the others from the ports and the DRAM model.
+
+================================  =================================================
+Cover point                       Counted when
+================================  =================================================
+sb4_job                           a 4-bit job's buffer is checked after its
+                                  write-back
+sb4_odd_walk                      a 4-bit walk has an odd number of walk beats
+sb4_even_walk                     a 4-bit walk has an even number of walk beats
+sb4_tie                           a combined value of a 4-bit job lies halfway
+                                  between two levels
+sb4_reject_format                 a header is rejected only because its format
+                                  differs from the job's
+sb4_reject_levels                 a 4-bit header is rejected only because its
+                                  levels differ from the job's
+sb4_restart                       a 4-bit walk restarts after a read error
+sb4_flush                         a 4-bit new-data job's flush header is checked
+                                  in DRAM
+sb4_pair                          two 4-bit jobs decode as a pair
+sb4_write_error                   a write of a 4-bit walk has an error response
+================================  =================================================
+
+16.5 Checker assertions
+-----------------------
+
+The soft-buffer DMA checker gains the assertions below, which every test runs.
+
+===================================  ====================================================
+Assertion                            Holds when
+===================================  ====================================================
+stored code                          every code written by a 4-bit walk is the code of
+                                     its position's combined value under the job's
+                                     thresholds
+uncovered position                   with a usable old buffer, a position that the
+                                     transmission does not cover is written back with
+                                     the code or byte that was read for it
+beat counts                          a walk reads and writes the beats of the Interface
+                                     Specification, section 10.3, for its format
+upper half past Ncb                  every nibble past Ncb in a written 4-bit data beat
+                                     is 0, which includes the upper half of the last
+                                     beat of an odd walk
+===================================  ====================================================
+
+The beat counts apply to walks without error responses and, for reads, to jobs
+with a usable header or with new_data. The uncovered-position assertion excludes the code (1, 0),
+which the block never writes and which is written back as (0, 0).
+
+16.6 Accuracy
+-------------
+
+``make accuracy`` adds a HARQ point. Each codeblock is sent twice, as rv 0 and
+then as rv 2 with new noise, and decoded after the second combine, under the
+conditions of section 8 otherwise (QPSK over AWGN, BG2 at Zc = 16, 8
+iterations, 2,000 codeblocks a point). The bit-true model with 4-bit storage
+and the recommended level table (Numerics Specification, section 3.9) is
+compared with the floating-point model with unquantized combining, in which
+the LLRs of both transmissions are added without quantization. The SNR of
+10% BLER of the second decode must lie within 0.3 dB of that of the
+floating-point model, and the target fails when it does not. The bit-true
+model with byte storage is measured at the same point, and its gap is
+reported beside the 4-bit one. The recommended table is chosen by this
+measurement.
