@@ -668,10 +668,19 @@ module tb_front_end;
     int              cb_index;
     int              cb_count;
     int unsigned     dw5_reserved;
+    int              sb_format;
+    int              level[1:7];
+    int unsigned     dw10_reserved;
+    int unsigned     dw11_reserved;
   } fields_t;
 
   // dw5 bits outside tb_mark, tb_context, cb_index and cb_count
   localparam int unsigned DW5_RESERVED = 32'hFF00_00CE;
+
+  // dw10 and dw11 bits outside sb_format and the levels L1 to L7
+  localparam int unsigned DW10_RESERVED = 32'hE0E0_E0FE;
+  localparam int unsigned DW11_RESERVED = 32'hE0E0_E0E0;
+  localparam int LEVEL_MAX = 31;
 
   // Lifting sizes a * 2^j <= 384 with set index of a
   function automatic int zc_set_of(input int zc);
@@ -720,8 +729,21 @@ module tb_front_end;
     return 1;
   endfunction
 
+  // A 4-bit job needs 0 < L1 < L2 < ... < L7. The byte format ignores the
+  // level bits.
+  function automatic bit ref_levels_valid(input fields_t f);
+    int below;
+    if (f.sb_format == 0) return 1;
+    below = 0;
+    for (int i = 1; i <= 7; i++) begin
+      if (f.level[i] <= below) return 0;
+      below = f.level[i];
+    end
+    return 1;
+  endfunction
+
   function automatic bit ref_valid(input fields_t f);
-    return ref_base_valid(f) && (f.tb_mark == 0 || ref_tb_valid(f));
+    return ref_base_valid(f) && (f.tb_mark == 0 || ref_tb_valid(f)) && ref_levels_valid(f);
   endfunction
 
   function automatic int ref_k0(input fields_t f);
@@ -756,7 +778,67 @@ module tb_front_end;
     raw[165:164] = 2'(f.tb_context);
     raw[175:168] = 8'(f.cb_index);
     raw[183:176] = 8'(f.cb_count);
+    raw[351:320] = f.dw10_reserved & DW10_RESERVED;
+    raw[383:352] = f.dw11_reserved & DW11_RESERVED;
+    raw[320]     = f.sb_format[0];
+    for (int i = 1; i <= 7; i++) begin
+      raw[320+8*i+:5] = 5'(f.level[i]);
+    end
     return raw;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Soft-buffer format and level tables
+  // ---------------------------------------------------------------------------
+  // 4-bit format with seven distinct levels from 1 to 31 in rising order
+  function automatic fields_t random_table(input fields_t f);
+    int pool[$];
+    for (int value = 1; value <= LEVEL_MAX; value++) pool.push_back(value);
+    pool.shuffle();
+    pool = pool[0:6];
+    pool.sort();
+    f.sb_format = 1;
+    for (int i = 1; i <= 7; i++) f.level[i] = pool[i-1];
+    return f;
+  endfunction
+
+  // 4-bit format with L_i = first + step * (i - 1)
+  function automatic fields_t even_table(input fields_t f, input int first, input int step);
+    f.sb_format = 1;
+    for (int i = 1; i <= 7; i++) f.level[i] = first + step * (i - 1);
+    return f;
+  endfunction
+
+  // Byte format with any value in the level bits
+  function automatic fields_t byte_levels(input fields_t f);
+    f.sb_format = 0;
+    for (int i = 1; i <= 7; i++) f.level[i] = $urandom_range(LEVEL_MAX, 0);
+    return f;
+  endfunction
+
+  // One table rule broken alone on a rising table: L1 = 0 (pair 0), L_pair =
+  // L_pair+1, or L_pair > L_pair+1 by swapping the two
+  localparam int BREAK_ZERO = 0;
+  localparam int BREAK_EQUAL = 1;
+  localparam int BREAK_SWAP = 2;
+
+  function automatic fields_t break_table(input fields_t f, input int kind, input int pair);
+    int held;
+    unique case (kind)
+      BREAK_ZERO:  f.level[1] = 0;
+      BREAK_EQUAL: f.level[pair+1] = f.level[pair];
+      default: begin
+        held            = f.level[pair];
+        f.level[pair]   = f.level[pair+1];
+        f.level[pair+1] = held;
+      end
+    endcase
+    return f;
+  endfunction
+
+  function automatic fields_t random_break_table(input fields_t f);
+    f = random_table(f);
+    return break_table(f, $urandom_range(BREAK_SWAP, BREAK_ZERO), $urandom_range(6, 1));
   endfunction
 
   // Unmarked, with random values in every other dw5 bit
@@ -803,6 +885,14 @@ module tb_front_end;
     f.cb_count     = 0;
     f.dw5_reserved = 0;
     if (chance(50)) f = garble_dw5(f);
+    f.dw10_reserved = chance(30) ? $urandom() : 0;
+    f.dw11_reserved = chance(30) ? $urandom() : 0;
+    if (chance(50)) begin
+      f = random_table(f);
+    end else begin
+      f = byte_levels(f);
+      if (chance(50)) foreach (f.level[i]) f.level[i] = 0;
+    end
     return f;
   endfunction
 
@@ -881,12 +971,13 @@ module tb_front_end;
         f.max_iter = 33;
       end
       12:      f.sb_addr = f.sb_addr + 64;
+      13:      f = random_break_table(f);
       default: f.qm = 0;
     endcase
     return f;
   endfunction
 
-  localparam int RULES = 14;
+  localparam int RULES = 15;
 
   // ---------------------------------------------------------------------------
   // Host ring operations
@@ -1014,6 +1105,16 @@ module tb_front_end;
            f.cb_index,
            f.cb_count
            ));
+    end
+    if (int'(job.desc.sb_format) != f.sb_format) begin
+      fail($sformatf(
+           "job %0d: sb_format %0d, expected %0d", f.job_id, job.desc.sb_format, f.sb_format));
+    end
+    for (int i = 1; i <= 7; i++) begin
+      if (int'(job.desc.sb_levels[i]) != f.level[i]) begin
+        fail($sformatf(
+             "job %0d: L%0d %0d, expected %0d", f.job_id, i, job.desc.sb_levels[i], f.level[i]));
+      end
     end
     if (ref_valid(f)) begin
       if (int'(job.k0) != ref_k0(
@@ -1551,6 +1652,97 @@ module tb_front_end;
       if (f.tb_mark == 0) f = marked(with_kprime(f, 0, 8, 128), CRC24B, 3, 0);
       if (i % 2 == 1) f = disturb_tb(f);
       if (ref_base_valid(f)) tb_case($sformatf("random %0d", i), f, ref_valid(f));
+    end
+    wait_head(dring_tail);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Soft-buffer format and level table
+  // ---------------------------------------------------------------------------
+  task automatic test_sb_levels();
+    fields_t f;
+    fields_t base;
+    int      id;
+    $display("soft-buffer format and level table");
+    id = 1700;
+
+    // tables at their edges
+    tb_case("levels 1 to 7", even_table(random_fields(id++), 1, 1), 1'b1);
+    tb_case("levels 25 to 31", even_table(random_fields(id++), 25, 1), 1'b1);
+    tb_case("levels 1 to 31 by 5", even_table(random_fields(id++), 1, 5), 1'b1);
+    f = random_table(random_fields(id++));
+    f.level[7] = LEVEL_MAX;
+    tb_case("random table with L7 = 31", f, 1'b1);
+    f = even_table(random_fields(id++), 2, 1);
+    f.level[7] = LEVEL_MAX;
+    tb_case("levels 2 to 7 and 31", f, 1'b1);
+
+    // L1 = 0 alone
+    tb_case("levels 0 to 6", even_table(random_fields(id++), 0, 1), 1'b0);
+    tb_case("L1 = 0 on 0, 6, 11, ..., 31", break_table(
+            even_table(random_fields(id++), 1, 5), BREAK_ZERO, 1), 1'b0);
+    tb_case("L1 = 0 on a random table", break_table(random_table(random_fields(id++)), BREAK_ZERO, 1
+            ), 1'b0);
+
+    // each pair equal alone, then each pair falling alone
+    for (int pair = 1; pair <= 6; pair++) begin
+      base = random_table(random_fields(id++));
+      tb_case($sformatf("L%0d = L%0d", pair, pair + 1), break_table(base, BREAK_EQUAL, pair), 1'b0);
+      base = random_table(random_fields(id++));
+      tb_case($sformatf("L%0d > L%0d", pair, pair + 1), break_table(base, BREAK_SWAP, pair), 1'b0);
+    end
+    for (int pair = 1; pair <= 6; pair++) begin
+      tb_case($sformatf("packed low, L%0d = L%0d", pair, pair + 1), break_table(
+              even_table(random_fields(id++), 1, 1), BREAK_EQUAL, pair), 1'b0);
+      tb_case($sformatf("packed high, L%0d > L%0d", pair, pair + 1), break_table(
+              even_table(random_fields(id++), 25, 1), BREAK_SWAP, pair), 1'b0);
+    end
+    f = even_table(random_fields(id++), 1, 1);
+    f.level[7] = 0;
+    tb_case("L7 = 0 after a rising table", f, 1'b0);
+    f = even_table(random_fields(id++), 25, 1);
+    f.level[1] = LEVEL_MAX;
+    tb_case("L1 = 31, then 26 to 31", f, 1'b0);
+
+    // reserved bits of dw10 and dw11 on a 4-bit table, valid and broken
+    f               = random_table(random_fields(id++));
+    f.dw10_reserved = '1;
+    f.dw11_reserved = '1;
+    tb_case("4-bit, reserved bits set", f, 1'b1);
+    f               = break_table(even_table(random_fields(id++), 25, 1), BREAK_EQUAL, 6);
+    f.dw10_reserved = '1;
+    f.dw11_reserved = '1;
+    tb_case("4-bit, reserved bits set, L6 = L7", f, 1'b0);
+
+    // byte format ignores every level bit
+    f = even_table(random_fields(id++), 0, 1);
+    f.sb_format = 0;
+    tb_case("byte format, levels 0 to 6", f, 1'b1);
+    f = break_table(even_table(random_fields(id++), 25, 1), BREAK_SWAP, 3);
+    f.sb_format = 0;
+    tb_case("byte format, L3 > L4", f, 1'b1);
+    f = random_fields(id++);
+    f.sb_format = 0;
+    foreach (f.level[i]) f.level[i] = LEVEL_MAX;
+    f.dw10_reserved = '1;
+    f.dw11_reserved = '1;
+    tb_case("byte format, dw10 and dw11 all ones but sb_format", f, 1'b1);
+    f = even_table(random_fields(id++), 31, -5);
+    f.sb_format = 0;
+    tb_case("byte format, levels falling from 31", f, 1'b1);
+    for (int i = 0; i < 6; i++) begin
+      f = byte_levels(random_fields(id++));
+      f.dw10_reserved = $urandom();
+      f.dw11_reserved = $urandom();
+      tb_case("byte format, random level bits", f, 1'b1);
+    end
+
+    // random tables, half of them broken, on random descriptors
+    for (int i = 0; i < 24; i++) begin
+      f = random_table(random_fields(id++));
+      if (i % 2 == 1) f = random_break_table(f);
+      if (chance(30)) f = random_tb(f);
+      tb_case($sformatf("random table %0d", i), f, ref_levels_valid(f));
     end
     wait_head(dring_tail);
   endtask
@@ -2434,6 +2626,7 @@ module tb_front_end;
     test_registers();
     test_descriptors();
     test_tb_rules();
+    test_sb_levels();
     test_idle_rules();
     test_matching();
     test_timer_full_queue();
