@@ -1271,10 +1271,9 @@ static void combine(job_t *j)
             for (int p = 0; p < j->ncb; p++)
                 sb_put(j, j->sb_image, p, sb_stored(j, b->bytes, p));
         }
-        if (b) {
+        /* beats past the job's own span keep what an earlier job left */
+        if (b)
             memcpy(b->bytes, j->sb_image, j->sb_bytes);
-            memset(b->bytes + j->sb_bytes, 0, SB_BYTES - j->sb_bytes);
-        }
     }
 
     j->app_load = (int8_t *)calloc(COL_MAX * ZC_LIMIT, 1);
