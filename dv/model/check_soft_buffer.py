@@ -25,6 +25,9 @@ FIXED_TABLES = [
     (1, 3, 6, 10, 15, 21, 31),
     REVIEW_LEVELS,
 ]
+# worked codes of the Numerics Specification, section 3.8: value, nibble, stored value
+WORKED = ((0, 0x0, 0), (1, 0x1, 2), (-1, 0x9, -2), (5, 0x2, 4), (6, 0x3, 7), (9, 0x4, 11),
+          (-9, 0xC, -11), (-26, 0xE, -22), (27, 0x7, 31), (-31, 0xF, -31))
 KB = {1: 22, 2: 10}
 NCOL = {1: 66, 2: 50}
 ADDRESS = 0x40000
@@ -98,6 +101,12 @@ class Checker:
             wanted = [nearest_code(v, levels) for v in VALUES]
             bad = [(v, s, w) for v, s, w in zip(VALUES, seen, wanted) if s != w]
             self.expect(not bad, f"quantizer under {levels}: value, code, expected {bad[:4]}")
+
+    def worked_codes(self):
+        m = self.model
+        bad = [(v, m.quantize(v, REVIEW_LEVELS)) for v, code, stored in WORKED
+               if m.quantize(v, REVIEW_LEVELS) != code or m.dequantize(code, REVIEW_LEVELS) != stored]
+        self.expect(not bad, f"worked codes under {REVIEW_LEVELS}: {bad}")
 
     def idempotence(self, tables):
         m = self.model
@@ -280,6 +289,32 @@ class Checker:
         self.expect(status & reject == reject, "header write error: next job rejects the header")
         m.job_close(h)
 
+        # a nibble 0x8 reads as 0 and an uncovered one is written back as 0
+        m.sb_forget(ADDRESS)
+        h, _ = self.send(rng, 1, 0, 1600, 1, 1, levels, geometry)
+        m.job_close(h)
+        for p in range(0, 800, 2):
+            m.sb_set(ADDRESS, 32 + p // 2, 0x88)
+        h, status = self.send(rng, 2, 2, 200, 0, 1, levels, geometry)
+        new, covered, combined, _ = self.job_views(h, geometry)
+        image = m.sb_image(h)
+        ok = np.array_equal(combined, np.clip(new, -31, 31))
+        ok = ok and all(nibble(image, p) == 0 for p in range(800) if not covered[p])
+        self.expect(status & reject == 0 and ok, "code (1, 0) reads as 0 and is written back as 0")
+        m.job_close(h)
+
+        # a 4-bit job leaves the beats past its own span as a byte-format job left them
+        m.sb_forget(ADDRESS)
+        h, _ = self.send(rng, 1, 0, 1600, 1, 0, None, geometry)
+        byte_image = m.sb_image(h)
+        m.job_close(h)
+        h, _ = self.send(rng, 2, 0, 400, 1, 1, levels, geometry)
+        span = m.job_sb_bytes(h)
+        store = m.sb_store(ADDRESS, len(byte_image))
+        self.expect(span == 32 + 32 * 13 and np.array_equal(store[span:], byte_image[span:]),
+                    "beats past the 4-bit span keep the byte-format data")
+        m.job_close(h)
+
         # flush of a 4-bit new-data job
         for outcome, name in ((sk_model.PKT_NONE, "NO_DATA"), (sk_model.PKT_LENGTH, "LENGTH_ERROR")):
             m.sb_forget(ADDRESS)
@@ -302,6 +337,7 @@ def main():
     check = Checker(sk_model.Model())
     tables = FIXED_TABLES + [random_table(rng) for _ in range(args.tables)]
     check.quantizer(tables)
+    check.worked_codes()
     check.idempotence(tables)
     check.table_rule(rng)
 
