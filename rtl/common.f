@@ -27,6 +27,7 @@ rtl/dec/sk_layer_sched.sv
 rtl/dec/sk_ofs_banks.sv
 rtl/dec/sk_ofs_side_store.sv
 rtl/input/sk_harq_app.sv
+rtl/input/sk_harq_code.sv
 rtl/input/sk_harq_cov.sv
 rtl/input/sk_harq_dma.sv
 rtl/input/sk_harq_rd.sv

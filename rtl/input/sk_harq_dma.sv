@@ -62,6 +62,7 @@ module sk_harq_dma
   // Job geometry
   // ---------------------------------------------------------------------------
   logic       [   BEAT_W-1:0] data_beats;
+  logic       [   BEAT_W-1:0] stored_beats;
   logic       [SB_BEAT_W-1:0] buffer_beats;
   logic       [    POS_W-1:0] fill_lo;
   logic       [    POS_W-1:0] fill_hi;
@@ -73,7 +74,7 @@ module sk_harq_dma
 
   always_ff @(posedge clk) begin
     data_beats   <= BEAT_W'((job_q.desc.ncb + NCB_W'(LANE_N - 1)) >> 5);
-    buffer_beats <= SB_BEAT_W'(data_beats) + SB_BEAT_W'(1);
+    buffer_beats <= SB_BEAT_W'(stored_beats) + SB_BEAT_W'(1);
     fill_lo      <= POS_W'(job_q.kprime) - POS_W'({job_q.desc.zc, 1'b0});
     fill_hi      <= fill_lo + job_q.desc.filler;
     length       <= job_q.desc.ncb - job_q.desc.filler;
@@ -81,6 +82,15 @@ module sk_harq_dma
     c0           <= (first_pos < fill_lo) ? first_pos : first_pos - job_q.desc.filler;
     columns      <= job_q.desc.bg ? COL_W'(COLS_BG2) : COL_W'(COLS_BG1);
     kb           <= job_q.desc.bg ? COL_W'(KB_BG2) : COL_W'(KB_BG1);
+  end
+
+  // stored data beats, half the walk beats in the 4-bit format
+  always_ff @(posedge clk) begin
+    if (job_q.desc.sb_format == SB_FORMAT_NIBBLE) begin
+      stored_beats <= (data_beats + BEAT_W'(1)) >> 1;
+    end else begin
+      stored_beats <= data_beats;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -242,7 +252,8 @@ module sk_harq_dma
       buf_rdata
   ) && !old_hdr.pending && !old_hdr.write_error && (old_hdr.bg == job_q.desc.bg) &&
       (old_hdr.zc == job_q.desc.zc) && (old_hdr.ncb == job_q.desc.ncb) &&
-      (old_hdr.filler == job_q.desc.filler);
+      (old_hdr.filler == job_q.desc.filler) && (old_hdr.sb_format == job_q.desc.sb_format) &&
+      (job_q.desc.sb_format == SB_FORMAT_BYTE || old_hdr.sb_levels == job_q.desc.sb_levels);
 
   assign cov_final = (old_zero ? '0 : old_cov) | cov_new;
 
@@ -263,10 +274,15 @@ module sk_harq_dma
   end
 
   // ---------------------------------------------------------------------------
-  // Walk: stage 0 issues a data beat, stage 1 combines it
+  // Walk: stage 0 issues a walk beat, the code stages combine and store it
   // ---------------------------------------------------------------------------
+  // In the 4-bit format walk beats 2j and 2j + 1 share stored beat j + 1, in
+  // its lower and upper half.
   logic [   BEAT_W-1:0] walk_beat;
   logic [SB_BEAT_W-1:0] walk_sb_beat;
+  logic                 walk_nibble;
+  logic                 walk_upper;
+  logic                 walk_beat_end;
   logic [SB_BEAT_W-1:0] burst_last;
   logic                 burst_first;
   logic                 restart_due;
@@ -279,16 +295,21 @@ module sk_harq_dma
   logic                 rsp_live;
   logic                 req_enable;
 
-  assign walk_sb_beat = SB_BEAT_W'(walk_beat) + SB_BEAT_W'(1);
-  assign burst_first = (walk_beat == '0) || (walk_sb_beat[3:0] == 4'd0);
+  assign walk_nibble = (job_q.desc.sb_format == SB_FORMAT_NIBBLE);
+  assign walk_upper = walk_nibble && walk_beat[0];
+  assign walk_sb_beat = walk_nibble ? SB_BEAT_W'(walk_beat >> 1) + SB_BEAT_W'(1)
+                                    : SB_BEAT_W'(walk_beat) + SB_BEAT_W'(1);
+  assign walk_beat_end = !walk_nibble || walk_beat[0] || (walk_beat == data_beats - BEAT_W'(1));
+  assign burst_first = (walk_beat == '0) || (walk_sb_beat[3:0] == 4'd0 && !walk_upper);
   assign burst_last   = ((walk_sb_beat | SB_BEAT_W'(BURST_MAX - 1)) < buffer_beats)
                       ? (walk_sb_beat | SB_BEAT_W'(BURST_MAX - 1)) : buffer_beats - SB_BEAT_W'(1);
   assign restart_due = rd_error && !old_zero;
   assign old_ready = old_zero || (walk_sb_beat < rd_arrived);
   assign rsp_live = cbuf.rsp_valid && (drop == '0);
 
-  logic w1_valid;
-  assign room = (32'(w_count) + 32'(w1_valid) < W_DEPTH) && (32'(gear_count) + 32'(w1_valid) < GEAR_DEPTH)
+  logic       w1_valid;
+  logic [1:0] code_in_flight;
+  assign room = (32'(w_count) + 32'(code_in_flight) < W_DEPTH) && (32'(gear_count) + 32'(w1_valid) < GEAR_DEPTH)
              && (!burst_first || aw_count < 3'd4);
 
   // Once the old buffer is taken as zero the walk stops waiting for reads, so
@@ -336,49 +357,40 @@ module sk_harq_dma
   assign buf_re    = (walk_fire && !old_zero) || (state == DMA_HDR_WAIT && !old_zero && rd_arrived != '0);
   assign buf_raddr = (state == DMA_HDR_WAIT) ? '0 : BUF_ADDR_W'(walk_sb_beat);
 
-  // stage 1
-  logic                w1_zero;
-  logic                w1_last;
-  sum_t   [LANE_N-1:0] w1_sum;
-  lanes_t              w1_in_range;
-  lanes_t              w1_filler;
-  app_t   [LANE_N-1:0] combined;
+  // code stages
+  logic                    walk_burst_end;
+  lanes_t                  walk_in_range;
+  lanes_t                  walk_filler;
+  logic                    beat_valid;
+  logic   [AXI_DATA_W-1:0] beat_data;
+  logic                    beat_last;
+  app_t   [    LANE_N-1:0] combined;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      w1_valid <= 1'b0;
-    end else begin
-      w1_valid <= walk_fire;
-    end
-  end
+  assign walk_burst_end = walk_beat_end && (walk_sb_beat == burst_last);
+  assign walk_in_range  = below(walk_beat, job_q.desc.ncb);
+  assign walk_filler    = below(walk_beat, fill_hi) & ~below(walk_beat, fill_lo);
 
-  always_ff @(posedge clk) begin
-    if (walk_fire) begin
-      w1_zero     <= old_zero;
-      w1_last     <= (walk_sb_beat == burst_last);
-      w1_sum      <= cbuf.rsp_sum;
-      w1_in_range <= below(walk_beat, job_q.desc.ncb);
-      w1_filler   <= below(walk_beat, fill_hi) & ~below(walk_beat, fill_lo);
-    end
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < LANE_N; lane++) begin
-      logic signed [SUM_W:0] new_part;
-      logic signed [SUM_W:0] old_part;
-      logic signed [SUM_W:0] total;
-      new_part = (SUM_W + 1)'(w1_sum[lane]);
-      old_part = w1_zero ? '0 : (SUM_W + 1)'($signed(buf_rdata[lane*8+:8]));
-      total    = new_part + old_part;
-      if (!w1_in_range[lane]) begin
-        combined[lane] = '0;
-      end else if (w1_filler[lane]) begin
-        combined[lane] = app_t'(CH_MAX);
-      end else begin
-        combined[lane] = app_t'(sat_ch(total));
-      end
-    end
-  end
+  sk_harq_code u_code (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sb_format     (job_q.desc.sb_format),
+      .sb_levels     (job_q.desc.sb_levels),
+      .fire          (walk_fire),
+      .old_zero      (old_zero),
+      .upper         (walk_upper),
+      .beat_end      (walk_beat_end),
+      .burst_end     (walk_burst_end),
+      .new_sum       (cbuf.rsp_sum),
+      .in_range      (walk_in_range),
+      .filler        (walk_filler),
+      .old_beat      (buf_rdata),
+      .combined_valid(w1_valid),
+      .combined      (combined),
+      .in_flight     (code_in_flight),
+      .beat_valid    (beat_valid),
+      .beat_data     (beat_data),
+      .beat_last     (beat_last)
+  );
 
   assign gear_push = w1_valid;
   assign gear_data = combined;
@@ -391,7 +403,7 @@ module sk_harq_dma
   hdr_t header;
 
   assign header_push = (state == DMA_PEND || state == DMA_FLUSH || (state == DMA_FINAL && rd_idle && wr_idle))
-                    && (aw_count < 3'd4) && (32'(w_count) < W_DEPTH) && !w1_valid;
+                    && (aw_count < 3'd4) && (32'(w_count) < W_DEPTH) && (code_in_flight == '0);
   assign header_pending = (state != DMA_FINAL);
 
   always_comb begin
@@ -404,6 +416,8 @@ module sk_harq_dma
     header.filler      = job_q.desc.filler;
     header.writer      = job_q.desc.job_id;
     header.coverage    = (state == DMA_FLUSH) ? '0 : cov_final;
+    header.sb_format   = job_q.desc.sb_format;
+    header.sb_levels   = (job_q.desc.sb_format == SB_FORMAT_NIBBLE) ? job_q.desc.sb_levels : '0;
   end
 
   always_comb begin
@@ -420,12 +434,12 @@ module sk_harq_dma
   end
 
   always_comb begin
-    w_push      = header_push || (w1_valid && !data_off);
-    w_push_last = header_push || w1_last;
+    w_push      = header_push || (beat_valid && !data_off);
+    w_push_last = header_push || beat_last;
     if (header_push) begin
       w_push_data = hdr_pack(header);
     end else begin
-      w_push_data = combined;
+      w_push_data = beat_data;
     end
   end
 
@@ -588,10 +602,11 @@ module sk_harq_dma
           end
         end
         DMA_WALK: begin
+          // a read buffer slot is freed once both of its walk beats are issued
           if (walk_fire) begin
             walk_beat   <= walk_beat + BEAT_W'(1);
-            rd_consumed <= walk_sb_beat + SB_BEAT_W'(1);
-          end else if (!w1_valid && (walk_beat == data_beats || (burst_first && restart_due))) begin
+            rd_consumed <= walk_sb_beat + SB_BEAT_W'(walk_beat_end);
+          end else if (code_in_flight == '0 && (walk_beat == data_beats || (burst_first && restart_due))) begin
             state <= restart_due ? DMA_RESTART_WAIT : DMA_WALK_END;
           end
         end

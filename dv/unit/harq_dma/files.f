@@ -15,6 +15,7 @@ rtl/input/sk_harq_rd.sv
 rtl/input/sk_harq_wr.sv
 rtl/input/sk_harq_cov.sv
 rtl/input/sk_harq_app.sv
+rtl/input/sk_harq_code.sv
 rtl/input/sk_harq_dma.sv
 dv/unit/harq_dma/tb_harq_dma.sv
 rtl/input/sk_harq_dma_chk.sv
