@@ -3,71 +3,111 @@
 // =============================================================================
 module sk_harq_dma_chk
   import sk_pkg::*;
+  import sk_input_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         arvalid,
-    input logic                         arready,
-    input logic        [AXI_ADDR_W-1:0] araddr,
-    input logic        [ AXI_LEN_W-1:0] arlen,
-    input logic                         awvalid,
-    input logic                         awready,
-    input logic        [AXI_ADDR_W-1:0] awaddr,
-    input logic        [ AXI_LEN_W-1:0] awlen,
-    input logic                         wvalid,
-    input logic                         wready,
-    input logic        [AXI_DATA_W-1:0] wdata,
-    input logic                         wlast,
-    input logic                         rvalid,
-    input logic                         rready,
-    input logic                         rlast,
-    input logic                         bvalid,
-    input logic                         bready,
-    input logic        [           1:0] bresp,
-    input logic                         in_valid,
-    input logic        [AXI_ADDR_W-1:0] in_buffer,
-    input logic                         out_valid,
-    input logic                         out_ready,
-    input job_t                         out_job,
-    input logic                         in_ready,
-    input logic                         release_valid,
-    input logic                         claim_valid,
-    input logic                         claim_ready,
-    input claim_need_e                  claim_need,
-    input sides_t                       claim_sides,
-    input bank_index_t                  claim_index,
-    input logic                         col_valid,
-    input logic                         load_done,
-    input logic        [AXI_ADDR_W-1:0] buffer_base,
-    input logic        [          15:0] buffer_beats,
-    input logic                         aw_push,
-    input logic        [AXI_ADDR_W-1:0] aw_push_addr,
-    input logic        [ AXI_LEN_W-1:0] aw_push_len,
-    input logic        [           2:0] aw_count,
-    input logic        [           3:0] w_count,
-    input logic                         writer_idle,
-    input logic                         writer_phase,
-    input logic                         header_wait,
-    input logic                         walking,
-    input logic                         reader_quiet,
-    input logic                         read_phase,
-    input logic                         reader_idle,
-    input logic                         reader_active,
-    input logic                         old_zero,
-    input logic                         read_error,
-    input logic                         walk_behind_reads,
-    input logic        [          15:0] walk_beat,
-    input logic        [          15:0] data_beats,
-    input logic        [          15:0] arrived
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           arvalid,
+    input logic                           arready,
+    input logic        [  AXI_ADDR_W-1:0] araddr,
+    input logic        [   AXI_LEN_W-1:0] arlen,
+    input logic                           awvalid,
+    input logic                           awready,
+    input logic        [  AXI_ADDR_W-1:0] awaddr,
+    input logic        [   AXI_LEN_W-1:0] awlen,
+    input logic                           wvalid,
+    input logic                           wready,
+    input logic        [  AXI_DATA_W-1:0] wdata,
+    input logic                           wlast,
+    input logic                           rvalid,
+    input logic                           rready,
+    input logic                           rlast,
+    input logic                           bvalid,
+    input logic                           bready,
+    input logic        [             1:0] bresp,
+    input logic                           in_valid,
+    input job_t                           in_job,
+    input logic                           out_valid,
+    input logic                           out_ready,
+    input job_t                           out_job,
+    input logic                           in_ready,
+    input logic                           release_valid,
+    input logic                           claim_valid,
+    input logic                           claim_ready,
+    input claim_need_e                    claim_need,
+    input sides_t                         claim_sides,
+    input bank_index_t                    claim_index,
+    input logic                           col_valid,
+    input logic                           load_done,
+    input logic        [  AXI_ADDR_W-1:0] buffer_base,
+    input logic                           aw_push,
+    input logic        [  AXI_ADDR_W-1:0] aw_push_addr,
+    input logic        [   AXI_LEN_W-1:0] aw_push_len,
+    input logic        [             2:0] aw_count,
+    input logic        [             3:0] w_count,
+    input logic                           writer_idle,
+    input logic                           writer_phase,
+    input logic                           header_wait,
+    input logic                           walking,
+    input logic                           reader_quiet,
+    input logic                           read_phase,
+    input logic                           reader_idle,
+    input logic                           reader_active,
+    input logic                           old_zero,
+    input logic                           read_error,
+    input logic                           walk_behind_reads,
+    input logic        [       POS_W-6:0] walk_beat,
+    input logic        [            15:0] walk_stored,
+    input logic        [            15:0] stored_beats,
+    input logic        [            15:0] arrived,
+    input logic                           walk_fire,
+    input logic                           walk_restart,
+    input logic        [LLR_PER_BEAT-1:0] walk_hit,
+    input logic        [  AXI_DATA_W-1:0] old_beat,
+    input logic                           combined_valid,
+    input app_t        [LLR_PER_BEAT-1:0] combined,
+    input logic                           w_push,
+    input logic        [  AXI_DATA_W-1:0] w_push_data,
+    input logic                           header_push,
+    input logic                           final_push,
+    input logic                           data_off
 );
 
   localparam int READS_MAX = 8;
   localparam int OPEN_W = 8;
+  localparam int LANE_N = LLR_PER_BEAT;
+  localparam int HALF_W = AXI_DATA_W / 2;
 
   default clocking cb @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Job in hand and its stored geometry
+  // ---------------------------------------------------------------------------
+  // only the buffer geometry and format of the job are checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_t              job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              nibble;
+  sb_levels_t        thresholds;
+  logic       [15:0] expected_stored;
+  logic       [15:0] fill_lo;
+  logic       [15:0] fill_hi;
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_ready) begin
+      job <= in_job;
+    end
+  end
+
+  assign nibble = (job.desc.sb_format == SB_FORMAT_NIBBLE);
+  assign thresholds = sb_thresholds(job.desc.sb_levels);
+  assign expected_stored = nibble ? 16'((17'(job.desc.ncb) + 17'd63) >> 6)
+                                  : 16'((17'(job.desc.ncb) + 17'd31) >> 5);
+  assign fill_lo = 16'(job.kprime) - 16'({job.desc.zc, 1'b0});
+  assign fill_hi = fill_lo + job.desc.filler;
 
   // ---------------------------------------------------------------------------
   // Handshake stability
@@ -184,10 +224,10 @@ module sk_harq_dma_chk
   a_read_after_writes :
   assert property (ar_fire |-> writes_open == '0 || araddr > write_high);
 
-  // no read past the last beat of the job's buffer
+  // no read past the last beat of the job's buffer in its own format
   a_read_in_buffer :
   assert property (arvalid |-> araddr + AXI_ADDR_W'({arlen, 5'd0})
-                               < buffer_base + AXI_ADDR_W'({buffer_beats, 5'd0}));
+                               < buffer_base + AXI_ADDR_W'({expected_stored + 16'd1, 5'd0}));
 
   a_release_once :
   assert property (release_valid |=> !release_valid);
@@ -243,7 +283,7 @@ module sk_harq_dma_chk
     end else begin
       if (in_valid && in_ready) begin
         job_open     <= 1'b1;
-        job_buffer   <= in_buffer;
+        job_buffer   <= in_job.desc.sb_addr;
         headers      <= '0;
         pending_seen <= 1'b0;
         pending_okay <= 1'b0;
@@ -381,12 +421,12 @@ module sk_harq_dma_chk
   logic [          15:0] pass_bursts;
 
   assign push_end    = aw_push_addr + AXI_ADDR_W'({aw_push_len, 5'd0}) + AXI_ADDR_W'(BEAT_BYTES);
-  assign walk_bursts = 16'(walk_beat != '0) + (walk_beat >> $clog2(BURST_MAX));
-  assign pass_bursts = 16'(data_beats != '0) + (data_beats >> $clog2(BURST_MAX));
+  assign walk_bursts = 16'(walk_stored != '0) + (walk_stored >> $clog2(BURST_MAX));
+  assign pass_bursts = 16'(stored_beats != '0) + (stored_beats >> $clog2(BURST_MAX));
 
   always_ff @(posedge clk) begin
     if (in_valid && in_ready) begin
-      queued_end <= in_buffer + AXI_ADDR_W'(BEAT_BYTES);
+      queued_end <= in_job.desc.sb_addr + AXI_ADDR_W'(BEAT_BYTES);
     end else if (aw_push && push_end > queued_end) begin
       queued_end <= push_end;
     end
@@ -409,10 +449,168 @@ module sk_harq_dma_chk
   assert property (old_zero && read_phase |-> !reader_active);
 
   a_walk_behind_reads :
-  assert property (walk_behind_reads |-> walk_beat < arrived);
+  assert property (walk_behind_reads |-> walk_stored < arrived);
 
   a_read_above_queued :
   assert property (arvalid && araddr != buffer_base |-> araddr >= queued_end);
+
+  // ---------------------------------------------------------------------------
+  // Stored beats per format
+  // ---------------------------------------------------------------------------
+  // Beats pushed for writing count from the start of the walk's last pass.
+  logic        data_push;
+  logic [15:0] pushed_beats;
+  logic [15:0] read_beats;
+  logic        past_ncb_clear;
+
+  assign data_push = w_push && !header_push;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pushed_beats <= '0;
+      read_beats   <= '0;
+    end else begin
+      if ((in_valid && in_ready) || walk_restart) begin
+        pushed_beats <= '0;
+      end else if (data_push) begin
+        pushed_beats <= pushed_beats + 16'd1;
+      end
+      if (in_valid && in_ready) begin
+        read_beats <= '0;
+      end else if (ar_fire) begin
+        read_beats <= read_beats + 16'(arlen) + 16'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    past_ncb_clear = 1'b1;
+    for (int n = 0; n < 2 * LANE_N; n++) begin
+      if (nibble && 32'(pushed_beats) * 32'(2 * LANE_N) + 32'(n) >= 32'(job.desc.ncb)
+          && w_push_data[n*SB_CODE_W+:SB_CODE_W] != '0) begin
+        past_ncb_clear = 1'b0;
+      end
+    end
+    for (int n = 0; n < LANE_N; n++) begin
+      if (!nibble && 32'(pushed_beats) * 32'(LANE_N) + 32'(n) >= 32'(job.desc.ncb)
+          && w_push_data[n*8+:8] != '0) begin
+        past_ncb_clear = 1'b0;
+      end
+    end
+  end
+
+  a_stored_beats_written :
+  assert property (final_push |-> pushed_beats == (data_off ? 16'd0 : expected_stored));
+
+  a_stored_beats_read :
+  assert property (final_push && !old_zero |-> read_beats == expected_stored + 16'd1);
+
+  a_stored_past_ncb_zero :
+  assert property (data_push |-> past_ncb_clear);
+
+  a_stored_beat_count :
+  assert property (data_push |-> pushed_beats < expected_stored);
+
+  // ---------------------------------------------------------------------------
+  // Codes of the 4-bit format
+  // ---------------------------------------------------------------------------
+  // Each walk beat's expected codes and old codes are kept by half until the
+  // stored beat that holds them is pushed. An old code (1, 0) reads as 0, so
+  // it is kept as (0, 0).
+  logic                  f1_upper;
+  logic                  f1_zero;
+  lanes_t                f1_untouched;
+  logic     [HALF_W-1:0] old_half;
+  sb_code_t [LANE_N-1:0] combined_codes;
+  sb_code_t [LANE_N-1:0] old_codes;
+  sb_code_t [LANE_N-1:0] lower_codes;
+  sb_code_t [LANE_N-1:0] lower_old;
+  lanes_t                lower_untouched;
+  sb_code_t [LANE_N-1:0] upper_codes;
+  sb_code_t [LANE_N-1:0] upper_old;
+  lanes_t                upper_untouched;
+  logic                  upper_seen;
+  logic                  codes_match;
+  logic                  untouched_kept;
+
+  always_ff @(posedge clk) begin
+    if (walk_fire) begin
+      f1_upper <= nibble && walk_beat[0];
+      f1_zero <= old_zero;
+      f1_untouched <= ~walk_hit & below(
+          walk_beat, job.desc.ncb
+      ) & ~(below(
+          walk_beat, fill_hi
+      ) & ~below(
+          walk_beat, fill_lo
+      ));
+    end
+  end
+
+  assign old_half = f1_upper ? old_beat[HALF_W+:HALF_W] : old_beat[0+:HALF_W];
+
+  always_comb begin
+    for (int lane = 0; lane < LANE_N; lane++) begin
+      combined_codes[lane] = sb_quantize(ch_t'(combined[lane]), thresholds);
+      old_codes[lane]      = f1_zero ? '0 : sb_code_t'(old_half[lane*SB_CODE_W+:SB_CODE_W]);
+      if (old_codes[lane].index == '0) begin
+        old_codes[lane] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (combined_valid && nibble) begin
+      if (!f1_upper) begin
+        lower_codes     <= combined_codes;
+        lower_old       <= old_codes;
+        lower_untouched <= f1_untouched;
+        upper_seen      <= 1'b0;
+      end else begin
+        upper_codes     <= combined_codes;
+        upper_old       <= old_codes;
+        upper_untouched <= f1_untouched;
+        upper_seen      <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    codes_match = w_push_data == {upper_seen ? upper_codes : '0, lower_codes};
+    untouched_kept = 1'b1;
+    for (int lane = 0; lane < LANE_N; lane++) begin
+      if (lower_untouched[lane] && w_push_data[lane*SB_CODE_W+:SB_CODE_W] != lower_old[lane]) begin
+        untouched_kept = 1'b0;
+      end
+      if (upper_seen && upper_untouched[lane]
+          && w_push_data[HALF_W+lane*SB_CODE_W+:SB_CODE_W] != upper_old[lane]) begin
+        untouched_kept = 1'b0;
+      end
+    end
+  end
+
+  a_code_of_combined :
+  assert property (data_push && nibble |-> codes_match);
+
+  a_untouched_code_kept :
+  assert property (data_push && nibble |-> untouched_kept);
+
+  // ---------------------------------------------------------------------------
+  // Header format and levels
+  // ---------------------------------------------------------------------------
+  logic header_levels_ok;
+
+  always_comb begin
+    header_levels_ok = 1'b1;
+    for (int i = 1; i < SB_LEVELS; i++) begin
+      if (w_push_data[192+8*i+:8] != (nibble ? 8'(job.desc.sb_levels[i]) : 8'd0)) begin
+        header_levels_ok = 1'b0;
+      end
+    end
+  end
+
+  a_header_format :
+  assert property (header_push |-> w_push_data[20] == job.desc.sb_format && header_levels_ok);
 
 endmodule
 
@@ -438,7 +636,7 @@ bind sk_harq_dma sk_harq_dma_chk u_chk (
     .bready           (axi.bready),
     .bresp            (axi.bresp),
     .in_valid         (job_in.valid),
-    .in_buffer        (job_in.job.desc.sb_addr),
+    .in_job           (job_in.job),
     .out_valid        (job_out.valid),
     .out_ready        (job_out.ready),
     .out_job          (job_out.job),
@@ -452,7 +650,6 @@ bind sk_harq_dma sk_harq_dma_chk u_chk (
     .col_valid        (app.valid),
     .load_done        (app.done),
     .buffer_base      (job_q.desc.sb_addr),
-    .buffer_beats     (16'(buffer_beats)),
     .aw_push          (aw_push),
     .aw_push_addr     (aw_push_addr),
     .aw_push_len      (aw_push_len),
@@ -469,7 +666,19 @@ bind sk_harq_dma sk_harq_dma_chk u_chk (
     .old_zero         (old_zero),
     .read_error       (read_error),
     .walk_behind_reads(!old_zero && (state inside {[DMA_HDR_CHECK : DMA_FINAL]})),
-    .walk_beat        (16'(walk_beat)),
-    .data_beats       (16'(data_beats)),
-    .arrived          (16'(rd_arrived))
+    .walk_beat        (walk_beat),
+    .walk_stored      (walk_nibble ? 16'((17'(walk_beat) + 17'd1) >> 1) : 16'(walk_beat)),
+    .stored_beats     (16'(stored_beats)),
+    .arrived          (16'(rd_arrived)),
+    .walk_fire        (walk_fire),
+    .walk_restart     (state == DMA_RESTART),
+    .walk_hit         (cbuf.rsp_hit),
+    .old_beat         (buf_rdata),
+    .combined_valid   (w1_valid),
+    .combined         (combined),
+    .w_push           (w_push),
+    .w_push_data      (w_push_data),
+    .header_push      (header_push),
+    .final_push       (header_push && state == DMA_FINAL),
+    .data_off         (data_off)
 );
