@@ -1334,6 +1334,7 @@ package sk_tb_pkg;
     // of the next job there
     logic [255:0]        last_header[longint unsigned];
     logic [7:0]          shadow[longint unsigned][$];
+    int                  log_mark[longint unsigned];
     int                  sb4_checked = 0;
     int                  sb4_reference_skipped = 0;
     bit                  thresholds_seen[2][SB_LEVELS];
@@ -1359,6 +1360,7 @@ package sk_tb_pkg;
         sk_model_sb_forget(pending[i].sb_addr);
         last_header.delete(pending[i].sb_addr);
         shadow.delete(pending[i].sb_addr);
+        log_mark[pending[i].sb_addr] = dram.log.size() - 1;
         pending[i].dropped = 1;
       end
       pending.delete();
@@ -1681,6 +1683,7 @@ package sk_tb_pkg;
       if (hdr[15:0] != HDR_MAGIC) return;
       if (mode == SB_WRITTEN && pending_bit) return;
       j.sb_checked = 1;
+      check_walk(j, mode);
       j.old_header_known = last_header.exists(j.sb_addr);
       if (j.old_header_known) j.old_header = last_header[j.sb_addr];
       last_header[j.sb_addr] = hdr;
@@ -1723,6 +1726,58 @@ package sk_tb_pkg;
         end
       end
       check_count++;
+    endfunction
+
+    // Beats read and written since the previous job's last header response on
+    // the buffer, Interface Specification sections 10.3 to 10.6: none outside
+    // the job's own span, the counts of a walk without error responses, none
+    // read by a new-data job, and a flush as one header write
+    function void check_walk(tb_job j, int mode);
+      longint unsigned base = j.sb_addr;
+      longint unsigned top = base + j.sb_span();
+      longint unsigned limit = top;
+      int              last = dram.log.size() - 1;
+      int              data = j.nibbles() ? (j.walk_beats() + 1) / 2 : j.walk_beats();
+      int              reads = 0, writes = 0, outside = 0;
+      bit              zero_old = (sk_model_job_sb_byte(j.handle, 2) & 8) != 0;
+      string           name = j.describe();
+      if (dram.buffer_span.exists(base) && base + dram.buffer_span[base] > limit)
+        limit = base + dram.buffer_span[base];
+      while (last >= 0 && !(dram.log[last].kind == LOG_B && dram.log[last].addr == base)) last--;
+      for (int i = log_mark.exists(base) ? log_mark[base] + 1 : 0; i <= last; i++) begin
+        if (dram.log[i].id != AXI_ID_SOFT || dram.log[i].addr < base || dram.log[i].addr >= limit ||
+            !(dram.log[i].kind inside {LOG_AR, LOG_AW}))
+          continue;
+        if (dram.log[i].addr + 32 * (dram.log[i].len + 1) > top) outside++;
+        if (dram.log[i].kind == LOG_AR) reads += dram.log[i].len + 1;
+        else writes += dram.log[i].len + 1;
+      end
+      log_mark[base] = last;
+      tb_check(outside == 0, $sformatf("%s %0d soft-buffer bursts reach past its %0d beats", name,
+                                       outside, j.sb_span() / 32));
+      if (mode == SB_FLUSHED) begin
+        tb_check(reads == 0 && writes == 1,
+                 $sformatf("%s flush read %0d and wrote %0d beats, expected 0 and 1", name, reads,
+                           writes));
+        return;
+      end
+      if (j.new_data)
+        tb_check(reads == 0, $sformatf("%s new-data job read %0d beats", name, reads));
+      else if (!zero_old)
+        tb_check(reads == 1 + data, $sformatf("%s read %0d beats, expected %0d", name, reads,
+                                              1 + data));
+      else
+        tb_check(reads <= 1 + data, $sformatf("%s read %0d beats, at most %0d", name, reads,
+                                              1 + data));
+      if (j.write_error == WERR_HEADER)
+        tb_check(writes == 2, $sformatf("%s wrote %0d beats after a failed pending header", name,
+                                        writes));
+      else if (j.read_error)
+        tb_check(writes >= data + 2, $sformatf("%s wrote %0d beats, at least %0d", name, writes,
+                                               data + 2));
+      else
+        tb_check(writes == data + 2, $sformatf("%s wrote %0d beats, expected %0d", name, writes,
+                                               data + 2));
     endfunction
 
     // Format and levels of a header: a byte-format header carries 0 in every
@@ -1769,7 +1824,7 @@ package sk_tb_pkg;
             if (!zero_old && !covered[p] && !j.filler_at(p) && old_code != 8) begin
               if (seen !== 4'(old_code))
                 tb_error($sformatf("%s position %0d not sent, code %h changed to %h", j.describe(),
-                                   p, old_code, seen));
+                                   p, 4'(old_code), seen));
               if (old_code != 0) j.codes_kept++;
             end
           end
@@ -1778,7 +1833,7 @@ package sk_tb_pkg;
             errors++;
             if (errors <= 3)
               tb_error($sformatf("%s position %0d holds code %h, expected %h (old code %h, new sum %0d, combined %0d)",
-                                 j.describe(), p, seen, expected, old_code,
+                                 j.describe(), p, seen, 4'(expected), 4'(old_code),
                                  p < j.ncb ? sums[p] : 0, combined));
           end
         end
