@@ -377,6 +377,7 @@ package sk_tb_pkg;
 
     int              handle = -1;
     int              ring_index;
+    int              log_start = 0;
     int              writes_seen = 0;
     longint          write_cycle[$];
     bit              recorded = 0;
@@ -1744,7 +1745,7 @@ package sk_tb_pkg;
       if (dram.buffer_span.exists(base) && base + dram.buffer_span[base] > limit)
         limit = base + dram.buffer_span[base];
       while (last >= 0 && !(dram.log[last].kind == LOG_B && dram.log[last].addr == base)) last--;
-      for (int i = log_mark.exists(base) ? log_mark[base] + 1 : 0; i <= last; i++) begin
+      for (int i = log_mark.exists(base) ? log_mark[base] + 1 : j.log_start; i <= last; i++) begin
         if (dram.log[i].id != AXI_ID_SOFT || dram.log[i].addr < base || dram.log[i].addr >= limit ||
             !(dram.log[i].kind inside {LOG_AR, LOG_AW}))
           continue;
@@ -1804,7 +1805,7 @@ package sk_tb_pkg;
       int         sums[];
       bit         covered[];
       logic [7:0] old_bytes[$];
-      bit         zero_old = j.new_data || sk_model_job_sb_byte(j.handle, 2) & 8;
+      bit         zero_old = j.new_data || (sk_model_job_sb_byte(j.handle, 2) & 8) != 0;
       int         errors = 0;
       sb4_checked++;
       if (j.llr.size() < j.e || (!zero_old && !shadow.exists(j.sb_addr))) begin
@@ -2739,6 +2740,7 @@ package sk_tb_pkg;
       end while ((tail + 1) % dring_size == head && polls < 2000);
       j.ring_index = tail;
       j.submit_cycle = sys.cycle;
+      j.log_start = dram.log.size();
       dram.write_bytes(dring_base + 64 * tail, j.pack(), 64);
       if (j.sb_addr % 512 == 0) dram.add_buffer(j.sb_addr, j.sb_span());
       if (j.handle < 0) j.prepare();

@@ -4770,6 +4770,7 @@ package sk_tb_tests;
     endtask
 
     task t_sb4_harq_product();
+      int    qms[3] = '{2, 6, 8};
       tb_job jobs[$];
       if (ZC_MAX < 384) begin
         tb_error("sb4_harq_product runs on the product build");
@@ -4777,7 +4778,7 @@ package sk_tb_tests;
       end
       host.init();
       load_table(0, "uniform", 1);
-      harq_process(1, 384, 66 * 384, rng.range(100, 400), '{2, 6, 8}, "spread", jobs);
+      harq_process(1, 384, 66 * 384, rng.range(100, 400), qms, "spread", jobs);
       wait_records();
       check_harq(jobs, 0);
     endtask
@@ -4785,19 +4786,30 @@ package sk_tb_tests;
     // a process a table, each table reaching all 15 codes
     task t_sb4_tables();
       string shapes[7] = '{"low", "high", "wide", "spread", "even", "wide_random", "random"};
-      tb_job processes[7][$];
+      int    qms[3] = '{2, 4, 8};
+      string shape;
+      tb_job jobs[$];
       host.init();
       load_table(0, "zero");
-      foreach (shapes[s]) harq_process(2, 16, 800, 24, '{2, 4, 8}, shapes[s], processes[s]);
+      // The shape is copied first: the Verilator build freed an array element
+      // passed straight to a task that waits.
+      for (int s = 0; s < 7; s++) begin
+        shape = shapes[s];
+        harq_process(2, 16, 800, 24, qms, shape, jobs);
+      end
       wait_records();
       foreach (shapes[s]) begin
+        tb_job       process[$];
         logic [15:0] codes = '0;
-        for (int t = 0; t < processes[s].size(); t++) codes |= processes[s][t].codes_seen;
+        for (int t = 3 * s; t < 3 * s + 3; t++) begin
+          process.push_back(jobs[t]);
+          codes |= jobs[t].codes_seen;
+        end
         tb_note($sformatf("SB4 table %s (%s): codes %b written", shapes[s],
-                          sb_table_text(processes[s][0].sb_levels), codes));
+                          sb_table_text(process[0].sb_levels), codes));
         tb_check(codes == 16'hFEFF, $sformatf("stimulus: table %s reached codes %b", shapes[s],
                                               codes));
-        check_harq(processes[s], 0);
+        check_harq(process, 0);
       end
     endtask
 
