@@ -372,6 +372,7 @@ package sk_tb_pkg;
     logic [255:0]    old_header;
     bit              old_header_known = 0;
     logic [15:0]     codes_seen = '0;
+    logic [15:0]     thresholds_met = '0;
     int              ties_seen = 0;
     int              codes_kept = 0;
 
@@ -1338,7 +1339,6 @@ package sk_tb_pkg;
     int                  log_mark[longint unsigned];
     int                  sb4_checked = 0;
     int                  sb4_reference_skipped = 0;
-    bit                  thresholds_seen[2][SB_LEVELS];
 
     function new(virtual sk_tb_sys_if sys, tb_timer timer, tb_dram dram);
       this.sys = sys;
@@ -1858,7 +1858,7 @@ package sk_tb_pkg;
       int magnitude = combined < 0 ? -combined : combined;
       for (int i = 1; i < SB_LEVELS; i++) begin
         if (magnitude != sb_threshold(j.sb_levels, i)) continue;
-        thresholds_seen[combined < 0][i] = 1;
+        j.thresholds_met[8*(combined < 0)+i] = 1'b1;
         if (sb_tie(j.sb_levels, i)) j.ties_seen++;
       end
     endfunction
@@ -2058,7 +2058,7 @@ package sk_tb_pkg;
       b.partner = a;
       pairs_formed++;
       cover_hit("pair_formed");
-      if (a.nibbles() || b.nibbles()) cover_hit("sb4_pair");
+      if (a.nibbles() && b.nibbles()) cover_hit("sb4_pair");
       if (a.record_code == ST_DEADLINE || b.record_code == ST_DEADLINE)
         cover_hit("pair_one_skipped");
       tb_note($sformatf("%s, t_start %0d", names, a.record_t_start));

@@ -4842,6 +4842,7 @@ package sk_tb_tests;
       foreach (shapes[s]) begin
         sb_table_t levels;
         int        targets[$];
+        int        open[$];
         int        second[$];
         tb_job     a, b;
         level_table(shapes[s], levels);
@@ -4854,9 +4855,21 @@ package sk_tb_tests;
           end
         end
         a = placed_job(levels, targets);
+
+        // each position takes the first target still open that its old level
+        // can reach with one new value
+        while (open.size() < a.ncb) open = {open, targets};
         for (int p = 0; p < a.ncb; p++) begin
           int old = sb_level_of(sb_code_of(targets[p%targets.size()], levels), levels);
-          second.push_back(sat31(targets[(p+5)%targets.size()] - old));
+          int pick = -1;
+          for (int k = 0; k < open.size() && pick < 0; k++)
+            if (open[k] - old <= MAG_MAX && old - open[k] <= MAG_MAX) pick = k;
+          if (pick < 0) begin
+            second.push_back(0);
+          end else begin
+            second.push_back(open[pick] - old);
+            open.delete(pick);
+          end
         end
         b = placed_job(levels, second);
         b.sb_addr = a.sb_addr;
@@ -4873,16 +4886,14 @@ package sk_tb_tests;
         for (int k = 1; k < SB_LEVELS; k++) if (sb_tie(jobs[i].sb_levels, k)) ties = 1;
         expect_code(jobs[i], ST_DECODED);
         if (!jobs[i].new_data) expect_combined(jobs[i]);
-        tb_note($sformatf("SB4 %s: %0d values on an exact tie", jobs[i].describe(),
-                          jobs[i].ties_seen));
+        tb_note($sformatf("SB4 %s: thresholds met %b, %0d values on an exact tie",
+                          jobs[i].describe(), jobs[i].thresholds_met, jobs[i].ties_seen));
+        tb_check(jobs[i].thresholds_met == 16'hFEFE,
+                 $sformatf("stimulus: %s met thresholds %b", jobs[i].describe(),
+                           jobs[i].thresholds_met));
         if (ties) tb_check(jobs[i].ties_seen > 0, $sformatf("stimulus: %s met no tie",
                                                             jobs[i].describe()));
       end
-      for (int sign = 0; sign < 2; sign++)
-        for (int i = 1; i < SB_LEVELS; i++)
-          tb_check(sb.thresholds_seen[sign][i],
-                   $sformatf("stimulus: no %s value on threshold T%0d",
-                             sign ? "negative" : "positive", i));
     endtask
 
     // -------------------------------------------------------------------------
@@ -4893,6 +4904,7 @@ package sk_tb_tests;
     // of +5, which stands for +4 in the table 2, 4, 7, 11, 16, 22, 31.
     task t_sb4_read_error();
       tb_job a, b;
+      tb_axi_event_t errors[$];
       int    sums[];
       bit    covered[];
       int    code, sent = 0, held = 0;
@@ -4913,6 +4925,10 @@ package sk_tb_tests;
       submit_and_send(b);
       wait_records();
       expect_flags(b, (1 << FL_READ_ERROR) | (1 << FL_ZERO_OLD), 1 << FL_HDR_REJECT);
+      log_at(LOG_R_ERROR, x, x + buffer_span(b) - 1, errors);
+      tb_check(errors.size() == 1 && errors[0].addr >= x + 512 && errors[0].addr < x + 1024,
+               $sformatf("stimulus: %0d read errors in the buffer, the first at %h",
+                         errors.size(), errors.size() > 0 ? errors[0].addr : 0));
 
       code = sb_code_of(5, b.sb_levels);
       tb_check(sb_level_of(code, b.sb_levels) == 4, "stimulus: +5 is stored as itself");
