@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import multiprocessing
 import os
 import re
 import sys
@@ -37,6 +38,15 @@ WEIGHT_ONE = 8
 ROWS_MAX = 46
 EDGES_MAX = 316
 NUM_ZC = 51
+
+# BG2 redundancy-version starts, in units of Ncb / (50 Zc) lifting sizes
+RV_START = (0, 13, 25, 43)
+HARQ_RVS = (0, 2)
+SB_ADDR = 0x10000
+LEVELS_MAX = 31
+
+# Recommended 4-bit levels L1..L7, roughly geometric, best of the tables measured here
+SB_LEVELS = (1, 2, 3, 6, 10, 17, 31)
 
 # Fillers are known zeros. A large finite LLR stands in for the infinity of
 # py3gpp rate recovery, so a row with two fillers cannot form inf - inf.
@@ -123,19 +133,27 @@ class Graph:
 # -----------------------------------------------------------------------------
 # Codeblocks, rate matching and channel
 # -----------------------------------------------------------------------------
+def start_position(zc, rv):
+    """k0 of a redundancy version for BG2 with Ncb = N."""
+    ncb = NCOL_CW * zc
+    return RV_START[rv] * ncb // (NCOL_CW * zc) * zc
+
+
 class Blocks:
-    """Codeblocks and unit-variance noise."""
+    """Codeblocks, and a rate-matched stream and unit-variance noise for each transmission."""
 
     # Every point decodes the same codeblocks and noise draws, scaled to its
-    # SNR, so both models see identical channels and the curves fall smoothly
+    # SNR, so all models see identical channels and the curves fall smoothly
     # through the 10% crossing.
-    def __init__(self, graph, args, rng):
+    def __init__(self, graph, args, rng, rvs=(0,)):
         zc = graph.zc
         k = KB * zc
         kprime = k - args.filler
         parts = _gen_submat(graph.base, KB, zc, BG)
+        self.rvs = tuple(rvs)
+        self.starts = tuple(start_position(zc, rv) for rv in rvs)
         self.info = rng.integers(0, 2, (args.blocks, kprime)).astype(np.uint8)
-        self.stream = np.empty((args.blocks, args.e), dtype=np.uint8)
+        self.stream = np.empty((len(rvs), args.blocks, args.e), dtype=np.uint8)
         for b in range(args.blocks):
             message = np.zeros(k)
             message[:kprime] = self.info[b]
@@ -144,28 +162,33 @@ class Blocks:
                 raise MeasurementError("py3gpp codeword fails the parity checks")
             codeword[kprime:k] = -1
             punctured = codeword[2 * zc:].reshape(-1, 1)
-            self.stream[b] = nrRateMatchLDPC(punctured, args.e, 0, "QPSK", 1)
-        self.noise = rng.standard_normal((args.blocks, args.e))
+            for t, rv in enumerate(rvs):
+                self.stream[t, b] = nrRateMatchLDPC(punctured, args.e, rv, "QPSK", 1)
+        self.noise = rng.standard_normal((len(rvs), args.blocks, args.e))
 
-    def llr(self, es_n0_db):
-        """Channel LLRs of the stream for QPSK at unit symbol energy."""
+    def llr(self, es_n0_db, first, last):
+        """Channel LLRs of codeblocks first to last - 1, QPSK at unit symbol energy."""
         n0 = 10.0 ** (-es_n0_db / 10.0)
         amplitude = np.sqrt(0.5)
-        received = amplitude * (1.0 - 2.0 * self.stream) + np.sqrt(n0 / 2.0) * self.noise
+        stream = self.stream[:, first:last]
+        noise = self.noise[:, first:last]
+        received = amplitude * (1.0 - 2.0 * stream) + np.sqrt(n0 / 2.0) * noise
         return 4.0 * amplitude * received / n0
 
 
-def active_rows(zc, filler, e):
-    """Active row count R of a first transmission with rv 0 and Ncb = N."""
+def active_rows(graph, filler, e, starts):
+    """Active row count R after transmissions from the given starts, with Ncb = N."""
+    zc = graph.zc
     ncb = NCOL_CW * zc
     filler_first = KB * zc - filler - 2 * zc
-    if e >= ncb - filler:
-        top = ncb - 1
-    elif e <= filler_first:
-        top = e - 1
-    else:
-        top = e - 1 + filler
-    return max(ROWS_MIN, top // zc + 2 - KB + 1)
+    positions = np.arange(ncb)
+    top = -1
+    for start in starts:
+        walk = np.roll(positions, -start)
+        walk = walk[(walk < filler_first) | (walk >= filler_first + filler)]
+        walk = np.tile(walk, -(-e // len(walk)))[:e]
+        top = max(top, int(walk.max()))
+    return min(graph.rows, max(ROWS_MIN, top // zc + 2 - KB + 1))
 
 
 # -----------------------------------------------------------------------------
@@ -227,17 +250,47 @@ class FloatDecoder:
         return app[:KB] < 0
 
 
-def float_channel(graph, args, llr, filler_value=FILLER_LLR):
-    """APP load of the floating-point decoder through py3gpp rate recovery."""
+def recovered(graph, args, values, start):
+    """Circular-buffer sums of one transmission by py3gpp rate recovery, fillers inf."""
     zc = graph.zc
     n = NCOL_CW * zc
     info = {"K": KB * zc, "Zc": zc, "F": args.filler, "N": n}
-    channel = np.zeros((NCOL, zc, llr.shape[0]))
-    for b in range(llr.shape[0]):
-        recovered = _rateRecover(llr[b], info, 0, n, QM)
-        recovered[np.isinf(recovered)] = filler_value
-        channel[2:, :, b] = recovered.reshape(NCOL_CW, zc)
+    return np.array([_rateRecover(v, info, start, n, QM) for v in values])
+
+
+def app_channel(graph, positions):
+    """APP load (columns, lanes, blocks) from circular-buffer values (blocks, positions)."""
+    channel = np.zeros((NCOL, graph.zc, len(positions)))
+    channel[2:] = positions.T.reshape(NCOL_CW, graph.zc, -1)
     return channel
+
+
+def float_channel(graph, args, llr, starts):
+    """APP load of the floating-point decoder, the transmissions summed unquantized."""
+    total = sum(recovered(graph, args, values, start) for values, start in zip(llr, starts))
+    total[np.isinf(total)] = FILLER_LLR
+    return app_channel(graph, total)
+
+
+def stored_value(values, levels):
+    """Value of the 4-bit code of each value: the nearest level, ties away from zero."""
+    table = np.array((0,) + tuple(levels))
+    thresholds = (table[:-1] + table[1:] + 1) // 2
+    index = np.count_nonzero(np.abs(values)[..., None] >= thresholds, axis=-1)
+    return np.where(values < 0, -table[index], table[index])
+
+
+def integer_channel(graph, args, stream, starts, levels):
+    """APP load of the integer form, each transmission combined with the stored form of the last."""
+    old = 0
+    for t, start in enumerate(starts):
+        values = np.clip((stream[t].astype(int) * args.llr_scale + 8) >> 4, -31, 31)
+        new = recovered(graph, args, values, start)
+        filler = np.isinf(new)
+        combined = np.clip(old + np.where(filler, 0.0, new), -31, 31)
+        combined[filler] = 31
+        old = combined if levels is None else stored_value(combined, levels)
+    return app_channel(graph, combined)
 
 
 def float_bits(graph, decoder, args, channel):
@@ -246,8 +299,8 @@ def float_bits(graph, decoder, args, channel):
     return hard.reshape(KB * graph.zc, -1)[:kprime].T
 
 
-def block_errors(bits, blocks):
-    return int(np.count_nonzero(np.any(bits != blocks.info[:len(bits)], axis=1)))
+def block_errors(bits, info):
+    return int(np.count_nonzero(np.any(bits != info, axis=1)))
 
 
 def stream_llr(llr, args):
@@ -257,36 +310,144 @@ def stream_llr(llr, args):
 # -----------------------------------------------------------------------------
 # Bit-true model
 # -----------------------------------------------------------------------------
-def fixed_bits(model, graph, args, stream, rows):
+def fixed_bits(model, graph, args, stream, rvs, rows, levels):
+    """Hard decisions after the last transmission of each codeblock, on one soft buffer.
+
+    levels None keeps the buffer in the byte format. A transmission before the
+    last is combined and its decode is not used, so it runs one iteration.
+    """
     kprime = KB * graph.zc - args.filler
     beats = (kprime + 63) // 64
-    result = np.empty((len(stream), kprime), dtype=np.uint8)
-    for b in range(len(stream)):
-        handle = model.open_job(bg=BG, zc=graph.zc, qm=QM, e=args.e, rv=0, filler=args.filler,
-                                llr_scale=args.llr_scale, new_data=1, et_enable=0, min_iter=1,
-                                max_iter=args.iters, ofs_bank=0)
-        if handle < 0:
-            raise MeasurementError(model.error().decode())
-        model.set_llr(handle, stream[b])
-        model.job_prepare(handle)
-        status = model.job_finish(handle, 0, 0)
-        if (status & 15) != sk_model.DECODED or model.job_iters(handle) != args.iters \
-                or model.job_rows(handle) != rows or model.job_out_bits(handle) != kprime:
-            raise MeasurementError(f"bit-true job ended with status {status:#x}, "
-                                   f"{model.job_iters(handle)} iterations, "
-                                   f"R {model.job_rows(handle)}")
-        words = np.array([model.job_out_beat(handle, i) for i in range(beats)], dtype="<u8")
-        result[b] = np.unpackbits(words.view(np.uint8), bitorder="little")[:kprime]
-        model.job_close(handle)
+    buffer = {} if levels is None else {"sb_format": sk_model.SB_FORMAT_NIBBLE, "levels": levels}
+    result = np.empty((stream.shape[1], kprime), dtype=np.uint8)
+    for b in range(stream.shape[1]):
+        for t, rv in enumerate(rvs):
+            last = t == len(rvs) - 1
+            handle = model.open_job(bg=BG, zc=graph.zc, qm=QM, e=args.e, rv=rv,
+                                    filler=args.filler, llr_scale=args.llr_scale, sb_addr=SB_ADDR,
+                                    new_data=int(t == 0), et_enable=0, min_iter=1,
+                                    max_iter=args.iters if last else 1, ofs_bank=0, **buffer)
+            if handle < 0:
+                raise MeasurementError(model.error().decode())
+            model.set_llr(handle, stream[t, b])
+            status = model.job_prepare(handle)
+            if last:
+                status = model.job_finish(handle, 0, 0)
+            rejected = status & ((1 << sk_model.FL_ZERO_OLD) | (1 << sk_model.FL_HDR_REJECT))
+            if (status & 15) != sk_model.DECODED or rejected or \
+                    (last and (model.job_iters(handle) != args.iters or
+                               model.job_rows(handle) != rows or
+                               model.job_out_bits(handle) != kprime)):
+                raise MeasurementError(f"bit-true job of rv {rv} ended with status {status:#x}, "
+                                       f"{model.job_iters(handle)} iterations, "
+                                       f"R {model.job_rows(handle)}")
+            if last:
+                words = np.array([model.job_out_beat(handle, i) for i in range(beats)],
+                                 dtype="<u8")
+                result[b] = np.unpackbits(words.view(np.uint8), bitorder="little")[:kprime]
+            model.job_close(handle)
     return result
 
 
-def integer_mismatches(graph, args, stream, seen, decoder):
-    """Codeblocks where the integer form of the floating-point decoder differs from the model."""
-    values = np.clip((stream.astype(int) * args.llr_scale + 8) >> 4, -31, 31).astype(float)
-    channel = float_channel(graph, args, values, filler_value=31.0)
-    expected = float_bits(graph, decoder, args, channel)
-    return int(np.count_nonzero(np.any(expected != seen, axis=1)))
+# -----------------------------------------------------------------------------
+# Points and worker processes
+# -----------------------------------------------------------------------------
+class Point:
+    """One table and transmission sequence: a floating-point curve and bit-true curves.
+
+    Each entry of buffers is None for the byte format or a 4-bit level table.
+    """
+
+    def __init__(self, rvs, table_format, offset, weight, buffers, names):
+        self.rvs = tuple(rvs)
+        self.table_format = table_format
+        self.offset = offset
+        self.weight = weight
+        self.buffers = list(buffers)
+        self.names = list(names) + ["float"]
+
+
+_worker = {}
+
+
+def start_worker(args, graph, blocks):
+    _worker.clear()
+    _worker.update(args=args, graph=graph, blocks=blocks, table=None, decoders={},
+                   model=sk_model.Model(build_dir=args.build_dir))
+
+
+def use_table(model, point):
+    """Load the point's uniform table into bank 0 unless it is there."""
+    key = (point.table_format, point.offset, point.weight)
+    if _worker["table"] == key:
+        return
+    if point.table_format == 0:
+        load_table(model, sk_model.uniform_image(point.offset), 0, point.offset)
+    else:
+        code = sk_model.weight_code(point.weight)
+        load_table(model, sk_model.uniform_entry_image(point.offset, point.weight), 1,
+                   (code << 4) | point.offset)
+    _worker["table"] = key
+
+
+def decoder(rows, offset, weight, limits=None):
+    key = (rows, offset, weight, limits)
+    if key not in _worker["decoders"]:
+        _worker["decoders"][key] = FloatDecoder(_worker["graph"], rows, offset, weight, limits)
+    return _worker["decoders"][key]
+
+
+def run_chunk(task):
+    """Block errors of every curve of a point, and integer-form mismatches, for codeblocks
+    first to last - 1."""
+    point, snr, first, last = task
+    args, graph, model = _worker["args"], _worker["graph"], _worker["model"]
+    blocks = _worker["blocks"][point.rvs]
+    use_table(model, point)
+    rows = active_rows(graph, args.filler, args.e, blocks.starts)
+    channel_step = args.input_step * 16 / args.llr_scale
+    weight = point.weight / WEIGHT_ONE
+    integer = decoder(rows, float(point.offset), weight, limits=(31.0, 127.0))
+    info = blocks.info[first:last]
+    llr = blocks.llr(snr, first, last)
+    stream = stream_llr(llr, args)
+
+    errors, differ = [], 0
+    for levels in point.buffers:
+        seen = fixed_bits(model, graph, args, stream, blocks.rvs, rows, levels)
+        errors.append(block_errors(seen, info))
+        expected = float_bits(graph, integer, args,
+                              integer_channel(graph, args, stream, blocks.starts, levels))
+        differ += int(np.count_nonzero(np.any(expected != seen, axis=1)))
+    bits = float_bits(graph, decoder(rows, point.offset * channel_step, weight), args,
+                      float_channel(graph, args, llr, blocks.starts))
+    errors.append(block_errors(bits, info))
+    return np.array(errors), differ
+
+
+class SerialPool:
+    """The pool interface in this process, for --jobs 1."""
+
+    def __init__(self, args, graph, blocks):
+        start_worker(args, graph, blocks)
+
+    def map(self, function, tasks):
+        return [function(task) for task in tasks]
+
+    def __enter__(self):
+        return self
+
+    def __exit__(self, *exc):
+        return False
+
+
+def make_pool(args, graph, blocks):
+    # Workers are forked, so they share the codeblocks and noise instead of
+    # receiving them pickled.
+    if args.jobs == 1:
+        return SerialPool(args, graph, blocks)
+    return multiprocessing.get_context("fork").Pool(args.jobs, start_worker,
+                                                     (args, graph, blocks))
 
 
 # -----------------------------------------------------------------------------
@@ -304,15 +465,99 @@ def crossing(points, bler, blocks):
     return None
 
 
+def sweep(pool, point, args, start, start_option):
+    """Raise Es/N0 until every curve has crossed 10% BLER; returns the crossings,
+    the floating-point curve last."""
+    kprime = KB * args.zc - args.filler
+    to_eb_n0 = -10 * np.log10(QM * kprime / (len(point.rvs) * args.e))
+    chunks = [c for c in np.array_split(np.arange(args.blocks), args.jobs) if len(c)]
+    widths = [max(10, len("BLER " + name)) for name in point.names]
+
+    print(f"{'Es/N0 dB':>9s}  {'Eb/N0 dB':>9s}  " +
+          "  ".join(f"{'BLER ' + name:>{w}s}" for name, w in zip(point.names, widths)) +
+          f"  {'integer form differs':>20s}")
+    points, bler = [], [[] for _ in point.names]
+    mismatches = 0
+    snr = start
+    started = time.time()
+    while snr <= args.limit + 1e-9:
+        results = pool.map(run_chunk, [(point, snr, int(c[0]), int(c[-1]) + 1) for c in chunks])
+        errors = sum(r[0] for r in results)
+        differ = sum(r[1] for r in results)
+        mismatches += differ
+        for curve, count in zip(bler, errors):
+            curve.append(count / args.blocks)
+        points.append(snr)
+        print(f"{snr:9.2f}  {snr + to_eb_n0:9.2f}  " +
+              "  ".join(f"{curve[-1]:{w}.4f}" for curve, w in zip(bler, widths)) +
+              f"  {differ:20d}", flush=True)
+        if len(points) == 1 and min(curve[0] for curve in bler) < TARGET_BLER:
+            raise MeasurementError(f"BLER already below 10% at {snr} dB; lower {start_option}")
+        crossed = [crossing(points, curve, args.blocks) for curve in bler]
+        if max(curve[-1] for curve in bler) < TARGET_BLER / 4 and None not in crossed:
+            break
+        snr = round(snr + args.step, 6)
+    elapsed = time.time() - started
+
+    crossed = [crossing(points, curve, args.blocks) for curve in bler]
+    if None in crossed:
+        raise MeasurementError(f"10% BLER not reached by {args.limit} dB")
+    runs = len(points) * args.blocks * len(point.buffers)
+    print(f"\n{len(points)} points in {elapsed:.0f} s. The integer form of the floating-point "
+          f"decoder differed from the bit-true model on {mismatches} of {runs} codeblocks.\n")
+    return crossed, to_eb_n0
+
+
+def measure_point(pool, point, args):
+    """Sweep one single-transmission table; returns the gap of bit-true to floating point."""
+    (snr_fixed, snr_float), to_eb_n0 = sweep(pool, point, args, args.start, "--start")
+    gap = snr_fixed - snr_float
+    print(f"{'At 10% BLER':<16s}  {'Es/N0 dB':>9s}  {'Eb/N0 dB':>9s}")
+    print(f"{'floating point':<16s}  {snr_float:9.2f}  {snr_float + to_eb_n0:9.2f}")
+    print(f"{'bit-true':<16s}  {snr_fixed:9.2f}  {snr_fixed + to_eb_n0:9.2f}")
+    print(f"{'gap':<16s}  {gap:9.2f}\n")
+    return gap
+
+
+def measure_harq(pool, point, args):
+    """Sweep the HARQ point; returns the gaps of the byte and the 4-bit curves."""
+    crossed, to_eb_n0 = sweep(pool, point, args, args.harq_start, "--harq-start")
+    snr_float = crossed[-1]
+    labels = ["bit-true, byte format"] + \
+        [f"bit-true, 4-bit {','.join(map(str, levels))}" for levels in point.buffers[1:]]
+    print(f"{'At 10% BLER of the second decode':<36s}  {'Es/N0 dB':>9s}  {'Eb/N0 dB':>9s}  "
+          f"{'gap dB':>7s}")
+    print(f"{'floating point, unquantized':<36s}  {snr_float:9.2f}  {snr_float + to_eb_n0:9.2f}")
+    for label, snr in zip(labels, crossed):
+        print(f"{label:<36s}  {snr:9.2f}  {snr + to_eb_n0:9.2f}  {snr - snr_float:7.2f}")
+    print()
+    return [snr - snr_float for snr in crossed[:-1]]
+
+
+def level_table(text):
+    try:
+        levels = tuple(int(v) for v in text.split(","))
+    except ValueError:
+        levels = ()
+    if len(levels) != 7 or levels[0] <= 0 or levels[-1] > LEVELS_MAX or \
+            any(b <= a for a, b in zip(levels, levels[1:])):
+        raise argparse.ArgumentTypeError(f"'{text}' is not L1,...,L7 with "
+                                         f"0 < L1 < ... < L7 <= {LEVELS_MAX}")
+    return levels
+
+
 def parse_args():
     parser = argparse.ArgumentParser(
         description="Es/N0 of 10% BLER of the bit-true model and of floating-point weighted offset "
-                    "min-sum, BG2 QPSK over AWGN, for a uniform offset table and a uniform weight "
-                    "table")
+                    "min-sum, BG2 QPSK over AWGN, for a uniform offset table, a uniform weight "
+                    "table and a HARQ retransmission with byte and 4-bit soft buffers")
     parser.add_argument("--quick", action="store_true", help="smoke run, 200 codeblocks a point")
+    parser.add_argument("--points", nargs="+", choices=("offset", "weight", "harq"),
+                        default=["offset", "weight", "harq"], help="points to measure")
     parser.add_argument("--zc", type=int, default=16)
     parser.add_argument("--filler", type=int, default=8, help="filler bits F")
-    parser.add_argument("--e", type=int, default=256, help="rate-matched length E")
+    parser.add_argument("--e", type=int, default=256,
+                        help="rate-matched length E of every transmission")
     parser.add_argument("--iters", type=int, default=8)
     parser.add_argument("--offset", type=int, default=1,
                         help="offset of the uniform offset table (format 0)")
@@ -320,14 +565,22 @@ def parse_args():
                         help="weight in eighths of the uniform weight table (format 1)")
     parser.add_argument("--weight-offset", type=int, default=0,
                         help="offset beside the weight in the uniform weight table")
+    parser.add_argument("--levels", type=level_table, action="append",
+                        help="4-bit levels L1,...,L7 of the HARQ point, repeated to compare "
+                             "tables; the first is checked (default "
+                             f"{','.join(map(str, SB_LEVELS))})")
     parser.add_argument("--input-step", type=float, default=0.125,
                         help="LLR units of one step of the 8-bit stream LLR")
     parser.add_argument("--llr-scale", type=int, default=4, help="descriptor llr_scale, 16 = 1.0")
     parser.add_argument("--blocks", type=int, default=2000, help="codeblocks per point")
     parser.add_argument("--start", type=float, default=1.5, help="first Es/N0 in dB")
+    parser.add_argument("--harq-start", type=float, default=-2.5,
+                        help="first Es/N0 in dB of each transmission of the HARQ point")
     parser.add_argument("--step", type=float, default=0.1, help="Es/N0 step in dB")
     parser.add_argument("--limit", type=float, default=8.0, help="highest Es/N0 in dB")
     parser.add_argument("--seed", type=int, default=20261)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="worker processes")
     parser.add_argument("--build-dir", default=os.path.join(REPO, "build", "accuracy"))
     args = parser.parse_args()
     if args.quick:
@@ -336,6 +589,9 @@ def parse_args():
     if not 0 <= args.offset <= 15 or not 0 <= args.weight_offset <= 15 or \
             not 0 <= args.weight <= 15:
         parser.error("offsets run from 0 to 15 and weights from 0 to 15 eighths")
+    if args.jobs < 1:
+        parser.error("--jobs is at least 1")
+    args.levels = args.levels or [SB_LEVELS]
     return args
 
 
@@ -354,107 +610,86 @@ def load_table(model, image, image_format, entry):
                                        f"expected {entry:#04x}")
 
 
-def measure_point(model, graph, blocks, args, rows, weight, offset):
-    """Sweep one table; returns the Es/N0 of 10% BLER of both models."""
-    channel_step = args.input_step * 16 / args.llr_scale
-    kprime = KB * args.zc - args.filler
-    to_eb_n0 = -10 * np.log10(QM * kprime / args.e)
-    decoder = FloatDecoder(graph, rows, offset * channel_step, weight / WEIGHT_ONE)
-    integer = FloatDecoder(graph, rows, float(offset), weight / WEIGHT_ONE, limits=(31.0, 127.0))
-    mismatches = 0
-
-    print(f"{'Es/N0 dB':>9s}  {'Eb/N0 dB':>9s}  {'BLER bit-true':>13s}  {'BLER float':>10s}  "
-          f"{'integer form differs':>20s}")
-    points, fixed, floating = [], [], []
-    snr = args.start
-    started = time.time()
-    while snr <= args.limit + 1e-9:
-        llr = blocks.llr(snr)
-        stream = stream_llr(llr, args)
-        seen = fixed_bits(model, graph, args, stream, rows)
-        fixed.append(block_errors(seen, blocks) / args.blocks)
-        differ = integer_mismatches(graph, args, stream, seen, integer)
-        mismatches += differ
-        channel = float_channel(graph, args, llr)
-        bits = float_bits(graph, decoder, args, channel)
-        floating.append(block_errors(bits, blocks) / args.blocks)
-        points.append(snr)
-        print(f"{snr:9.2f}  {snr + to_eb_n0:9.2f}  {fixed[-1]:13.4f}  {floating[-1]:10.4f}  "
-              f"{differ:20d}", flush=True)
-        if len(points) == 1 and min(fixed[0], floating[0]) < TARGET_BLER:
-            raise MeasurementError(f"BLER already below 10% at {snr} dB; lower --start")
-        if max(fixed[-1], floating[-1]) < TARGET_BLER / 4 and \
-                crossing(points, fixed, args.blocks) is not None and \
-                crossing(points, floating, args.blocks) is not None:
-            break
-        snr = round(snr + args.step, 6)
-    elapsed = time.time() - started
-
-    snr_fixed = crossing(points, fixed, args.blocks)
-    snr_float = crossing(points, floating, args.blocks)
-    if snr_fixed is None or snr_float is None:
-        raise MeasurementError(f"10% BLER not reached by {args.limit} dB")
-    gap = snr_fixed - snr_float
-    print()
-    print(f"{'At 10% BLER':<16s}  {'Es/N0 dB':>9s}  {'Eb/N0 dB':>9s}")
-    print(f"{'floating point':<16s}  {snr_float:9.2f}  {snr_float + to_eb_n0:9.2f}")
-    print(f"{'bit-true':<16s}  {snr_fixed:9.2f}  {snr_fixed + to_eb_n0:9.2f}")
-    print(f"{'gap':<16s}  {gap:9.2f}")
-    print(f"\n{len(points)} points in {elapsed:.0f} s. The integer form of the floating-point "
-          f"decoder differed from the bit-true model on {mismatches} of "
-          f"{len(points) * args.blocks} codeblocks.\n")
-    return gap
-
-
 def measure(args):
     model = sk_model.Model(build_dir=args.build_dir)
     graph = Graph(args.zc)
     if model.zc_set(args.zc) != graph.set_index:
         raise MeasurementError("bit-true model and py3gpp disagree on the lifting-size set")
-    rows = active_rows(args.zc, args.filler, args.e)
     channel_step = args.input_step * 16 / args.llr_scale
-    blocks = Blocks(graph, args, np.random.default_rng(args.seed))
     kprime = KB * args.zc - args.filler
     rate = kprime / args.e
     code = sk_model.weight_code(args.weight)
+    blocks = {}
+    if "offset" in args.points or "weight" in args.points:
+        blocks[(0,)] = Blocks(graph, args, np.random.default_rng(args.seed))
+    if "harq" in args.points:
+        blocks[HARQ_RVS] = Blocks(graph, args, np.random.default_rng(args.seed + 1), HARQ_RVS)
 
     print(f"BG2 Zc {args.zc}: K {KB * args.zc}, K' {kprime} (F {args.filler}), E {args.e}, "
-          f"code rate {rate:.3f}, R {rows}, QPSK over AWGN, rv 0, new data")
+          f"code rate {rate:.3f}, R {active_rows(graph, args.filler, args.e, (0,))}, "
+          f"QPSK over AWGN, rv 0, new data")
     print(f"{args.iters} iterations, early termination off, {args.blocks} codeblocks a point, "
-          f"seed {args.seed}, the same codeblocks and noise for both tables")
+          f"seed {args.seed}, the same codeblocks and noise for both tables, "
+          f"{args.jobs} worker processes")
     print(f"Stream LLR step {args.input_step:g}, llr_scale {args.llr_scale} "
           f"({args.llr_scale / 16:g}), channel LSB {channel_step:g} LLR, "
           f"channel range +-{31 * channel_step:g} LLR")
     print()
 
-    # Uniform offset table
-    print(f"Point 1: uniform offset {args.offset} ({args.offset * channel_step:g} LLR), "
-          f"format 0, weight 1.0, against floating-point offset min-sum")
-    load_table(model, sk_model.uniform_image(args.offset), 0, args.offset)
-    gap_offset = measure_point(model, graph, blocks, args, rows, WEIGHT_ONE, args.offset)
+    checks = []
+    with make_pool(args, graph, blocks) as pool:
+        if "offset" in args.points:
+            print(f"Point 1: uniform offset {args.offset} ({args.offset * channel_step:g} LLR), "
+                  f"format 0, weight 1.0, against floating-point offset min-sum")
+            point = Point((0,), 0, args.offset, WEIGHT_ONE, [None], ["bit-true"])
+            checks.append((f"uniform offset {args.offset}", measure_point(pool, point, args)))
 
-    # Uniform weight table
-    print(f"Point 2: uniform weight {args.weight}/8 = {args.weight / WEIGHT_ONE:g} (code {code}) "
-          f"and offset {args.weight_offset} ({args.weight_offset * channel_step:g} LLR), "
-          f"format 1, against floating-point weighted min-sum with the same weight and offset")
-    print("The default weight 0.75 is the scaling usual for normalized min-sum, which corrects "
-          "min-sum's overestimate of the check-node magnitude, and 3/4 is exact in eighths. "
-          "The default offset 0 leaves the weight alone in the update.")
-    load_table(model, sk_model.uniform_entry_image(args.weight_offset, args.weight), 1,
-               (code << 4) | args.weight_offset)
-    gap_weight = measure_point(model, graph, blocks, args, rows, args.weight, args.weight_offset)
+        if "weight" in args.points:
+            print(f"Point 2: uniform weight {args.weight}/8 = {args.weight / WEIGHT_ONE:g} "
+                  f"(code {code}) and offset {args.weight_offset} "
+                  f"({args.weight_offset * channel_step:g} LLR), format 1, against "
+                  f"floating-point weighted min-sum with the same weight and offset")
+            print("The default weight 0.75 is the scaling usual for normalized min-sum, which "
+                  "corrects min-sum's overestimate of the check-node magnitude, and 3/4 is exact "
+                  "in eighths. The default offset 0 leaves the weight alone in the update.")
+            point = Point((0,), 1, args.weight_offset, args.weight, [None], ["bit-true"])
+            checks.append((f"uniform weight {args.weight}/8, offset {args.weight_offset}",
+                           measure_point(pool, point, args)))
 
-    # Both points, worst last
-    worst = max(gap_offset, gap_weight)
-    print(f"{'Table':<36s}  {'gap dB':>7s}  {'target':>7s}  {'verdict':>7s}")
-    for name, gap in ((f"uniform offset {args.offset}", gap_offset),
-                      (f"uniform weight {args.weight}/8, offset {args.weight_offset}",
-                       gap_weight)):
+        if "harq" in args.points:
+            harq = blocks[HARQ_RVS]
+            rows = active_rows(graph, args.filler, args.e, harq.starts)
+            print(f"Point 3: HARQ, uniform offset {args.offset}, format 0. Each codeblock is "
+                  f"sent as rv {HARQ_RVS[0]} (k0 {harq.starts[0]}) and then rv {HARQ_RVS[1]} "
+                  f"(k0 {harq.starts[1]}) with new noise, both at the Es/N0 shown, and decoded "
+                  f"after the second combine with R {rows}. Seed {args.seed + 1}.")
+            print("The bit-true curves keep the first transmission in the model's soft buffer, "
+                  "in the byte format and in the 4-bit format; the floating-point curve sums "
+                  "both transmissions unquantized. Eb/N0 counts the energy of both.")
+            names = ["byte"] + [f"4-bit {chr(ord('A') + i)}" if len(args.levels) > 1 else "4-bit"
+                                for i in range(len(args.levels))]
+            for i, levels in enumerate(args.levels):
+                print(f"{names[i + 1]:<9s} levels L1..L7 {','.join(map(str, levels))}")
+            point = Point(HARQ_RVS, 0, args.offset, WEIGHT_ONE, [None] + args.levels, names)
+            gaps = measure_harq(pool, point, args)
+            levels = ",".join(map(str, args.levels[0]))
+            checks.append((f"HARQ, 4-bit levels {levels}", gaps[1]))
+            harq_byte = gaps[0]
+            harq_others = list(zip(args.levels[1:], gaps[2:]))
+
+    # Checks, worst last
+    print(f"{'Check':<40s}  {'gap dB':>7s}  {'target':>7s}  {'verdict':>8s}")
+    for name, gap in checks:
         verdict = "met" if gap <= TARGET_GAP_DB else "missed"
-        print(f"{name:<36s}  {gap:7.2f}  {TARGET_GAP_DB:7.2f}  {verdict:>7s}")
+        print(f"{name:<40s}  {gap:7.2f}  {TARGET_GAP_DB:7.2f}  {verdict:>8s}")
+    if "harq" in args.points:
+        print(f"{'HARQ, byte format':<40s}  {harq_byte:7.2f}  {'':>7s}  {'reported':>8s}")
+        for levels, gap in harq_others:
+            name = f"HARQ, 4-bit levels {','.join(map(str, levels))}"
+            print(f"{name:<40s}  {gap:7.2f}  {'':>7s}  {'compared':>8s}")
     print()
-    print("Worst of the two points:")
-    print(f"{'gap':<16s}  {worst:9.2f}")
+    print(f"Worst of the {len(checks)} checks:")
+    print(f"{'gap':<16s}  {max(gap for _, gap in checks):9.2f}")
 
 
 def main():
