@@ -249,9 +249,16 @@ the floating-point model with unquantized combining.
 ==============================  =============================================
 Quantity                        Value
 ==============================  =============================================
-recommended level table         L1 to L7 = (to be measured)
-gap at the HARQ accuracy point  (to be measured)
+recommended level table         L1 to L7 = 1, 2, 3, 6, 10, 17, 31
+gap at the HARQ accuracy point  0.10 dB (byte format 0.07 dB), make accuracy
 ==============================  =============================================
+
+The table was chosen from eight candidates, from uniform spacing to spacings
+dense near zero, each run at 500 codeblocks a point and the best three again at
+2,000. Tables with L1 = 1 did best, because most stored values of a first
+transmission are small at this SNR. The three finalists lay within 0.02 dB of
+one another, which is about the resolution of 2,000 codeblocks, and the
+uniform table 4, 9, 13, 18, 22, 27, 31 missed the 0.3 dB target at 0.34 dB.
 
 4. Decoder Update
 =================
