@@ -58,6 +58,7 @@ module sk_harq_dma_chk
     input logic                           walk_behind_reads,
     input logic        [       POS_W-6:0] walk_beat,
     input logic        [            15:0] walk_stored,
+    input logic        [            15:0] walk_sb_beat,
     input logic        [            15:0] stored_beats,
     input logic        [            15:0] arrived,
     input logic                           walk_fire,
@@ -451,6 +452,11 @@ module sk_harq_dma_chk
   a_walk_behind_reads :
   assert property (walk_behind_reads |-> walk_stored < arrived);
 
+  // The read data buffer holds READS_MAX bursts, so the walk's stored beat is
+  // still in its slot only while no later beat has taken the slot over.
+  a_walk_slot_intact :
+  assert property (walk_fire && !old_zero |-> 32'(arrived) <= 32'(walk_sb_beat) + 32'(READS_MAX * BURST_MAX));
+
   a_read_above_queued :
   assert property (arvalid && araddr != buffer_base |-> araddr >= queued_end);
 
@@ -668,6 +674,7 @@ bind sk_harq_dma sk_harq_dma_chk u_chk (
     .walk_behind_reads(!old_zero && (state inside {[DMA_HDR_CHECK : DMA_FINAL]})),
     .walk_beat        (walk_beat),
     .walk_stored      (walk_nibble ? 16'((17'(walk_beat) + 17'd1) >> 1) : 16'(walk_beat)),
+    .walk_sb_beat     (16'(walk_sb_beat)),
     .stored_beats     (16'(stored_beats)),
     .arrived          (16'(rd_arrived)),
     .walk_fire        (walk_fire),
