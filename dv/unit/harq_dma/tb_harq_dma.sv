@@ -18,6 +18,7 @@ module tb_harq_dma;
     bit   rd_error_first;
     int   wr_error_burst;
     bit   hold_second_read;
+    bit   ties;
     int   pos_sum[];
     bit   pos_hit[];
   } case_t;
@@ -392,19 +393,85 @@ module tb_harq_dma;
   // ---------------------------------------------------------------------------
   // Reference
   // ---------------------------------------------------------------------------
+  // Stored data beats of a buffer: one byte a position, or one nibble a
+  // position in the 4-bit format (low nibble for an even position).
   typedef struct {
     status_t      status;
     int           rows;
     bit           touched;
     logic [255:0] header;
-    logic [7:0]   bytes[];
+    logic [255:0] beats[];
     app_t         columns[NCOL_MAX][LANES];
+    int           tie_count;
   } expect_t;
+
+  typedef int levels_t[8];
 
   function automatic int sat31(input int value);
     if (value > 31) return 31;
     if (value < -31) return -31;
     return value;
+  endfunction
+
+  function automatic int magnitude(input int value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  function automatic levels_t levels_of(input job_t job);
+    levels_t level;
+    level[0] = 0;
+    for (int i = 1; i < 8; i++) level[i] = int'(job.desc.sb_levels[i]);
+    return level;
+  endfunction
+
+  function automatic int threshold(input levels_t level, input int i);
+    return (level[i-1] + level[i] + 1) / 2;
+  endfunction
+
+  // nearest level, a tie going to the larger magnitude
+  function automatic logic [3:0] ref_code(input int value, input levels_t level);
+    int m;
+    int q;
+    m = magnitude(value);
+    q = 0;
+    for (int i = 1; i < 8; i++) begin
+      if (magnitude(m - level[i]) <= magnitude(m - level[q])) q = i;
+    end
+    return {value < 0 && q > 0, 3'(q)};
+  endfunction
+
+  function automatic int ref_value(input logic [3:0] code, input levels_t level);
+    return code[3] ? -level[code[2:0]] : level[code[2:0]];
+  endfunction
+
+  function automatic int positions_per_beat(input job_t job);
+    return job.desc.sb_format ? 64 : 32;
+  endfunction
+
+  function automatic int stored_beats(input job_t job);
+    return (int'(job.desc.ncb) + positions_per_beat(job) - 1) / positions_per_beat(job);
+  endfunction
+
+  // stored value of position p in the buffer at beat address base
+  function automatic int ref_old(input job_t job, input longint base, input int p);
+    logic [255:0] beat;
+    beat = mem_read(base + 1 + p / positions_per_beat(job));
+    if (job.desc.sb_format) return ref_value(beat[(p%64)*4+:4], levels_of(job));
+    return $signed(beat[(p%32)*8+:8]);
+  endfunction
+
+  function automatic bit ref_usable(input job_t job, input logic [255:0] old_header);
+    bit usable;
+    usable = old_header[15:0] == 16'h5342 && !old_header[17] && !old_header[18]
+          && old_header[16] == job.desc.bg && old_header[40:32] == job.desc.zc
+          && old_header[63:48] == job.desc.ncb && old_header[79:64] == job.desc.filler
+          && old_header[20] == job.desc.sb_format;
+    if (job.desc.sb_format) begin
+      for (int i = 1; i < 8; i++) begin
+        if (old_header[192+8*i+:5] != job.desc.sb_levels[i]) usable = 0;
+      end
+    end
+    return usable;
   endfunction
 
   function automatic int ref_k0(input int bg, input int rv, input int ncb, input int zc);
@@ -456,11 +523,15 @@ module tb_harq_dma;
     raw[17]      = pending;
     raw[18]      = write_error;
     raw[19]      = zero_old;
+    raw[20]      = job.desc.sb_format;
     raw[40:32]   = job.desc.zc;
     raw[63:48]   = job.desc.ncb;
     raw[79:64]   = job.desc.filler;
     raw[111:96]  = job.desc.job_id;
     raw[195:128] = coverage;
+    if (job.desc.sb_format) begin
+      for (int i = 1; i < 8; i++) raw[192+8*i+:5] = job.desc.sb_levels[i];
+    end
     return raw;
   endfunction
 
@@ -469,40 +540,43 @@ module tb_harq_dma;
     job_t            job;
     longint          base;
     logic    [255:0] old_header;
-    bit              usable;
+    levels_t         level;
     bit              zero;
     bit              reject;
     bit              rd_error;
-    int              data_beats;
+    int              stored;
+    int              per_beat;
     int              bursts;
-    int              write_bursts;
     int              ncol;
     int              kb;
     int              highest;
+    int              fill_lo;
+    int              combined   [];
     logic    [ 67:0] coverage;
-    job        = c.job;
-    base       = longint'(job.desc.sb_addr) >> 5;
-    x.status   = job.status;
-    x.rows     = 0;
-    x.touched  = 0;
-    data_beats = (job.desc.ncb + 31) / 32;
-    bursts     = (data_beats + 1 + 15) / 16;
-    ncol       = job.desc.bg ? 52 : 68;
-    kb         = job.desc.bg ? 10 : 22;
+    job         = c.job;
+    base        = longint'(job.desc.sb_addr) >> 5;
+    level       = levels_of(job);
+    x.status    = job.status;
+    x.rows      = 0;
+    x.touched   = 0;
+    x.tie_count = 0;
+    stored      = stored_beats(job);
+    per_beat    = positions_per_beat(job);
+    bursts      = (stored + 1 + 15) / 16;
+    ncol        = job.desc.bg ? 52 : 68;
+    kb          = job.desc.bg ? 10 : 22;
+    fill_lo     = job.kprime - 2 * job.desc.zc;
     if (job.status.code != ST_DECODED) begin
       if (job.desc.new_data && (job.status.code == ST_NO_DATA || job.status.code == ST_LENGTH_ERROR))
       begin
         x.touched = 1;
         x.header  = ref_header(job, 1, 0, 0, '0);
-        x.bytes   = new[0];
+        x.beats   = new[0];
         if (c.wr_error_burst == 0) x.status.flags[FL_WRITE_ERROR] = 1;
       end
       return x;
     end
     old_header = mem_read(base);
-    usable = old_header[15:0] == 16'h5342 && !old_header[17] && !old_header[18]
-          && old_header[16] == job.desc.bg && old_header[40:32] == job.desc.zc
-          && old_header[63:48] == job.desc.ncb && old_header[79:64] == job.desc.filler;
     zero = 0;
     reject = 0;
     rd_error = 0;
@@ -511,7 +585,7 @@ module tb_harq_dma;
     end else if (c.rd_error_burst == 0 && c.rd_error_first) begin
       zero     = 1;
       rd_error = 1;
-    end else if (!usable) begin
+    end else if (!ref_usable(job, old_header)) begin
       zero   = 1;
       reject = 1;
     end else if (c.rd_error_burst >= 0 && c.rd_error_burst < bursts) begin
@@ -522,17 +596,31 @@ module tb_harq_dma;
     x.status.flags[FL_READ_ERROR] = rd_error;
     x.status.flags[FL_HDR_REJECT] = reject;
 
-    // combined bytes
+    // combined values
     x.touched = 1;
-    x.bytes = new[data_beats * 32];
-    foreach (x.bytes[p]) begin
-      int old_value;
-      int fill_lo;
-      fill_lo   = job.kprime - 2 * job.desc.zc;
-      old_value = zero ? 0 : $signed(mem_read(base + 1 + p / 32) [(p%32)*8+:8]);
-      if (p >= job.desc.ncb) x.bytes[p] = 0;
-      else if (p >= fill_lo && p < fill_lo + job.desc.filler) x.bytes[p] = 8'd31;
-      else x.bytes[p] = 8'(sat31(old_value + c.pos_sum[p]));
+    combined = new[job.desc.ncb];
+    foreach (combined[p]) begin
+      if (p >= fill_lo && p < fill_lo + job.desc.filler) combined[p] = 31;
+      else combined[p] = sat31((zero ? 0 : ref_old(job, base, p)) + c.pos_sum[p]);
+      if (job.desc.sb_format) begin
+        for (int i = 1; i < 8; i++) begin
+          if (magnitude(combined[p]) == threshold(level, i)) x.tie_count++;
+        end
+      end
+    end
+
+    // stored beats
+    x.beats = new[stored];
+    foreach (x.beats[j]) begin
+      x.beats[j] = '0;
+      for (int n = 0; n < per_beat; n++) begin
+        int p;
+        p = j * per_beat + n;
+        if (p < job.desc.ncb) begin
+          if (job.desc.sb_format) x.beats[j][n*4+:4] = ref_code(combined[p], level);
+          else x.beats[j][n*8+:8] = 8'(combined[p]);
+        end
+      end
     end
 
     // coverage and rows
@@ -545,31 +633,24 @@ module tb_harq_dma;
     x.rows = (highest - kb + 1 < 4) ? 4 : highest - kb + 1;
 
     // write errors: the pending header is burst 0, the final header comes last
-    write_bursts = (data_beats + 1 + 15) / 16;
-    if (c.wr_error_burst >= 0 && c.wr_error_burst <= write_bursts + 1)
-      x.status.flags[FL_WRITE_ERROR] = 1;
-    x.header = ref_header(
-        job,
-        0,
-        c.wr_error_burst >= 0 && c.wr_error_burst <= write_bursts,
-        reject || rd_error,
-        coverage
-    );
+    if (c.wr_error_burst >= 0 && c.wr_error_burst <= bursts + 1) x.status.flags[FL_WRITE_ERROR] = 1;
+    x.header = ref_header(job, 0, c.wr_error_burst >= 0 && c.wr_error_burst <= bursts,
+                          reject || rd_error, coverage);
 
-    // APP columns
+    // APP columns hold the combined values, never their stored form
     for (int col = 0; col < NCOL_MAX; col++) begin
       for (int l = 0; l < LANES; l++) begin
         int p;
         p = (col - 2) * job.desc.zc + l;
         x.columns[col][l] = 0;
         if (col >= 2 && col < ncol && l < job.desc.zc && p < job.desc.ncb)
-          x.columns[col][l] = app_t'($signed(x.bytes[p]));
+          x.columns[col][l] = app_t'(combined[p]);
       end
     end
 
     // an error on the pending header leaves the old data in place
     if (c.wr_error_burst == 0) begin
-      foreach (x.bytes[p]) x.bytes[p] = mem_read(base + 1 + p / 32) [(p%32)*8+:8];
+      foreach (x.beats[j]) x.beats[j] = mem_read(base + 1 + j);
     end
     return x;
   endfunction
@@ -577,13 +658,51 @@ module tb_harq_dma;
   // ---------------------------------------------------------------------------
   // Job list
   // ---------------------------------------------------------------------------
+  // Each buffer is one HARQ process with its own format and level table. A
+  // byte-format process draws new level bits for every job, since they are
+  // reserved and ignored there.
   case_t   cases          [      $];
   expect_t expected;
   int      geometry_zc    [BUFFERS];
   int      geometry_bg    [BUFFERS];
   int      geometry_ncb   [BUFFERS];
   int      geometry_filler[BUFFERS];
+  bit      process_nibble [BUFFERS];
+  levels_t process_levels [BUFFERS];
   int      fixed_e = 0;
+
+  localparam levels_t LEVELS_LOW = '{0, 1, 2, 3, 4, 5, 6, 7};
+  localparam levels_t LEVELS_HIGH = '{0, 25, 26, 27, 28, 29, 30, 31};
+  localparam levels_t LEVELS_WIDE = '{0, 1, 3, 7, 12, 18, 24, 31};
+  localparam levels_t LEVELS_SPREAD = '{0, 2, 4, 7, 11, 16, 22, 31};
+
+  function automatic levels_t random_levels();
+    levels_t level;
+    int      chosen;
+    bit      taken  [32];
+    // seven distinct magnitudes out of 1 to 31, in increasing order
+    foreach (taken[m]) taken[m] = 0;
+    chosen = 0;
+    while (chosen < 7) begin
+      int m;
+      m = $urandom_range(31, 1);
+      if (!taken[m]) begin
+        taken[m] = 1;
+        chosen++;
+      end
+    end
+    level[0] = 0;
+    chosen   = 1;
+    for (int m = 1; m < 32; m++) begin
+      if (taken[m]) level[chosen++] = m;
+    end
+    return level;
+  endfunction
+
+  function automatic void set_process(input int buffer, input bit nibble, input levels_t level);
+    process_nibble[buffer] = nibble;
+    process_levels[buffer] = level;
+  endfunction
 
   function automatic case_t make_case(input int id, input int buffer, input bit new_data,
                                       input status_code_e code, input int rd_error_burst,
@@ -609,25 +728,63 @@ module tb_harq_dma;
     endcase
     if (e_len > E_MAX) e_len = E_MAX;
     if (fixed_e != 0) e_len = fixed_e;
-    c.job.desc.job_id   = 16'(id);
-    c.job.desc.bg       = 1'(bg);
-    c.job.desc.zc       = ZC_W'(zc);
-    c.job.desc.filler   = 16'(filler);
-    c.job.desc.ncb      = NCB_W'(ncb);
-    c.job.desc.e        = E_W'(e_len);
-    c.job.desc.qm       = 4'd2;
-    c.job.desc.rv       = 2'(rv);
-    c.job.desc.new_data = new_data;
-    c.job.desc.sb_addr  = ADDR_W'(40'h10_0000 + buffer * 40'h2000);
-    c.job.k0            = POS_W'(ref_k0(bg, rv, ncb, zc));
-    c.job.kprime        = KP_W'(kb * zc - filler);
-    c.job.store         = 1'(id % 2);
-    c.job.status.code   = code;
-    c.rd_error_burst    = rd_error_burst;
-    c.rd_error_first    = rd_error_first;
-    c.wr_error_burst    = wr_error_burst;
+    c.job.desc.job_id    = 16'(id);
+    c.job.desc.bg        = 1'(bg);
+    c.job.desc.zc        = ZC_W'(zc);
+    c.job.desc.filler    = 16'(filler);
+    c.job.desc.ncb       = NCB_W'(ncb);
+    c.job.desc.e         = E_W'(e_len);
+    c.job.desc.qm        = 4'd2;
+    c.job.desc.rv        = 2'(rv);
+    c.job.desc.new_data  = new_data;
+    c.job.desc.sb_addr   = ADDR_W'(40'h10_0000 + buffer * 40'h2000);
+    c.job.desc.sb_format = process_nibble[buffer];
+    for (int i = 1; i < 8; i++) begin
+      c.job.desc.sb_levels[i] = process_nibble[buffer] ? MAG_W'(process_levels[buffer][i])
+                                                       : MAG_W'($urandom_range(31));
+    end
+    c.job.k0          = POS_W'(ref_k0(bg, rv, ncb, zc));
+    c.job.kprime      = KP_W'(kb * zc - filler);
+    c.job.store       = 1'(id % 2);
+    c.job.status.code = code;
+    c.rd_error_burst  = rd_error_burst;
+    c.rd_error_first  = rd_error_first;
+    c.wr_error_burst  = wr_error_burst;
+    c.ties            = 0;
     ref_new(c);
     return c;
+  endfunction
+
+  // A tie case's new sums are set when it is driven, so that each combined
+  // value lands on a threshold, one below it or on a level, in both signs.
+  function automatic void set_ties(inout case_t c);
+    longint          base;
+    levels_t         level;
+    logic    [255:0] old_header;
+    bit              usable;
+    int              targets    [$];
+    int              next;
+    base       = longint'(c.job.desc.sb_addr) >> 5;
+    level      = levels_of(c.job);
+    old_header = mem_read(base);
+    usable     = !c.job.desc.new_data && ref_usable(c.job, old_header);
+    for (int i = 1; i < 8; i++) begin
+      targets.push_back(threshold(level, i));
+      targets.push_back(-threshold(level, i));
+      targets.push_back(threshold(level, i) - 1);
+      targets.push_back(-threshold(level, i) + 1);
+      targets.push_back(level[i]);
+      targets.push_back(-level[i]);
+    end
+    targets.push_back(31);
+    targets.push_back(-31);
+    next = $urandom_range(targets.size() - 1);
+    foreach (c.pos_sum[p]) begin
+      if (c.pos_hit[p]) begin
+        c.pos_sum[p] = targets[next] - (usable ? ref_old(c.job, base, p) : 0);
+        next = (next + 1) % targets.size();
+      end
+    end
   endfunction
 
   // back-to-back full-size jobs for the load-time budget
@@ -639,6 +796,53 @@ module tb_harq_dma;
     fixed_e            = 25_344;
     cases.push_back(make_case(0, 0, 1, ST_DECODED, -1, 0, -1, 0));
     for (int id = 1; id < 6; id++) cases.push_back(make_case(id, 0, 0, ST_DECODED, -1, 0, -1, 0));
+  endtask
+
+  // read errors on every burst position, header rejects, write errors
+  task automatic add_error_cases(inout int id, input int buffer);
+    for (int q = 0; q < 5; q++) begin
+      cases.push_back(make_case(id++, buffer, 0, ST_DECODED, q, 0, -1, 0));
+      cases.push_back(make_case(id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
+    end
+    cases.push_back(make_case(id++, buffer, 0, ST_DECODED, 1, 1, -1, 0));
+    cases.push_back(make_case(id++, buffer, 0, ST_DECODED, 0, 1, -1, 0));
+    cases.push_back(make_case(id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
+
+    // a data write error, then the retransmission behind it
+    cases.push_back(make_case(id++, buffer, 0, ST_DECODED, -1, 0, 2, 0));
+    cases.push_back(make_case(id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(id++, buffer, 1, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(id++, buffer, 0, ST_DECODED, -1, 0, 0, 0));
+    cases.push_back(make_case(id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(id++, buffer, 1, ST_DECODED, -1, 0, 3, 0));
+    cases.push_back(make_case(id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
+
+    // header reject while the second read burst waits at the port
+    begin
+      case_t held;
+      held = make_case(id++, buffer, 0, ST_DECODED, -1, 0, -1, 1);
+      held.hold_second_read = 1;
+      cases.push_back(held);
+      cases.push_back(make_case(id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
+    end
+  endtask
+
+  // a new level table starts with new data, then two retransmissions
+  task automatic add_table_cases(inout int id, input int buffer, input levels_t level);
+    set_process(buffer, 1, level);
+    cases.push_back(make_case(id++, buffer, 1, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
+  endtask
+
+  task automatic add_tie_cases(inout int id, input int buffer, input levels_t level);
+    case_t c;
+    set_process(buffer, 1, level);
+    for (int n = 0; n < 3; n++) begin
+      c = make_case(id++, buffer, n == 0, ST_DECODED, -1, 0, -1, 0);
+      c.ties = 1;
+      cases.push_back(c);
+    end
   endtask
 
   task automatic build_cases();
@@ -655,16 +859,25 @@ module tb_harq_dma;
       geometry_ncb[b] = ($urandom_range(1)) ? n_bits :
           $urandom_range(n_bits, (kb - 2) * geometry_zc[b] + 2);
     end
+
+    // 66 walk beats, 33 stored beats in the 4-bit format
     geometry_zc[0] = 32;
     geometry_bg[0] = 0;
     geometry_ncb[0] = 66 * 32;
     geometry_filler[0] = 40;
 
-    // 26 beats, so the last read burst is a short one at an odd burst index
+    // 25 walk beats, so the last stored beat of the 4-bit format holds one
+    // walk beat; 26 beats in the byte format, so the last read burst is a
+    // short one at an odd burst index
     geometry_zc[1] = 16;
     geometry_bg[1] = 1;
     geometry_ncb[1] = 50 * 16;
     geometry_filler[1] = 0;
+
+    set_process(0, 1, LEVELS_SPREAD);
+    set_process(1, 1, LEVELS_LOW);
+    set_process(2, 0, LEVELS_LOW);
+    set_process(3, 1, random_levels());
 
     // first transmissions, then plain retransmissions
     for (int b = 0; b < BUFFERS; b++)
@@ -675,44 +888,62 @@ module tb_harq_dma;
       cases.push_back(make_case(id++, b, 0, ST_DECODED, -1, 0, -1, 0));
     end
 
-    // a read error on every burst position, with good headers in between
-    for (int q = 0; q < 5; q++) begin
-      cases.push_back(make_case(id++, 0, 0, ST_DECODED, q, 0, -1, 0));
-      cases.push_back(make_case(id++, 0, 0, ST_DECODED, -1, 0, -1, 0));
-    end
-    cases.push_back(make_case(id++, 0, 0, ST_DECODED, 0, 1, -1, 0));
-    cases.push_back(make_case(id++, 0, 0, ST_DECODED, -1, 0, -1, 0));
+    // errors on a 4-bit process, then on a byte process on the same buffer
+    add_error_cases(id, 0);
+    set_process(0, 0, LEVELS_LOW);
+    cases.push_back(make_case(id++, 0, 1, ST_DECODED, -1, 0, -1, 0));
+    add_error_cases(id, 0);
 
-    // header reject by geometry, then a flush and its reject
+    // header reject by geometry, then a flush and its reject, in both formats
     cases.push_back(make_case(id++, 1, 0, ST_DECODED, -1, 0, -1, 1));
     cases.push_back(make_case(id++, 1, 1, ST_DECODED, -1, 0, -1, 0));
-    cases.push_back(make_case(id++, 2, 1, ST_NO_DATA, -1, 0, -1, 0));
-    cases.push_back(make_case(id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
-    cases.push_back(make_case(id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
-    cases.push_back(make_case(id++, 3, 1, ST_LENGTH_ERROR, -1, 0, -1, 0));
-    cases.push_back(make_case(id++, 3, 0, ST_LENGTH_ERROR, -1, 0, -1, 0));
-    cases.push_back(make_case(id++, 3, 0, ST_INVALID, -1, 0, -1, 0));
-    cases.push_back(make_case(id++, 3, 1, ST_DECODED, -1, 0, -1, 0));
-
-    // a data write error, then the retransmission behind it
-    cases.push_back(make_case(id++, 0, 0, ST_DECODED, -1, 0, 2, 0));
-    cases.push_back(make_case(id++, 0, 0, ST_DECODED, -1, 0, -1, 0));
-    cases.push_back(make_case(id++, 0, 1, ST_DECODED, -1, 0, -1, 0));
-    cases.push_back(make_case(id++, 0, 0, ST_DECODED, -1, 0, 0, 0));
-    cases.push_back(make_case(id++, 0, 0, ST_DECODED, -1, 0, -1, 0));
-
-    // header reject while the second read burst waits at the port
-    begin
-      case_t held;
-      held = make_case(id++, 0, 0, ST_DECODED, -1, 0, -1, 1);
-      held.hold_second_read = 1;
-      cases.push_back(held);
-      cases.push_back(make_case(id++, 0, 0, ST_DECODED, -1, 0, -1, 0));
+    for (int f = 0; f < 2; f++) begin
+      set_process(2, f == 0, random_levels());
+      set_process(3, f == 0, random_levels());
+      cases.push_back(make_case(id++, 2, 1, ST_NO_DATA, -1, 0, -1, 0));
+      cases.push_back(make_case(id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
+      cases.push_back(make_case(id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
+      cases.push_back(make_case(id++, 3, 1, ST_LENGTH_ERROR, -1, 0, -1, 0));
+      cases.push_back(make_case(id++, 3, 0, ST_LENGTH_ERROR, -1, 0, -1, 0));
+      cases.push_back(make_case(id++, 3, 0, ST_INVALID, -1, 0, -1, 0));
+      cases.push_back(make_case(id++, 3, 1, ST_DECODED, -1, 0, -1, 0));
     end
 
-    // back-to-back retransmissions on one buffer
-    for (int r = 0; r < 8; r++) begin
-      cases.push_back(make_case(id++, $urandom_range(1), 0, ST_DECODED, -1, 0, -1, 0));
+    // level tables at their extremes, on an even and an odd walk
+    for (int b = 0; b < 2; b++) begin
+      add_table_cases(id, b, LEVELS_LOW);
+      add_table_cases(id, b, LEVELS_HIGH);
+      add_table_cases(id, b, LEVELS_WIDE);
+      add_table_cases(id, b, random_levels());
+      add_table_cases(id, b, random_levels());
+    end
+
+    // combined values on every threshold
+    add_tie_cases(id, 0, LEVELS_LOW);
+    add_tie_cases(id, 1, LEVELS_WIDE);
+    add_tie_cases(id, 0, LEVELS_SPREAD);
+    add_tie_cases(id, 1, LEVELS_HIGH);
+    add_tie_cases(id, 0, random_levels());
+
+    // format and table changes without new data are rejected
+    set_process(2, 0, LEVELS_LOW);
+    cases.push_back(make_case(id++, 2, 1, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
+    set_process(2, 1, LEVELS_WIDE);
+    cases.push_back(make_case(id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
+    set_process(2, 1, LEVELS_SPREAD);
+    cases.push_back(make_case(id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
+    set_process(2, 0, LEVELS_LOW);
+    cases.push_back(make_case(id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
+
+    // back-to-back retransmissions, formats mixed across buffers
+    set_process(3, 1, random_levels());
+    cases.push_back(make_case(id++, 3, 1, ST_DECODED, -1, 0, -1, 0));
+    for (int r = 0; r < 12; r++) begin
+      cases.push_back(make_case(id++, $urandom_range(BUFFERS - 1), 0, ST_DECODED, -1, 0, -1, 0));
     end
   endtask
 
@@ -743,6 +974,7 @@ module tb_harq_dma;
     @(posedge clk);
     foreach (cases[index]) begin
       repeat ($urandom_range(5)) @(posedge clk);
+      if (cases[index].ties) set_ties(cases[index]);
       job_in.valid <= 1'b1;
       job_in.job   <= cases[index].job;
       @(posedge clk);
@@ -758,6 +990,7 @@ module tb_harq_dma;
       done_of_job   = 0;
       load_start    = cycle;
       expected      = reference(cases[index]);
+      note_case(cases[index], expected);
       while (!(job_out.valid && job_out.ready) && cycle < WATCHDOG) @(posedge clk);
       if (cycle >= WATCHDOG) break;
       check_job(cases[index], job_out.job);
@@ -766,6 +999,7 @@ module tb_harq_dma;
     repeat (20) @(posedge clk);
     $display("jobs %0d of %0d, most reads open %0d, cycles %0d", jobs_done, cases.size(),
              max_reads_open, cycle);
+    check_case_kinds();
     if (cycle >= WATCHDOG) begin
       $display("watchdog expired");
       errors++;
@@ -776,6 +1010,11 @@ module tb_harq_dma;
   end
 
   always @(posedge clk) job_out.ready <= ($urandom_range(2) != 0);
+
+  function automatic logic [7:0] stored_field(input logic [255:0] beat, input int n,
+                                              input int width);
+    return (width == 4) ? 8'(beat[n*4+:4]) : beat[n*8+:8];
+  endfunction
 
   task automatic check_job(input case_t c, input job_t got);
     longint base;
@@ -831,21 +1070,90 @@ module tb_harq_dma;
         fail($sformatf(
              "job %0d header %h, expected %h", c.job.desc.job_id, mem_read(base), expected.header));
       end
-      foreach (expected.bytes[p]) begin
-        if (mem_read(base + 1 + p / 32) [(p%32)*8+:8] != expected.bytes[p]) begin
-          fail($sformatf(
-               "job %0d buffer byte %0d: %0d, expected %0d",
-               c.job.desc.job_id,
-               p,
-               $signed(
-                   mem_read(base + 1 + p / 32) [(p%32)*8+:8]
-               ),
-               $signed(
-                   expected.bytes[p]
-               )
-               ));
+      foreach (expected.beats[j]) begin
+        logic [255:0] seen;
+        seen = mem_read(base + 1 + j);
+        for (int n = 0; n < positions_per_beat(c.job); n++) begin
+          int width;
+          width = c.job.desc.sb_format ? 4 : 8;
+          if (stored_field(seen, n, width) != stored_field(expected.beats[j], n, width)) begin
+            fail($sformatf(
+                 "job %0d stored position %0d: %h, expected %h",
+                 c.job.desc.job_id,
+                 j * positions_per_beat(
+                     c.job
+                 ) + n,
+                 stored_field(
+                     seen, n, width
+                 ),
+                 stored_field(
+                     expected.beats[j], n, width
+                 )
+                 ));
+          end
         end
       end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Case kinds seen
+  // ---------------------------------------------------------------------------
+  // Each kind below must occur in the run, so that a change of the job list
+  // cannot drop one unnoticed.
+  typedef enum int {
+    KIND_NIBBLE_JOB,
+    KIND_ODD_WALK,
+    KIND_EVEN_WALK,
+    KIND_TIE,
+    KIND_RESTART,
+    KIND_WRITE_ERROR,
+    KIND_FLUSH,
+    KIND_REJECT_TO_NIBBLE,
+    KIND_REJECT_TO_BYTE,
+    KIND_REJECT_LEVELS,
+    KIND_BYTE_LEVELS_COMBINED,
+    KINDS
+  } kind_e;
+
+  int kind_count[KINDS];
+
+  function automatic void note_case(input case_t c, input expect_t x);
+    logic [255:0] old_header;
+    bit           nibble;
+    bit           nonzero_levels;
+    old_header     = mem_read(longint'(c.job.desc.sb_addr) >> 5);
+    nibble         = c.job.desc.sb_format;
+    nonzero_levels = c.job.desc.sb_levels != '0;
+    if (c.job.status.code != ST_DECODED) begin
+      if (nibble && x.touched) kind_count[KIND_FLUSH]++;
+      return;
+    end
+    if (nibble) begin
+      kind_count[KIND_NIBBLE_JOB]++;
+      if (((c.job.desc.ncb + 31) / 32) % 2 == 1) kind_count[KIND_ODD_WALK]++;
+      else kind_count[KIND_EVEN_WALK]++;
+      kind_count[KIND_TIE] += x.tie_count;
+      if (x.status.flags[FL_READ_ERROR] && c.rd_error_burst == 1) kind_count[KIND_RESTART]++;
+      if (x.status.flags[FL_WRITE_ERROR]) kind_count[KIND_WRITE_ERROR]++;
+    end
+    if (x.status.flags[FL_HDR_REJECT] && old_header[15:0] == 16'h5342 && !old_header[17]
+        && !old_header[18]) begin
+      if (nibble && !old_header[20]) kind_count[KIND_REJECT_TO_NIBBLE]++;
+      if (!nibble && old_header[20]) kind_count[KIND_REJECT_TO_BYTE]++;
+      if (nibble && old_header[20]) kind_count[KIND_REJECT_LEVELS]++;
+    end
+    if (!nibble && nonzero_levels && !c.job.desc.new_data && !x.status.flags[FL_ZERO_OLD])
+      kind_count[KIND_BYTE_LEVELS_COMBINED]++;
+  endfunction
+
+  task automatic check_case_kinds();
+    if (throughput) return;
+    for (int k = 0; k < KINDS; k++) begin
+      kind_e kind;
+      kind = kind_e'(k);
+      $display("case kind %s: %0d", kind.name(), kind_count[k]);
+      if (kind_count[k] == 0) fail($sformatf("no case of kind %s ran", kind.name()));
     end
   endtask
 
