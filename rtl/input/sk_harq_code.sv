@@ -8,7 +8,9 @@ module sk_harq_code
     localparam int LANE_N   = LLR_PER_BEAT,
     localparam int HALF_W   = AXI_DATA_W / 2,
     localparam int CODES    = 2 ** SB_CODE_W,
-    localparam int STAGES_W = 2
+    localparam int STAGES_W = 2,
+    localparam int NEAR_W   = 9,
+    localparam int TOTAL_W  = NEAR_W + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -89,18 +91,27 @@ module sk_harq_code
 
   assign old_half = w1_upper ? old_beat[HALF_W+:HALF_W] : old_beat[0+:HALF_W];
 
+  // A new sum outside NEAR_W bits saturates the result whatever the stored
+  // byte, so it is clamped to that range first and the adder stays narrow.
+  function automatic logic signed [NEAR_W-1:0] near_sum(input sum_t value);
+    if (value[SUM_W-1:NEAR_W-1] == '0 || value[SUM_W-1:NEAR_W-1] == '1) begin
+      return value[NEAR_W-1:0];
+    end
+    return value[SUM_W-1] ? {1'b1, (NEAR_W - 1)'(0)} : {1'b0, {(NEAR_W - 1) {1'b1}}};
+  endfunction
+
   always_comb begin
     for (int lane = 0; lane < LANE_N; lane++) begin
-      logic signed [SUM_W:0] new_part;
-      logic signed [SUM_W:0] old_part;
-      logic signed [SUM_W:0] total;
-      new_part = (SUM_W + 1)'(w1_sum[lane]);
+      logic signed [TOTAL_W-1:0] new_part;
+      logic signed [TOTAL_W-1:0] old_part;
+      logic signed [TOTAL_W-1:0] total;
+      new_part = TOTAL_W'(near_sum(w1_sum[lane]));
       if (w1_zero) begin
         old_part = '0;
       end else if (sb_format == SB_FORMAT_NIBBLE) begin
-        old_part = (SUM_W + 1)'(code_value[old_half[lane*SB_CODE_W+:SB_CODE_W]]);
+        old_part = TOTAL_W'(code_value[old_half[lane*SB_CODE_W+:SB_CODE_W]]);
       end else begin
-        old_part = (SUM_W + 1)'($signed(old_beat[lane*8+:8]));
+        old_part = TOTAL_W'($signed(old_beat[lane*8+:8]));
       end
       total = new_part + old_part;
       if (!w1_in_range[lane]) begin
@@ -108,7 +119,7 @@ module sk_harq_code
       end else if (w1_filler[lane]) begin
         combined[lane] = app_t'(CH_MAX);
       end else begin
-        combined[lane] = app_t'(sat_ch(total));
+        combined[lane] = app_t'(sat_ch((SUM_W + 1)'(total)));
       end
     end
   end
