@@ -787,6 +787,32 @@ module tb_harq_dma;
     end
   endfunction
 
+  // new sums far outside the channel range, up to the limits of their width
+  function automatic void set_wide_sums(inout case_t c);
+    int targets[$] = '{
+        255,
+        256,
+        257,
+        -255,
+        -256,
+        -257,
+        159,
+        -159,
+        160,
+        -160,
+        1000,
+        -1000,
+        (1 << (SUM_W - 1)) - 1,
+        -(1 << (SUM_W - 1)),
+        4095,
+        -4096
+    };
+    foreach (c.pos_sum[p]) begin
+      if (c.pos_hit[p] && $urandom_range(1))
+        c.pos_sum[p] = targets[$urandom_range(targets.size()-1)];
+    end
+  endfunction
+
   // back-to-back full-size jobs for the load-time budget
   task automatic build_throughput_cases();
     geometry_zc[0]     = 384;
@@ -924,6 +950,17 @@ module tb_harq_dma;
     add_tie_cases(id, 0, LEVELS_SPREAD);
     add_tie_cases(id, 1, LEVELS_HIGH);
     add_tie_cases(id, 0, random_levels());
+
+    // wide new sums on both formats
+    for (int f = 0; f < 2; f++) begin
+      case_t c;
+      set_process(1, f == 0, LEVELS_SPREAD);
+      for (int n = 0; n < 3; n++) begin
+        c = make_case(id++, 1, n == 0, ST_DECODED, -1, 0, -1, 0);
+        set_wide_sums(c);
+        cases.push_back(c);
+      end
+    end
 
     // format and table changes without new data are rejected
     set_process(2, 0, LEVELS_LOW);
