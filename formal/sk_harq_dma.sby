@@ -3,9 +3,9 @@
 # =============================================================================
 # Unbounded proof by k-induction of depth 4. The harness states how the job
 # state, the write record, the header phase and the read bookkeeping relate,
-# so every property holds in every reachable state. The coverage scan, the APP
-# column loader and the read data buffer give free outputs, which only widens
-# the behaviour.
+# so every property holds in every reachable state. Each job's stored format
+# and level table are free inputs. The coverage scan, the APP column loader
+# and the read data buffer give free outputs, which only widens the behaviour.
 [options]
 mode prove
 depth 4
@@ -14,7 +14,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang sk_cfg_formal.sv sk_pkg.sv sk_ram_pkg.sv sk_input_pkg.sv fakeregfile_64x64_free.sv sk_ram_1r1w_macro.sv sk_ram_1r1w.sv sk_job_if.sv sk_cbuf_if.sv sk_app_load_if.sv sk_axi_if.sv sk_input_fifo.sv sk_harq_rd.sv sk_harq_wr.sv sk_harq_cov_free.sv sk_harq_app_free.sv sk_harq_dma.sv sk_harq_dma_fv.sv --top sk_harq_dma_fv
+read_slang sk_cfg_formal.sv sk_pkg.sv sk_ram_pkg.sv sk_input_pkg.sv fakeregfile_64x64_free.sv sk_ram_1r1w_macro.sv sk_ram_1r1w.sv sk_job_if.sv sk_cbuf_if.sv sk_app_load_if.sv sk_axi_if.sv sk_input_fifo.sv sk_harq_rd.sv sk_harq_wr.sv sk_harq_cov_free.sv sk_harq_app_free.sv sk_harq_code.sv sk_harq_dma.sv sk_harq_dma_fv.sv --top sk_harq_dma_fv
 setundef -undriven -anyseq
 prep -top sk_harq_dma_fv
 
@@ -35,5 +35,6 @@ fakeregfile_64x64_free.sv
 ../rtl/input/sk_harq_wr.sv
 sk_harq_cov_free.sv
 sk_harq_app_free.sv
+../rtl/input/sk_harq_code.sv
 ../rtl/input/sk_harq_dma.sv
 sk_harq_dma_fv.sv

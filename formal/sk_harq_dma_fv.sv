@@ -113,7 +113,8 @@ module sk_harq_dma_fv
   // Job rules
   // ===========================================================================
   // Buffers sit at one of four 512-byte blocks and span at most two, so
-  // buffers of different jobs overlap in part or in full.
+  // buffers of different jobs overlap in part or in full. Each job's stored
+  // format and level table are free.
   localparam int NCB_LIMIT = 992;
 
   logic job_fire;
@@ -434,6 +435,7 @@ module sk_harq_dma_fv
   int                    outstanding;
   int                    data_end_int;
   int                    walk_beat;
+  int                    walk_stored;
   int                    walk_firsts;
   int                    pass_firsts;
   int                    watched_sum;
@@ -450,8 +452,9 @@ module sk_harq_dma_fv
   assign outstanding  = int'(u_dut.u_rd.outstanding);
   assign data_end_int = int'(data_end[15:0]);
   assign walk_beat    = int'(u_dut.walk_beat);
-  assign walk_firsts  = int'(walk_beat > 0) + walk_beat / BURST_MAX;
-  assign pass_firsts  = int'(u_dut.data_beats != '0) + int'(u_dut.data_beats) / BURST_MAX;
+  assign walk_stored  = u_dut.walk_nibble ? (walk_beat + 1) / 2 : walk_beat;
+  assign walk_firsts  = int'(walk_stored > 0) + walk_stored / BURST_MAX;
+  assign pass_firsts  = int'(u_dut.stored_beats != '0) + int'(u_dut.stored_beats) / BURST_MAX;
 
   always_comb begin
     for (int i = 0; i < 4; i++) begin
@@ -475,7 +478,7 @@ module sk_harq_dma_fv
       assert (state <= S_OUT);
       assert (job_open == in_job);
       if (state != S_WALK) begin
-        assert (!u_dut.w1_valid);
+        assert (!u_dut.w1_valid && !u_dut.u_code.w2_valid);
       end
       if (in_job) begin
         assert (job_addr == u_dut.job_q.desc.sb_addr);
@@ -487,7 +490,12 @@ module sk_harq_dma_fv
       end
       if (state >= S_CLAIM && state <= S_FLUSH) begin
         assert (u_dut.data_beats == 11'((u_dut.job_q.desc.ncb + 16'd31) >> 5));
-        assert (u_dut.buffer_beats == 12'(u_dut.data_beats) + 12'd1);
+        if (u_dut.walk_nibble) begin
+          assert (u_dut.stored_beats == (u_dut.data_beats + 11'd1) >> 1);
+        end else begin
+          assert (u_dut.stored_beats == u_dut.data_beats);
+        end
+        assert (u_dut.buffer_beats == 12'(u_dut.stored_beats) + 12'd1);
       end
       if (state == S_FLUSH) begin
         assert (!u_dut.loaded_q);
@@ -519,7 +527,7 @@ module sk_harq_dma_fv
         assert (!u_dut.old_zero && u_dut.rd_error);
       end
       if (!u_dut.old_zero && state >= S_HDR_CHECK && state <= S_FINAL) begin
-        assert (walk_beat < arrived);
+        assert (walk_stored < arrived);
       end
     end
   end
