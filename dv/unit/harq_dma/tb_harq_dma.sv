@@ -487,26 +487,26 @@ module tb_harq_dma;
     return ((num[rv] * ncb) / den) * zc;
   endfunction
 
-  function automatic void ref_new(inout case_t c);
+  function automatic void ref_new(input job_t job, output int sums[], output bit hits[]);
     int e_len, ncb, fill_lo, fill_hi, k, j;
-    e_len     = c.job.desc.e;
-    ncb       = c.job.desc.ncb;
-    fill_lo   = c.job.kprime - 2 * c.job.desc.zc;
-    fill_hi   = fill_lo + c.job.desc.filler;
-    c.pos_sum = new[ncb];
-    c.pos_hit = new[ncb];
-    foreach (c.pos_sum[p]) begin
-      c.pos_sum[p] = 0;
-      c.pos_hit[p] = 0;
+    e_len   = job.desc.e;
+    ncb     = job.desc.ncb;
+    fill_lo = job.kprime - 2 * job.desc.zc;
+    fill_hi = fill_lo + job.desc.filler;
+    sums    = new[ncb];
+    hits    = new[ncb];
+    foreach (sums[p]) begin
+      sums[p] = 0;
+      hits[p] = 0;
     end
     k = 0;
     j = 0;
     while (k < e_len) begin
       int p;
-      p = (c.job.k0 + j) % ncb;
+      p = (job.k0 + j) % ncb;
       if (!(p >= fill_lo && p < fill_hi)) begin
-        c.pos_sum[p] += $urandom_range(62) - 31;
-        c.pos_hit[p] = 1;
+        sums[p] += $urandom_range(62) - 31;
+        hits[p] = 1;
         k++;
       end
       j++;
@@ -670,6 +670,7 @@ module tb_harq_dma;
   bit      process_nibble [BUFFERS];
   levels_t process_levels [BUFFERS];
   int      fixed_e = 0;
+  int      case_id = 0;
 
   localparam levels_t LEVELS_LOW = '{0, 1, 2, 3, 4, 5, 6, 7};
   localparam levels_t LEVELS_HIGH = '{0, 25, 26, 27, 28, 29, 30, 31};
@@ -751,23 +752,23 @@ module tb_harq_dma;
     c.rd_error_first  = rd_error_first;
     c.wr_error_burst  = wr_error_burst;
     c.ties            = 0;
-    ref_new(c);
+    ref_new(c.job, c.pos_sum, c.pos_hit);
     return c;
   endfunction
 
   // A tie case's new sums are set when it is driven, so that each combined
   // value lands on a threshold, one below it or on a level, in both signs.
-  function automatic void set_ties(inout case_t c);
+  function automatic void set_ties(input job_t job, inout int sums[], input bit hits[]);
     longint          base;
     levels_t         level;
     logic    [255:0] old_header;
     bit              usable;
     int              targets    [$];
     int              next;
-    base       = longint'(c.job.desc.sb_addr) >> 5;
-    level      = levels_of(c.job);
+    base       = longint'(job.desc.sb_addr) >> 5;
+    level      = levels_of(job);
     old_header = mem_read(base);
-    usable     = !c.job.desc.new_data && ref_usable(c.job, old_header);
+    usable     = !job.desc.new_data && ref_usable(job, old_header);
     for (int i = 1; i < 8; i++) begin
       targets.push_back(threshold(level, i));
       targets.push_back(-threshold(level, i));
@@ -779,16 +780,16 @@ module tb_harq_dma;
     targets.push_back(31);
     targets.push_back(-31);
     next = $urandom_range(targets.size() - 1);
-    foreach (c.pos_sum[p]) begin
-      if (c.pos_hit[p]) begin
-        c.pos_sum[p] = targets[next] - (usable ? ref_old(c.job, base, p) : 0);
+    foreach (sums[p]) begin
+      if (hits[p]) begin
+        sums[p] = targets[next] - (usable ? ref_old(job, base, p) : 0);
         next = (next + 1) % targets.size();
       end
     end
   endfunction
 
   // new sums far outside the channel range, up to the limits of their width
-  function automatic void set_wide_sums(inout case_t c);
+  function automatic void set_wide_sums(inout int sums[], input bit hits[]);
     int targets[$] = '{
         255,
         256,
@@ -807,9 +808,8 @@ module tb_harq_dma;
         4095,
         -4096
     };
-    foreach (c.pos_sum[p]) begin
-      if (c.pos_hit[p] && $urandom_range(1))
-        c.pos_sum[p] = targets[$urandom_range(targets.size()-1)];
+    foreach (sums[p]) begin
+      if (hits[p] && $urandom_range(1)) sums[p] = targets[$urandom_range(targets.size()-1)];
     end
   endfunction
 
@@ -825,47 +825,47 @@ module tb_harq_dma;
   endtask
 
   // read errors on every burst position, header rejects, write errors
-  task automatic add_error_cases(inout int id, input int buffer);
+  task automatic add_error_cases(input int buffer);
     for (int q = 0; q < 5; q++) begin
-      cases.push_back(make_case(id++, buffer, 0, ST_DECODED, q, 0, -1, 0));
-      cases.push_back(make_case(id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
+      cases.push_back(make_case(case_id++, buffer, 0, ST_DECODED, q, 0, -1, 0));
+      cases.push_back(make_case(case_id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
     end
-    cases.push_back(make_case(id++, buffer, 0, ST_DECODED, 1, 1, -1, 0));
-    cases.push_back(make_case(id++, buffer, 0, ST_DECODED, 0, 1, -1, 0));
-    cases.push_back(make_case(id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(case_id++, buffer, 0, ST_DECODED, 1, 1, -1, 0));
+    cases.push_back(make_case(case_id++, buffer, 0, ST_DECODED, 0, 1, -1, 0));
+    cases.push_back(make_case(case_id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
 
     // a data write error, then the retransmission behind it
-    cases.push_back(make_case(id++, buffer, 0, ST_DECODED, -1, 0, 2, 0));
-    cases.push_back(make_case(id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
-    cases.push_back(make_case(id++, buffer, 1, ST_DECODED, -1, 0, -1, 0));
-    cases.push_back(make_case(id++, buffer, 0, ST_DECODED, -1, 0, 0, 0));
-    cases.push_back(make_case(id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
-    cases.push_back(make_case(id++, buffer, 1, ST_DECODED, -1, 0, 3, 0));
-    cases.push_back(make_case(id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(case_id++, buffer, 0, ST_DECODED, -1, 0, 2, 0));
+    cases.push_back(make_case(case_id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(case_id++, buffer, 1, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(case_id++, buffer, 0, ST_DECODED, -1, 0, 0, 0));
+    cases.push_back(make_case(case_id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(case_id++, buffer, 1, ST_DECODED, -1, 0, 3, 0));
+    cases.push_back(make_case(case_id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
 
     // header reject while the second read burst waits at the port
     begin
       case_t held;
-      held = make_case(id++, buffer, 0, ST_DECODED, -1, 0, -1, 1);
+      held = make_case(case_id++, buffer, 0, ST_DECODED, -1, 0, -1, 1);
       held.hold_second_read = 1;
       cases.push_back(held);
-      cases.push_back(make_case(id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
+      cases.push_back(make_case(case_id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
     end
   endtask
 
   // a new level table starts with new data, then two retransmissions
-  task automatic add_table_cases(inout int id, input int buffer, input levels_t level);
+  task automatic add_table_cases(input int buffer, input levels_t level);
     set_process(buffer, 1, level);
-    cases.push_back(make_case(id++, buffer, 1, ST_DECODED, -1, 0, -1, 0));
-    cases.push_back(make_case(id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
-    cases.push_back(make_case(id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(case_id++, buffer, 1, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(case_id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(case_id++, buffer, 0, ST_DECODED, -1, 0, -1, 0));
   endtask
 
-  task automatic add_tie_cases(inout int id, input int buffer, input levels_t level);
+  task automatic add_tie_cases(input int buffer, input levels_t level);
     case_t c;
     set_process(buffer, 1, level);
     for (int n = 0; n < 3; n++) begin
-      c = make_case(id++, buffer, n == 0, ST_DECODED, -1, 0, -1, 0);
+      c = make_case(case_id++, buffer, n == 0, ST_DECODED, -1, 0, -1, 0);
       c.ties = 1;
       cases.push_back(c);
     end
@@ -873,8 +873,6 @@ module tb_harq_dma;
 
   task automatic build_cases();
     int zc_list[8] = '{2, 5, 8, 13, 16, 24, 30, 32};
-    int id;
-    id = 0;
     for (int b = 0; b < BUFFERS; b++) begin
       int kb, n_bits;
       geometry_zc[b] = zc_list[$urandom_range(7)];
@@ -907,80 +905,81 @@ module tb_harq_dma;
 
     // first transmissions, then plain retransmissions
     for (int b = 0; b < BUFFERS; b++)
-      cases.push_back(make_case(id++, b, 1, ST_DECODED, -1, 0, -1, 0));
+      cases.push_back(make_case(case_id++, b, 1, ST_DECODED, -1, 0, -1, 0));
     for (int r = 0; r < 6; r++) begin
       int b;
       b = $urandom_range(BUFFERS - 1);
-      cases.push_back(make_case(id++, b, 0, ST_DECODED, -1, 0, -1, 0));
+      cases.push_back(make_case(case_id++, b, 0, ST_DECODED, -1, 0, -1, 0));
     end
 
     // errors on a 4-bit process, then on a byte process on the same buffer
-    add_error_cases(id, 0);
+    add_error_cases(0);
     set_process(0, 0, LEVELS_LOW);
-    cases.push_back(make_case(id++, 0, 1, ST_DECODED, -1, 0, -1, 0));
-    add_error_cases(id, 0);
+    cases.push_back(make_case(case_id++, 0, 1, ST_DECODED, -1, 0, -1, 0));
+    add_error_cases(0);
 
     // header reject by geometry, then a flush and its reject, in both formats
-    cases.push_back(make_case(id++, 1, 0, ST_DECODED, -1, 0, -1, 1));
-    cases.push_back(make_case(id++, 1, 1, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(case_id++, 1, 0, ST_DECODED, -1, 0, -1, 1));
+    cases.push_back(make_case(case_id++, 1, 1, ST_DECODED, -1, 0, -1, 0));
     for (int f = 0; f < 2; f++) begin
       set_process(2, f == 0, random_levels());
       set_process(3, f == 0, random_levels());
-      cases.push_back(make_case(id++, 2, 1, ST_NO_DATA, -1, 0, -1, 0));
-      cases.push_back(make_case(id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
-      cases.push_back(make_case(id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
-      cases.push_back(make_case(id++, 3, 1, ST_LENGTH_ERROR, -1, 0, -1, 0));
-      cases.push_back(make_case(id++, 3, 0, ST_LENGTH_ERROR, -1, 0, -1, 0));
-      cases.push_back(make_case(id++, 3, 0, ST_INVALID, -1, 0, -1, 0));
-      cases.push_back(make_case(id++, 3, 1, ST_DECODED, -1, 0, -1, 0));
+      cases.push_back(make_case(case_id++, 2, 1, ST_NO_DATA, -1, 0, -1, 0));
+      cases.push_back(make_case(case_id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
+      cases.push_back(make_case(case_id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
+      cases.push_back(make_case(case_id++, 3, 1, ST_LENGTH_ERROR, -1, 0, -1, 0));
+      cases.push_back(make_case(case_id++, 3, 0, ST_LENGTH_ERROR, -1, 0, -1, 0));
+      cases.push_back(make_case(case_id++, 3, 0, ST_INVALID, -1, 0, -1, 0));
+      cases.push_back(make_case(case_id++, 3, 1, ST_DECODED, -1, 0, -1, 0));
     end
 
     // level tables at their extremes, on an even and an odd walk
     for (int b = 0; b < 2; b++) begin
-      add_table_cases(id, b, LEVELS_LOW);
-      add_table_cases(id, b, LEVELS_HIGH);
-      add_table_cases(id, b, LEVELS_WIDE);
-      add_table_cases(id, b, random_levels());
-      add_table_cases(id, b, random_levels());
+      add_table_cases(b, LEVELS_LOW);
+      add_table_cases(b, LEVELS_HIGH);
+      add_table_cases(b, LEVELS_WIDE);
+      add_table_cases(b, random_levels());
+      add_table_cases(b, random_levels());
     end
 
     // combined values on every threshold
-    add_tie_cases(id, 0, LEVELS_LOW);
-    add_tie_cases(id, 1, LEVELS_WIDE);
-    add_tie_cases(id, 0, LEVELS_SPREAD);
-    add_tie_cases(id, 1, LEVELS_HIGH);
-    add_tie_cases(id, 0, random_levels());
+    add_tie_cases(0, LEVELS_LOW);
+    add_tie_cases(1, LEVELS_WIDE);
+    add_tie_cases(0, LEVELS_SPREAD);
+    add_tie_cases(1, LEVELS_HIGH);
+    add_tie_cases(0, random_levels());
 
     // wide new sums on both formats
     for (int f = 0; f < 2; f++) begin
       case_t c;
       set_process(1, f == 0, LEVELS_SPREAD);
       for (int n = 0; n < 3; n++) begin
-        c = make_case(id++, 1, n == 0, ST_DECODED, -1, 0, -1, 0);
-        set_wide_sums(c);
+        c = make_case(case_id++, 1, n == 0, ST_DECODED, -1, 0, -1, 0);
+        set_wide_sums(c.pos_sum, c.pos_hit);
         cases.push_back(c);
       end
     end
 
     // format and table changes without new data are rejected
     set_process(2, 0, LEVELS_LOW);
-    cases.push_back(make_case(id++, 2, 1, ST_DECODED, -1, 0, -1, 0));
-    cases.push_back(make_case(id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(case_id++, 2, 1, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(case_id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
     set_process(2, 1, LEVELS_WIDE);
-    cases.push_back(make_case(id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
-    cases.push_back(make_case(id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(case_id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(case_id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
     set_process(2, 1, LEVELS_SPREAD);
-    cases.push_back(make_case(id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
-    cases.push_back(make_case(id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(case_id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(case_id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
     set_process(2, 0, LEVELS_LOW);
-    cases.push_back(make_case(id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
-    cases.push_back(make_case(id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(case_id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(case_id++, 2, 0, ST_DECODED, -1, 0, -1, 0));
 
     // back-to-back retransmissions, formats mixed across buffers
     set_process(3, 1, random_levels());
-    cases.push_back(make_case(id++, 3, 1, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(case_id++, 3, 1, ST_DECODED, -1, 0, -1, 0));
     for (int r = 0; r < 12; r++) begin
-      cases.push_back(make_case(id++, $urandom_range(BUFFERS - 1), 0, ST_DECODED, -1, 0, -1, 0));
+      cases.push_back(make_case(case_id++, $urandom_range(BUFFERS - 1), 0, ST_DECODED, -1, 0, -1, 0
+                      ));
     end
   endtask
 
@@ -1011,7 +1010,7 @@ module tb_harq_dma;
     @(posedge clk);
     foreach (cases[index]) begin
       repeat ($urandom_range(5)) @(posedge clk);
-      if (cases[index].ties) set_ties(cases[index]);
+      if (cases[index].ties) set_ties(cases[index].job, cases[index].pos_sum, cases[index].pos_hit);
       job_in.valid <= 1'b1;
       job_in.job   <= cases[index].job;
       @(posedge clk);
