@@ -503,8 +503,8 @@ package sk_tb_tests;
         "sb4_tb":             t_sb4_tb();
         "sb4_backpressure":   t_sb4_backpressure();
         "sb4_reset_mid":      reset_in_writeback("spread", 1);
-        "throughput_sb4":     t_throughput(0, "spread");
-        "pair_throughput_sb4": t_pair_throughput(0, "spread");
+        "throughput_sb4":     t_throughput(0, "recommended");
+        "pair_throughput_sb4": t_pair_throughput(0, "recommended");
         default: tb_error($sformatf("unknown test %s", name));
       endcase
       finish_test();
@@ -4562,16 +4562,17 @@ package sk_tb_tests;
     //   wide         1, 2, 4, 8, 14, 22, 31
     //   spread       2, 4, 7, 11, 16, 22, 31
     //   even         2, 4, 6, 8, 12, 16, 20, every threshold an exact tie
+    //   recommended  1, 2, 3, 6, 10, 17, 31, Numerics Specification section 3.9
     //   wide_random  L1 of 1 to 3 and L7 = 31, the others drawn between
     //   random       seven magnitudes drawn from 1 to 31
     //   any          one of the shapes above, drawn
     function void level_table(string shape, output sb_table_t levels);
-      string shapes[8] = '{"low", "high", "wide", "spread", "even", "wide_random", "random",
-                           "random"};
+      string shapes[9] = '{"low", "high", "wide", "spread", "even", "recommended", "wide_random",
+                           "random", "random"};
       int    picked[$];
       int    lowest = 1;
       int    highest = MAG_MAX;
-      if (shape == "any") shape = shapes[rng.range(0, 7)];
+      if (shape == "any") shape = shapes[rng.range(0, 8)];
       levels = '{default: 0};
       case (shape)
         "low":    levels = '{0, 1, 2, 3, 4, 5, 6, 7};
@@ -4579,6 +4580,7 @@ package sk_tb_tests;
         "wide":   levels = '{0, 1, 2, 4, 8, 14, 22, 31};
         "spread": levels = '{0, 2, 4, 7, 11, 16, 22, 31};
         "even":   levels = '{0, 2, 4, 6, 8, 12, 16, 20};
+        "recommended": levels = '{0, 1, 2, 3, 6, 10, 17, 31};
         default: begin
           if (shape == "wide_random") begin
             picked.push_back(rng.range(1, 3));
@@ -4785,7 +4787,8 @@ package sk_tb_tests;
 
     // a process a table, each table reaching all 15 codes
     task t_sb4_tables();
-      string shapes[7] = '{"low", "high", "wide", "spread", "even", "wide_random", "random"};
+      string shapes[8] = '{"low", "high", "wide", "spread", "even", "recommended", "wide_random",
+                           "random"};
       int    qms[3] = '{2, 4, 8};
       string shape;
       tb_job jobs[$];
@@ -4793,7 +4796,7 @@ package sk_tb_tests;
       load_table(0, "zero");
       // The shape is copied first: the Verilator build freed an array element
       // passed straight to a task that waits.
-      for (int s = 0; s < 7; s++) begin
+      for (int s = 0; s < 8; s++) begin
         shape = shapes[s];
         harq_process(2, 16, 800, 24, qms, shape, jobs);
       end
@@ -5131,8 +5134,10 @@ package sk_tb_tests;
       tb_check(counts[0] > 0 && counts[1] > 0, "stimulus: one format never drawn");
     endtask
 
-    // pairs of 4-bit jobs, a byte job paired with a 4-bit one, and a pair of
-    // retransmissions on their buffers
+    // Pairs of 4-bit jobs, a byte job paired with a 4-bit one, and a pair of
+    // retransmissions on their buffers. The retransmissions stand behind a
+    // leader, as the planted pairs of t_pair_mixed_random do, because their
+    // two loads read the old buffers and can outlast the decode in front.
     task t_sb4_pairs();
       tb_job lead, a, b, r, s;
       sb4_percent = 100;
@@ -5159,6 +5164,9 @@ package sk_tb_tests;
       s.name = "retx";
       pair_submit(a);
       pair_submit(b);
+      lead = leader_job();
+      pair_submit(lead);
+      expect_alone(lead);
       pair_submit(r);
       pair_submit(s);
       expect_pair(a, b);
