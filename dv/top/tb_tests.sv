@@ -4904,7 +4904,8 @@ package sk_tb_tests;
     // -------------------------------------------------------------------------
     // Read error on the second read burst of a retransmission whose new value
     // is +5 everywhere: after the restart every sent position holds the code
-    // of +5, which stands for +4 in the table 2, 4, 7, 11, 16, 22, 31.
+    // of +5, which stands for +4 in the table 2, 4, 7, 11, 16, 22, 31. The
+    // burst is held for 1,500 cycles, so the first pass has written data.
     task t_sb4_read_error();
       tb_job a, b;
       tb_axi_event_t errors[$];
@@ -4923,6 +4924,7 @@ package sk_tb_tests;
       b.llr_scale = 16;
       b.read_error = 1;
       tb_check(buffer_span(b) > 32 * 17, "stimulus: the buffer has no second read burst");
+      dram.latency_at(x + 512, x + 512 + 31, 0, 1500, 1);
       dram.error_at(x + 32 * 17, x + 32 * 17 + 31, 0, 1);
       submit_and_send(a);
       submit_and_send(b);
@@ -4932,6 +4934,9 @@ package sk_tb_tests;
       tb_check(errors.size() == 1 && errors[0].addr >= x + 512 && errors[0].addr < x + 1024,
                $sformatf("stimulus: %0d read errors in the buffer, the first at %h",
                          errors.size(), errors.size() > 0 ? errors[0].addr : 0));
+      if (errors.size() > 0)
+        tb_check(data_writes_between(b, b.submit_cycle, errors[0].cycle) > 0,
+                 "stimulus: no data write of the first pass before the read error");
 
       code = sb_code_of(5, b.sb_levels);
       tb_check(sb_level_of(code, b.sb_levels) == 4, "stimulus: +5 is stored as itself");
