@@ -618,6 +618,18 @@ module sk_harq_dma_chk
   a_header_format :
   assert property (header_push |-> w_push_data[20] == job.desc.sb_format && header_levels_ok);
 
+  // ---------------------------------------------------------------------------
+  // Walk order
+  // ---------------------------------------------------------------------------
+  // The code stage pairs the halves of a stored beat only if the walk steps
+  // one beat a fire and the format holds still during a walk. The proof of
+  // mutant m58 assumes both.
+  a_walk_steps :
+  assert property (walk_beat == '0 || walk_beat == $past(walk_beat) + $past(walk_fire));
+
+  a_walk_format_held :
+  assert property ($stable(job.desc.sb_format) || walk_beat == '0);
+
 endmodule
 
 bind sk_harq_dma sk_harq_dma_chk u_chk (
