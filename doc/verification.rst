@@ -502,7 +502,7 @@ only (``a_read_committed``).
 11. Mutants
 ===========
 
-``make mutants`` applies the 52 one-line faults of ``dv/mutants.tsv`` to
+``make mutants`` applies the 60 one-line faults of ``dv/mutants.tsv`` to
 copies of the tree and runs the test named for each. The first 30 rows were
 drawn once with ``shuf`` across the units, half in control logic, and the table
 says that they are deliberate test bugs. Rows m31 to m40 were drawn the same
@@ -520,9 +520,20 @@ m04 left the table because pair decoding removed their lines, and row m09
 because the offset loader's word serializer was rewritten for the two image
 formats. Row m30 left when the bit-serial CRC of the output stage moved into
 the CRC package shared with the transport-block check, which writes its
-polynomial choice differently. Mutant m16
+polynomial choice differently. Rows m57 to m64 were drawn the same way over
+the lines added or changed for 4-bit soft-buffer storage, six in the
+soft-buffer DMA and its code stages and two in the descriptor check, four in
+control logic and four in the data path. Mutant m16
 survives and is waived because ``formal/mutants/run.sh m16`` proves it
-equivalent to the shipped RTL with eqy. The target runs that proof too.
+equivalent to the shipped RTL with eqy. Mutant m58 survives as well. It
+writes the register that holds a lower half's codes also on an upper half,
+which no later beat reads. It is waived because ``formal/mutants/run.sh m58``
+proves the code stages with and without the fault equal in every output they
+present as valid, unbounded by k-induction of depth 4, in a SymbiYosys miter
+whose walk steps one beat a fire and keeps its format during a walk. eqy
+could not prove it, because it cuts both designs at the matched registers and
+so loses the walk order. The DMA checker asserts that order in every
+simulation (a_walk_steps, a_walk_format_held). The target runs both proofs.
 
 12. Gate-Level Simulation
 =========================
@@ -1140,21 +1151,29 @@ sb4_write_error                   a write of a 4-bit walk has an error response
 
 The soft-buffer DMA checker gains the assertions below, which every test runs.
 
-===================================  ====================================================
-Assertion                            Holds when
-===================================  ====================================================
-stored code                          every code written by a 4-bit walk is the code of
-                                     its position's combined value under the job's
-                                     thresholds
-uncovered position                   with a usable old buffer, a position that the
-                                     transmission does not cover is written back with
-                                     the code or byte that was read for it
-beat counts                          a walk reads and writes the beats of the Interface
-                                     Specification, section 10.3, for its format
-upper half past Ncb                  every nibble past Ncb in a written 4-bit data beat
-                                     is 0, which includes the upper half of the last
-                                     beat of an odd walk
-===================================  ====================================================
+============================  ===========================================================
+Assertion                     Holds when
+============================  ===========================================================
+a_code_of_combined            every code written by a 4-bit walk is the code of its
+                              position's combined value under the job's thresholds
+a_untouched_code_kept         with a usable old buffer, a position that the
+                              transmission does not cover is written back with the
+                              code that was read for it
+a_stored_beats_read,          a walk reads and writes the beats of the Interface
+a_stored_beats_written,       Specification, section 10.3, for its format
+a_stored_beat_count
+a_stored_past_ncb_zero        every byte or nibble past Ncb in a written data beat is
+                              0, which includes the upper half of the last beat of an
+                              odd 4-bit walk
+a_walk_slot_intact            the stored beat of the walk beat being issued is still
+                              in its read-buffer slot, so no slot is freed before both
+                              of its halves are used
+a_header_format               every header written carries the job's format, and the
+                              job's levels in the 4-bit format or 0 in the byte format
+a_walk_steps,                 the walk steps one beat a fire or returns to 0, and the
+a_walk_format_held            format holds still during a walk (the order that the
+                              proof of mutant m58 assumes, section 11)
+============================  ===========================================================
 
 The beat counts apply to walks without error responses and, for reads, to jobs
 with a usable header or with new_data. The uncovered-position assertion excludes the code (1, 0),

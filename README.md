@@ -4,7 +4,9 @@ Skerryn-LDPC is a 5G NR PUSCH LDPC decoder subsystem in SystemVerilog. It
 recovers the rate-matched LLRs of a codeblock, combines them with the HARQ soft
 buffer in DRAM, decodes with a 384-lane layered offset min-sum decoder whose
 offsets and weights are trained per edge and per iteration, and streams the
-hard decisions. Codeblocks marked as parts of a transport block stream only
+hard decisions. A soft buffer is kept at one byte a position or, at half the
+size and DRAM traffic, at 4 bits a position as codes of a level table that the
+descriptor carries. Codeblocks marked as parts of a transport block stream only
 their share of its payload, and the transport-block CRC is checked across
 them. Every decode ends on a cycle given in advance by a published formula.
 
@@ -46,6 +48,15 @@ them. Every decode ends on a cycle given in advance by a published formula.
   buffers, fillers and repetition.
 - HARQ soft combining with a soft-buffer header, eight outstanding 16-beat
   reads and ordered write-back.
+- Non-uniform 4-bit soft-buffer storage: a descriptor can keep its soft buffer
+  at 4 bits a position, a sign and an index into seven magnitudes
+  L1 < ... < L7 of its own. The combine, the APP load and the decode still
+  work on 6-bit values, and only the stored form is quantized, to the nearest
+  level with ties away from zero. A buffer then spans 1 + ceil(Ncb / 64)
+  beats instead of 1 + ceil(Ncb / 32), and a load reads and writes half as
+  many data beats. The header records the format and levels, and a
+  retransmission with another format or table rejects it. The recommended
+  table is 1, 2, 3, 6, 10, 17, 31 (Numerics Specification, section 3.9).
 - Layered offset min-sum with per-edge, per-iteration offsets from two resident
   offset banks loaded from DRAM with a CRC-32 check.
 - Per-edge multiplicative weights beside the offsets: each table entry holds a
@@ -120,13 +131,15 @@ entries for it. Per-edge weights, the second feature, came next: the
 Numerics Specification, section 4.3, gives the arithmetic and the Interface
 Specification, section 8, the two image formats. Transport-block
 desegmentation, the third, followed: the Interface Specification, section
-18, gives its rules. Each figure below was measured on this tree, with all
-three features in.
+18, gives its rules. Non-uniform 4-bit soft-buffer storage, the fourth, came
+next: the Interface Specification, section 10, and the Numerics
+Specification, sections 3.8 and 3.9, give its layout, code and quantizer.
+Each figure below was measured on this tree, with all four features in.
 
 ## Measured results
 
 Each figure names the make target that measured it. The layout runs the whole
-32-lane build in one piece (368,767 cells after synthesis) from the same
+32-lane build in one piece (376,235 cells after synthesis) from the same
 config.mk and SDC, and make synth times the full 384-lane build.
 
 | quantity | target | measured | measured by |
@@ -135,15 +148,18 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | P(BG2, 42) | | 243 | make test (schedule check) |
 | completion spacing, back-to-back BG1 at Zc 384, 8 iterations | at most T + 64 (T = 2,908) | T + 8 (2,916) | make test (throughput, 384-lane build) |
 | the same with the jobs marked as one transport block | at most T + 64 | T + 8 (2,916) | make test (throughput_tb, 384-lane build) |
+| the same with 4-bit soft buffers, retransmissions from the third job on | at most T + 64 | T + 8 (2,916) | make test (throughput_sb4, 384-lane build) |
 | pair completion spacing, back-to-back BG1 pairs at Zc 192, 8 iterations | at most T + 64 (T = 2,908) | T + 9 (2,917), every job after the first paired | make test (pair_throughput, 384-lane build) |
 | pair completion spacing at Zc 16 | at most T + 64 | T + 9 (2,917) | make test (pair_throughput, layout build) |
 | pair completion spacing at Zc 192 with the jobs marked as one transport block | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_tb, 384-lane build) |
+| pair completion spacing at Zc 192 with 4-bit soft buffers | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_sb4, 384-lane build) |
 | decode finish cycle against the formula | zero deviation | zero deviation on every job of the regression, paired or not, every lifting size on the 384-lane build | make test (top-level and dec_core tests, all_zc) |
 | gap to the floating-point model at 10% BLER, uniform offset table | at most 0.3 dB | 0.05 dB (BG2, Zc 16, QPSK, 8 iterations, 2,000 codeblocks a point) | make accuracy |
 | gap to the floating-point weighted model at 10% BLER, uniform weight 0.75 and offset 0 | at most 0.3 dB | 0.09 dB (same conditions) | make accuracy |
+| gap to the floating-point model with unquantized combining at 10% BLER of the second decode (rv 0, then rv 2 with new noise), 4-bit buffers with the recommended table | at most 0.3 dB | 0.10 dB (byte-format buffers 0.07 dB at the same point) | make accuracy |
 | one check-node lane of the product build at 2,500 ps, slow corner | no negative setup slack | +935.8 ps worst setup slack with the SDC's port delays, 660 cells | make synth TOP=sk_cnu_lane |
-| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +268.0 ps worst setup slack, 0 total negative slack, 558,572 cells (100,861 registers) | make synth |
-| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 428,869 of 428,869 nets routed, 0 DRC violations, setup +90.2 ps (WC) and +859.5 ps (BC), hold +27.5 ps (WC) and +11.0 ps (BC) | make pnr |
+| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +252.0 ps worst setup slack, 0 total negative slack, 563,725 cells (102,024 registers) | make synth |
+| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 437,455 of 437,455 nets routed, 0 DRC violations, setup +72.8 ps (WC) and +836.8 ps (BC), hold +22.7 ps (WC) and +9.6 ps (BC) | make pnr |
 | routed netlist against the RTL | equivalent | equivalent | make pnr |
 | synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 340 checks, every control output known | make gatesim |
 | line and branch coverage of rtl/ | at least 90% | 99.0% of lines, 99.0% of branches (layout-build runs) | make coverage |
@@ -192,8 +208,16 @@ decoded or released once, and the claim rule.
   levels did not decide its second level within 8 minutes.
 - The offset bank proof assumes the decode start rule of the decode control,
   which its checker asserts in every test but no proof covers.
-- Not built (later work of the requirements): non-uniform 4-bit soft-buffer
-  storage and layer-level early termination.
+- Not built (later work of the requirements): layer-level early
+  termination.
+- The HARQ unit test runs at the layout build's sizes, where a walk never
+  fills the 128-beat read buffer, so a 4-bit read-buffer slot freed after its
+  first half only would pass it. The DMA checker's slot assertion catches
+  that only in the 384-lane 4-bit runs (sb4_harq_product, throughput_sb4).
+- The DMA checker's assertion that every stored code is the code of its
+  combined value uses the package's quantizer, the function the RTL uses. The
+  quantizer is checked independently by the HARQ unit test's reference, the
+  top-level testbench's second reference and the model check.
 - The layout build (Zc at most 32) cannot hold a transport block that 3GPP
   segmentation splits into several codeblocks, because that needs Zc of 208
   or more. Its multi-codeblock tests segment by the same rules with a
