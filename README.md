@@ -115,7 +115,7 @@ listed in tools/README.rst.
 | model | Murphi models of the soft-buffer protocol and the layer pipeline |
 | coverage | line and branch coverage of the Verilator builds of every test, gate 90% |
 | formal | proofs of the APP half banks and offset banks, soft-buffer order, deinterleave stores, column scoreboard, AXI arbiter, output stage and C2V store write buffer |
-| mutants | 52 one-line faults on copies of the RTL, each against the test that should catch it |
+| mutants | 60 one-line faults on copies of the RTL, each against the test that should catch it |
 | checker-faults | one planted fault per output-stage checker assertion, which must fire |
 | accuracy | gap of the bit-true model to the floating-point model at 10% BLER |
 | synth | synthesis and timing of the 384-lane product build |
@@ -163,7 +163,7 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | routed netlist against the RTL | equivalent | equivalent | make pnr |
 | synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 340 checks, every control output known | make gatesim |
 | line and branch coverage of rtl/ | at least 90% | 99.0% of lines, 99.0% of branches (layout-build runs) | make coverage |
-| mutants killed | 52 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 4 gone with their lines), at most 2 waived | 51 killed, 1 waived as proved equivalent | make mutants |
+| mutants killed | 60 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 8 over the 4-bit storage lines, 4 gone with their lines), at most 2 waived | 58 killed, 2 waived as proved equivalent (m16 by eqy, m58 by a SymbiYosys miter) | make mutants |
 | output-stage checker assertions seen to fire | every one | 22 of 22 fired | make checker-faults |
 
 ## Verification
@@ -186,7 +186,8 @@ in the unit's bound checker, so every simulation checks it too. The proofs,
 their depths and what they assume are listed in doc/verification.rst. The
 half-bank proof covers pair decoding's ownership rules: no half bank held by
 two jobs, no load write into a half that a decode holds, every loaded half
-decoded or released once, and the claim rule.
+decoded or released once, and the claim rule. The soft-buffer order proof
+takes each job's storage format and level table as free inputs.
 
 ## Known issues
 
@@ -218,6 +219,11 @@ decoded or released once, and the claim rule.
   combined value uses the package's quantizer, the function the RTL uses. The
   quantizer is checked independently by the HARQ unit test's reference, the
   top-level testbench's second reference and the model check.
+- Mutant m58 is proved equivalent by a SymbiYosys miter of the code stages,
+  not by eqy, which cut the designs at matched registers and lost the walk
+  order. The miter assumes that the walk steps one beat a fire and keeps its
+  format, which the DMA checker asserts in simulation but no proof of the
+  DMA covers.
 - The layout build (Zc at most 32) cannot hold a transport block that 3GPP
   segmentation splits into several codeblocks, because that needs Zc of 208
   or more. Its multi-codeblock tests segment by the same rules with a
