@@ -162,7 +162,7 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 437,455 of 437,455 nets routed, 0 DRC violations, setup +72.8 ps (WC) and +836.8 ps (BC), hold +22.7 ps (WC) and +9.6 ps (BC) | make pnr |
 | routed netlist against the RTL | equivalent | equivalent | make pnr |
 | synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 340 checks, every control output known | make gatesim |
-| line and branch coverage of rtl/ | at least 90% | 99.0% of lines, 99.0% of branches (layout-build runs) | make coverage |
+| line and branch coverage of rtl/ | at least 90% | 98.9% of lines, 99.1% of branches (layout-build runs) | make coverage |
 | mutants killed | 60 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 8 over the 4-bit storage lines, 4 gone with their lines), at most 2 waived | 58 killed, 2 waived as proved equivalent (m16 by eqy, m58 by a SymbiYosys miter) | make mutants |
 | output-stage checker assertions seen to fire | every one | 22 of 22 fired | make checker-faults |
 
