@@ -211,10 +211,13 @@ takes each job's storage format and level table as free inputs.
   which its checker asserts in every test but no proof covers.
 - Not built (later work of the requirements): layer-level early
   termination.
-- The HARQ unit test runs at the layout build's sizes, where a walk never
-  fills the 128-beat read buffer, so a 4-bit read-buffer slot freed after its
-  first half only would pass it. The DMA checker's slot assertion catches
-  that only in the 384-lane 4-bit runs (sb4_harq_product, throughput_sb4).
+- A planted fault that frees a 4-bit read-buffer slot after the first of its
+  two walk beats passes every test: the HARQ unit test, whose walks never
+  fill the 128-beat read buffer, and, tried by hand, sb4_harq_product and
+  throughput_sb4 on the 384-lane build. The early free can only be seen when
+  the walk stalls between the two halves for longer than a read's latency
+  while the reads run 128 beats ahead, which no test arranges. The DMA
+  checker's slot assertion (a_walk_slot_intact) would fire in that case.
 - The DMA checker's assertion that every stored code is the code of its
   combined value uses the package's quantizer, the function the RTL uses. The
   quantizer is checked independently by the HARQ unit test's reference, the
