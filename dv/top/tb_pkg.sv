@@ -701,6 +701,13 @@ package sk_tb_pkg;
     int                  watch_hits = 0;
     int                  aw_hold_id = -1;
     longint              aw_hold_until = 0;
+    int                  wr_stall_min = 0;
+    int                  wr_stall_max = 0;
+    int                  wr_open_min = 0;
+    int                  wr_open_max = 0;
+    longint              wr_stall_from = 0;
+    longint              wr_stall_until = 0;
+    int                  wr_stalls = 0;
 
     function new(virtual sk_tb_axi_if vif, virtual sk_tb_sys_if sys, tb_rng rng);
       this.vif = vif;
@@ -1080,6 +1087,22 @@ package sk_tb_pkg;
       if (vif.awvalid === 1'b1 && vif.awid == aw_hold_id && sys.cycle < aw_hold_until)
         vif.awready = 0;
       vif.wready  = aw_q.size() > 0 && rng.chance(ready_pct);
+
+      // write stalls
+      // Both write channels are held while reads keep their own timing. The
+      // next stall is drawn only when the knob is set, so other runs keep
+      // their random stream.
+      if (wr_stall_max > 0) begin
+        if (sys.cycle >= wr_stall_until && sys.cycle >= wr_stall_from) begin
+          wr_stall_until = sys.cycle + rng.range(wr_stall_min, wr_stall_max);
+          wr_stall_from  = wr_stall_until + rng.range(wr_open_min, wr_open_max);
+          wr_stalls++;
+        end
+        if (sys.cycle < wr_stall_until) begin
+          vif.awready = 0;
+          vif.wready  = 0;
+        end
+      end
 
       // read data, interleaved across IDs beat by beat
       // a beat is picked afresh after every handshake, so its error is drawn once

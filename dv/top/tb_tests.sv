@@ -504,6 +504,7 @@ package sk_tb_tests;
         "sb4_backpressure":   t_sb4_backpressure();
         "sb4_reset_mid":      reset_in_writeback("spread", 1);
         "throughput_sb4":     t_throughput(0, "recommended");
+        "sb4_read_ahead":     t_sb4_read_ahead();
         "pair_throughput_sb4": t_pair_throughput(0, "recommended");
         default: tb_error($sformatf("unknown test %s", name));
       endcase
@@ -5200,6 +5201,61 @@ package sk_tb_tests;
       foreach (retx[i]) submit_and_send(retx[i]);
       wait_records();
       foreach (retx[i]) expect_combined(retx[i]);
+    endtask
+
+    // Retransmissions on full BG1 buffers of more than a read buffer, with
+    // short read latency and long write stalls, so the reads run a whole read
+    // buffer ahead of the walk. Zc 384 gives the largest buffer. At Zc 144 to
+    // 192 a maximum E repeats every position two or three times, and the walk
+    // then pauses for a few cycles between the two halves of some stored
+    // beats, which the write stalls alone never cause.
+    task t_sb4_read_ahead();
+      int    zcs[4] = '{384, 176, 160, 192};
+      int    count = 16;
+      tb_job jobs[$];
+      if (ZC_MAX < 384) begin
+        tb_error("sb4_read_ahead runs on the product build");
+        return;
+      end
+      host.init();
+      load_table(0, "uniform", 1);
+      source.gap_pct = 0;
+      sink.ready_pct = 100;
+      dram.ready_pct = 100;
+      dram.gap_pct = 0;
+      dram.lat_min = 0;
+      dram.lat_max = 2;
+      dram.wr_stall_min = 300;
+      dram.wr_stall_max = 600;
+      dram.wr_open_min = 10;
+      dram.wr_open_max = 150;
+      for (int i = 0; i < count; i++) begin
+        int    zc = zcs[i % 4];
+        tb_job j = new(next_id++, 1, zc);
+        j.qm = (i + i / 4) % 2 == 0 ? 2 : 8;
+        j.ncb = 66 * zc;
+        j.e = E_MAX / j.qm * j.qm;
+        j.rv = 0;
+        j.filler = 0;
+        j.crc_type = 0;
+        j.et_enable = 0;
+        j.min_iter = 1;
+        j.max_iter = 1;
+        j.name = $sformatf("Zc %0d", zc);
+        j.sb_addr = new_buffer();
+        noisy_zero_codeword(j);
+        sb4_stream_job(j, jobs, 4, "recommended");
+        j.rv = 0;
+        jobs.push_back(j);
+        submit_and_send(j);
+      end
+      wait_records();
+      foreach (jobs[i]) begin
+        expect_code(jobs[i], ST_DECODED);
+        if (!jobs[i].new_data) expect_combined(jobs[i]);
+      end
+      tb_note($sformatf("SB4 %0d write stalls over %0d jobs", dram.wr_stalls, count));
+      tb_check(dram.wr_stalls >= 5 * count, "stimulus: too few write stalls");
     endtask
 
   endclass
