@@ -1064,6 +1064,9 @@ sb4_reset_mid            a reset in the middle of a 4-bit walk, then an access  
 throughput_sb4           product build: the jobs of throughput with 4-bit         throughput
                          buffers
 pair_throughput_sb4      product build: pair_throughput with 4-bit buffers        pair throughput
+sb4_read_ahead           product build: 4-bit retransmissions on full-size        model
+                         buffers with fast reads and the write channel held
+                         for 300 to 600 cycles at a time
 =======================  =======================================================  ======================
 
 Each test checks its premise on the model. In sb4_harq_process a position

@@ -216,8 +216,12 @@ takes each job's storage format and level table as free inputs.
   fill the 128-beat read buffer, and, tried by hand, sb4_harq_product and
   throughput_sb4 on the 384-lane build. The early free can only be seen when
   the walk stalls between the two halves for longer than a read's latency
-  while the reads run 128 beats ahead, which no test arranges. The DMA
-  checker's slot assertion (a_walk_slot_intact) would fire in that case.
+  plus 15 beats while the reads run 128 beats ahead. No test arranges that:
+  sb4_read_ahead holds the write channel for 300 to 600 cycles with fast
+  reads and passes with the fault too, because the walk waits for write
+  room before a lower half, never between the halves, and the only pauses
+  between halves seen (repetition gaps) last 3 to 4 cycles. The DMA checker's
+  slot assertion (a_walk_slot_intact) would fire in that case.
 - The DMA checker's assertion that every stored code is the code of its
   combined value uses the package's quantizer, the function the RTL uses. The
   quantizer is checked independently by the HARQ unit test's reference, the
