@@ -102,8 +102,8 @@ The test command is
 make lint test elab coverage formal mutants checker-faults
 ```
 
-`.ci/run` installs what the checks use and runs that command, in about twelve
-minutes on eight cores. `make model`, `make synth`, `make pnr`, `make gatesim`
+`.ci/run` installs what the checks use and runs that command, in about 25
+minutes on eight cores that other runs shared. `make model`, `make synth`, `make pnr`, `make gatesim`
 and `make accuracy` run outside CI. The targets and the tools behind them are
 listed in tools/README.rst.
 
