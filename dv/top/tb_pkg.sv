@@ -321,6 +321,12 @@ package sk_tb_pkg;
   // ===========================================================================
   // Job: descriptor, stimulus and expected outcome
   // ===========================================================================
+  // header verdicts of tb_job.header_verdict
+  localparam int HDR_USABLE = 0;
+  localparam int HDR_BASE = 1;
+  localparam int HDR_FORMAT = 2;
+  localparam int HDR_LEVELS = 3;
+
   typedef class tb_out_packet;
 
   class tb_job;
@@ -463,6 +469,23 @@ package sk_tb_pkg;
 
     function bit nibbles();
       return sb_format == SB_FORMAT_NIBBLE;
+    endfunction
+
+    // The header rule of the Interface Specification, section 10.3, for this
+    // job: HDR_USABLE, or why the header is rejected
+    function int header_verdict(logic [255:0] h);
+      bit table_differs = 0;
+      if (h[15:0] != HDR_MAGIC || h[17] || h[18] || h[16] != (bg == 2) || h[40:32] != zc ||
+          h[63:48] != ncb || h[79:64] != filler)
+        return HDR_BASE;
+      if (h[20] != sb_format[0]) return HDR_FORMAT;
+      for (int i = 1; i < SB_LEVELS; i++) if (h[192+8*i+:MAG_W] != sb_levels[i]) table_differs = 1;
+      return nibbles() && table_differs ? HDR_LEVELS : HDR_USABLE;
+    endfunction
+
+    // verdict on the old header the job read, HDR_USABLE when it read none
+    function int old_header_verdict();
+      return old_header_known ? header_verdict(old_header) : HDR_USABLE;
     endfunction
 
     // soft-buffer beats, the header included, Interface Specification 10.1
@@ -1886,19 +1909,6 @@ package sk_tb_pkg;
       end
     endfunction
 
-    // Why a usable-looking old header was rejected: 1 for a format change, 2
-    // for a level change between 4-bit jobs, 0 otherwise
-    function int reject_cause(tb_job j);
-      logic [255:0] h = j.old_header;
-      bit table_differs = 0;
-      if (!j.old_header_known || h[15:0] != HDR_MAGIC || h[17] || h[18] ||
-          h[16] != (j.bg == 2) || h[40:32] != j.zc || h[63:48] != j.ncb || h[79:64] != j.filler)
-        return 0;
-      if (h[20] != j.sb_format[0]) return 1;
-      for (int i = 1; i < SB_LEVELS; i++) if (h[192+8*i+:MAG_W] != j.sb_levels[i]) table_differs = 1;
-      return j.nibbles() && table_differs ? 2 : 0;
-    endfunction
-
     // -------------------------------------------------------------------------
     // Completion records
     // -------------------------------------------------------------------------
@@ -2282,9 +2292,9 @@ package sk_tb_pkg;
     function void cover_sb4(tb_job j, int status);
       int mode = sk_model_job_sb_mode(j.handle);
       if (status[4+FL_HDR_REJECT]) begin
-        int cause = reject_cause(j);
-        if (cause == 1) cover_hit("sb4_reject_format");
-        if (cause == 2) cover_hit("sb4_reject_levels");
+        int cause = j.old_header_verdict();
+        if (cause == HDR_FORMAT) cover_hit("sb4_reject_format");
+        if (cause == HDR_LEVELS) cover_hit("sb4_reject_levels");
       end
       if (!j.nibbles() || !j.sb_checked) return;
       if (mode == SB_FLUSHED) cover_hit("sb4_flush");

@@ -1197,7 +1197,7 @@ package sk_tb_tests;
       else apply_reset();
 
       header = dram.read_beat(x);
-      usable = header_usable(header, p);
+      usable = p.header_verdict(header) == HDR_USABLE;
       intact = 1;
       for (int i = 32; i < span; i++) if (dram.read_byte(x + i) !== old_image[i]) intact = 0;
       tb_note($sformatf("after the reset the header is %s and the data %s",
@@ -1213,18 +1213,6 @@ package sk_tb_tests;
       submit_and_send(c);
       wait_records();
     endtask
-
-    // the header rule of the Interface Specification, section 10.3, for a
-    // job like j
-    function bit header_usable(logic [255:0] header, tb_job j);
-      bit same_table = 1;
-      for (int i = 1; i < SB_LEVELS; i++)
-        if (header[192+8*i+:MAG_W] != j.sb_levels[i]) same_table = 0;
-      return header[15:0] == HDR_MAGIC && !header[17] && !header[18] &&
-             header[16] == (j.bg == 2) && header[40:32] == j.zc && header[63:48] == j.ncb &&
-             header[79:64] == j.filler && header[20] == j.sb_format[0] &&
-             (!j.nibbles() || same_table);
-    endfunction
 
     // -------------------------------------------------------------------------
     // Soft-buffer ordering
@@ -4988,7 +4976,7 @@ package sk_tb_tests;
       expect_rejected(c);
       expect_combined(e);
       expect_combined(g);
-      tb_check(sb.reject_cause(b) == 1 && sb.reject_cause(c) == 1,
+      tb_check(b.old_header_verdict() == HDR_FORMAT && c.old_header_verdict() == HDR_FORMAT,
                "stimulus: an old header differed in more than its format");
     endtask
 
@@ -5018,7 +5006,7 @@ package sk_tb_tests;
       wait_records();
       foreach (changed[i]) begin
         expect_rejected(changed[i]);
-        tb_check(sb.reject_cause(changed[i]) == 2,
+        tb_check(changed[i].old_header_verdict() == HDR_LEVELS,
                  $sformatf("stimulus: %s found a header differing in more than a level",
                            changed[i].describe()));
         expect_combined(kept[i]);
