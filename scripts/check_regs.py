@@ -114,6 +114,17 @@ int main(void)
         printf("level_mask%u %u\\n", i, SK_SB_LEVEL(i, ~0u));
         printf("level_get%u %u\\n", i, SK_SB_LEVEL_GET(SK_SB_LEVEL(i, 21u), i));
     }
+    printf("desc_et_word %u\\ndesc_et_layer %u\\n",
+           (unsigned)(offsetof(sk_desc_t, word0) / 4u), SK_DESC_ET_LAYER);
+    sk_cpl_t record = {0};
+    unsigned stop_mask = 0, index_mask = 0;
+    for (unsigned bit = 0; bit < 32; bit++) {
+        record.word2 = 1u << bit;
+        stop_mask |= SK_CPL_STOP_POS(&record) ? 1u << bit : 0u;
+        index_mask |= SK_CPL_RING_INDEX(&record) ? 1u << bit : 0u;
+    }
+    printf("cpl_word %u\\n", (unsigned)(offsetof(sk_cpl_t, word2) / 4u));
+    printf("cpl_stop_pos %u\\ncpl_ring_index %u\\n", stop_mask, index_mask);
     printf("pos100 %u %u\\npos101 %u %u\\n", SK_SOFT4_BYTE(100), SK_SOFT4_SHIFT(100),
            SK_SOFT4_BYTE(101), SK_SOFT4_SHIFT(101));
     static const unsigned ncb[] = {""" + ", ".join(map(str, ncb_values)) + """};
@@ -173,6 +184,19 @@ for field, found in header_bits.items():
     compare(f"field hdr {field} (word, mask)",
             rtl_field(int(found.group(1)) if found else None, 1), (0, sw_value(f"hdr_{field}")))
 
+# Layer-level termination: descriptor et_layer and record stop_pos
+def field_width(text):
+    return int(text) if text.isdigit() else package_int(text)
+
+found = re.search(r"d\.et_layer\s*=\s*raw\[(\d+)\];", package)
+compare("field desc et_layer (word, mask)", rtl_field(int(found.group(1)) if found else None, 1),
+        (sw_value("desc_et_word"), sw_value("desc_et_layer")))
+record_fields = {"stop_pos": "cpl_stop_pos", "ring_index": "cpl_ring_index"}
+for field, probe_name in record_fields.items():
+    found = re.search(rf"raw\[(\d+)\+:(\w+)\]\s*=\s*job\.{field};", package)
+    rtl_value = rtl_field(int(found.group(1)), field_width(found.group(2))) if found else None
+    compare(f"field cpl {field} (word, mask)", rtl_value, (sw_value("cpl_word"), sw_value(probe_name)))
+
 compare("position 100 of a 4-bit buffer", (82, 0), (sw_value("pos100"), sw_value("pos100", 1)))
 compare("position 101 of a 4-bit buffer", (82, 4), (sw_value("pos101"), sw_value("pos101", 1)))
 for ncb in ncb_values:
@@ -180,5 +204,6 @@ for ncb in ncb_values:
     compare(f"soft-buffer bytes at Ncb {ncb}", expected, sw_soft.get(f"size{ncb}"))
 
 print(f"register header: {len(rtl)} registers, {len(bits)} bits, {len(flags)} flags, "
-      f"{len(tb_fields)} TB fields, {soft_fields} soft-buffer fields, {errors} errors")
+      f"{len(tb_fields)} TB fields, {soft_fields} soft-buffer fields, "
+      f"{1 + len(record_fields)} termination and record fields, {errors} errors")
 sys.exit(1 if errors or not rtl or not bits or not flags else 0)

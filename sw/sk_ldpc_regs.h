@@ -74,7 +74,8 @@
 
 typedef struct {
     uint32_t word0;     /* job_id 15:0, bg 16, new_data 17, et_enable 18,
-                           crc_type 21:20, qm 27:24, rv 29:28, ofs_bank 31 */
+                           et_layer 19, crc_type 21:20, qm 27:24, rv 29:28,
+                           ofs_bank 31 */
     uint32_t word1;     /* zc 8:0, filler 31:16 */
     uint32_t e;         /* E 15:0 */
     uint32_t ncb;       /* Ncb 15:0 */
@@ -95,6 +96,9 @@ typedef struct {
      (((uint32_t)(new_data) & 1u) << 17) | (((uint32_t)(et) & 1u) << 18) |         \
      (((uint32_t)(crc_type) & 3u) << 20) | (((uint32_t)(qm) & 0xFu) << 24) |       \
      (((uint32_t)(rv) & 3u) << 28) | (((uint32_t)(bank) & 1u) << 31))
+
+/* layer-level termination, ORed into word0, needs et_enable */
+#define SK_DESC_ET_LAYER         (1u << 19)
 #define SK_DESC_WORD1(zc, filler)                                                  \
     (((uint32_t)(zc) & 0x1FFu) | (((uint32_t)(filler) & 0xFFFFu) << 16))
 #define SK_DESC_ITER(min_iter, max_iter, scale)                                    \
@@ -147,7 +151,7 @@ typedef struct {
     uint32_t word0;     /* job_id 15:0, status 31:16 */
     uint32_t word1;     /* iterations 5:0, cap 13:8, rows 21:16, bg 24,
                            paired 25 */
-    uint32_t ring_index;
+    uint32_t word2;     /* ring_index 15:0, stop_pos 21:16 */
     uint32_t tb;        /* copy of descriptor dw5 fields */
     uint32_t t_start_lo;
     uint32_t t_start_hi;
@@ -161,6 +165,8 @@ typedef struct {
 #define SK_CPL_CAP(c)            (((c)->word1 >> 8) & 0x3Fu)
 #define SK_CPL_ROWS(c)           (((c)->word1 >> 16) & 0x3Fu)
 #define SK_CPL_PAIRED(c)         (((c)->word1 >> 25) & 1u)
+#define SK_CPL_RING_INDEX(c)     ((c)->word2 & 0xFFFFu)
+#define SK_CPL_STOP_POS(c)       (((c)->word2 >> 16) & 0x3Fu)
 #define SK_CPL_TB_MARK(c)        ((c)->tb & 1u)
 #define SK_CPL_TB_CONTEXT(c)     (((c)->tb >> 4) & 3u)
 #define SK_CPL_CB_INDEX(c)       (((c)->tb >> 8) & 0xFFu)
