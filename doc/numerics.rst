@@ -344,7 +344,9 @@ Entry   w           o     m     w m + 4     Weighted  Magnitude
 ------------------
 
 The hard decision of codeword bit n = c Zc + l is 1 when APP[c][l] < 0 after
-the last iteration run. Information bits are columns 0 to Kb - 1, and the
+the last APP write of the decode, which is the end of the last iteration run
+or, after a layer-level stop, the last write of the stop position (section
+5.3). Information bits are columns 0 to Kb - 1, and the
 output carries bits 0 to K' - 1. A job marked as a codeblock of a transport
 block sends only its share of them (Skerryn-LDPC Interface Specification,
 section 18.2).
@@ -352,23 +354,113 @@ section 18.2).
 5. Early Termination
 ====================
 
-After every iteration the decoder evaluates a test over all rows of that
-iteration and every lane below Zc:
+A job with et_enable 1 can end its decode before its cap once a termination
+test confirms the hard decisions. The descriptor bit et_layer selects where
+the decode may end: with et_layer 0 only at an iteration boundary, with
+et_layer 1 after any row. With et_enable 0 the decode runs to its cap, and
+et_layer is ignored. Both tests are built from the same per-row condition,
+and both are evaluated on the values of section 4, so the model and the RTL
+stop at the same row.
 
-- every row's written APP signs have even parity, and
+5.1 Clean rows
+--------------
+
+A visit of a row is clean when, in every lane of the job below Zc:
+
+- the APP signs written by the row have even parity, and
 - no written APP sign differs from the sign of the APP value read for the same
   edge in the same row.
 
-The decode stops after iteration k when et_enable is 1, k >= min_iter and the
-test is met. If the test is not met in the last iteration run, NOT_CONFIRMED is
-set, whether or not early termination is enabled. EARLY_TERM is set when the
-decode stopped on the test before reaching its cap.
+The condition covers the job's own lanes only. A job of a pair therefore
+judges its rows exactly as it would alone, whatever its partner does.
 
-The test is sufficient, not an exact syndrome check. When no sign changed
-during the iteration, every row's parity held on the final hard decisions, so
-the active checks are satisfied. A decode that reaches a codeword only through
-a sign change in its last iteration fails the test. The codeblock CRC decides
-success.
+5.2 Iteration-level termination
+-------------------------------
+
+With et_layer 0 the decode stops after iteration k when et_enable is 1,
+k >= min_iter and every row of iteration k was clean. If a row of the last
+iteration run was not clean, NOT_CONFIRMED is set, whether or not early
+termination is enabled. EARLY_TERM is set when the decode stopped on the test
+before reaching its cap.
+
+5.3 Layer-level termination
+---------------------------
+
+With et_enable 1 and et_layer 1 the decode can stop after any row. A row is
+named by its schedule position b, the index 0 to R - 1 of the row in the job's
+active schedule, which is the row order of section 4.1 restricted to the rows
+below R. The position is not the base-graph row number, because the schedule
+does not play the rows in number order. BG1 at R = 4, for example, plays rows
+3, 1, 2 and 0, so row 0 is position 3.
+
+A counter of consecutive clean rows is kept in schedule order. It is 0 at
+decode start and is updated after the last write of every row:
+
+- a clean row increments it, up to R, where it saturates, and
+- a row that is not clean sets it to 0.
+
+The counter runs on across iteration boundaries, so position 0 of iteration
+k + 1 follows position R - 1 of iteration k. After the last write of position
+b in iteration k the decode stops when the counter is at R and min_iter full
+iterations are complete, that is when k > min_iter, or k = min_iter and
+b = R - 1. A counter that reaches R before min_iter allows it stays at R while
+the rows stay clean, so a stop that min_iter deferred is taken at the first
+position allowed. A decode that reaches its cap ends after position R - 1 of
+its last iteration as in section 5.2, and the boundary check after a time
+load (Skerryn-LDPC Interface Specification, section 11) still acts only at
+iteration boundaries.
+
+When the counter is at R, the last R rows visited, which are every active row
+once, wrote no sign other than the one they read. No column changed its sign
+over that window, so the present hard decisions equal the signs that each of
+those rows wrote, and each of them had even parity. Every active check
+therefore holds on the present hard decisions. This is the test of section
+5.2 on a window that slides by one row, and at an iteration boundary the two
+tests agree: the counter is at R after position R - 1 exactly when every row of
+that iteration was clean. A decode with et_layer 1 therefore stops at the same
+row as with et_layer 0 or earlier.
+
+After a stop after position b of iteration k, no later row writes an APP value
+or a hard decision of the job. The APP values and the hard decisions are
+those left by the last write of position b, and the iteration count reported
+is k.
+
+With et_layer 1 the flags are set as follows:
+
+- EARLY_TERM when the decode stopped on the test before the boundary of its
+  cap, that is after iteration k < cap, or after a position b < R - 1 of
+  iteration cap.
+- NOT_CONFIRMED when the counter is below R at the end of the decode.
+
+A decode whose counter is at R only at the boundary of its cap ends there
+without EARLY_TERM and without NOT_CONFIRMED. The examples below are for a
+cap of at least 4 and R = 46.
+
+========  =============================================  ========================
+min_iter  Clean rows                                     End
+========  =============================================  ========================
+1         every row from position 12 of iteration 1      position 11, iteration 2
+1         every row from position 0 of iteration 2       position 45, iteration 2
+3         every row from position 10 of iteration 2      position 45, iteration 3
+2         every row of iteration 1, and every row from   position 0, iteration 3
+          position 1 of iteration 2
+========  =============================================  ========================
+
+In each example the row before the first clean row listed is not clean. In the
+third the counter reaches 46 after position 9 of iteration 3, where min_iter
+does not yet allow a stop, and it stays at 46 until position 45. In the fourth
+it reaches 46 at the end of iteration 1, too early for min_iter, and falls to
+0 at position 0 of iteration 2.
+
+5.4 What the tests confirm
+--------------------------
+
+Both tests are sufficient and not necessary. A passing test shows that the
+hard decisions satisfy every active check, but a decode can reach a codeword
+without passing it. A row that flips two signs in one lane, for example, can
+complete a codeword while the row is not clean, so the counter is reset and
+the decode goes on. Only the active checks are covered in either mode. The
+codeblock CRC decides success.
 
 6. Memory Sizing
 ================
