@@ -449,6 +449,8 @@ dw0    15:0    job_id       job ID, matched against the stream TID
 dw0    16      bg           base graph, 0 = BG1, 1 = BG2
 dw0    17      new_data     1 = first transmission, old soft buffer not read
 dw0    18      et_enable    1 = early termination enabled
+dw0    19      et_layer     1 = termination after any row, with et_enable 1
+                            (section 11.1)
 dw0    21:20   crc_type     0 none, 1 CRC24A, 2 CRC24B, 3 CRC16
 dw0    27:24   qm           bits per symbol Qm
 dw0    29:28   rv           redundancy version 0 to 3
@@ -504,11 +506,12 @@ L1 to L7       with sb_format 1, 0 < L1 < L2 < ... < L7 (L7 <= 31 holds by
                width)
 =============  ==============================================================
 
-Every value of bg, new_data, et_enable, crc_type, rv, ofs_bank, llr_scale,
-deadline, tb_mark, tb_context and sb_format is valid. Job IDs need not be
-unique. Soft buffers of different jobs must either have the same address or
-not overlap, where a buffer extends over the beats of its job's format
-(section 10.1).
+Every value of bg, new_data, et_enable, et_layer, crc_type, rv, ofs_bank,
+llr_scale, deadline, tb_mark, tb_context and sb_format is valid. With
+et_enable 0 the value of et_layer has no effect. Job IDs need not be unique.
+Soft buffers of different jobs must either have the same address or not
+overlap, where a buffer extends over the beats of its job's format (section
+10.1).
 
 With sb_format 0 the level fields are reserved and ignored. Any value is
 valid, and the levels then affect neither the job, nor the header it reads,
@@ -564,12 +567,14 @@ Word     Bits    Field        Description
 =======  ======  ===========  =====================================================
 dw0      15:0    job_id       from the descriptor
 dw0      31:16   status       16-bit status (section 13)
-dw1      5:0     iters        iterations run
+dw1      5:0     iters        iteration in which the decode ended
 dw1      13:8    iter_cap     iteration cap computed at decode start
 dw1      21:16   rows         active row count R
 dw1      24      bg           from the descriptor
 dw1      25      paired       1 = started as one job of a pair (section 17)
 dw2      15:0    ring_index   descriptor ring entry of the job
+dw2      21:16   stop_pos     schedule position of the last row whose writes
+                              took effect (section 11.1)
 dw3      0       tb_mark      from the descriptor
 dw3      5:4     tb_context   from the descriptor
 dw3      15:8    cb_index     from the descriptor
@@ -583,20 +588,22 @@ descriptor as the host wrote them, for every job and every status, so they
 read 0 when the host wrote 0 and may be nonzero on an unmarked job. The
 fields that depend on how far the job went are set as follows.
 
-==============  =====  ========  ====  ====================  ====================
-Status          iters  iter_cap  rows  t_start               t_finish
-==============  =====  ========  ====  ====================  ====================
-DECODED         k      cap       R     time(t_s)             time(t_s + T)
-DEADLINE_SKIP   0      cap       R     time(t_s)             time(t_s)
-BANK_INVALID    0      0         R     time(t_s)             time(t_s)
-other           0      0         0     0                     0
-==============  =====  ========  ====  ====================  ====================
+==============  =====  ========  ====  ========  ==========  =========================
+Status          iters  iter_cap  rows  stop_pos  t_start     t_finish
+==============  =====  ========  ====  ========  ==========  =========================
+DECODED         k      cap       R     b         time(t_s)   time(t_s + T(bg, R, k, b))
+DEADLINE_SKIP   0      cap       R     0         time(t_s)   time(t_s)
+BANK_INVALID    0      0         R     0         time(t_s)   time(t_s)
+other           0      0         0     0         0           0
+==============  =====  ========  ====  ========  ==========  =========================
 
-Here t_s is the cycle in which the decode control takes the job, k the number
-of iterations run, cap the iteration cap of section 11 and T the decode time
-after k iterations, as given in the timing document ("Decode timing"). The
-paired bit can be 1 only with DECODED and DEADLINE_SKIP, and the two records
-of a pair are consecutive and carry the same t_start.
+Here t_s is the cycle in which the decode control takes the job, cap the
+iteration cap of section 11, and k and b the iteration and the schedule
+position after which the decode ended (section 11.1). A decode that ends at an
+iteration boundary has b = R - 1, so stop_pos reads R - 1 for every decode
+with et_layer 0 or et_enable 0, and T(bg, R, k, R - 1) is the decode time after
+k iterations. The paired bit can be 1 only with DECODED and DEADLINE_SKIP, and
+the two records of a pair are consecutive and carry the same t_start.
 
 If a record write returns an error response, STATUS.fatal_cpl and
 INT_STATUS.fatal are set and CRING_TAIL stays. Later jobs run to the end and
@@ -1017,6 +1024,60 @@ P(bg, R) <= deadline. A decoded job whose t_finish exceeds its deadline gets
 the LATE flag, which can happen only after a time load. T and P are given in
 the timing document ("Decode timing").
 
+11.1 Early termination and the finish cycle
+-------------------------------------------
+
+A decoded job ends after position b of iteration k, where b is the index 0 to
+R - 1 of a row in the job's active schedule (the row order restricted to the
+rows below R), not its base-graph row number. It finishes in cycle
+t_s + T(bg, R, k, b), with
+
+    T(bg, R, k, b) = T_START + (k - 1) P(bg, R) + W(bg, R, b) + 1
+
+where W(bg, R, b) is the offset of the last write of position b from its
+iteration start, the same in every iteration. The timing document ("Decode
+timing") publishes W for both graphs and every R. W(bg, R, R - 1) is
+P(bg, R) + T_TAIL(bg, R) - 1, so an end at an iteration boundary finishes at
+today's t_s + T(bg, R, k).
+
+Where termination acts depends on the descriptor bits et_enable and et_layer,
+as listed below. The termination tests are those of the Skerryn-LDPC Numerics
+Specification, section 5.
+
+=========  ========  ====================================  =====================
+et_enable  et_layer  The decode ends                       stop_pos
+=========  ========  ====================================  =====================
+0          any       at the boundary of its cap, or at an  R - 1
+                     iteration boundary after a time load
+1          0         as above, or at the first iteration   R - 1
+                     boundary with k >= min_iter that
+                     passes the iteration-level test
+1          1         at the boundary of its cap, at an     b of the row, R - 1
+                     iteration boundary after a time       at a boundary
+                     load, or after the first row after
+                     which the clean-row counter is at R
+                     and min_iter full iterations are
+                     complete
+=========  ========  ====================================  =====================
+
+With et_layer 0, termination acts only at iteration boundaries, and every job
+finishes at t_s + T(bg, R, k), the closed-form decode time of base graph,
+active rows and iteration count, exactly as without this option. With
+et_layer 1, termination acts at row boundaries, and the job finishes at the
+published t_s + T(bg, R, k, b), a function of base graph, active rows and the
+rows run, which equals T(bg, R, k) whenever the decode ends at an iteration
+boundary.
+
+From the first write of the row after position b on, the job writes no APP
+value and no hard decision. iters reports k, the iteration in which the decode
+ended, also when it ended inside that iteration. The cap, the deadline
+scheduler and the boundary check after a time load are the same in both
+modes, and the boundary check still acts only at iteration boundaries. A stop
+inside iteration k finishes before the boundary of iteration k, because W grows
+with b. The decode also stops at the same row as with et_layer 0 or earlier
+(Skerryn-LDPC Numerics Specification, section 5.3), so et_layer 1 never makes
+a job finish later or miss a deadline that it would meet with et_layer 0.
+
 12. Output Stream
 =================
 
@@ -1071,9 +1132,13 @@ Code  Name             Meaning
 Bit    Flag             Set when
 =====  ===============  ========================================================
 4      CRC_FAIL         the codeblock CRC check failed
-5      NOT_CONFIRMED    the last iteration run did not meet the termination
-                        test (Skerryn-LDPC Numerics Specification, section 5)
-6      EARLY_TERM       the decode stopped early on the termination test
+5      NOT_CONFIRMED    the termination test was not met at the end of the
+                        decode. With et_layer 0 a row of the last iteration
+                        run was not clean, and with et_layer 1 the clean-row
+                        counter was below R (Skerryn-LDPC Numerics
+                        Specification, section 5)
+6      EARLY_TERM       the decode stopped on the termination test before the
+                        boundary of its cap
 7      CAPPED           the iteration cap was below max_iter
 8      ZERO_OLD         the old buffer was taken as zero after a read error or a
                         rejected header
@@ -1315,7 +1380,9 @@ the period P is the table value            one cycle less and the second iterati
 Rotation registers are set to 0 at decode start, because the APP bank is
 loaded unrotated. The scoreboard bits set by cancelled reads are cleared when
 the decode ends. The model leaves out data values, the C2V and offset stores
-and the deadline check, which acts on the pipeline like an early stop.
+and the deadline check, which acts on the pipeline like an early stop. It
+decides to stop or continue only at iteration boundaries, so the stop after a
+row of section 11.1 is not part of it.
 
 17. Pair Decoding
 =================
@@ -1401,11 +1468,15 @@ the other job decodes. When neither job fits, both end with DEADLINE_SKIP.
 17.4 Finish and hand-on
 -----------------------
 
-Every job of a pair finishes in its own finish cycle t_s + T(bg, R, k) for
-the k iterations it ran, whether it ran to its cap, stopped on the
-termination test or stopped on a boundary check after a time load. A skipped
-job finishes at t_s. The decode of the pair ends with the later of the two
-finishes. Until then the pair holds both its half banks, including that of a
+Every job of a pair finishes in its own finish cycle t_s + T(bg, R, k, b)
+for the iteration k and the position b after which it ended (section 11.1),
+whether it ran to its cap, stopped on the termination test or stopped on a
+boundary check after a time load. With et_layer 1 each job keeps its own
+clean-row counter over its own lanes and can stop after its own position. Its
+APP and hard-decision writes are suppressed from the first write of the next
+row on, while the other job goes on writing its own lanes. The two jobs of a
+pair can set et_layer differently. A skipped job finishes at t_s. The decode
+of the pair ends with the later of the two finishes. Until then the pair holds both its half banks, including that of a
 job that has already finished, and its offset bank. An offset load into that
 bank therefore waits for the later finish (section 8.1). Both half banks are
 freed when the decode ends, and the next decode start follows as it follows a
@@ -1485,6 +1556,13 @@ delay they would have without pairing. After A's hand-off the buffer stays
 held for B. Both half banks and the offset bank stay with the pair until
 t_s + 11,572, when the half banks are freed and B is handed on. The buffer is
 freed when B is handed on after its TLAST.
+
+In the same pair with et_layer 1 on both jobs, let A stop after position 9 of
+iteration 2 and B after position 30 of iteration 5. From the first write of
+position 10 of iteration 2 on, only B's lanes are written. A finishes at
+t_s + T(BG1, 46, 2, 9) and is handed on then, and B finishes at
+t_s + T(BG1, 46, 5, 30), when the pair's decode ends. The records carry
+stop_pos 9 and 30, and iters 2 and 5.
 
 Let two half jobs A and B be loaded on opposite sides while an earlier decode
 runs, with a full job F next in job order. F cannot enter the load stage
