@@ -24,7 +24,12 @@ soft-buffer storage (Skerryn-LDPC Interface Specification, section 10, and
 Numerics Specification, section 3.8) found no serious fault after checking the
 quantizer over every valid level table, the packing of walk beats into DRAM
 beats and the counter widths at the largest Ncb, and its two minor findings
-are Q1 and Q2.
+are Q1 and Q2. Findings L1 to L4 come from the review of layer-level early
+termination (Skerryn-LDPC Numerics Specification, section 5, and Interface
+Specification, section 11.1). That review recomputed the schedule through the
+pipeline rules and found the published P and T_TAIL for every R of both
+graphs, and the last write of every schedule position at the same offset in
+every iteration.
 
 .. list-table::
    :header-rows: 1
@@ -312,3 +317,53 @@ are Q1 and Q2.
        byte-format process, which must combine), sb4_reject_levels and
        sb4_reject_format (HDR_REJECT and ZERO_OLD on a changed table and on
        a changed format)
+   * - L1
+     - BG1 at R = 4 plays rows 3, 1, 2 and 0. With the stop row b read as a
+       base-graph row number, an end at the iteration boundary (b = 3) names
+       the first row played, so T = 98k - 45 instead of 98k + 15, and with
+       min_iter = 2 a stop after one iteration and one row is allowed.
+     - high
+     - b is the position of the row in the job's active schedule, 0 to
+       R - 1. The W table is indexed and stop_pos is recorded by position.
+     - top-level tests et_layer_positions (a stop at every position of
+       R = 4 in both graphs and at positions 0 and R - 1 of the largest R,
+       finish cycles against the W table) and et_layer_min_iter (min_iter = 2
+       with a clean first iteration)
+   * - L2
+     - The requirements' invariant names a decode time of base graph, active
+       rows and iteration count, because termination acts only at iteration
+       boundaries. A BG1 job at R = 46 that stops after position 0 of
+       iteration 2 finishes at T = 388, which no T(BG1, 46, I) gives.
+     - high
+     - Layer-level termination is a per-job option, the descriptor bit
+       et_layer. With et_layer 0 the invariant holds word for word. With
+       et_layer 1 the specification states that termination acts at row
+       boundaries and that the finish cycle is the published T(bg, R, k, b),
+       a function of the rows run that equals T(bg, R, k) at every iteration
+       boundary.
+     - every existing run with et_layer 0 against today's formula, and every
+       et_layer test (et_layer_positions, et_layer_window, et_layer_random and
+       the others of the Verification Plan, section 17) against the extended
+       formula
+   * - L3
+     - R = 46, min_iter = 3 and every row clean from position 10 of iteration
+       2. A stop taken when the counter reaches R comes after position 9 of
+       iteration 3, where min_iter forbids it, and the counter never equals
+       46 again, so the decode runs to its cap.
+     - low
+     - The counter saturates at R, and the stop is taken at the first
+       position that min_iter allows with the counter at R.
+     - top-level tests et_layer_min_iter (a job clean from mid-iteration
+       before min_iter, stopping at the end of iteration min_iter) and
+       et_layer_window (a clean window across an iteration boundary)
+   * - L4
+     - A row flips two signs in one lane and reaches a codeword. The row is
+       not clean, so the counter is reset and the decode goes on, although
+       the plan called the test an exact syndrome check.
+     - low
+     - The test is specified as sufficient and not necessary in both modes.
+       NOT_CONFIRMED flags a decode that ends without a clean window, and the
+       CRC decides success.
+     - top-level tests et_layer_cap (a decode that reaches its cap without a
+       clean window, NOT_CONFIRMED) and et_layer_random (seeds 1 and 2, every
+       stop and flag against the model)
