@@ -48,7 +48,9 @@ output stream                  every bit, TLAST position and TUSER of every beat
 completion records             every field, in order
 soft buffers in DRAM           header and every position after each job's
                                write-back
-decode time                    t_finish - t_start = T(bg, R, iters) exactly
+decode time                    t_finish - t_start = T(bg, R, iters, stop_pos)
+                               exactly, which is T(bg, R, iters) when stop_pos
+                               is R - 1
 iteration cap                  cap is the largest count that fits, so no job is
                                capped when the uncapped count would fit
 deadline                       t_finish <= deadline unless LATE after a time load
@@ -559,7 +561,7 @@ record with the paired bit next to it in job order. Both records must carry
 the same t_start, bg and rows, both jobs must be half jobs with the same zc
 and ofs_bank, and neither may end with a code other than DECODED or
 DEADLINE_SKIP. Every job, paired or not, must finish at t_start + T(bg, R,
-iters) exactly, and packets and records must keep job order. The model
+iters, stop_pos) exactly, and packets and records must keep job order. The model
 compare of section 2 is unchanged, because each job of a pair computes what
 it would compute alone.
 
@@ -1194,3 +1196,142 @@ floating-point model, and the target fails when it does not. The bit-true
 model with byte storage is measured at the same point, and its gap is
 reported beside the 4-bit one. The recommended table is chosen by this
 measurement.
+
+17. Layer-Level Early Termination
+=================================
+
+The checks and tests of this section cover the termination after any row
+(Skerryn-LDPC Numerics Specification, section 5.3, and Interface
+Specification, section 11.1). They run in ``make test`` like those of the
+sections above.
+
+17.1 Checks
+-----------
+
+The bit-true model keeps the clean-row counter of each job over the job's own
+lanes, stops by the rule of the Numerics Specification, section 5.3, and gives
+the stop position with the iteration count. The compare of section 2 is
+unchanged. It covers every APP write up to the last write of the stop
+position, so a write of a job or half after its stop position fails the
+compare, because the model has none. It also covers the hard decisions in the
+output stream and every record field, including stop_pos and the flags.
+
+The scoreboard checks the finish cycle of every decoded job against the
+extended formula, t_finish - t_start = T(bg, R, iters, stop_pos), with P,
+T_START and the W table published in the timing document ("Decode timing").
+It also requires stop_pos R - 1 on every decoded job with et_layer 0 or
+et_enable 0, so every existing run, all of which post et_layer 0, is checked
+against today's formula T(bg, R, iters) unchanged. stop_pos R - 1 on their
+decoded jobs is the only change to their expected results. The scoreboard
+also requires stop_pos 0 on every job that is not decoded.
+
+17.2 Top-level tests
+--------------------
+
+The top-level tests of layer-level termination are listed below. They run on
+the layout build unless marked as product runs. Every job in them has
+et_enable 1 and et_layer 1 unless the stimulus says otherwise.
+
+=======================  =======================================================  ======================
+Test                     Stimulus                                                 Checks
+=======================  =======================================================  ======================
+et_layer_positions       stops at every position of R = 4 on both graphs, and at  finish cycles against
+                         positions 0 and R - 1 of R = 46 on BG1 and R = 42 on     the W table, stop_pos,
+                         BG2                                                      model
+et_layer_window          a clean window that starts inside one iteration and      stop in the later
+                         ends inside the next, on both graphs                     iteration, iters,
+                                                                                  finish cycle
+et_layer_min_iter        a job clean from mid-iteration before min_iter (R = 46,  deferred stop at the
+                         min_iter = 3), and min_iter = 2 with a clean first       end of iteration
+                         iteration                                                min_iter, EARLY_TERM
+et_layer_cap             decodes that reach their cap without a clean window,     NOT_CONFIRMED,
+                         and one whose counter reaches R only at the boundary     stop_pos R - 1, no
+                         of its cap                                               EARLY_TERM
+et_layer_time_load       time loads during decodes, so that a boundary check      boundary stop,
+                         ends one decode and another passes its check and then    LATE, finish cycles
+                         stops inside the next iteration
+et_layer_deadline_skip   jobs whose min_iter does not fit their deadline, and     DEADLINE_SKIP,
+                         capped jobs that stop inside their last iteration        stop_pos 0, CAPPED
+et_layer_without_enable  the same jobs with et_enable 0 and et_layer 1, and with  identical APP writes,
+                         et_enable 0 and et_layer 0                               packets and records
+                                                                                  apart from times
+et_layer_pairs           pairs whose jobs stop at different positions, in both    per-half stops,
+                         orders, a pair with et_layer 1 on one job only, and a    finish cycles,
+                         pair with one job skipped                                hand-on order, model
+et_layer_random          random jobs of both graphs with random et_enable and     every check above
+                         et_layer, random per-edge tables, pairs, stream and
+                         output backpressure, seeds 1 and 2
+all_zc_layer             product build: the jobs of all_zc with et_layer 1        model compare,
+                                                                                  exact timing
+=======================  =======================================================  ======================
+
+Each test checks its premise on the model. In et_layer_positions each
+position listed must be the stop position of at least one job on each graph
+named for it. In et_layer_window the first clean row of the window must lie
+after position 0 and the stop before position R - 1. In et_layer_min_iter the
+counter must reach R at a position where min_iter does not allow a stop, and
+in et_layer_cap one job must end with its counter at R only after position
+R - 1 of its cap. In et_layer_pairs the two stop positions of each pair must
+differ.
+
+17.3 Cover points
+-----------------
+
+The cover points below belong to the list of section 5 and gate
+``cover_summary`` like the others. The stop positions are seen from the
+records, and the deferred stop from the model.
+
+================================  =================================================
+Cover point                       Counted when
+================================  =================================================
+et_layer_stop_first_bg1,          a decode of that graph ends on the test after
+et_layer_stop_first_bg2           position 0
+et_layer_stop_last_bg1,           a decode of that graph ends on the test after
+et_layer_stop_last_bg2            position R - 1
+et_layer_stop_between_bg1,        a decode of that graph ends on the test after a
+et_layer_stop_between_bg2         position from 1 to R - 2
+et_layer_stop_deferred            the counter is at R after a position where
+                                  min_iter does not allow a stop, and the decode
+                                  stops at the first position allowed
+et_layer_pair_split               the two jobs of a pair end after different
+                                  positions
+================================  =================================================
+
+17.4 Checker assertions
+-----------------------
+
+The decode-control checker gains the assertions below, which every test
+runs.
+
+============================  ===========================================================
+Assertion                     Holds when
+============================  ===========================================================
+a_layer_no_write_after_stop   no APP write and no hard-decision write of a job, or of a
+                              half in a pair, takes effect after the last write of its
+                              stop position
+a_layer_stop_counter          a stop after a row is taken only with et_enable 1,
+                              et_layer 1 and the job's clean-row counter at R
+a_layer_stop_min_iter         a stop after position b of iteration k is taken only with
+                              k > min_iter, or k = min_iter and b = R - 1
+a_layer_counter_bound         the clean-row counter never exceeds R
+a_layer_finish_cycle          every job finishes in cycle t_s + T(bg, R, k, b) of the
+                              published W table, and at t_s + T(bg, R, k) with
+                              et_layer 0
+============================  ===========================================================
+
+17.5 Accuracy
+-------------
+
+``make accuracy`` also decodes the codeblocks of the first point of section 8
+with the bit-true model, early termination enabled and min_iter 1, once with
+et_layer 0 and once with et_layer 1. At each SNR point it prints the mean
+decode cycles of each mode, T(bg, R, k, b) averaged over the codeblocks, beside
+the BLER. This is a measurement with no target. No figures are recorded yet.
+
+17.6 Mutants
+------------
+
+Rows m65 to m72 will be drawn the same way as the rows of section 11, over
+the lines added or changed for layer-level termination, and committed to
+``dv/mutants.tsv`` before any of them is run. Each names the test above that
+catches it.
