@@ -560,10 +560,10 @@ and the output stream. A record with the paired bit must have a partner
 record with the paired bit next to it in job order. Both records must carry
 the same t_start, bg and rows, both jobs must be half jobs with the same zc
 and ofs_bank, and neither may end with a code other than DECODED or
-DEADLINE_SKIP. Every job, paired or not, must finish at t_start + T(bg, R,
-iters, stop_pos) exactly, and packets and records must keep job order. The model
-compare of section 2 is unchanged, because each job of a pair computes what
-it would compute alone.
+DEADLINE_SKIP. Every job, paired or not, must finish at
+t_start + T(bg, R, iters, stop_pos) exactly, and packets and records must keep
+job order. The model compare of section 2 is unchanged, because each job of a
+pair computes what it would compute alone.
 
 The APP-write compare observes each half of the lanes on its own, with a
 valid bit, a job ID and the written lanes per half (section 2.2), and compares
