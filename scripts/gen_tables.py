@@ -73,10 +73,12 @@ def lifting_sizes():
 # One iteration from an empty pipeline, then the smallest period at which
 # the next iteration can replay it unchanged. Reads are in order, one a cycle,
 # a column waits for the write of its previous read, and a row's last read
-# waits until the previous row's write window has passed.
-def iteration_period(order, read, write):
+# waits until the previous row's write window has passed. Also returns the
+# offset of each schedule position's last write from the iteration start.
+def iteration_timeline(order, read, write):
     last_write = {}
     first_read = {}
+    row_end = []
     cycle = 0
     previous = None
     first_last_read = None
@@ -94,12 +96,18 @@ def iteration_period(order, read, write):
             first_last_read = last_read
         for index, column in enumerate(write[row]):
             last_write[column] = last_read + WRITE_DELAY + index
+        row_end.append(last_read + WRITE_DELAY + degree - 1)
         previous = (last_read, degree)
 
     period = max(cycle, previous[0] + previous[1] - first_last_read)
     for column, written in last_write.items():
         period = max(period, written + 1 - first_read[column])
     tail = previous[0] + WRITE_DELAY + previous[1] - period
+    return period, tail, row_end
+
+
+def iteration_period(order, read, write):
+    period, tail, _ = iteration_timeline(order, read, write)
     return period, tail
 
 
@@ -230,9 +238,11 @@ def build_schedule(bg, rows, order, read, write):
         edge += len(row)
 
     timing = {}
+    row_end = {}
     for active in range(ROWS_MIN, len(rows) + 1):
         restricted = [r for r in order if r < active]
-        timing[active] = iteration_period(restricted, read, write)
+        period, tail, row_end[active] = iteration_timeline(restricted, read, write)
+        timing[active] = (period, tail)
 
     return {
         "bg": bg,
@@ -242,6 +252,7 @@ def build_schedule(bg, rows, order, read, write):
         "write": {r: [read[r].index(c) for c in write[r]] for r in range(len(rows))},
         "first_edge": first_edge,
         "timing": timing,
+        "row_end": row_end,
     }
 
 
@@ -342,9 +353,11 @@ def emit_package(schedules, path):
 
         period = [0] * row_index
         tail = [0] * row_index
+        row_end = [[0] * max_rows for _ in range(row_index)]
         for active, (p, t) in s["timing"].items():
             period[active] = p
             tail[active] = t
+            row_end[active] = pad(s["row_end"][active], max_rows)
 
         per_graph[bg] = {
             "rows": len(rows),
@@ -368,6 +381,7 @@ def emit_package(schedules, path):
             "first_pos": first_pos,
             "period": period,
             "tail": tail,
+            "row_end": row_end,
         }
 
     g = [per_graph[bg] for bg in GRAPHS]
@@ -388,7 +402,9 @@ def emit_package(schedules, path):
         "// ROW_SLOT[row] + SLOT_WRITE_POS[bg][ROW_SLOT[row] + i]. Rows >= R are",
         "// skipped: NEXT_POS[bg][R][pos] is the next active schedule position, or",
         "// END_POS after the last one. Tables indexed by R are zero outside",
-        "// ROWS_MIN..BG_ROWS[bg].",
+        "// ROWS_MIN..BG_ROWS[bg]. W_LAST[bg][R][b] is indexed by the position b",
+        "// in the active schedule (0 to R - 1, rows >= R left out), not by the",
+        "// ROW_ORDER position, and is zero from b = R on.",
         "",
         "package sk_sched_pkg;",
         "",
@@ -465,6 +481,11 @@ def emit_package(schedules, path):
     per_bg("P_TABLE", "period", "CYCLE_W", 10, "ROW_INDEX")
     per_bg("T_TAIL_TABLE", "tail", "CYCLE_W", 10, "ROW_INDEX")
 
+    ruled(out, "Last write of each active position")
+    declare(out, "W_LAST", ["NUM_BG", "ROW_INDEX", "NROW_MAX"], "CYCLE_W",
+            ["    {\n" + ",\n".join(reversed([vector(10, table, 6, 16) for table in graph["row_end"]]))
+             + "\n    }" for graph in g])
+
     ruled(out, "Lifting sizes")
     for name, index, width, bit_width in [("ZC_LIST", 0, "ZC_W", 9), ("ZC_SET", 1, "SET_W", 3),
                                           ("ZC_A", 2, "ZC_A_W", 4), ("ZC_J", 3, "ZC_J_W", 3)]:
@@ -488,6 +509,10 @@ def print_tables(schedules):
         print("   R     P  T_TAIL")
         for active, (period, tail) in sorted(s["timing"].items()):
             print(f"  {active:2d}  {period:4d}  {tail:6d}")
+    for s in schedules:
+        print(f"BG{s['bg']}  last-write offset W of each active position")
+        for active, ends in sorted(s["row_end"].items()):
+            print(f"  {active:2d}  " + " ".join(f"{w:3d}" for w in ends))
 
 
 def main():
