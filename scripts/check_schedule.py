@@ -5,8 +5,9 @@
 #
 # Reads rtl/gen/sk_sched_pkg.sv as the hardware sees it, checks its graph
 # tables against py3gpp's copy of 3GPP TS 38.212 Tables 5.3.2-2 and 5.3.2-3,
-# and replays every restricted schedule cycle by cycle to recompute P and
-# T_TAIL. Exits 1 on the first table that does not match.
+# and replays every restricted schedule cycle by cycle to recompute P, T_TAIL
+# and the last-write offset W of every active position. Exits 1 if any table
+# does not match.
 
 import argparse
 import os
@@ -73,9 +74,11 @@ class Package:
 # -----------------------------------------------------------------------------
 # Cycle simulation
 # -----------------------------------------------------------------------------
-# Schedule entries are (row, column, last_of_row, degree, write_columns).
-# Returns the per-iteration timelines relative to each iteration start, or
-# None as soon as an iteration deviates from the first one.
+# Schedule entries are (row, column, last_of_row, degree, write_columns,
+# position), position being the row's index in the active schedule. Returns
+# the end of every iteration and, per iteration, the offset of each position's
+# last write from that iteration's start, or None as soon as an iteration
+# deviates from the first one.
 def replay(schedule, t_start, period, write_delay, iterations):
     reads = [(k, entry) for k in range(iterations) for entry in schedule]
     busy = set()
@@ -87,6 +90,7 @@ def replay(schedule, t_start, period, write_delay, iterations):
     timelines = [[] for _ in range(iterations)]
     read_cycles = [[] for _ in range(iterations)]
     ends = [None] * iterations
+    row_ends = [{} for _ in range(iterations)]
     states = []
     last_write_cycle = None
     last_write_iteration = -1
@@ -94,7 +98,7 @@ def replay(schedule, t_start, period, write_delay, iterations):
 
     while (pointer < len(reads) or writes) and cycle < horizon:
         if pointer < len(reads):
-            k, (row, column, last, degree, write_columns) = reads[pointer]
+            k, (row, column, last, degree, write_columns, position) = reads[pointer]
             start = t_start + k * period
             first = pointer % len(schedule) == 0
             if first:
@@ -118,7 +122,7 @@ def replay(schedule, t_start, period, write_delay, iterations):
                         at = cycle + write_delay + index
                         if at in writes:
                             raise AssertionError("two writes in one cycle")
-                        writes[at] = (k, written)
+                        writes[at] = (k, position, written)
                         pending[written] = at
                     previous = (cycle, degree)
                 pointer += 1
@@ -127,7 +131,7 @@ def replay(schedule, t_start, period, write_delay, iterations):
                     return None
 
         if cycle in writes:
-            k, column = writes.pop(cycle)
+            k, position, column = writes.pop(cycle)
             busy.discard(column)
             pending.pop(column, None)
             if k < last_write_iteration:
@@ -135,6 +139,7 @@ def replay(schedule, t_start, period, write_delay, iterations):
             last_write_iteration = k
             last_write_cycle = cycle
             ends[k] = cycle + 1
+            row_ends[k][position] = cycle - t_start - k * period
             timelines[k].append(("w", column, cycle - t_start - k * period))
         cycle += 1
 
@@ -145,14 +150,15 @@ def replay(schedule, t_start, period, write_delay, iterations):
             return None
     if len(set(states[1:])) > 1:
         return None
-    return ends
+    return ends, row_ends
 
 
 def restricted_schedule(package, bg, active):
     schedule = []
     rows = package.get("BG_ROWS", bg)
-    for position in range(rows):
-        row = package.get("ROW_ORDER", bg, position)
+    position = 0
+    for slot_position in range(rows):
+        row = package.get("ROW_ORDER", bg, slot_position)
         if row >= active:
             continue
         base = package.get("ROW_SLOT", bg, row)
@@ -161,11 +167,13 @@ def restricted_schedule(package, bg, active):
         write_columns = [columns[package.get("SLOT_WRITE_POS", bg, base + i)]
                          for i in range(degree)]
         for i, column in enumerate(columns):
-            schedule.append((row, column, i == degree - 1, degree, write_columns))
+            schedule.append((row, column, i == degree - 1, degree, write_columns, position))
+        position += 1
     return schedule
 
 
-def timing(package, bg, active):
+def timing(package, bg, active, failures):
+    name = f"BG{bg + 1} R={active}"
     t_start = package.ints["T_START"]
     write_delay = package.ints["WRITE_DELAY"]
     schedule = restricted_schedule(package, bg, active)
@@ -173,15 +181,40 @@ def timing(package, bg, active):
     # The reads of one iteration bound the period from below.
     period = len(schedule)
     while True:
-        ends = replay(schedule, t_start, period, write_delay, ITERATIONS)
-        if ends is not None:
+        result = replay(schedule, t_start, period, write_delay, ITERATIONS)
+        if result is not None:
             break
         period += 1
+    ends, row_ends = result
     tail = ends[0] - t_start - period
     for k, end in enumerate(ends, start=1):
         if end != t_start + k * period + tail:
-            raise AssertionError(f"BG{bg + 1} R={active}: end of iteration {k} off formula")
-    return period, tail
+            raise AssertionError(f"{name}: end of iteration {k} off formula")
+
+    # W from the first iteration, then every later one against it
+    offsets = [row_ends[0].get(b) for b in range(active)]
+    expect(None not in offsets, f"{name}: a position without writes", failures)
+    for k in range(1, ITERATIONS):
+        expect([row_ends[k].get(b) for b in range(active)] == offsets,
+               f"{name}: W of iteration {k + 1} differs from iteration 1", failures)
+    expect(offsets[-1] == period + tail - 1,
+           f"{name}: W of position {active - 1} is {offsets[-1]}, "
+           f"P + T_TAIL - 1 is {period + tail - 1}", failures)
+    return period, tail, offsets
+
+
+def check_offsets(package, bg, active, offsets, failures):
+    name = f"BG{bg + 1} R={active}"
+    table = [package.get("W_LAST", bg, active, b) for b in range(package.ints["NROW_MAX"])]
+    expect(table[:active] == offsets,
+           f"{name}: simulated W {offsets}, table {table[:active]}", failures)
+    expect(not any(table[active:]), f"{name}: W_LAST not zero from position {active}", failures)
+
+
+def check_offsets_unused(package, bg, rows_count, failures):
+    for active in list(range(4)) + list(range(rows_count + 1, package.ints["ROW_INDEX"])):
+        row = [package.get("W_LAST", bg, active, b) for b in range(package.ints["NROW_MAX"])]
+        expect(not any(row), f"BG{bg + 1} W_LAST[{active}] not zero", failures)
 
 
 # -----------------------------------------------------------------------------
@@ -283,14 +316,16 @@ def main():
     check_lifting_sizes(package, failures)
     for bg in range(2):
         rows_count = check_graph(package, bg, failures)
+        check_offsets_unused(package, bg, rows_count, failures)
         for active in range(4, rows_count + 1):
-            period, tail = timing(package, bg, active)
+            period, tail, offsets = timing(package, bg, active, failures)
             table = (package.get("P_TABLE", bg, active), package.get("T_TAIL_TABLE", bg, active))
             if args.verbose:
-                print(f"BG{bg + 1} R={active:2d} P={period} T_TAIL={tail}")
+                print(f"BG{bg + 1} R={active:2d} P={period} T_TAIL={tail} W={offsets}")
             expect((period, tail) == table,
                    f"BG{bg + 1} R={active}: simulated P={period} T_TAIL={tail}, "
                    f"table {table[0]} {table[1]}", failures)
+            check_offsets(package, bg, active, offsets, failures)
 
     for failure in failures:
         print("FAIL", failure)
