@@ -8,10 +8,11 @@ Decode timing
 =============
 
 The decoder finishes every job on a cycle that depends only on the base graph,
-the active row count R and the number of iterations run. The lifting size does
-not enter. A decode starts only when it holds everything it needs, and nothing
-stalls it once started, so its timeline is fixed by the pipeline rules below
-and by the constant schedule that the layer scheduler plays.
+the active row count R and the number of iterations run, or with layer-level
+termination the number of rows run. The lifting size does not enter. A decode
+starts only when it holds everything it needs, and nothing stalls it once
+started, so its timeline is fixed by the pipeline rules below and by the
+constant schedule that the layer scheduler plays.
 
 1 Decode pipeline
 =================
@@ -85,8 +86,9 @@ The terms are defined as follows:
 - T_TAIL(bg, R) is chosen so that the decode ends (finish cycle) in the cycle
   after the last write of the last iteration run.
 
-The same formula holds whether the decode runs to its cap or ends early,
-because a decode can only end at an iteration boundary. The reads of iteration
+With et_layer 0 the same formula holds whether the decode runs to its cap or
+ends early, because the decode can then only end at an iteration boundary.
+Section 4.1 extends it to an end after any row. The reads of iteration
 k + 1 that issue before the decision for iteration k is known are speculative.
 If the decode ends at that boundary they change no state, and the busy bits they
 set are cleared at the end of the decode.
@@ -103,15 +105,77 @@ packet. The CAPPED flag is set when the cap is below max_iter.
 4 Early termination
 ===================
 
-With early termination enabled, the boundary after iteration k with
-k ≥ min_iter ends the decode if every row of iteration k had even parity of
-its written APP signs and no written APP sign differed from the sign of the
+With early termination enabled and et_layer 0, the boundary after iteration k
+with k ≥ min_iter ends the decode if every row of iteration k had even parity
+of its written APP signs and no written APP sign differed from the sign of the
 APP value read for that edge in that row. The decision for iteration k is known
 no later than the cycle of its last write. The first write of iteration k + 1
 comes later, which the write-port rule guarantees. A decode that ends after k
 iterations, by termination or by its cap, ends at t_s + T(bg, R, k). If the
 last iteration run does not pass the test, the NOT_CONFIRMED flag is set. The
 test is sufficient and not necessary, and the CRC decides success.
+
+4.1 Layer-level termination
+---------------------------
+
+With et_enable and et_layer both set, termination acts at row boundaries. The
+decode can end after any row of the schedule, and its finish cycle is the
+published T(bg, R, k, b) given below. With et_layer 0 termination acts only at
+iteration boundaries, as the requirements' invariant states, and the rest of
+this document applies word for word.
+
+A row is identified by its position b in the active schedule, which is the row
+order of section 6 with rows R and above removed, counted from 0 to R - 1. The
+position is not the base-graph row number. BG1 at R = 4, for example, plays
+rows 3, 1, 2 and 0 at positions 0 to 3.
+
+A row is clean when it meets the per-row condition of section 4. A counter of
+consecutive clean rows runs in schedule order across iteration boundaries. It
+starts at 0 at decode start, returns to 0 on a row that is not clean and
+saturates at R (Skerryn-LDPC Numerics Specification, section 5). The decode
+ends after position b of iteration k when, after that row's last write, the
+counter is at R and min_iter full iterations are complete (k > min_iter, or
+k = min_iter and b = R - 1). A stop that min_iter defers is therefore taken at
+the first position allowed. A decode that reaches its cap ends at the cap's
+boundary, and the boundary check of section 5 stays at iteration boundaries and
+is unchanged. NOT_CONFIRMED is set when the counter is below R at the end. Like
+the test of section 4, this test is sufficient and not necessary.
+
+The decision for position b is known no later than the cycle of its last
+write, and rule 5 puts the next row's first write at least a cycle later. After
+a stop the job's APP and hard-decision writes are suppressed from the next
+row's first write on. Reads, C2V and side-store writes of later rows that were
+already issued are speculative and change no state that a later read of the
+job uses. The busy bits they set are cleared at the end of the decode.
+
+With W(bg, R, b) the offset from S_k of the last write of position b, a decode
+that ends after position b of iteration k ends in its finish cycle
+t_s + T(bg, R, k, b), with
+
+   T(bg, R, k, b) = T_START + (k - 1) × P(bg, R) + W(bg, R, b) + 1
+
+W is the same in every iteration, the first included, because every iteration
+replays the first one (section 2). For the last position
+W(bg, R, R - 1) = P(bg, R) + T_TAIL(bg, R) - 1, so T(bg, R, k, R - 1) equals
+T(bg, R, k) of section 2, and an end at an iteration boundary finishes exactly
+as with et_layer 0. The completion record reports k as iters and b as the stop
+position, which is R - 1 for every end at an iteration boundary (Skerryn-LDPC
+Interface Specification). Section 9 lists W for both graphs and every R.
+
+For BG1 at R = 4 (P = 98) the finish cycles are listed in the following table.
+
+========  =====  ==============  ===============
+Position  Row    W(BG1, 4, b)    T(BG1, 4, k, b)
+========  =====  ==============  ===============
+0         3      44              98k - 45
+1         1      64              98k - 25
+2         2      84              98k - 5
+3         0      104             98k + 15
+========  =====  ==============  ===============
+
+At R = 46, W(BG1, 46, 0) = 18, so a stop after position 0 of iteration 2
+finishes at t_s + 8 + 361 + 18 + 1 = t_s + 388, a cycle that no iteration count
+gives.
 
 5 Time load during a decode
 ===========================
@@ -171,6 +235,7 @@ NEXT_POS                           bg, R, position Next active schedule position
 FIRST_POS                          bg, R           First active schedule position
 P_TABLE                            bg, R           P(bg, R)
 T_TAIL_TABLE                       bg, R           T_TAIL(bg, R)
+W_LAST                             bg, R, b        W(bg, R, b) at active position b, zero from b = R
 ZC_LIST                            size            The 51 lifting sizes in ascending order
 ZC_SET, ZC_A, ZC_J                 size            Set index, a and j with Zc = a × 2^j
 T_START, WRITE_DELAY, LOOP_DEPTH   none            8, 8 and 9
@@ -200,9 +265,13 @@ on. The reads, the scoreboard and the rotation registers go on for the other
 job as in a single decode, so the other job's timeline does not change. A job
 skipped at decode start has every write masked.
 
-The decode of the pair ends with the later finish, at t_s + T(bg, R, k) for
-the larger of the two counts. The next decode start follows that cycle as it
-follows a single decode. For example, a BG1 pair at R = 46 whose first job is
+With et_layer set, each job keeps its own clean-row counter over its own lanes
+and stops at its own position b (section 4.1). Its writes are masked from the
+next row's first write on, and it finishes exactly at t_s + T(bg, R, k, b).
+
+The decode of the pair ends with the later of the two finish cycles, which
+with et_layer 0 is t_s + T(bg, R, k) for the larger of the two counts. The
+next decode start follows that cycle as it follows a single decode. For example, a BG1 pair at R = 46 whose first job is
 capped at 2 iterations and whose second job runs 32 iterations finishes as
 listed below.
 
@@ -273,3 +342,261 @@ R    P(BG1, R)    T_TAIL(BG1, R)    P(BG2, R)    T_TAIL(BG2, R)
 45   361          12
 46   361          12
 ==== ============ ================= ============ =================
+
+9 Last-write offset tables
+==========================
+
+The offsets W(bg, R, b) of section 4.1 are listed below for both graphs and
+every active row count. They are the table W_LAST of the package sk_sched_pkg
+(section 6.1). Each line holds ten positions, starting from the position b in
+its second column, so W(BG1, 46, 23) is the fourth value in the line of R = 46
+that starts at b = 20. The last value for every R is
+P(bg, R) + T_TAIL(bg, R) - 1.
+
+W(BG1, R, b) is listed in the following table.
+
+====  ====  =================================================
+R     b     W(BG1, R, b) to W(BG1, R, b + 9)
+====  ====  =================================================
+4     0     44   64   84   104
+5     0     12   47   67   87   107
+6     0     12   47   67   87   107  124
+7     0     12   47   67   87   107  119  127
+8     0     20   26   61   81   101  121  133  141
+9     0     20   33   36   71   91   111  131  143  151
+10    0     20   32   43   46   81   101  121  141  153  161
+11    0     20   38   50   61   64   99   119  139  159  171
+11    10    179
+12    0     20   38   50   61   64   99   119  139  159  167
+12    10    177  185
+13    0     20   38   50   61   64   78   109  129  149  169
+13    10    177  187  195
+14    0     18   31   49   61   72   75   89   120  140  160
+14    10    180  188  198  206
+15    0     18   31   38   49   61   72   75   89   120  140
+15    10    160  180  188  198  206
+16    0     18   31   38   49   59   71   82   85   99   130
+16    10    150  170  190  198  208  216
+17    0     18   31   38   44   54   64   76   87   90   104
+17    10    135  155  175  195  203  213  221
+18    0     18   31   38   44   54   64   76   87   90   104
+18    10    135  155  175  195  203  213  221  232
+19    0     18   24   34   41   47   57   67   79   90   93
+19    10    107  138  158  178  198  206  216  224  235
+20    0     18   24   34   41   47   57   67   79   90   93
+20    10    107  138  158  178  198  206  216  224  232  241
+21    0     18   24   30   38   45   51   61   71   83   94
+21    10    97   111  142  162  182  202  210  220  228  236
+21    20    245
+22    0     18   24   30   38   45   51   61   71   83   94
+22    10    97   111  142  162  182  202  210  220  228  236
+22    20    245  259
+23    0     18   24   30   38   45   57   64   74   84   96
+23    10    107  110  124  155  175  195  215  223  233  241
+23    20    249  258  272
+24    0     18   24   30   38   45   50   57   64   74   84
+24    10    96   107  110  124  155  175  195  215  223  233
+24    20    241  249  258  272
+25    0     18   24   30   38   45   50   57   64   74   84
+25    10    96   107  110  124  155  175  195  215  223  233
+25    20    241  249  258  267  273
+26    0     18   24   30   38   45   50   57   64   74   84
+26    10    96   107  110  124  155  175  195  215  223  233
+26    20    241  249  258  267  273  281
+27    0     18   24   30   38   45   50   57   64   74   84
+27    10    96   107  110  124  155  175  195  215  223  233
+27    20    241  249  258  267  273  278  283
+28    0     18   24   30   38   45   50   58   64   71   81
+28    10    91   103  114  117  131  162  182  202  222  230
+28    20    240  248  256  265  274  280  285  290
+29    0     18   24   30   38   45   50   58   64   71   81
+29    10    91   103  114  117  131  162  182  202  222  230
+29    20    240  248  256  265  274  280  285  290  296
+30    0     18   24   30   38   45   50   58   64   71   81
+30    10    91   103  114  117  131  162  182  202  222  230
+30    20    240  248  256  265  277  284  290  295  300  306
+31    0     18   24   30   38   45   50   58   64   71   81
+31    10    91   103  114  117  131  162  182  202  222  230
+31    20    240  248  256  265  273  278  285  291  296  301
+31    30    307
+32    0     18   24   30   38   45   50   58   64   71   81
+32    10    91   103  114  117  131  162  182  202  222  230
+32    20    240  248  256  265  270  275  280  287  293  298
+32    30    303  309
+33    0     18   24   30   38   45   50   56   60   70   77
+33    10    87   97   109  120  123  137  168  188  208  228
+33    20    236  246  254  262  271  276  281  286  293  299
+33    30    304  309  315
+34    0     18   24   30   38   45   50   56   60   70   75
+34    10    83   93   103  115  126  129  143  174  194  214
+34    20    234  242  252  260  268  277  282  287  292  299
+34    30    305  310  315  321
+35    0     18   24   30   38   45   50   55   64   68   78
+35    10    83   91   101  111  123  134  137  151  182  202
+35    20    222  242  250  260  268  276  285  290  295  300
+35    30    307  313  318  323  329
+36    0     18   24   30   38   45   50   55   64   68   78
+36    10    83   91   101  111  123  134  137  151  182  202
+36    20    222  242  250  260  268  276  285  290  295  300
+36    30    307  313  318  323  329  334
+37    0     18   24   30   38   45   50   55   64   68   78
+37    10    83   92   99   109  119  131  142  145  159  190
+37    20    210  230  250  258  268  276  284  293  298  303
+37    30    308  315  321  326  331  337  342
+38    0     18   24   30   38   45   50   55   64   68   77
+38    10    87   92   101  108  118  128  140  151  154  168
+38    20    199  219  239  259  267  277  285  293  302  307
+38    30    312  317  324  330  335  340  346  351
+39    0     18   24   30   38   45   50   55   64   68   77
+39    10    87   92   101  108  118  128  140  151  154  168
+39    20    199  219  239  259  267  277  285  293  302  307
+39    30    312  317  324  330  335  344  349  354  359
+40    0     18   24   30   38   45   50   55   64   68   77
+40    10    87   92   97   102  109  119  129  141  152  155
+40    20    169  200  220  240  260  268  278  286  294  303
+40    30    308  313  318  325  331  336  345  350  355  360
+41    0     18   24   30   38   45   50   55   64   68   77
+41    10    87   92   97   102  109  119  129  141  152  155
+41    20    169  200  220  240  260  268  278  286  294  303
+41    30    311  317  322  327  334  340  345  354  359  364
+41    40    369
+42    0     18   24   30   38   45   50   55   60   65   69
+42    10    78   88   93   98   103  110  120  130  142  153
+42    20    156  170  201  221  241  261  269  279  287  295
+42    30    304  312  318  323  328  335  341  346  355  360
+42    40    365  370
+43    0     18   24   30   38   45   50   55   60   65   69
+43    10    74   78   88   93   98   103  110  120  130  142
+43    20    153  156  170  201  221  241  261  269  279  287
+43    30    295  304  312  318  323  328  335  341  346  355
+43    40    360  365  370
+44    0     18   24   30   38   45   50   55   60   65   69
+44    10    74   78   88   93   98   103  110  120  130  142
+44    20    153  156  170  201  221  241  261  269  279  287
+44    30    295  304  312  318  323  328  335  341  346  351
+44    40    356  361  366  371
+45    0     18   24   30   38   45   50   55   60   65   69
+45    10    74   78   84   89   94   99   104  111  121  131
+45    20    143  154  157  171  202  222  242  262  270  280
+45    30    288  296  305  313  319  324  329  336  342  347
+45    40    352  357  362  367  372
+46    0     18   24   30   38   45   50   55   60   65   69
+46    10    74   78   84   89   94   99   104  111  121  131
+46    20    143  154  157  171  202  222  242  262  270  280
+46    30    288  296  305  309  313  319  324  329  336  342
+46    40    347  352  357  362  367  372
+====  ====  =================================================
+
+W(BG2, R, b) is listed in the following table.
+
+====  ====  =================================================
+R     b     W(BG2, R, b) to W(BG2, R, b + 9)
+====  ====  =================================================
+4     0     26   51   72   90
+5     0     26   37   53   74   92
+6     0     26   37   53   74   92   100
+7     0     26   37   53   74   90   101  109
+8     0     26   37   53   64   76   92   103  111
+9     0     14   30   41   57   68   80   96   107  115
+10    0     14   30   41   57   68   80   95   106  117  125
+11    0     14   30   41   57   63   79   91   106  117  128
+11    10    136
+12    0     14   30   41   57   63   79   91   106  111  126
+12    10    137  145
+13    0     14   30   41   57   63   79   91   99   110  115
+13    10    130  141  149
+14    0     14   30   35   44   60   66   82   94   102  113
+14    10    118  133  144  152
+15    0     14   30   35   44   60   66   82   94   102  113
+15    10    123  128  143  154  162
+16    0     14   30   35   44   60   66   82   94   102  113
+16    10    123  128  136  148  159  167
+17    0     16   26   42   47   56   72   78   94   106  114
+17    10    125  135  140  148  160  171  179
+18    0     16   26   42   47   56   72   78   94   106  114
+18    10    125  135  140  145  155  167  178  186
+19    0     16   26   42   47   56   72   78   94   106  114
+19    10    125  135  140  145  149  158  170  181  189
+20    0     16   26   42   47   56   66   82   88   104  116
+20    10    124  135  145  150  155  159  168  180  191  199
+21    0     16   26   42   47   56   66   82   88   104  116
+21    10    124  135  145  150  155  159  164  175  187  198
+21    20    206
+22    0     16   26   42   47   56   66   82   88   104  116
+22    10    121  125  136  146  151  156  160  165  176  188
+22    20    199  207
+23    0     16   23   33   49   54   63   73   89   95   111
+23    10    123  128  132  143  153  158  163  167  172  183
+23    20    195  206  214
+24    0     16   23   33   49   54   63   73   89   95   111
+24    10    123  128  132  143  153  158  163  167  172  176
+24    20    185  197  208  216
+25    0     16   23   33   49   54   63   73   89   95   111
+25    10    123  128  132  143  153  158  163  167  172  176
+25    20    181  185  197  208  216
+26    0     16   19   23   33   49   54   63   73   89   95
+26    10    111  123  128  132  143  153  158  163  167  172
+26    20    176  181  185  197  208  216
+27    0     16   19   23   33   49   54   63   69   73   89
+27    10    95   111  123  128  132  143  153  158  163  167
+27    20    172  176  181  185  197  208  216
+28    0     12   19   22   26   36   52   57   66   72   76
+28    10    92   98   114  126  131  135  146  156  161  166
+28    20    170  175  179  184  188  200  211  219
+29    0     14   17   24   27   31   41   57   62   71   77
+29    10    81   97   103  119  131  136  140  151  161  166
+29    20    171  175  180  184  189  193  205  216  224
+30    0     14   17   24   27   31   41   57   62   71   77
+30    10    81   97   103  111  120  132  137  141  152  162
+30    20    167  172  176  181  185  190  194  206  217  225
+31    0     14   17   24   27   31   41   57   62   67   71
+31    10    77   81   97   103  111  120  132  137  141  152
+31    20    162  167  172  176  181  185  190  194  206  217
+31    30    225
+32    0     14   17   24   27   31   41   57   62   67   71
+32    10    77   81   97   103  111  120  132  137  141  152
+32    20    162  167  172  176  181  185  190  194  198  207
+32    30    218  226
+33    0     14   17   24   27   31   41   57   62   67   71
+33    10    77   81   97   103  111  120  132  137  141  152
+33    20    156  162  167  172  176  181  185  190  194  198
+33    30    207  218  226
+34    0     14   17   24   27   31   42   46   62   67   72
+34    10    76   82   86   102  108  116  125  137  142  146
+34    20    157  161  167  172  177  181  186  190  195  199
+34    30    203  212  223  231
+35    0     14   17   24   27   31   37   42   48   64   69
+35    10    74   78   84   88   104  110  118  127  139  144
+35    20    148  159  163  169  174  179  183  188  192  197
+35    30    201  205  214  225  233
+36    0     14   17   24   27   31   37   42   48   64   69
+36    10    74   78   84   88   104  110  118  121  131  143
+36    20    148  152  163  167  173  178  183  187  192  196
+36    30    201  205  209  218  229  237
+37    0     14   17   24   27   31   37   42   48   64   69
+37    10    74   78   84   88   104  110  118  121  131  143
+37    20    148  152  158  164  168  174  179  184  188  193
+37    30    197  202  206  210  219  230  238
+38    0     12   17   20   27   30   34   40   45   51   67
+38    10    72   77   81   87   91   107  113  121  124  134
+38    20    146  151  155  161  167  171  177  182  187  191
+38    30    196  200  205  209  213  222  233  241
+39    0     12   17   20   27   30   34   40   44   48   53
+39    10    69   74   79   83   89   93   109  115  123  126
+39    20    136  148  153  157  163  169  173  179  184  189
+39    30    193  198  202  207  211  215  224  235  243
+40    0     12   17   20   27   30   34   40   44   48   53
+40    10    69   74   79   83   89   93   109  115  123  126
+40    20    136  148  153  157  162  172  178  182  188  193
+40    30    198  202  207  211  216  220  224  233  244  252
+41    0     12   17   20   27   30   34   40   44   48   53
+41    10    69   74   79   83   89   93   109  115  119  123
+41    20    126  136  148  153  157  162  172  178  182  188
+41    30    193  198  202  207  211  216  220  224  233  244
+41    40    252
+42    0     12   17   20   27   30   34   40   44   48   53
+42    10    69   74   79   83   89   93   109  115  119  123
+42    20    126  136  148  153  157  162  167  172  178  182
+42    30    188  193  198  202  207  211  216  220  224  233
+42    40    244  252
+====  ====  =================================================
