@@ -65,6 +65,7 @@ typedef struct {
     int shift[NUM_SETS][EDGE_MAX];
     int period[ROW_INDEX];
     int tail[ROW_INDEX];
+    int last_write[ROW_INDEX][ROW_MAX];
 } graph_t;
 
 typedef struct {
@@ -74,6 +75,7 @@ typedef struct {
     uint64_t sb_addr;
     int      new_data, et_enable, min_iter, max_iter, ofs_bank;
     uint64_t deadline;
+    int      et_layer;
     int      sb_format;
     int      sb_levels[SB_LEVELS];
     /* inputs */
@@ -106,8 +108,14 @@ typedef struct {
     int     *wr_iter, *wr_row, *wr_col, *wr_cycle;
     int8_t  *wr_data;
     int      wr_per_iter;
+    int      wr_through[ROW_MAX];
+    /* clean-row counter after each position, and the layer-level stop */
+    uint8_t  clean_run[ITER_MAX + 1][ROW_MAX];
+    int      layer_iter, layer_pos;
+    uint8_t *hard_stop;
     /* result */
     int      cap, iters, et_iter, cycles, decoded;
+    int      stop_pos, layer_end;
     /* transport-block marking */
     int      tb_mark, tb_context, cb_index, cb_count;
     int      tb_stepped;
@@ -475,6 +483,8 @@ static int build_graphs(void)
 /* ============================================================================
  * Set-up and table queries
  * ========================================================================== */
+static void build_last_writes(void);
+
 int sk_model_init(const char *sched_pkg_path, int lanes, int zc_max, int e_max)
 {
     loaded = 0;
@@ -482,6 +492,7 @@ int sk_model_init(const char *sched_pkg_path, int lanes, int zc_max, int e_max)
         return -1;
     if (build_graphs() != 0)
         return -1;
+    build_last_writes();
     cfg_lanes = lanes;
     cfg_zc_max = zc_max;
     cfg_e_max = e_max;
@@ -548,7 +559,8 @@ int sk_model_edge_col(int bg, int edge) { return graph[bg].edge_col[edge]; }
  * held by the write window of the previous row, counted by the last replay */
 static int sched_events[2];
 
-static int schedule_cycles(int bg, int rows, int period, int iters, int *write_cycle, int *last_write)
+static int schedule_cycles(int bg, int rows, int period, int iters, int *write_cycle, int *last_write,
+                           int *row_write)
 {
     const graph_t *g = &graph[bg];
     int ready[COL_MAX];
@@ -563,6 +575,7 @@ static int schedule_cycles(int bg, int rows, int period, int iters, int *write_c
     for (int k = 1; k <= iters; k++) {
         int start = t_start_cycles + (k - 1) * period;
         int first = 1;
+        int b = 0;
         for (int i = 0; i < g->rows; i++) {
             int r = g->order[i];
             int d = g->deg[r];
@@ -599,7 +612,10 @@ static int schedule_cycles(int bg, int rows, int period, int iters, int *write_c
                 n++;
                 if (last_write)
                     last_write[k] = wc;
+                if (row_write)
+                    row_write[(k - 1) * ROW_MAX + b] = wc;
             }
+            b++;
             prev_last = t_last;
             prev_deg = d;
         }
@@ -615,7 +631,7 @@ int sk_model_sched_events(int bg, int rows, int iters, int kind)
     int last_write[ITER_MAX + 2];
     if (!rows_ok(bg, rows) || iters < 1 || iters > ITER_MAX || kind < 0 || kind > 1)
         return -1;
-    schedule_cycles(bg, rows, graph[bg].period[rows], iters, NULL, last_write);
+    schedule_cycles(bg, rows, graph[bg].period[rows], iters, NULL, last_write, NULL);
     return sched_events[kind];
 }
 
@@ -629,14 +645,14 @@ int sk_model_timing_check(int bg, int rows, int iters)
     if (!rows_ok(bg, rows) || iters < 1 || iters > ITER_MAX)
         return -1;
     period = graph[bg].period[rows];
-    schedule_cycles(bg, rows, period, iters, NULL, last_write);
+    schedule_cycles(bg, rows, period, iters, NULL, last_write, NULL);
     for (int k = 1; k <= iters; k++)
         if (last_write[k] + 1 != sk_model_decode_time(bg, rows, k))
             return k;
     if (iters >= 3 && period > 1) {
         int base;
         int periodic = 1;
-        schedule_cycles(bg, rows, period - 1, iters, NULL, last_write);
+        schedule_cycles(bg, rows, period - 1, iters, NULL, last_write, NULL);
         base = last_write[1] - (period - 1);
         for (int k = 2; k <= iters; k++)
             if (last_write[k] - k * (period - 1) != base)
@@ -645,6 +661,49 @@ int sk_model_timing_check(int bg, int rows, int iters)
             return iters + 1;
     }
     return 0;
+}
+
+/* ----------------------------------------------------------------------------
+ * Last write of each schedule position
+ * W(bg, R, b) is the offset of the last write of position b from its own
+ * iteration start. A replay of ITER_MAX iterations must give the same offset
+ * in every one of them, else the entry is held at -1.
+ * -------------------------------------------------------------------------- */
+static void build_last_writes(void)
+{
+    static int row_write[ITER_MAX * ROW_MAX];
+    for (int bg = 0; bg < NUM_BG; bg++) {
+        graph_t *g = &graph[bg];
+        for (int rows = 0; rows < ROW_INDEX; rows++)
+            for (int b = 0; b < ROW_MAX; b++)
+                g->last_write[rows][b] = -1;
+        for (int rows = ROWS_MIN; rows <= g->rows; rows++) {
+            int period = g->period[rows];
+            schedule_cycles(bg, rows, period, ITER_MAX, NULL, NULL, row_write);
+            for (int b = 0; b < rows; b++) {
+                int w = row_write[b] - t_start_cycles;
+                for (int k = 2; k <= ITER_MAX; k++)
+                    if (row_write[(k - 1) * ROW_MAX + b] - t_start_cycles - (k - 1) * period != w)
+                        w = -1;
+                g->last_write[rows][b] = w;
+            }
+        }
+    }
+}
+
+int sk_model_sched_w(int bg, int rows, int pos)
+{
+    if (!rows_ok(bg, rows) || pos < 0 || pos >= rows)
+        return -1;
+    return graph[bg].last_write[rows][pos];
+}
+
+/* T(bg, R, k, b): the cycle after the last write of position b of iteration k */
+static int stop_time(int bg, int rows, int iters, int pos)
+{
+    if (pos == rows - 1)
+        return sk_model_decode_time(bg, rows, iters);
+    return t_start_cycles + (iters - 1) * graph[bg].period[rows] + graph[bg].last_write[rows][pos] + 1;
 }
 
 /* ============================================================================
@@ -950,6 +1009,18 @@ void sk_model_job_sb_format(int h, int format, int l1, int l2, int l3, int l4, i
     sb_level_table(j->sb_levels, l1, l2, l3, l4, l5, l6, l7);
 }
 
+void sk_model_job_et_layer(int h, int et_layer)
+{
+    job_t *j = job_get(h);
+    if (!j)
+        return;
+    if (j->prepared) {
+        fail("job %d: et_layer set after prepare", h);
+        return;
+    }
+    j->et_layer = et_layer & 1;
+}
+
 void sk_model_job_tb(int h, int tb_mark, int tb_context, int cb_index, int cb_count)
 {
     job_t *j = job_get(h);
@@ -979,6 +1050,7 @@ void sk_model_job_close(int h)
     free(j->app_load);
     free(j->sb_image);
     free(j->hard);
+    free(j->hard_stop);
     free(j->wr_iter);
     free(j->wr_row);
     free(j->wr_col);
@@ -1329,11 +1401,16 @@ static void decode(job_t *j)
     int         v2c[DEG_MAX];
     int         read_sign[DEG_MAX];
     int         n = 0;
+    int         run = 0;
+    int         layer = j->et_enable && j->et_layer;
 
     memcpy(app, j->app_load, COL_MAX * ZC_LIMIT);
-    for (int i = 0; i < g->rows; i++)
-        if (g->order[i] < j->rows)
+    for (int i = 0, pos = 0; i < g->rows; i++) {
+        if (g->order[i] < j->rows) {
             writes_per_iter += g->deg[g->order[i]];
+            j->wr_through[pos++] = writes_per_iter;
+        }
+    }
     j->wr_per_iter = writes_per_iter;
     j->wr_count = writes_per_iter * iters;
     j->wr_iter = (int *)malloc(sizeof(int) * j->wr_count);
@@ -1342,13 +1419,18 @@ static void decode(job_t *j)
     j->wr_cycle = (int *)malloc(sizeof(int) * j->wr_count);
     j->wr_data = (int8_t *)malloc((size_t)j->wr_count * zc);
     j->hard = (uint8_t *)calloc((size_t)(iters + 1) * j->k, 1);
-    schedule_cycles(j->bg, j->rows, g->period[j->rows], iters, j->wr_cycle, NULL);
+    j->hard_stop = (uint8_t *)calloc(j->k, 1);
+    j->layer_iter = 0;
+    j->layer_pos = 0;
+    schedule_cycles(j->bg, j->rows, g->period[j->rows], iters, j->wr_cycle, NULL, NULL);
 
     for (int k = 1; k <= iters; k++) {
         int pass = 1;
+        int pos = 0;
         for (int oi = 0; oi < g->rows; oi++) {
             int r = g->order[oi];
             int d = g->deg[r];
+            int clean = 1;
             if (r >= j->rows)
                 continue;
             for (int lane = 0; lane < zc; lane++) {
@@ -1396,11 +1478,13 @@ static void decode(job_t *j)
                     app[c * ZC_LIMIT + (lane + s) % zc] = (int8_t)a;
                     parity ^= a < 0;
                     if ((a < 0) != read_sign[q])
-                        pass = 0;
+                        clean = 0;
                 }
                 if (parity)
-                    pass = 0;
+                    clean = 0;
             }
+            if (!clean)
+                pass = 0;
             for (int q = 0; q < d; q++)
                 side[g->read_edge[r][q]] = j->entries[k - 1][g->read_edge[r][q]];
             for (int w = 0; w < d; w++) {
@@ -1411,6 +1495,18 @@ static void decode(job_t *j)
                 memcpy(&j->wr_data[(size_t)n * zc], &app[c * ZC_LIMIT], zc);
                 n++;
             }
+
+            /* clean-row counter, saturating at R across iteration boundaries */
+            run = clean ? (run < j->rows ? run + 1 : j->rows) : 0;
+            j->clean_run[k][pos] = (uint8_t)run;
+            if (layer && !j->layer_iter && run == j->rows &&
+                (k > j->min_iter || (k == j->min_iter && pos == j->rows - 1))) {
+                j->layer_iter = k;
+                j->layer_pos = pos;
+                for (int bit = 0; bit < j->k; bit++)
+                    j->hard_stop[bit] = app[(bit / zc) * ZC_LIMIT + bit % zc] < 0;
+            }
+            pos++;
         }
         j->et_pass[k] = pass;
         for (int b = 0; b < j->k; b++)
@@ -1488,11 +1584,19 @@ static uint32_t crc_advance(uint32_t reg, int crc_type, const uint8_t *bits, int
     return reg;
 }
 
-static int crc_check(const job_t *j, int iters)
+/* hard decisions at the end of the decode */
+static const uint8_t *final_hard(const job_t *j)
+{
+    if (j->layer_end)
+        return j->hard_stop;
+    return &j->hard[(size_t)j->iters * j->k];
+}
+
+static int crc_check(const job_t *j)
 {
     if (j->crc_type == CRC_NONE)
         return 1;
-    return crc_advance(0, j->crc_type, &j->hard[(size_t)iters * j->k], j->kprime) == 0;
+    return crc_advance(0, j->crc_type, final_hard(j), j->kprime) == 0;
 }
 
 int sk_model_job_finish(int h, uint64_t tau, int iter_limit)
@@ -1506,6 +1610,8 @@ int sk_model_job_finish(int h, uint64_t tau, int iter_limit)
     j->iters = 0;
     j->cap = 0;
     j->cycles = 0;
+    j->stop_pos = 0;
+    j->layer_end = 0;
     if (!j->decodable)
         return j->code | j->flags;
     for (int i = j->max_iter; i >= 1; i--) {
@@ -1524,15 +1630,29 @@ int sk_model_job_finish(int h, uint64_t tau, int iter_limit)
     j->iters = cap;
     if (iter_limit > 0 && iter_limit < j->iters)
         j->iters = iter_limit;
-    if (j->et_iter && j->et_iter < j->iters) {
-        j->iters = j->et_iter;
-        j->flags |= 1 << SK_FL_EARLY_TERM;
+    j->stop_pos = j->rows - 1;
+    if (j->et_enable && j->et_layer) {
+        /* a stop on the last position of the end iteration is that boundary */
+        if (j->layer_iter && (j->layer_iter < j->iters ||
+                              (j->layer_iter == j->iters && j->layer_pos < j->rows - 1))) {
+            j->iters = j->layer_iter;
+            j->stop_pos = j->layer_pos;
+            j->layer_end = j->layer_pos < j->rows - 1;
+            j->flags |= 1 << SK_FL_EARLY_TERM;
+        }
+        if (j->clean_run[j->iters][j->stop_pos] < j->rows)
+            j->flags |= 1 << SK_FL_NOT_CONFIRMED;
+    } else {
+        if (j->et_iter && j->et_iter < j->iters) {
+            j->iters = j->et_iter;
+            j->flags |= 1 << SK_FL_EARLY_TERM;
+        }
+        if (!j->et_pass[j->iters])
+            j->flags |= 1 << SK_FL_NOT_CONFIRMED;
     }
-    if (!j->et_pass[j->iters])
-        j->flags |= 1 << SK_FL_NOT_CONFIRMED;
-    if (!crc_check(j, j->iters))
+    if (!crc_check(j))
         j->flags |= 1 << SK_FL_CRC_FAIL;
-    j->cycles = sk_model_decode_time(j->bg, j->rows, j->iters);
+    j->cycles = stop_time(j->bg, j->rows, j->iters, j->stop_pos);
     j->decoded = 1;
     j->code = SK_ST_DECODED;
     return j->code | j->flags;
@@ -1595,8 +1715,7 @@ int sk_model_tb_step(int h)
 
     /* part */
     if (j->decoded)
-        tb->state = crc_advance(tb->state, tb_crc_type(j), &j->hard[(size_t)j->iters * j->k],
-                                tb_part_bits(j));
+        tb->state = crc_advance(tb->state, tb_crc_type(j), final_hard(j), tb_part_bits(j));
     else
         tb->incomplete = 1;
     tb->next_index = j->cb_index + 1;
@@ -1633,6 +1752,7 @@ JOB_FIELD(sk_model_job_kprime, j->kprime)
 JOB_FIELD(sk_model_job_cycles, j->cycles)
 JOB_FIELD(sk_model_job_decoded, j->decoded)
 JOB_FIELD(sk_model_job_et_iter, j->et_iter)
+JOB_FIELD(sk_model_job_stop_pos, j->decoded ? j->stop_pos : 0)
 JOB_FIELD(sk_model_job_sb_mode, j->sb_mode)
 JOB_FIELD(sk_model_job_sb_bytes, j->sb_bytes)
 JOB_FIELD(sk_model_job_filler_first, j->pf0)
@@ -1660,7 +1780,7 @@ uint64_t sk_model_job_out_beat(int h, int beat)
     bits = packet_bits(j);
     for (int i = 0; i < 64; i++) {
         int b = beat * 64 + i;
-        if (b < bits && j->hard[(size_t)j->iters * j->k + b])
+        if (b < bits && final_hard(j)[b])
             word |= (uint64_t)1 << i;
     }
     return word;
@@ -1671,7 +1791,7 @@ int sk_model_job_hard_bit(int h, int n)
     job_t *j = job_get(h);
     if (!j || !j->decoded || n < 0 || n >= j->k)
         return -1;
-    return j->hard[(size_t)j->iters * j->k + n];
+    return final_hard(j)[n];
 }
 
 int sk_model_job_writes(int h)
@@ -1680,7 +1800,7 @@ int sk_model_job_writes(int h)
     if (!j || !j->decodable)
         return 0;
     if (j->finished)
-        return j->decoded ? j->wr_per_iter * j->iters : 0;
+        return j->decoded ? j->wr_per_iter * (j->iters - 1) + j->wr_through[j->stop_pos] : 0;
     return j->wr_count;
 }
 

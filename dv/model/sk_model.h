@@ -69,6 +69,7 @@ int  sk_model_period(int bg, int rows);
 int  sk_model_tail(int bg, int rows);
 int  sk_model_decode_time(int bg, int rows, int iters);
 int  sk_model_timing_check(int bg, int rows, int iters);
+int  sk_model_sched_w(int bg, int rows, int pos);
 int  sk_model_sched_events(int bg, int rows, int iters, int kind);
 int  sk_model_zc_set(int zc);
 int  sk_model_shift(int bg, int set, int edge);
@@ -116,6 +117,7 @@ void sk_model_job_llr(int h, int index, int value);
 void sk_model_job_llr_block(int h, const int8_t *values, int count);
 void sk_model_job_packet(int h, int outcome);
 void sk_model_job_inject(int h, int read_error, int write_error);
+void sk_model_job_et_layer(int h, int et_layer);
 void sk_model_job_tb(int h, int tb_mark, int tb_context, int cb_index, int cb_count);
 void sk_model_job_sb_format(int h, int format, int l1, int l2, int l3, int l4, int l5, int l6,
                             int l7);
@@ -133,6 +135,7 @@ int  sk_model_job_kprime(int h);
 int  sk_model_job_cycles(int h);
 int  sk_model_job_decoded(int h);
 int  sk_model_job_et_iter(int h);
+int  sk_model_job_stop_pos(int h);
 
 int      sk_model_job_out_bits(int h);
 int      sk_model_job_out_beats(int h);
