@@ -56,6 +56,7 @@ _SIGNATURES = {
     "sk_model_tail": (_INT, [_INT, _INT]),
     "sk_model_decode_time": (_INT, [_INT, _INT, _INT]),
     "sk_model_timing_check": (_INT, [_INT, _INT, _INT]),
+    "sk_model_sched_w": (_INT, [_INT, _INT, _INT]),
     "sk_model_zc_set": (_INT, [_INT]),
     "sk_model_shift": (_INT, [_INT, _INT, _INT]),
     "sk_model_graph_edges": (_INT, [_INT]),
@@ -84,6 +85,7 @@ _SIGNATURES = {
     "sk_model_job_packet": (None, [_INT, _INT]),
     "sk_model_job_inject": (None, [_INT, _INT, _INT]),
     "sk_model_job_tb": (None, [_INT] * 5),
+    "sk_model_job_et_layer": (None, [_INT, _INT]),
     "sk_model_job_sb_format": (None, [_INT] * 9),
     "sk_model_job_prepare": (_INT, [_INT]),
     "sk_model_job_finish": (_INT, [_INT, _U64, _INT]),
@@ -95,7 +97,7 @@ _SIGNATURES = {
 }
 
 for _name in ("valid", "status", "iters", "cap", "rows", "k0", "kprime", "cycles", "decoded",
-              "et_iter", "out_bits", "out_beats", "sb_mode", "sb_bytes", "filler_first",
+              "et_iter", "stop_pos", "out_bits", "out_beats", "sb_mode", "sb_bytes", "filler_first",
               "filler_count", "writes", "share_bits"):
     _SIGNATURES["sk_model_job_" + _name] = (_INT, [_INT])
 for _name in ("pos", "value", "new_sum", "covered", "combined", "hard_bit", "sb_byte",
@@ -116,11 +118,17 @@ def build_library(out_dir):
 
 
 class Model:
-    def __init__(self, lanes=384, zc_max=384, e_max=32768, sched=None, build_dir=None):
-        build_dir = build_dir or os.environ.get("SK_BUILD", os.path.join(REPO, "build", "model"))
-        self.lib = ctypes.CDLL(build_library(build_dir))
+    def __init__(self, lanes=384, zc_max=384, e_max=32768, sched=None, build_dir=None,
+                 library=None):
+        """library names a prebuilt model, whose missing entry points are left unbound."""
+        if library is None:
+            build_dir = build_dir or os.environ.get("SK_BUILD", os.path.join(REPO, "build", "model"))
+            library = build_library(build_dir)
+        self.lib = ctypes.CDLL(library)
         for name, (restype, argtypes) in _SIGNATURES.items():
-            fn = getattr(self.lib, name)
+            fn = getattr(self.lib, name, None)
+            if fn is None:
+                continue
             fn.restype = restype
             fn.argtypes = argtypes
         sched = sched or os.environ.get("SK_SCHED_PKG", SCHED_PKG)
@@ -142,7 +150,8 @@ class Model:
 
     def open_job(self, job_id=0, bg=1, zc=16, qm=2, e=400, rv=0, ncb=None, filler=0, crc_type=0,
                  llr_scale=16, sb_addr=0x10000, new_data=1, et_enable=0, min_iter=1, max_iter=8,
-                 ofs_bank=0, deadline=(1 << 64) - 1, sb_format=SB_FORMAT_BYTE, levels=None):
+                 ofs_bank=0, deadline=(1 << 64) - 1, sb_format=SB_FORMAT_BYTE, levels=None,
+                 et_layer=0):
         """Opens a job; levels are L1..L7 of a 4-bit buffer (sb_format 1)."""
         bgi = 0 if bg == 1 else 1
         if ncb is None:
@@ -152,7 +161,17 @@ class Model:
                                        max_iter, ofs_bank, deadline)
         if h >= 0 and (sb_format != SB_FORMAT_BYTE or levels is not None):
             self.lib.sk_model_job_sb_format(h, sb_format, *_level_args(levels))
+        if h >= 0 and et_layer:
+            self.lib.sk_model_job_et_layer(h, et_layer)
         return h
+
+    def stop_pos(self, h):
+        """Schedule position of the last row run; R - 1 for an end at an iteration boundary."""
+        return self.lib.sk_model_job_stop_pos(h)
+
+    def sched_w(self, bg, rows, pos):
+        """W: last write of schedule position pos from its iteration start (graph index 0 or 1)."""
+        return self.lib.sk_model_sched_w(bg, rows, pos)
 
     def quantize(self, value, levels):
         return self.lib.sk_model_sb_quantize(int(value), *_level_args(levels))
