@@ -306,7 +306,7 @@ def check_on(model, jobs, check):
                 check.expect(np.array_equal(model.out_bits(layer), c.info[:len(c.info)]),
                              f"{name}: CRC passed on wrong bits")
 
-            if limit == 0 and early and b < rows - 1:
+            if limit == 0 and early:
                 stops.setdefault((c.bg, rows), set()).add(b)
             if c.min_iter > 1 and limit == 0:
                 free = c.run(model, et_layer=1, min_iter=1)
@@ -325,6 +325,17 @@ def model_row(model, bgi, rows, b):
     active = [r for r in (model.row_order(bgi, i) for i in range(model.graph_rows(bgi)))
               if r < rows]
     return active[b]
+
+
+def check_smallest(model, check):
+    """At R = 4 of both graphs, stops by the test at every schedule position."""
+    jobs = [Case(1, 16, 370, 8.0, 9000 + 2 * seed, 1, 12) for seed in range(40)]
+    jobs += [Case(2, 16, 180, 8.0, 9000 + 2 * seed, 1, 12) for seed in range(40)]
+    stops, _ = check_on(model, jobs, check)
+    for bg in (1, 2):
+        seen = sorted(stops.get((bg, 4), ()))
+        print(f"BG{bg} R 4: stops by the test at positions {seen}")
+        check.expect(seen == [0, 1, 2, 3], f"BG{bg} R 4: stop positions {seen}")
 
 
 def check_batch(model, check):
@@ -393,9 +404,10 @@ def main():
 
     stops, deferred = check_on(model, jobs, check)
     for key in sorted(stops):
-        print(f"BG{key[0]} R {key[1]}: stops inside the iteration at positions {sorted(stops[key])}")
+        print(f"BG{key[0]} R {key[1]}: stops by the test at positions {sorted(stops[key])}")
     check.expect(deferred > 0, "no job had its stop deferred by min_iter")
     print(f"{deferred} stops deferred by min_iter")
+    check_smallest(model, check)
     check_batch(model, check)
     check_shared(model, jobs, check)
     print(f"{check.passed} passed, {check.failed} failed")
