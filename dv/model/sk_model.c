@@ -575,7 +575,7 @@ static int schedule_cycles(int bg, int rows, int period, int iters, int *write_c
     for (int k = 1; k <= iters; k++) {
         int start = t_start_cycles + (k - 1) * period;
         int first = 1;
-        int b = 0;
+        int pos = 0;
         for (int i = 0; i < g->rows; i++) {
             int r = g->order[i];
             int d = g->deg[r];
@@ -613,9 +613,9 @@ static int schedule_cycles(int bg, int rows, int period, int iters, int *write_c
                 if (last_write)
                     last_write[k] = wc;
                 if (row_write)
-                    row_write[(k - 1) * ROW_MAX + b] = wc;
+                    row_write[(k - 1) * ROW_MAX + pos] = wc;
             }
-            b++;
+            pos++;
             prev_last = t_last;
             prev_deg = d;
         }
