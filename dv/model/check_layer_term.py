@@ -18,8 +18,8 @@ from gen_cases import KB, NCOL, awgn_llr, encode, info_block, quantize, rate_mat
 
 # Model as it stood before layer-level termination, the reference for et_layer 0
 REFERENCE = "25de5eb339424938371b3d5984500e1a27b46aeb"
-# Name of the W table in the schedule package, when the package carries one
-W_TABLE = "W_TABLE"
+# W table of the schedule package, indexed by graph, R and position
+W_TABLE = "W_LAST"
 BG_ROWS = (46, 42)
 ST_MASK = 15
 
@@ -70,7 +70,7 @@ def package_w(path):
         return None
     values = [int(v, 16 if base in "hH" else 10 if base in "dD" else 2)
               for base, v in re.findall(r"'s?([dDhHbB])([0-9a-fA-F_]+)", found.group(1))]
-    values = [v for v in values][::-1]
+    values = values[::-1]
     rows = len(values) // (2 * 47)
     return np.array(values).reshape(2, 47, rows)
 
@@ -87,7 +87,7 @@ def check_w(model, check):
                          f"BG{bg + 1} R {rows}: W not increasing or not periodic: {w}")
     table = package_w(sk_model.SCHED_PKG)
     if table is None:
-        print(f"note: the schedule package has no {W_TABLE}, W compared with the rule only")
+        check.expect(False, f"the schedule package has no {W_TABLE}")
         return
     for bg in (0, 1):
         for rows in range(4, BG_ROWS[bg] + 1):
