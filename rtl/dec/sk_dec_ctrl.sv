@@ -168,7 +168,7 @@ module sk_dec_ctrl
   logic [JOB_SLOTS-1:0]             live;
   logic [JOB_SLOTS-1:0]             below_cap;
   logic [JOB_SLOTS-1:0][ITER_W-1:0] slot_cap;
-  logic [JOB_SLOTS-1:0]             stop_now;
+  logic [JOB_SLOTS-1:0]             stop_next;
   logic [JOB_SLOTS-1:0]             writes;
   logic [JOB_SLOTS-1:0]             finish;
   logic [JOB_SLOTS-1:0]             drained;
@@ -181,6 +181,9 @@ module sk_dec_ctrl
   logic                             cap_known;
   logic                             boundary;
   logic                             decide;
+  logic                             row_event;
+  logic                             row_wrap;
+  logic [    ROW_W-1:0]             row_pos;
   logic                             decode_finish_next;
   logic                             decode_finish;
   logic                             decode_skip;
@@ -220,13 +223,14 @@ module sk_dec_ctrl
         .late            (cap_link.late[s]),
         .decide          (decide),
         .iter            (iter),
-        .row_done        (row_done),
+        .row_done        (row_event),
+        .row_pos         (row_pos),
         .row_ok          (row_parity_ok & row_no_flip),
         .used            (used[s]),
         .live            (live[s]),
         .below_cap       (below_cap[s]),
         .iter_cap        (slot_cap[s]),
-        .stop_now        (stop_now[s]),
+        .stop_next       (stop_next[s]),
         .writes          (writes[s]),
         .finish          (finish[s]),
         .drained         (drained[s]),
@@ -285,8 +289,23 @@ module sk_dec_ctrl
   assign boundary = (state == S_RUN) && cap_known && (|below_cap) && (rel == iter_end - REL_W'(2));
   assign decide = (state == S_RUN) && cap_known && (|live) && (rel == iter_end - REL_W'(1));
 
+  // Schedule position of the row whose last write is in this cycle. The
+  // iteration's last row falls on its decision cycle.
+  assign row_event = (state == S_RUN) && cap_known && row_done;
+  assign row_wrap = decide || start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_pos <= '0;
+    end else if (row_wrap) begin
+      row_pos <= '0;
+    end else if (row_event) begin
+      row_pos <= row_pos + 1'b1;
+    end
+  end
+
   // the decode ends with the later of the two finishes
-  assign decode_finish_next = decide && (&(stop_now | ~live));
+  assign decode_finish_next = (|stop_next) && (&(stop_next | ~live));
   assign decode_skip = (state == S_RUN) && cap_link.cap_valid && (&(cap_link.skip | ~used));
   assign decode_end = decode_skip || decode_finish;
 

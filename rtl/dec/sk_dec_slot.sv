@@ -29,6 +29,7 @@ module sk_dec_slot
     input logic                decide,
     input logic   [ITER_W-1:0] iter,
     input logic                row_done,
+    input logic   [ ROW_W-1:0] row_pos,
     input sides_t              row_ok,
 
     // stop and finish
@@ -36,7 +37,7 @@ module sk_dec_slot
     output logic              live,
     output logic              below_cap,
     output logic [ITER_W-1:0] iter_cap,
-    output logic              stop_now,
+    output logic              stop_next,
     output logic              writes,
     output logic              finish,
     output logic              drained,
@@ -53,6 +54,14 @@ module sk_dec_slot
   logic               flags_ok;
   logic               iter_pass;
   logic               et_stop;
+  logic               stop_now;
+  logic               layer_on;
+  logic               layer_stop;
+  logic               layer_full;
+  logic               min_done;
+  logic               row_event;
+  logic [  ROW_W-1:0] clean_rows;
+  logic               clean_near;
   logic               finish_next;
   logic               skipped;
   logic               ended;
@@ -65,17 +74,47 @@ module sk_dec_slot
   // A full job needs both sides to pass, a half job only its own.
   assign flags_ok = &(row_ok | ~job.sides);
   assign iter_pass = acc_ok && (!row_done || flags_ok);
-  assign et_stop = job.desc.et_enable && (iter >= job.desc.min_iter) && iter_pass;
+  assign layer_on = job.desc.et_enable && job.desc.et_layer;
+  assign et_stop = job.desc.et_enable && !job.desc.et_layer && (iter >= job.desc.min_iter)
+                   && iter_pass;
 
   // stop at the cap, on the test, or on a failed boundary check
   assign stop_now = (iter >= iter_cap) || et_stop || !proceed;
 
   assign below_cap = live && (iter < iter_cap);
 
+  // ===========================================================================
+  // Layer-level test
+  // ===========================================================================
+  // The counter of consecutive clean rows runs across iteration boundaries
+  // and saturates at R. Whether it would reach R on a clean row is kept in
+  // clean_near a row ahead, so the stop in a row's last-write cycle takes
+  // only the row flags and one gate.
+  assign row_event = row_done && live;
+  assign layer_full = flags_ok && clean_near;
+  assign min_done = (iter > job.desc.min_iter) || ((iter == job.desc.min_iter) && decide);
+  assign layer_stop = layer_on && row_event && layer_full && min_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || load) begin
+      clean_rows <= '0;
+      clean_near <= 1'b0;
+    end else if (row_event) begin
+      if (!flags_ok) begin
+        clean_rows <= '0;
+        clean_near <= 1'b0;
+      end else if (clean_rows != job.rows) begin
+        clean_rows <= clean_rows + 1'b1;
+        clean_near <= (clean_rows + ROW_W'(2) >= job.rows);
+      end
+    end
+  end
+
   // The stop decision masks the write request of the next cycle, which is
-  // the first write of the following iteration at the earliest.
-  assign finish_next = decide && live && stop_now;
-  assign writes = live && !(decide && stop_now);
+  // the first write of the following row at the earliest.
+  assign finish_next = live && ((decide && stop_now) || layer_stop);
+  assign stop_next = finish_next;
+  assign writes = live && !finish_next;
   assign skipped = running && used && cap_valid && skip;
   assign ended = finish || skipped;
 
@@ -105,11 +144,11 @@ module sk_dec_slot
       if (boundary && live) begin
         proceed <= boundary_proceed;
       end
+      if (finish_next) begin
+        live <= 1'b0;
+      end
       if (decide && live) begin
         acc_ok <= 1'b1;
-        if (stop_now) begin
-          live <= 1'b0;
-        end
       end else if (row_done && !flags_ok) begin
         acc_ok <= 1'b0;
       end
@@ -157,9 +196,15 @@ module sk_dec_slot
         end
       end
       if (finish_next) begin
-        job.iters <= iter;
-        job.status.flags[FL_EARLY_TERM]    <= et_stop && (iter < iter_cap);
-        job.status.flags[FL_NOT_CONFIRMED] <= !iter_pass;
+        job.iters    <= iter;
+        job.stop_pos <= decide ? job.rows - 1'b1 : row_pos;
+        if (layer_on) begin
+          job.status.flags[FL_EARLY_TERM]    <= layer_stop && !(decide && (iter >= iter_cap));
+          job.status.flags[FL_NOT_CONFIRMED] <= !layer_full;
+        end else begin
+          job.status.flags[FL_EARLY_TERM]    <= et_stop && (iter < iter_cap);
+          job.status.flags[FL_NOT_CONFIRMED] <= !iter_pass;
+        end
       end
       if (finish) begin
         job.t_finish <= t_finish;
