@@ -23,6 +23,7 @@ bind sk_dec_ctrl sk_dec_ctrl_chk u_chk (
     .live         (live),
     .finish       (finish),
     .iters        ({slot_job[1].iters, slot_job[0].iters}),
+    .stop_pos     ({slot_job[1].stop_pos, slot_job[0].stop_pos}),
     .first_handed (handed[0]),
     .job_cap      (job_cap),
     .cap_known    (cap_known),

@@ -27,6 +27,7 @@ module sk_dec_ctrl_chk
     input logic [JOB_SLOTS-1:0]             live,
     input logic [JOB_SLOTS-1:0]             finish,
     input logic [JOB_SLOTS-1:0][ITER_W-1:0] iters,
+    input logic [JOB_SLOTS-1:0][ ROW_W-1:0] stop_pos,
     input logic                             first_handed,
     input logic [   ITER_W-1:0]             job_cap,
     input logic                             cap_known,
@@ -94,10 +95,23 @@ module sk_dec_ctrl_chk
         + int'(T_TAIL_TABLE[graph][active_rows]);
   endfunction
 
+  // A stop inside an iteration finishes between the two boundaries around
+  // it. Its exact cycle needs the table of last-write offsets.
   for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_slot
+    a_stop_pos_range :
+    assert property (@(posedge clk) disable iff (!rst_n) finish[s] |-> stop_pos[s] < rows)
+    else $error("decode control: slot %0d stop position %0d at R %0d", s, stop_pos[s], rows);
+
+    a_finish_inside :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        finish[s] && (stop_pos[s] != rows - 1'b1) |-> used[s]
+        && int'(rel) > decode_time(bg, rows, iters[s] - 1'b1)
+        && int'(rel) < decode_time(bg, rows, iters[s]))
+    else $error("decode control: slot %0d finish at %0d outside iteration %0d", s, rel, iters[s]);
+
     a_finish_exact :
     assert property (@(posedge clk) disable iff (!rst_n)
-        finish[s] |-> used[s] && int'(rel) == decode_time(
+        finish[s] && (stop_pos[s] == rows - 1'b1) |-> used[s] && int'(rel) == decode_time(
         bg, rows, iters[s]
     ))
     else

@@ -211,6 +211,7 @@ module tb_dec_core #(
     int                         zc;
     int                         rows;
     int                         et;
+    int                         et_layer;
     int                         min_iter;
     int                         max_iter;
     int                         cap;
@@ -232,6 +233,9 @@ module tb_dec_core #(
 
     // expected results
     int                         exp_iters;
+    int                         exp_stop_pos;
+    int                         exp_finish;
+    int                         exp_min_row_stop;
     bit                         exp_early;
     bit                         exp_not_confirmed;
     bit                         exp_late;
@@ -266,6 +270,7 @@ module tb_dec_core #(
       this.zc           = case_zc[case_id];
       this.rows         = (bg == 0) ? 46 : 42;
       this.et           = 0;
+      this.et_layer     = 0;
       this.min_iter     = 1;
       this.max_iter     = 4;
       this.cap          = 4;
@@ -421,6 +426,11 @@ module tb_dec_core #(
     bit            ok;
     bit            stop;
     bit            et_stop;
+    bit            layer_on;
+    bit            layer_stop;
+    bit            row_stop;
+    int            clean;
+    int            position;
     int            cycles       [$];
     int            faulty       [$];
     replay_stats_t faulty_stats;
@@ -439,9 +449,17 @@ module tb_dec_core #(
     foreach (s.ok_iter[i]) s.ok_iter[i] = 1'b0;
     s.writes.delete();
 
+    // Layer-level test: consecutive clean rows in schedule order, across
+    // iteration boundaries, saturating at R.
+    layer_on = (s.et != 0) && (s.et_layer != 0);
+    clean = 0;
+    row_stop = 1'b0;
+    s.exp_min_row_stop = 0;
+
     k = 1;
     forever begin
       ok = 1'b1;
+      position = 0;
       for (int q = 0; q < BG_ROWS[s.bg]; q++) begin
         int row;
         int deg;
@@ -450,6 +468,7 @@ module tb_dec_core #(
         int edge_id[DEG_MAX];
         int shift[DEG_MAX];
         int new_app[DEG_MAX][ZC_MAX];
+        bit row_ok;
         row = ROW_ORDER[s.bg][q];
         if (row >= s.rows) continue;
         deg  = ROW_DEG[s.bg][row];
@@ -459,6 +478,7 @@ module tb_dec_core #(
           edge_id[p] = SLOT_EDGE[s.bg][base+p];
           shift[p]   = EDGE_SHIFT[s.bg][set][edge_id[p]] % s.zc;
         end
+        row_ok = 1'b1;
         for (int i = 0; i < s.zc; i++) begin
           int rd[DEG_MAX];
           int v2c[DEG_MAX];
@@ -499,10 +519,12 @@ module tb_dec_core #(
             new_app[p][i] = sat(v2c[p] + c2v, APP_MAX);
             c2v_ref[edge_id[p]][i] = c2v;
             written_parity ^= (new_app[p][i] < 0);
-            if ((new_app[p][i] < 0) != (rd[p] < 0)) ok = 1'b0;
+            if ((new_app[p][i] < 0) != (rd[p] < 0)) row_ok = 1'b0;
           end
-          if (written_parity) ok = 1'b0;
+          if (written_parity) row_ok = 1'b0;
         end
+        if (!row_ok) ok = 1'b0;
+        clean = row_ok ? ((clean < s.rows) ? clean + 1 : s.rows) : 0;
         for (int p = 0; p < deg; p++) begin
           for (int i = 0; i < s.zc; i++) begin
             app_ref[col[p]][(i+shift[p])%s.zc] = new_app[p][i];
@@ -521,15 +543,35 @@ module tb_dec_core #(
           for (int i = 0; i < ZC_MAX; i++) x.data[i] = app_ref[col[p]][i];
           s.writes.push_back(x);
         end
+
+        // a stop inside the iteration; the last position is the boundary's
+        if (layer_on && clean == s.rows && position < s.rows - 1 && k > s.min_iter) begin
+          row_stop = 1'b1;
+          s.exp_stop_pos = position;
+          break;
+        end
+        if (layer_on && clean == s.rows && k == s.min_iter && position < s.rows - 1)
+          s.exp_min_row_stop++;
+        position++;
+      end
+
+      if (row_stop) begin
+        s.ok_iter[k]        = ok;
+        s.exp_iters         = k;
+        s.exp_early         = 1'b1;
+        s.exp_not_confirmed = 1'b0;
+        break;
       end
 
       s.ok_iter[k] = ok;
-      et_stop = (s.et != 0) && (k >= s.min_iter) && ok;
+      layer_stop = layer_on && (k >= s.min_iter) && (clean == s.rows);
+      et_stop = layer_on ? layer_stop : (s.et != 0) && (k >= s.min_iter) && ok;
       stop = (k >= s.cap) || et_stop || ((k < s.cap) && (s.stop_at == k || s.time_stop == k));
       if (stop) begin
         s.exp_iters         = k;
+        s.exp_stop_pos      = s.rows - 1;
         s.exp_early         = et_stop && (k < s.cap);
-        s.exp_not_confirmed = !ok;
+        s.exp_not_confirmed = layer_on ? (clean < s.rows) : !ok;
         break;
       end
       k++;
@@ -542,11 +584,17 @@ module tb_dec_core #(
     end
 
     // write cycles from the pipeline rules
+    // A stop inside iteration k keeps the writes up to the stop row, and the
+    // decode finishes in the cycle after the last of them.
     replay_pipeline(s.bg, s.rows, s.exp_iters, 1, 1'b1, cycles, s.stats);
+    if (row_stop) begin
+      while (cycles.size() > s.writes.size()) void'(cycles.pop_back());
+    end
+    s.exp_finish = (cycles.size() > 0) ? cycles[cycles.size()-1] + 1 : 0;
     if (cycles.size() != s.writes.size() || s.stats.start_missed != 0
-        || cycles[cycles.size()-1] != decode_time(
+        || (!row_stop && cycles[cycles.size()-1] != decode_time(
             s.bg, s.rows, s.exp_iters
-        ) - 1) begin
+        ) - 1)) begin
       $error("job %0d: pipeline replay of BG%0d R %0d misses an iteration start or T", s.id,
              s.bg + 1, s.rows);
       errors++;
@@ -949,9 +997,15 @@ module tb_dec_core #(
     end
 
     // iterations, flags and finish cycle
-    expected_t = decode_time(s.bg, s.rows, s.exp_iters);
-    if (int'(job.iters) != s.exp_iters) begin
-      $error("job %0d: %0d iterations, expected %0d", s.id, job.iters, s.exp_iters);
+    expected_t = s.exp_finish;
+    if (s.exp_stop_pos == s.rows - 1 && expected_t != decode_time(s.bg, s.rows, s.exp_iters)) begin
+      $error("job %0d: replay finish %0d differs from T(%0d) at an iteration boundary", s.id,
+             expected_t, s.exp_iters);
+      errors++;
+    end
+    if (int'(job.iters) != s.exp_iters || int'(job.stop_pos) != s.exp_stop_pos) begin
+      $error("job %0d: %0d iterations stop position %0d, expected %0d and %0d", s.id, job.iters,
+             job.stop_pos, s.exp_iters, s.exp_stop_pos);
       errors++;
     end
     if (s.finish_cycle - s.start_cycle != expected_t) begin
@@ -959,7 +1013,7 @@ module tb_dec_core #(
              s.finish_cycle - s.start_cycle, expected_t);
       errors++;
     end
-    for (int k = 1; k <= s.exp_iters; k++) begin
+    for (int k = 1; k <= s.exp_iters - ((s.exp_stop_pos < s.rows - 1) ? 1 : 0); k++) begin
       if (s.iter_end[k] - s.start_cycle != decode_time(s.bg, s.rows, k) - 1) begin
         $error("job %0d: last write of iteration %0d at %0d, expected %0d", s.id, k,
                s.iter_end[k] - s.start_cycle, decode_time(s.bg, s.rows, k) - 1);
@@ -1175,6 +1229,7 @@ module tb_dec_core #(
     job.desc.bg        = s.bg[0];
     job.desc.zc        = ZC_W'(s.zc);
     job.desc.et_enable = (s.et != 0);
+    job.desc.et_layer  = (s.et_layer != 0);
     job.desc.min_iter  = ITER_W'(s.min_iter);
     job.desc.max_iter  = ITER_W'(s.max_iter);
     job.desc.ofs_bank  = s.ofs_bank[0];
