@@ -1989,6 +1989,109 @@ module tb_dec_core #(
   // ===========================================================================
   // Test sequence
   // ===========================================================================
+  // ===========================================================================
+  // Case layer_stop
+  // ===========================================================================
+  // Layer-level termination. A probe with et_layer finds where each case
+  // first meets the row test. Around it: the same job with et_layer 0 ends at
+  // its boundary as before, et_layer without et_enable runs to its cap, a
+  // cap below the stop ends at the boundary unconfirmed, and min_iter one
+  // above the stop iteration defers it to the last position of that
+  // iteration. Half jobs of a pair stop at their own rows.
+  task automatic case_layer_stop();
+    int      graph_case[5] = '{0, 3, 1, 4, 0};
+    int      graph_rows[5] = '{46, 20, 4, 4, 12};
+    int      inner_stops;
+    job_spec probe;
+    job_spec s         [5];
+    job_spec a;
+    job_spec b;
+
+    inner_stops = 0;
+    for (int g = 0; g < 5; g++) begin
+      probe          = fixed_job(graph_case[g], graph_rows[g], 20);
+      probe.et       = 1;
+      probe.et_layer = 1;
+      send_job(probe);
+      drain();
+      $display("layer_stop: %s R %0d stops after position %0d of iteration %0d, T = %0d",
+               case_name[graph_case[g]], graph_rows[g], probe.exp_stop_pos, probe.exp_iters,
+               probe.exp_finish);
+      if (!probe.exp_early) continue;
+      if (probe.exp_stop_pos < graph_rows[g] - 1) inner_stops++;
+
+      // iteration-level termination, unchanged
+      s[0]          = fixed_job(graph_case[g], graph_rows[g], 20);
+      s[0].et       = 1;
+
+      // et_layer alone terminates nothing
+      s[1]          = fixed_job(graph_case[g], graph_rows[g], probe.exp_iters + 1);
+      s[1].et_layer = 1;
+
+      // cap below the stop iteration
+      s[2]          = fixed_job(graph_case[g], graph_rows[g], probe.exp_iters);
+      s[2].et       = 1;
+      s[2].et_layer = 1;
+      if (probe.exp_iters > 1) begin
+        s[2].max_iter = probe.exp_iters - 1;
+        s[2].cap      = probe.exp_iters - 1;
+      end
+
+      // min_iter past the stop
+      s[3]          = fixed_job(graph_case[g], graph_rows[g], 20);
+      s[3].et       = 1;
+      s[3].et_layer = 1;
+      s[3].min_iter = probe.exp_iters + 1;
+
+      // min_iter at the stop iteration, clean from inside it
+      s[4]          = fixed_job(graph_case[g], graph_rows[g], 20);
+      s[4].et       = 1;
+      s[4].et_layer = 1;
+      s[4].min_iter = probe.exp_iters;
+
+      foreach (s[i]) send_job(s[i]);
+      drain();
+      require(s[0].exp_stop_pos == graph_rows[g] - 1 && s[0].exp_iters >= probe.exp_iters,
+              "iteration-level termination ends at a boundary, no earlier than the row test");
+      require(s[1].exp_iters == probe.exp_iters + 1 && !s[1].exp_early,
+              "et_layer without et_enable runs to the cap");
+      require(probe.exp_iters == 1 || (s[2].exp_stop_pos == graph_rows[g] - 1
+              && !s[2].exp_early), "a cap below the stop iteration ends at the boundary");
+      require(s[3].exp_iters == probe.exp_iters + 1 && s[3].exp_stop_pos == graph_rows[g] - 1
+              && s[3].exp_early, "min_iter defers the stop to the end of iteration min_iter");
+      require(probe.exp_stop_pos == graph_rows[g] - 1 || (s[4].exp_iters == probe.exp_iters
+              && s[4].exp_stop_pos == graph_rows[g] - 1 && s[4].exp_min_row_stop > 0),
+              "a stop that min_iter held back is taken at the last position of iteration min_iter");
+    end
+    require(inner_stops >= 2, "at least two probes stop inside an iteration");
+
+    // half jobs, each with its own stop
+    a          = half_job(0, 46, 10, 1'b0);
+    a.et       = 1;
+    a.et_layer = 1;
+    b          = half_job(0, 46, 6, 1'b1);
+    send_group('{a, b});
+    require(is_pair(a, b) && a.exp_early && a.exp_iters <= b.exp_iters,
+            "first half stops on the row test while the second runs");
+
+    a          = half_job(0, 12, 6, 1'b1);
+    b          = half_job(0, 12, 10, 1'b0);
+    b.et       = 1;
+    b.et_layer = 1;
+    send_group('{a, b});
+    require(is_pair(a, b) && b.exp_early, "second half stops on the row test and waits");
+
+    a          = half_job(0, 12, 10, 1'b0);
+    a.et       = 1;
+    a.et_layer = 1;
+    b          = half_job(0, 12, 10, 1'b1);
+    b.et       = 1;
+    b.et_layer = 1;
+    b.min_iter = 3;
+    send_group('{a, b});
+    require(is_pair(a, b) && a.exp_early, "both halves with the row test, the first stops on it");
+  endtask
+
   string all_cases[$] = '{
       "mixed_jobs",
       "et_not_confirmed",
@@ -1999,7 +2102,8 @@ module tb_dec_core #(
       "late_flag",
       "pairs",
       "pair_refused",
-      "weighted_tables"
+      "weighted_tables",
+      "layer_stop"
   };
 
   task automatic run_case(input string name);
@@ -2021,6 +2125,7 @@ module tb_dec_core #(
       "pairs":                case_pairs();
       "pair_refused":         case_pair_refused();
       "weighted_tables":      case_weighted_tables();
+      "layer_stop":           case_layer_stop();
       default: begin
         $error("no case named %s", name);
         errors++;
