@@ -22,5 +22,8 @@ bind sk_dec_core sk_dec_core_chk u_chk (
     .held_sides       (u_ctrl.held_sides),
     .commit_sides     (commit_sides),
     .hd_valid         (hd.valid),
-    .hd_wr_valid      (hd_wr_valid)
+    .hd_wr_valid      (hd_wr_valid),
+    .start            (u_ctrl.start),
+    .slot_stop        (u_ctrl.stop_next),
+    .slot_sides       ({u_ctrl.slot_job[1].sides, u_ctrl.slot_job[0].sides})
 );

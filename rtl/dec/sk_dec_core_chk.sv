@@ -24,7 +24,10 @@ module sk_dec_core_chk
     input sides_t held_sides,
     input sides_t commit_sides,
     input sides_t hd_valid,
-    input logic hd_wr_valid
+    input logic hd_wr_valid,
+    input logic start,
+    input logic [JOB_SLOTS-1:0] slot_stop,
+    input sides_t [JOB_SLOTS-1:0] slot_sides
 );
 
   a_app_aligned :
@@ -88,5 +91,45 @@ module sk_dec_core_chk
   a_hd_with_write :
   assert property (@(posedge clk) disable iff (!rst_n) hd_valid != SIDES_NONE |-> hd_wr_valid)
   else $error("decoder core: hard-decision side write without its column");
+
+  // ---------------------------------------------------------------------------
+  // No write of a job after its stop position
+  // ---------------------------------------------------------------------------
+  // A side is stopped from the cycle after its slot's stop decision. The
+  // request in the decision cycle is already for the next row's first write,
+  // and a hard decision lands two cycles after its commit.
+  sides_t stopping;
+  sides_t stopped;
+
+  always_comb begin
+    stopping = SIDES_NONE;
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      if (slot_stop[s]) begin
+        stopping = stopping | slot_sides[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      stopped <= SIDES_NONE;
+    end else begin
+      stopped <= stopped | stopping;
+    end
+  end
+
+  a_no_write_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wr_next_en & (stopped | stopping)) == SIDES_NONE)
+  else $error("decoder core: APP write request on side %b after its job stopped", wr_next_en);
+
+  a_no_commit_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) (commit_sides & stopped) == SIDES_NONE)
+  else $error("decoder core: APP commit on side %b after its job stopped", commit_sides);
+
+  a_no_hd_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (hd_valid & $past(stopped, 2)) == SIDES_NONE)
+  else $error("decoder core: hard-decision write on side %b after its job stopped", hd_valid);
 
 endmodule
