@@ -28,6 +28,9 @@ module sk_dec_ctrl_chk
     input logic [JOB_SLOTS-1:0]             finish,
     input logic [JOB_SLOTS-1:0][ITER_W-1:0] iters,
     input logic [JOB_SLOTS-1:0][ ROW_W-1:0] stop_pos,
+    input logic                             row_event,
+    input logic [    ROW_W-1:0]             row_pos,
+    input logic [   ITER_W-1:0]             iter,
     input logic                             first_handed,
     input logic [   ITER_W-1:0]             job_cap,
     input logic                             cap_known,
@@ -126,6 +129,49 @@ module sk_dec_ctrl_chk
               bg, rows, iters[s]
           )
       );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Last-write offsets by schedule position
+  // ---------------------------------------------------------------------------
+  // W(bg, R, b) is taken from the first iteration of each decode. Every later
+  // iteration must repeat it, the last position must fall at P + T_TAIL - 1,
+  // and a stop after position b must finish in the cycle after its write.
+  localparam int POSITIONS = 2 ** ROW_W;
+
+  int last_write[POSITIONS];
+
+  function automatic int iteration_start(input logic graph, input logic [ROW_W-1:0] active_rows,
+                                         input logic [ITER_W-1:0] k);
+    return T_START + (int'(k) - 1) * int'(P_TABLE[graph][active_rows]);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (row_event && (iter == ITER_W'(1))) begin
+      last_write[row_pos] <= int'(rel) - T_START;
+    end
+  end
+
+  a_last_position_offset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_event && (iter == ITER_W'(1)) && (row_pos == rows - 1'b1) |-> int'(rel) - T_START
+      == int'(P_TABLE[bg][rows]) + int'(T_TAIL_TABLE[bg][rows]) - 1)
+  else $error("decode control: last position written at offset %0d", int'(rel) - T_START);
+
+  a_offset_repeats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_event && (iter > ITER_W'(1)) |-> int'(rel) == iteration_start(bg, rows, iter)
+      + last_write[row_pos])
+  else $error("decode control: position %0d of iteration %0d written at %0d, not at S_k + %0d",
+              row_pos, iter, rel, last_write[row_pos]);
+
+  for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_stop
+    a_finish_after_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        finish[s] |-> int'(rel) == iteration_start(bg, rows, iters[s])
+        + last_write[stop_pos[s]] + 1)
+    else $error("decode control: slot %0d finish at %0d, position %0d of iteration %0d", s, rel,
+                stop_pos[s], iters[s]);
   end
 
   a_decode_ends_last :
