@@ -128,8 +128,7 @@ module sk_dec_core_chk
   else $error("decoder core: APP commit on side %b after its job stopped", commit_sides);
 
   a_no_hd_after_stop :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (hd_valid & $past(stopped, 2)) == SIDES_NONE)
+  assert property (@(posedge clk) disable iff (!rst_n) (hd_valid & $past(stopped, 2)) == SIDES_NONE)
   else $error("decoder core: hard-decision write on side %b after its job stopped", hd_valid);
 
 endmodule

@@ -108,8 +108,11 @@ module sk_dec_ctrl_chk
     a_finish_inside :
     assert property (@(posedge clk) disable iff (!rst_n)
         finish[s] && (stop_pos[s] != rows - 1'b1) |-> used[s]
-        && int'(rel) > decode_time(bg, rows, iters[s] - 1'b1)
-        && int'(rel) < decode_time(bg, rows, iters[s]))
+        && int'(rel) > decode_time(
+        bg, rows, iters[s] - 1'b1
+    ) && int'(rel) < decode_time(
+        bg, rows, iters[s]
+    ))
     else $error("decode control: slot %0d finish at %0d outside iteration %0d", s, rel, iters[s]);
 
     a_finish_exact :
@@ -160,18 +163,31 @@ module sk_dec_ctrl_chk
 
   a_offset_repeats :
   assert property (@(posedge clk) disable iff (!rst_n)
-      row_event && (iter > ITER_W'(1)) |-> int'(rel) == iteration_start(bg, rows, iter)
-      + last_write[row_pos])
-  else $error("decode control: position %0d of iteration %0d written at %0d, not at S_k + %0d",
-              row_pos, iter, rel, last_write[row_pos]);
+      row_event && (iter > ITER_W'(1)) |-> int'(rel) == iteration_start(
+      bg, rows, iter
+  ) + last_write[row_pos])
+  else
+    $error(
+        "decode control: position %0d of iteration %0d written at %0d, not at S_k + %0d",
+        row_pos,
+        iter,
+        rel,
+        last_write[row_pos]
+    );
 
   for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_stop
     a_finish_after_write :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        finish[s] |-> int'(rel) == iteration_start(bg, rows, iters[s])
-        + last_write[stop_pos[s]] + 1)
-    else $error("decode control: slot %0d finish at %0d, position %0d of iteration %0d", s, rel,
-                stop_pos[s], iters[s]);
+    assert property (@(posedge clk) disable iff (!rst_n) finish[s] |-> int'(rel) == iteration_start(
+        bg, rows, iters[s]
+    ) + last_write[stop_pos[s]] + 1)
+    else
+      $error(
+          "decode control: slot %0d finish at %0d, position %0d of iteration %0d",
+          s,
+          rel,
+          stop_pos[s],
+          iters[s]
+      );
   end
 
   a_decode_ends_last :

@@ -4,25 +4,25 @@
 module sk_dec_slot_chk
   import sk_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              load,
-    input logic              live,
-    input logic              decide,
-    input logic              row_done,
-    input sides_t            row_ok,
-    input sides_t            sides,
-    input logic [ ROW_W-1:0] rows,
-    input logic              et_enable,
-    input logic              et_layer,
-    input logic [ITER_W-1:0] min_iter,
-    input logic [ITER_W-1:0] iter,
-    input logic [ITER_W-1:0] iter_cap,
-    input logic              proceed,
-    input logic              stop_next,
-    input logic              finish,
-    input logic [ ROW_W-1:0] row_pos,
-    input logic [ ROW_W-1:0] stop_pos
+    input logic                clk,
+    input logic                rst_n,
+    input logic                load,
+    input logic                live,
+    input logic                decide,
+    input logic                row_done,
+    input sides_t              row_ok,
+    input sides_t              sides,
+    input logic   [ ROW_W-1:0] rows,
+    input logic                et_enable,
+    input logic                et_layer,
+    input logic   [ITER_W-1:0] min_iter,
+    input logic   [ITER_W-1:0] iter,
+    input logic   [ITER_W-1:0] iter_cap,
+    input logic                proceed,
+    input logic                stop_next,
+    input logic                finish,
+    input logic   [ ROW_W-1:0] row_pos,
+    input logic   [ ROW_W-1:0] stop_pos
 );
 
   // ---------------------------------------------------------------------------
@@ -69,12 +69,14 @@ module sk_dec_slot_chk
   a_layer_stop_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
       stop_next && layer_on && !boundary_end |-> full_after && min_met)
-  else $error("decode slot: layer-level stop at iteration %0d with the count or min_iter unmet", iter);
+  else
+    $error("decode slot: layer-level stop at iteration %0d with the count or min_iter unmet", iter);
 
   a_layer_stop_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
       live && row_done && layer_on && full_after && min_met |-> stop_next)
-  else $error("decode slot: row test met at iteration %0d position %0d without a stop", iter, row_pos);
+  else
+    $error("decode slot: row test met at iteration %0d position %0d without a stop", iter, row_pos);
 
   a_no_layer_stop_off :
   assert property (@(posedge clk) disable iff (!rst_n) stop_next && !layer_on |-> decide)

@@ -1999,11 +1999,11 @@ module tb_dec_core #(
   // above the stop iteration defers it to the last position of that
   // iteration. Half jobs of a pair stop at their own rows.
   task automatic case_layer_stop();
-    int      graph_case[5] = '{0, 3, 1, 4, 0};
-    int      graph_rows[5] = '{46, 20, 4, 4, 12};
+    int      graph_case  [5] = '{0, 3, 1, 4, 0};
+    int      graph_rows  [5] = '{46, 20, 4, 4, 12};
     int      inner_stops;
     job_spec probe;
-    job_spec s         [5];
+    job_spec s           [5];
     job_spec a;
     job_spec b;
 
@@ -2055,13 +2055,16 @@ module tb_dec_core #(
               "iteration-level termination ends at a boundary, no earlier than the row test");
       require(s[1].exp_iters == probe.exp_iters + 1 && !s[1].exp_early,
               "et_layer without et_enable runs to the cap");
-      require(probe.exp_iters == 1 || (s[2].exp_stop_pos == graph_rows[g] - 1
-              && !s[2].exp_early), "a cap below the stop iteration ends at the boundary");
-      require(s[3].exp_iters == probe.exp_iters + 1 && s[3].exp_stop_pos == graph_rows[g] - 1
-              && s[3].exp_early, "min_iter defers the stop to the end of iteration min_iter");
-      require(probe.exp_stop_pos == graph_rows[g] - 1 || (s[4].exp_iters == probe.exp_iters
+      require(probe.exp_iters == 1 || (s[2].exp_stop_pos == graph_rows[g] - 1 && !s[2].exp_early),
+              "a cap below the stop iteration ends at the boundary");
+      require(
+          s[3].exp_iters == probe.exp_iters + 1 && s[3].exp_stop_pos == graph_rows[g] - 1
+              && s[3].exp_early,
+          "min_iter defers the stop to the end of iteration min_iter");
+      require(
+          probe.exp_stop_pos == graph_rows[g] - 1 || (s[4].exp_iters == probe.exp_iters
               && s[4].exp_stop_pos == graph_rows[g] - 1 && s[4].exp_min_row_stop > 0),
-              "a stop that min_iter held back is taken at the last position of iteration min_iter");
+          "a stop that min_iter held back is taken at the last position of iteration min_iter");
     end
     require(inner_stops >= 2, "at least two probes stop inside an iteration");
 
