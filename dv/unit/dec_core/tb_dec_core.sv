@@ -2095,6 +2095,63 @@ module tb_dec_core #(
     require(is_pair(a, b) && a.exp_early, "both halves with the row test, the first stops on it");
   endtask
 
+  // ===========================================================================
+  // Case layer_positions
+  // ===========================================================================
+  // Stops at R = 4 in both graphs, over every case file of the graph, both
+  // signs of the channel and both offset tables, so that stops fall at more
+  // than one schedule position. The positions seen are listed per graph.
+  task automatic case_layer_positions();
+    job_spec probe;
+    job_spec probes[$];
+    int      seen  [2] [4];
+    int      held  [2];
+
+    foreach (seen[g, b]) seen[g][b] = 0;
+    for (int c = 0; c < CASES; c++) begin
+      for (int variant = 0; variant < 4; variant++) begin
+        probe          = fixed_job(c, 4, 12);
+        probe.et       = 1;
+        probe.et_layer = 1;
+        probe.negate   = variant[0];
+        probe.ofs_bank = variant[1];
+        probes.push_back(probe);
+        send_job(probe);
+      end
+      drain();
+    end
+
+    // min_iter at the stop iteration moves one stop of each graph to position 3
+    held = '{0, 0};
+    foreach (probes[n]) begin
+      if (probes[n].exp_early && probes[n].exp_stop_pos < 3 && held[probes[n].bg] == 0) begin
+        held[probes[n].bg] = 1;
+        probe              = fixed_job(probes[n].case_id, 4, 12);
+        probe.et           = 1;
+        probe.et_layer     = 1;
+        probe.negate       = probes[n].negate;
+        probe.ofs_bank     = probes[n].ofs_bank;
+        probe.min_iter     = probes[n].exp_iters;
+        probes.push_back(probe);
+        send_job(probe);
+      end
+    end
+    drain();
+
+    foreach (probes[n]) begin
+      if (probes[n].exp_early) seen[probes[n].bg][probes[n].exp_stop_pos]++;
+    end
+    for (int g = 0; g < 2; g++) begin
+      int positions;
+      positions = 0;
+      for (int b = 0; b < 4; b++) if (seen[g][b] != 0) positions++;
+      $display("layer_positions: BG%0d R 4 stops at positions 0 to 3: %0d %0d %0d %0d", g + 1,
+               seen[g][0], seen[g][1], seen[g][2], seen[g][3]);
+      require(positions >= 2 && seen[g][3] != 0,
+              "stops at two positions or more, the last included");
+    end
+  endtask
+
   string all_cases[$] = '{
       "mixed_jobs",
       "et_not_confirmed",
@@ -2106,7 +2163,8 @@ module tb_dec_core #(
       "pairs",
       "pair_refused",
       "weighted_tables",
-      "layer_stop"
+      "layer_stop",
+      "layer_positions"
   };
 
   task automatic run_case(input string name);
@@ -2129,6 +2187,7 @@ module tb_dec_core #(
       "pair_refused":         case_pair_refused();
       "weighted_tables":      case_weighted_tables();
       "layer_stop":           case_layer_stop();
+      "layer_positions":      case_layer_positions();
       default: begin
         $error("no case named %s", name);
         errors++;
