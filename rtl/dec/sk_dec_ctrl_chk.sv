@@ -175,7 +175,32 @@ module sk_dec_ctrl_chk
         last_write[row_pos]
     );
 
+  // T(bg, R, k, b) from the published table of last-write offsets
+  function automatic int row_decode_time(input logic graph, input logic [ROW_W-1:0] active_rows,
+                                         input logic [ITER_W-1:0] k,
+                                         input logic [ROW_W-1:0] position);
+    return iteration_start(graph, active_rows, k) + int'(W_LAST[graph][active_rows][position]) + 1;
+  endfunction
+
   for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_stop
+    a_finish_table :
+    assert property (@(posedge clk) disable iff (!rst_n) finish[s] |-> int'(rel) == row_decode_time(
+        bg, rows, iters[s], stop_pos[s]
+    ))
+    else
+      $error(
+          "decode control: slot %0d finish at %0d, T(%0d, %0d, %0d, %0d) = %0d",
+          s,
+          rel,
+          bg,
+          rows,
+          iters[s],
+          stop_pos[s],
+          row_decode_time(
+              bg, rows, iters[s], stop_pos[s]
+          )
+      );
+
     a_finish_after_write :
     assert property (@(posedge clk) disable iff (!rst_n) finish[s] |-> int'(rel) == iteration_start(
         bg, rows, iters[s]

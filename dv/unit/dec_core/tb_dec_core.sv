@@ -998,6 +998,12 @@ module tb_dec_core #(
 
     // iterations, flags and finish cycle
     expected_t = s.exp_finish;
+    if (expected_t != T_START + (s.exp_iters - 1) * int'(P_TABLE[s.bg][s.rows])
+        + int'(W_LAST[s.bg][s.rows][s.exp_stop_pos]) + 1) begin
+      $error("job %0d: replay finish %0d differs from T(%0d, %0d, %0d, %0d) of the W table", s.id,
+             expected_t, s.bg, s.rows, s.exp_iters, s.exp_stop_pos);
+      errors++;
+    end
     if (s.exp_stop_pos == s.rows - 1 && expected_t != decode_time(s.bg, s.rows, s.exp_iters)) begin
       $error("job %0d: replay finish %0d differs from T(%0d) at an iteration boundary", s.id,
              expected_t, s.exp_iters);
