@@ -15,6 +15,7 @@ package sk_model_dpi;
   import "DPI-C" function int sk_model_tail(input int bg, input int rows);
   import "DPI-C" function int sk_model_decode_time(input int bg, input int rows, input int iters);
   import "DPI-C" function int sk_model_timing_check(input int bg, input int rows, input int iters);
+  import "DPI-C" function int sk_model_sched_w(input int bg, input int rows, input int pos);
   import "DPI-C" function int sk_model_sched_events(input int bg, input int rows, input int iters,
                                                     input int kind);
   import "DPI-C" function int sk_model_zc_set(input int zc);
@@ -54,6 +55,7 @@ package sk_model_dpi;
   import "DPI-C" function void sk_model_job_packet(input int h, input int outcome);
   import "DPI-C" function void sk_model_job_inject(input int h, input int read_error,
                                                    input int write_error);
+  import "DPI-C" function void sk_model_job_et_layer(input int h, input int et_layer);
   import "DPI-C" function void sk_model_job_tb(input int h, input int tb_mark, input int tb_context,
                                                input int cb_index, input int cb_count);
   import "DPI-C" function void sk_model_job_sb_format(input int h, input int format, input int l1,
@@ -73,6 +75,7 @@ package sk_model_dpi;
   import "DPI-C" function int sk_model_job_cycles(input int h);
   import "DPI-C" function int sk_model_job_decoded(input int h);
   import "DPI-C" function int sk_model_job_et_iter(input int h);
+  import "DPI-C" function int sk_model_job_stop_pos(input int h);
   import "DPI-C" function int sk_model_job_out_bits(input int h);
   import "DPI-C" function int sk_model_job_out_beats(input int h);
   import "DPI-C" function longint unsigned sk_model_job_out_beat(input int h, input int beat);

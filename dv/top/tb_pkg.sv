@@ -337,6 +337,7 @@ package sk_tb_pkg;
     longint unsigned sb_addr;
     bit              new_data;
     bit              et_enable;
+    bit              et_layer;
     int              min_iter;
     int              max_iter;
     int              ofs_bank;
@@ -437,6 +438,7 @@ package sk_tb_pkg;
       this.sb_addr   = 40'h10_0000;
       this.new_data  = 1;
       this.et_enable = 0;
+      this.et_layer  = 0;
       this.min_iter  = 1;
       this.max_iter  = 8;
       this.ofs_bank  = 0;
@@ -507,6 +509,7 @@ package sk_tb_pkg;
       raw[16]      = (bg == 2);
       raw[17]      = new_data;
       raw[18]      = et_enable;
+      raw[19]      = et_layer;
       raw[21:20]   = crc_type[1:0];
       raw[27:24]   = qm[3:0];
       raw[29:28]   = rv[1:0];
@@ -543,6 +546,7 @@ package sk_tb_pkg;
       for (int i = 0; i < e && i < llr.size(); i++) sk_model_job_llr(handle, i, int'(llr[i]));
       sk_model_job_packet(handle, packet_outcome);
       sk_model_job_inject(handle, read_error, write_error);
+      sk_model_job_et_layer(handle, et_layer);
       void'(sk_model_job_prepare(handle));
       note_table();
     endfunction
@@ -1487,9 +1491,34 @@ package sk_tb_pkg;
                raw[111:104] == j.cb_index[7:0] && raw[119:112] == j.cb_count[7:0],
                $sformatf("%s record dw3 %h, expected mark %0b context %0d r %0d C %0d", j.describe(),
                          raw[127:96], j.tb_mark, j.tb_context, j.cb_index, j.cb_count));
-      tb_check(raw[95:80] == 0 && raw[99:97] == 0 && raw[103:102] == 0 && raw[127:120] == 0 &&
+      tb_check(raw[95:86] == 0 && raw[99:97] == 0 && raw[103:102] == 0 && raw[127:120] == 0 &&
                raw[63:58] == 0 && raw[55:54] == 0 && raw[47:46] == 0 && raw[39:38] == 0,
                $sformatf("%s record reserved bits set: %h", j.describe(), raw));
+    endfunction
+
+    // dw2 bits 21:16 hold the stop position, R - 1 for a decode that ends at
+    // an iteration boundary and 0 for a job that is not decoded
+    function void check_record_stop(tb_job j, logic [255:0] raw);
+      int rows = sk_model_job_rows(j.handle);
+      int expected = sk_model_job_stop_pos(j.handle);
+      tb_check(raw[85:80] == expected[5:0],
+               $sformatf("%s stop_pos %0d, expected %0d", j.describe(), raw[85:80], expected));
+      if (!sk_model_job_decoded(j.handle))
+        tb_check(expected == 0, $sformatf("%s model stop_pos %0d on a job not decoded",
+                                          j.describe(), expected));
+      else if (!(j.et_enable && j.et_layer))
+        tb_check(expected == rows - 1,
+                 $sformatf("%s model stop_pos %0d without layer termination, R %0d", j.describe(),
+                           expected, rows));
+    endfunction
+
+    // Finish cycle of a decoded job from the published terms,
+    // T = T_START + (k - 1) * P + W(b) + 1
+    function int finish_time(tb_job j, int iters, int stop_pos);
+      int bgi = j.bg == 1 ? 0 : 1;
+      int rows = sk_model_job_rows(j.handle);
+      return sk_model_t_start() + (iters - 1) * sk_model_period(bgi, rows) +
+             sk_model_sched_w(bgi, rows, stop_pos) + 1;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1927,6 +1956,7 @@ package sk_tb_pkg;
                $sformatf("%s ring index %0d, expected %0d", j.describe(), raw[79:64], j.ring_index));
       tb_check(raw[56] == (j.bg == 2), $sformatf("%s record bg bit", j.describe()));
       check_record_marking(j, raw);
+      check_record_stop(j, raw);
 
       // a decode start lies between the submission and the record
       if ((status & 15) inside {ST_DECODED, ST_DEADLINE, ST_BANK_INVALID} &&
@@ -1945,10 +1975,15 @@ package sk_tb_pkg;
                                                  raw[45:40], cap));
           tb_check(raw[53:48] == rows, $sformatf("%s rows %0d, expected %0d", j.describe(),
                                                   raw[53:48], rows));
+          tb_check(sk_model_job_cycles(j.handle) ==
+                   finish_time(j, iters, sk_model_job_stop_pos(j.handle)),
+                   $sformatf("%s model T %0d, published T(bg, R, %0d, %0d) = %0d", j.describe(),
+                             sk_model_job_cycles(j.handle), iters, sk_model_job_stop_pos(j.handle),
+                             finish_time(j, iters, sk_model_job_stop_pos(j.handle))));
           tb_check(t_finish == timer.time_at(tsc + sk_model_job_cycles(j.handle)),
-                   $sformatf("%s finish time %0d, start %0d: decode took %0d cycles, expected T = %0d",
-                             j.describe(), t_finish, t_start, longint'(t_finish - t_start),
-                             sk_model_job_cycles(j.handle)));
+                   $sformatf("%s finish time %0d, start %0d: decode took %0d cycles, expected T(bg, R, %0d, %0d) = %0d",
+                             j.describe(), t_finish, t_start, longint'(t_finish - t_start), iters,
+                             sk_model_job_stop_pos(j.handle), sk_model_job_cycles(j.handle)));
           if (check_app_writes)
             tb_check(j.writes_seen == sk_model_job_writes(j.handle),
                      $sformatf("%s %0d APP writes seen, expected %0d", j.describe(), j.writes_seen,
