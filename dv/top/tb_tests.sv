@@ -505,6 +505,12 @@ package sk_tb_tests;
         "sb4_reset_mid":      reset_in_writeback("spread", 1);
         "throughput_sb4":     t_throughput(0, "recommended");
         "pair_throughput_sb4": t_pair_throughput(0, "recommended");
+        "et_layer_positions": t_et_layer_positions();
+        "et_layer_min_iter":  t_et_layer_min_iter();
+        "et_layer_cap":       t_et_layer_cap();
+        "et_layer_without_enable": t_et_layer_without_enable();
+        "et_layer_random":    t_et_layer_random();
+        "et_layer_pairs":     t_et_layer_pairs();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
       finish_test();
@@ -5200,6 +5206,403 @@ package sk_tb_tests;
       foreach (retx[i]) submit_and_send(retx[i]);
       wait_records();
       foreach (retx[i]) expect_combined(retx[i]);
+    endtask
+
+
+    // =========================================================================
+    // Layer-level early termination
+    // =========================================================================
+    // the all-zero codeword with a share of its signs flipped
+    function void layer_noise(tb_job j, int flip_pct, int low, int high);
+      j.llr.delete();
+      for (int i = 0; i < j.e; i++) begin
+        int v = rng.range(low, high);
+        if (rng.chance(flip_pct)) v = -v;
+        j.llr.push_back(byte'(v));
+      end
+    endfunction
+
+    // rv 0, with E covering columns up to Kb + 3 (R = 4) or the whole buffer
+    function tb_job layer_job(int bg, int zc, bit all_rows);
+      tb_job j = new(next_id++, bg, zc);
+      j.qm = 2;
+      j.rv = 0;
+      j.e = all_rows ? qm_multiple(j.ncb + j.ncb / 8) : (bg == 1 ? 24 : 12) * zc;
+      j.crc_type = 0;
+      j.min_iter = 1;
+      j.max_iter = 8;
+      j.et_enable = 1;
+      j.et_layer = 1;
+      j.name = all_rows ? "layer all rows" : "layer R 4";
+      j.sb_addr = new_buffer();
+      layer_noise(j, 4, 4, 40);
+      return j;
+    endfunction
+
+    // Decodes the job on the model alone, on a scratch buffer, and leaves it
+    // unprepared for its submission.
+    function void layer_probe(tb_job j, output int status, output int iters, output int stop,
+                              output int rows);
+      longint unsigned held = j.sb_addr;
+      j.sb_addr = 40'hF0_0000;
+      j.prepare();
+      void'(sk_model_job_finish(j.handle, 0, 0));
+      status = sk_model_job_status(j.handle);
+      iters = sk_model_job_iters(j.handle);
+      stop = sk_model_job_stop_pos(j.handle);
+      rows = sk_model_job_rows(j.handle);
+      sk_model_job_close(j.handle);
+      sk_model_sb_forget(j.sb_addr);
+      j.handle = -1;
+      j.sb_addr = held;
+    endfunction
+
+    function bit early_stop(int status);
+      return (status & 15) == ST_DECODED && status[4+FL_EARLY_TERM];
+    endfunction
+
+    // Noise drawn until the model stops the job after the wanted position in
+    // an iteration from min_iter + 1 on; -1 for R - 1 in any iteration.
+    function bit layer_find(tb_job j, int position, int tries = 3000);
+      int status, iters, stop, rows;
+      for (int t = 0; t < tries; t++) begin
+        layer_noise(j, rng.range(1, 12), rng.range(1, 6), rng.range(10, 40));
+        layer_probe(j, status, iters, stop, rows);
+        if (!early_stop(status)) continue;
+        if (position >= 0 && stop == position && iters > j.min_iter) return 1;
+        if (position < 0 && stop == rows - 1) return 1;
+      end
+      tb_error($sformatf("stimulus: no noise found that stops %s after position %0d", j.describe(),
+                         position));
+      return 0;
+    endfunction
+
+    function int record_stop(tb_job j);
+      return int'(j.record_raw[85:80]);
+    endfunction
+
+    function int record_status(tb_job j);
+      return int'(j.record_raw[31:16]);
+    endfunction
+
+    function void expect_stop(tb_job j, int iters, int position, bit early);
+      int status = record_status(j);
+      tb_check(j.recorded && (status & 15) == ST_DECODED && record_stop(j) == position &&
+               int'(j.record_raw[37:32]) == iters && status[4+FL_EARLY_TERM] == early,
+               $sformatf("%s record status %h iterations %0d stop_pos %0d, expected iterations %0d stop_pos %0d EARLY_TERM %0b",
+                         j.describe(), status, j.record_raw[37:32], record_stop(j), iters,
+                         position, early));
+    endfunction
+
+    task layer_setup();
+      host.dring_size = 32;
+      host.init();
+      load_table(0, "zero");
+      load_table(1, "uniform", 1, 1, 1);
+    endtask
+
+    task t_et_layer_positions();
+      tb_job jobs[$];
+      int want[$];
+      int largest[2] = '{46, 42};
+      layer_setup();
+      for (int bg = 1; bg <= 2; bg++) begin
+        for (int b = 0; b < 4; b++) begin
+          tb_job j = layer_job(bg, 16, 0);
+          void'(layer_find(j, b));
+          jobs.push_back(j);
+          want.push_back(b);
+        end
+        for (int k = 0; k < 2; k++) begin
+          tb_job j = layer_job(bg, 4, 1);
+          int b = k == 0 ? 0 : largest[bg-1] - 1;
+          void'(layer_find(j, b));
+          jobs.push_back(j);
+          want.push_back(b);
+        end
+      end
+      foreach (jobs[i]) begin
+        sink.ready_pct = rng.range(40, 100);
+        submit_and_send(jobs[i]);
+        tb_check(sk_model_job_rows(jobs[i].handle) ==
+                 (jobs[i].name == "layer R 4" ? 4 : largest[jobs[i].bg-1]),
+                 $sformatf("stimulus: %s R %0d", jobs[i].describe(),
+                           sk_model_job_rows(jobs[i].handle)));
+      end
+      wait_records();
+      foreach (jobs[i]) expect_stop(jobs[i], sk_model_job_iters(jobs[i].handle), want[i], 1);
+    endtask
+
+    task t_et_layer_min_iter();
+      tb_job jobs[$];
+      int want_iters[$];
+      int status, iters, stop, rows;
+      layer_setup();
+
+      // clean from mid-iteration before min_iter, so the stop waits for the
+      // end of iteration min_iter
+      for (int bg = 1; bg <= 2; bg++) begin
+        tb_job j = layer_job(bg, 4, 1);
+        bit found = 0;
+        for (int t = 0; t < 3000 && !found; t++) begin
+          j.min_iter = 1;
+          layer_noise(j, rng.range(1, 12), rng.range(1, 6), rng.range(10, 40));
+          layer_probe(j, status, iters, stop, rows);
+          if (!early_stop(status) || iters != 2 || stop == rows - 1) continue;
+          j.min_iter = 3;
+          layer_probe(j, status, iters, stop, rows);
+          found = early_stop(status) && iters == 3 && stop == rows - 1;
+        end
+        tb_check(found, $sformatf("stimulus: no deferred stop found for %s", j.describe()));
+        jobs.push_back(j);
+        want_iters.push_back(3);
+      end
+
+      // a clean first iteration with min_iter 2
+      for (int bg = 1; bg <= 2; bg++) begin
+        tb_job j = layer_job(bg, 16, 0);
+        clean_codeword(j);
+        layer_probe(j, status, iters, stop, rows);
+        tb_check(early_stop(status) && iters == 1 && stop == rows - 1,
+                 $sformatf("stimulus: %s with min_iter 1 ended after iteration %0d position %0d",
+                           j.describe(), iters, stop));
+        j.min_iter = 2;
+        jobs.push_back(j);
+        want_iters.push_back(2);
+      end
+
+      foreach (jobs[i]) submit_and_send(jobs[i]);
+      wait_records();
+      foreach (jobs[i])
+        expect_stop(jobs[i], want_iters[i], sk_model_job_rows(jobs[i].handle) - 1, 1);
+    endtask
+
+    task t_et_layer_cap();
+      tb_job jobs[$];
+      tb_job edge_jobs[$];
+      int caps[$];
+      int status, iters, stop, rows;
+      layer_setup();
+
+      // heavy noise, no clean window before the cap
+      for (int i = 0; i < 4; i++) begin
+        tb_job j = layer_job(1 + i % 2, 16, i >= 2);
+        bit found = 0;
+        j.max_iter = 2 + i % 2;
+        for (int t = 0; t < 200 && !found; t++) begin
+          layer_noise(j, rng.range(15, 30), 1, rng.range(10, 40));
+          layer_probe(j, status, iters, stop, rows);
+          found = (status & 15) == ST_DECODED && status[4+FL_NOT_CONFIRMED] &&
+                  !status[4+FL_EARLY_TERM];
+        end
+        tb_check(found, $sformatf("stimulus: %s always found a clean window", j.describe()));
+        jobs.push_back(j);
+      end
+
+      // counter at R first after position R - 1 of iteration k, and the cap at k
+      for (int bg = 1; bg <= 2; bg++) begin
+        tb_job j = layer_job(bg, 16, 0);
+        bit found = 0;
+        for (int t = 0; t < 3000 && !found; t++) begin
+          j.max_iter = 8;
+          layer_noise(j, rng.range(1, 12), rng.range(1, 6), rng.range(10, 40));
+          layer_probe(j, status, iters, stop, rows);
+          found = early_stop(status) && iters >= 2 && stop == rows - 1;
+        end
+        tb_check(found, $sformatf("stimulus: no boundary window found for %s", j.describe()));
+        j.max_iter = iters;
+        edge_jobs.push_back(j);
+        caps.push_back(iters);
+      end
+
+      foreach (jobs[i]) submit_and_send(jobs[i]);
+      foreach (edge_jobs[i]) submit_and_send(edge_jobs[i]);
+      wait_records();
+      foreach (jobs[i]) begin
+        int s = record_status(jobs[i]);
+        expect_stop(jobs[i], jobs[i].max_iter, sk_model_job_rows(jobs[i].handle) - 1, 0);
+        tb_check(s[4+FL_NOT_CONFIRMED],
+                 $sformatf("%s status %h, expected NOT_CONFIRMED", jobs[i].describe(), s));
+      end
+      foreach (edge_jobs[i]) begin
+        int s = record_status(edge_jobs[i]);
+        expect_stop(edge_jobs[i], caps[i], sk_model_job_rows(edge_jobs[i].handle) - 1, 0);
+        tb_check(!s[4+FL_NOT_CONFIRMED],
+                 $sformatf("%s status %h, counter at R at the cap but NOT_CONFIRMED",
+                           edge_jobs[i].describe(), s));
+      end
+    endtask
+
+    // a copy with the same geometry and LLRs
+    function tb_job layer_copy(tb_job from);
+      tb_job j = new(next_id++, from.bg, from.zc);
+      j.qm = from.qm;
+      j.rv = from.rv;
+      j.e = from.e;
+      j.ncb = from.ncb;
+      j.filler = from.filler;
+      j.crc_type = from.crc_type;
+      j.llr_scale = from.llr_scale;
+      j.min_iter = from.min_iter;
+      j.max_iter = from.max_iter;
+      j.ofs_bank = from.ofs_bank;
+      j.llr = from.llr;
+      j.name = {from.name, " copy"};
+      j.sb_addr = new_buffer();
+      return j;
+    endfunction
+
+    task t_et_layer_without_enable();
+      tb_job first[$];
+      tb_job second[$];
+      layer_setup();
+      pair_disable(1);
+      for (int i = 0; i < 6; i++) begin
+        tb_job a = layer_job(1 + i % 2, i < 4 ? 16 : 4, i >= 4);
+        tb_job b;
+        a.ofs_bank = i % 2;
+        if (i < 4) void'(layer_find(a, i));
+        a.et_enable = 0;
+        a.et_layer = 1;
+        b = layer_copy(a);
+        b.et_enable = 0;
+        b.et_layer = 0;
+        first.push_back(a);
+        second.push_back(b);
+      end
+      sink.ready_pct = 50;
+      foreach (first[i]) begin
+        submit_and_send(first[i]);
+        submit_and_send(second[i]);
+      end
+      wait_records();
+      foreach (first[i]) begin
+        tb_job a = first[i];
+        tb_job b = second[i];
+        int writes = sk_model_job_writes(a.handle);
+        bit same = writes == sk_model_job_writes(b.handle) && a.writes_seen == b.writes_seen;
+        for (int n = 0; n < writes && same; n++)
+          for (int lane = 0; lane < a.zc && same; lane++)
+            same = sk_model_job_write_lane(a.handle, n, lane) ==
+                   sk_model_job_write_lane(b.handle, n, lane);
+        tb_check(same, $sformatf("%s and %s APP writes differ", a.describe(), b.describe()));
+        tb_check(a.record_raw[63:16] == b.record_raw[63:16] &&
+                 a.record_raw[127:80] == b.record_raw[127:80] &&
+                 a.record_raw[191:128] - a.record_raw[255:192] ==
+                 b.record_raw[191:128] - b.record_raw[255:192],
+                 $sformatf("%s and %s records differ: %h and %h", a.describe(), b.describe(),
+                           a.record_raw, b.record_raw));
+        tb_check(a.out_packet != null && b.out_packet != null &&
+                 a.out_packet.data == b.out_packet.data,
+                 $sformatf("%s and %s output packets differ", a.describe(), b.describe()));
+        expect_stop(a, sk_model_job_iters(a.handle), sk_model_job_rows(a.handle) - 1,
+                    record_status(a) >> (4 + FL_EARLY_TERM) & 1);
+      end
+    endtask
+
+    task t_et_layer_random();
+      int count = 20;
+      int stops = 0;
+      tb_job jobs[$];
+      void'($value$plusargs("jobs=%d", count));
+      host.dring_size = 32;
+      host.init();
+      load_table(0, "random");
+      load_table(1, "uniform", rng.range(0, 3), 1, 1);
+      for (int i = 0; i < count; i++) begin
+        tb_job j;
+        sink.ready_pct = rng.range(20, 100);
+        source.gap_pct = rng.range(0, 30);
+        if (rng.chance(30)) begin
+          tb_job b;
+          j = half_job(rng.range(1, 2), rng.chance(50) ? 4 : 8, rng.range(0, 1));
+          b = partner(j);
+          j.et_enable = rng.chance(70);
+          j.et_layer = rng.chance(70);
+          b.et_enable = rng.chance(70);
+          b.et_layer = rng.chance(70);
+          j.max_iter = rng.range(2, 8);
+          b.max_iter = rng.range(2, 8);
+          j.min_iter = rng.range(1, 3);
+          b.min_iter = rng.range(1, 3);
+          layer_noise(j, rng.range(1, 10), rng.range(1, 6), rng.range(10, 40));
+          layer_noise(b, rng.range(1, 10), rng.range(1, 6), rng.range(10, 40));
+          pair_submit(j);
+          pair_submit(b);
+          jobs.push_back(j);
+          jobs.push_back(b);
+          i++;
+          continue;
+        end
+        j = random_job();
+        j.et_enable = rng.chance(70);
+        j.et_layer = rng.chance(70);
+        j.max_iter = rng.range(1, 8);
+        j.min_iter = rng.range(1, j.max_iter < 3 ? j.max_iter : 3);
+        layer_noise(j, rng.range(1, 10), rng.range(1, 6), rng.range(10, 40));
+        submit_and_send(j);
+        jobs.push_back(j);
+      end
+      wait_records(400000);
+      foreach (jobs[i])
+        if (jobs[i].recorded && jobs[i].et_layer && early_stop(record_status(jobs[i])) &&
+            record_stop(jobs[i]) != sk_model_job_rows(jobs[i].handle) - 1)
+          stops++;
+      tb_note($sformatf("%0d decodes stopped inside an iteration", stops));
+      tb_check(stops >= 2, $sformatf("stimulus: %0d stops inside an iteration, expected 2", stops));
+    endtask
+
+    // pairs whose halves stop at different positions, in both orders
+    task t_et_layer_pairs();
+      tb_job firsts[$];
+      tb_job seconds[$];
+      int status, iters, stop, rows;
+      layer_setup();
+      for (int p = 0; p < 4; p++) begin
+        tb_job lead = leader_job();
+        tb_job a = half_job(1 + p % 2, 8);
+        tb_job b = partner(a);
+        int a_iters, a_stop;
+        bit found = 0;
+        pair_submit(lead);
+        expect_alone(lead);
+        a.et_enable = 1;
+        a.et_layer = 1;
+        a.max_iter = 8;
+        b.et_enable = 1;
+        b.et_layer = p < 3;
+        b.max_iter = 8;
+        for (int t = 0; t < 3000; t++) begin
+          layer_noise(a, rng.range(1, 12), rng.range(1, 6), rng.range(10, 40));
+          layer_probe(a, status, a_iters, a_stop, rows);
+          if (early_stop(status) && a_iters > 1 && a_stop > 0 && a_stop < rows - 1) break;
+        end
+        tb_check(early_stop(status) && a_stop < rows - 1,
+                 $sformatf("stimulus: %s found no stop inside an iteration", a.describe()));
+        for (int t = 0; t < 3000 && !found; t++) begin
+          layer_noise(b, rng.range(1, 12), rng.range(1, 6), rng.range(10, 40));
+          layer_probe(b, status, iters, stop, rows);
+          if (p == 3) found = (status & 15) == ST_DECODED;
+          else if (!early_stop(status) || stop == a_stop) continue;
+          else found = p == 0 ? (iters > a_iters || (iters == a_iters && stop > a_stop)) :
+                                (iters < a_iters || (iters == a_iters && stop < a_stop));
+        end
+        tb_check(found, $sformatf("stimulus: no partner for %s stopping apart", a.describe()));
+        pair_submit(a);
+        pair_submit(b);
+        expect_pair(a, b);
+        firsts.push_back(a);
+        seconds.push_back(b);
+      end
+      wait_records(400000);
+      foreach (firsts[i]) begin
+        tb_check(firsts[i].paired && seconds[i].paired,
+                 $sformatf("%s and %s did not pair", firsts[i].describe(), seconds[i].describe()));
+        if (i < 3)
+          tb_check(record_stop(firsts[i]) != record_stop(seconds[i]),
+                   $sformatf("%s and %s stopped at the same position %0d", firsts[i].describe(),
+                             seconds[i].describe(), record_stop(firsts[i])));
+      end
     endtask
 
   endclass
