@@ -211,6 +211,7 @@ module tb_dec_core #(
     int                         zc;
     int                         rows;
     int                         et;
+    int                         et_layer;
     int                         min_iter;
     int                         max_iter;
     int                         cap;
@@ -232,6 +233,9 @@ module tb_dec_core #(
 
     // expected results
     int                         exp_iters;
+    int                         exp_stop_pos;
+    int                         exp_finish;
+    int                         exp_min_row_stop;
     bit                         exp_early;
     bit                         exp_not_confirmed;
     bit                         exp_late;
@@ -266,6 +270,7 @@ module tb_dec_core #(
       this.zc           = case_zc[case_id];
       this.rows         = (bg == 0) ? 46 : 42;
       this.et           = 0;
+      this.et_layer     = 0;
       this.min_iter     = 1;
       this.max_iter     = 4;
       this.cap          = 4;
@@ -421,6 +426,11 @@ module tb_dec_core #(
     bit            ok;
     bit            stop;
     bit            et_stop;
+    bit            layer_on;
+    bit            layer_stop;
+    bit            row_stop;
+    int            clean;
+    int            position;
     int            cycles       [$];
     int            faulty       [$];
     replay_stats_t faulty_stats;
@@ -439,9 +449,17 @@ module tb_dec_core #(
     foreach (s.ok_iter[i]) s.ok_iter[i] = 1'b0;
     s.writes.delete();
 
+    // Layer-level test: consecutive clean rows in schedule order, across
+    // iteration boundaries, saturating at R.
+    layer_on = (s.et != 0) && (s.et_layer != 0);
+    clean = 0;
+    row_stop = 1'b0;
+    s.exp_min_row_stop = 0;
+
     k = 1;
     forever begin
       ok = 1'b1;
+      position = 0;
       for (int q = 0; q < BG_ROWS[s.bg]; q++) begin
         int row;
         int deg;
@@ -450,6 +468,7 @@ module tb_dec_core #(
         int edge_id[DEG_MAX];
         int shift[DEG_MAX];
         int new_app[DEG_MAX][ZC_MAX];
+        bit row_ok;
         row = ROW_ORDER[s.bg][q];
         if (row >= s.rows) continue;
         deg  = ROW_DEG[s.bg][row];
@@ -459,6 +478,7 @@ module tb_dec_core #(
           edge_id[p] = SLOT_EDGE[s.bg][base+p];
           shift[p]   = EDGE_SHIFT[s.bg][set][edge_id[p]] % s.zc;
         end
+        row_ok = 1'b1;
         for (int i = 0; i < s.zc; i++) begin
           int rd[DEG_MAX];
           int v2c[DEG_MAX];
@@ -499,10 +519,12 @@ module tb_dec_core #(
             new_app[p][i] = sat(v2c[p] + c2v, APP_MAX);
             c2v_ref[edge_id[p]][i] = c2v;
             written_parity ^= (new_app[p][i] < 0);
-            if ((new_app[p][i] < 0) != (rd[p] < 0)) ok = 1'b0;
+            if ((new_app[p][i] < 0) != (rd[p] < 0)) row_ok = 1'b0;
           end
-          if (written_parity) ok = 1'b0;
+          if (written_parity) row_ok = 1'b0;
         end
+        if (!row_ok) ok = 1'b0;
+        clean = row_ok ? ((clean < s.rows) ? clean + 1 : s.rows) : 0;
         for (int p = 0; p < deg; p++) begin
           for (int i = 0; i < s.zc; i++) begin
             app_ref[col[p]][(i+shift[p])%s.zc] = new_app[p][i];
@@ -521,15 +543,35 @@ module tb_dec_core #(
           for (int i = 0; i < ZC_MAX; i++) x.data[i] = app_ref[col[p]][i];
           s.writes.push_back(x);
         end
+
+        // a stop inside the iteration; the last position is the boundary's
+        if (layer_on && clean == s.rows && position < s.rows - 1 && k > s.min_iter) begin
+          row_stop = 1'b1;
+          s.exp_stop_pos = position;
+          break;
+        end
+        if (layer_on && clean == s.rows && k == s.min_iter && position < s.rows - 1)
+          s.exp_min_row_stop++;
+        position++;
+      end
+
+      if (row_stop) begin
+        s.ok_iter[k]        = ok;
+        s.exp_iters         = k;
+        s.exp_early         = 1'b1;
+        s.exp_not_confirmed = 1'b0;
+        break;
       end
 
       s.ok_iter[k] = ok;
-      et_stop = (s.et != 0) && (k >= s.min_iter) && ok;
+      layer_stop = layer_on && (k >= s.min_iter) && (clean == s.rows);
+      et_stop = layer_on ? layer_stop : (s.et != 0) && (k >= s.min_iter) && ok;
       stop = (k >= s.cap) || et_stop || ((k < s.cap) && (s.stop_at == k || s.time_stop == k));
       if (stop) begin
         s.exp_iters         = k;
+        s.exp_stop_pos      = s.rows - 1;
         s.exp_early         = et_stop && (k < s.cap);
-        s.exp_not_confirmed = !ok;
+        s.exp_not_confirmed = layer_on ? (clean < s.rows) : !ok;
         break;
       end
       k++;
@@ -542,11 +584,17 @@ module tb_dec_core #(
     end
 
     // write cycles from the pipeline rules
+    // A stop inside iteration k keeps the writes up to the stop row, and the
+    // decode finishes in the cycle after the last of them.
     replay_pipeline(s.bg, s.rows, s.exp_iters, 1, 1'b1, cycles, s.stats);
+    if (row_stop) begin
+      while (cycles.size() > s.writes.size()) void'(cycles.pop_back());
+    end
+    s.exp_finish = (cycles.size() > 0) ? cycles[cycles.size()-1] + 1 : 0;
     if (cycles.size() != s.writes.size() || s.stats.start_missed != 0
-        || cycles[cycles.size()-1] != decode_time(
+        || (!row_stop && cycles[cycles.size()-1] != decode_time(
             s.bg, s.rows, s.exp_iters
-        ) - 1) begin
+        ) - 1)) begin
       $error("job %0d: pipeline replay of BG%0d R %0d misses an iteration start or T", s.id,
              s.bg + 1, s.rows);
       errors++;
@@ -949,9 +997,21 @@ module tb_dec_core #(
     end
 
     // iterations, flags and finish cycle
-    expected_t = decode_time(s.bg, s.rows, s.exp_iters);
-    if (int'(job.iters) != s.exp_iters) begin
-      $error("job %0d: %0d iterations, expected %0d", s.id, job.iters, s.exp_iters);
+    expected_t = s.exp_finish;
+    if (expected_t != T_START + (s.exp_iters - 1) * int'(P_TABLE[s.bg][s.rows])
+        + int'(W_LAST[s.bg][s.rows][s.exp_stop_pos]) + 1) begin
+      $error("job %0d: replay finish %0d differs from T(%0d, %0d, %0d, %0d) of the W table", s.id,
+             expected_t, s.bg, s.rows, s.exp_iters, s.exp_stop_pos);
+      errors++;
+    end
+    if (s.exp_stop_pos == s.rows - 1 && expected_t != decode_time(s.bg, s.rows, s.exp_iters)) begin
+      $error("job %0d: replay finish %0d differs from T(%0d) at an iteration boundary", s.id,
+             expected_t, s.exp_iters);
+      errors++;
+    end
+    if (int'(job.iters) != s.exp_iters || int'(job.stop_pos) != s.exp_stop_pos) begin
+      $error("job %0d: %0d iterations stop position %0d, expected %0d and %0d", s.id, job.iters,
+             job.stop_pos, s.exp_iters, s.exp_stop_pos);
       errors++;
     end
     if (s.finish_cycle - s.start_cycle != expected_t) begin
@@ -959,7 +1019,7 @@ module tb_dec_core #(
              s.finish_cycle - s.start_cycle, expected_t);
       errors++;
     end
-    for (int k = 1; k <= s.exp_iters; k++) begin
+    for (int k = 1; k <= s.exp_iters - ((s.exp_stop_pos < s.rows - 1) ? 1 : 0); k++) begin
       if (s.iter_end[k] - s.start_cycle != decode_time(s.bg, s.rows, k) - 1) begin
         $error("job %0d: last write of iteration %0d at %0d, expected %0d", s.id, k,
                s.iter_end[k] - s.start_cycle, decode_time(s.bg, s.rows, k) - 1);
@@ -1175,6 +1235,7 @@ module tb_dec_core #(
     job.desc.bg        = s.bg[0];
     job.desc.zc        = ZC_W'(s.zc);
     job.desc.et_enable = (s.et != 0);
+    job.desc.et_layer  = (s.et_layer != 0);
     job.desc.min_iter  = ITER_W'(s.min_iter);
     job.desc.max_iter  = ITER_W'(s.max_iter);
     job.desc.ofs_bank  = s.ofs_bank[0];
@@ -1934,6 +1995,169 @@ module tb_dec_core #(
   // ===========================================================================
   // Test sequence
   // ===========================================================================
+  // ===========================================================================
+  // Case layer_stop
+  // ===========================================================================
+  // Layer-level termination. A probe with et_layer finds where each case
+  // first meets the row test. Around it: the same job with et_layer 0 ends at
+  // its boundary as before, et_layer without et_enable runs to its cap, a
+  // cap below the stop ends at the boundary unconfirmed, and min_iter one
+  // above the stop iteration defers it to the last position of that
+  // iteration. Half jobs of a pair stop at their own rows.
+  task automatic case_layer_stop();
+    int      graph_case  [5] = '{0, 3, 1, 4, 0};
+    int      graph_rows  [5] = '{46, 20, 4, 4, 12};
+    int      inner_stops;
+    job_spec probe;
+    job_spec s           [5];
+    job_spec a;
+    job_spec b;
+
+    inner_stops = 0;
+    for (int g = 0; g < 5; g++) begin
+      probe          = fixed_job(graph_case[g], graph_rows[g], 20);
+      probe.et       = 1;
+      probe.et_layer = 1;
+      send_job(probe);
+      drain();
+      $display("layer_stop: %s R %0d stops after position %0d of iteration %0d, T = %0d",
+               case_name[graph_case[g]], graph_rows[g], probe.exp_stop_pos, probe.exp_iters,
+               probe.exp_finish);
+      if (!probe.exp_early) continue;
+      if (probe.exp_stop_pos < graph_rows[g] - 1) inner_stops++;
+
+      // iteration-level termination, unchanged
+      s[0]          = fixed_job(graph_case[g], graph_rows[g], 20);
+      s[0].et       = 1;
+
+      // et_layer alone terminates nothing
+      s[1]          = fixed_job(graph_case[g], graph_rows[g], probe.exp_iters + 1);
+      s[1].et_layer = 1;
+
+      // cap below the stop iteration
+      s[2]          = fixed_job(graph_case[g], graph_rows[g], probe.exp_iters);
+      s[2].et       = 1;
+      s[2].et_layer = 1;
+      if (probe.exp_iters > 1) begin
+        s[2].max_iter = probe.exp_iters - 1;
+        s[2].cap      = probe.exp_iters - 1;
+      end
+
+      // min_iter past the stop
+      s[3]          = fixed_job(graph_case[g], graph_rows[g], 20);
+      s[3].et       = 1;
+      s[3].et_layer = 1;
+      s[3].min_iter = probe.exp_iters + 1;
+
+      // min_iter at the stop iteration, clean from inside it
+      s[4]          = fixed_job(graph_case[g], graph_rows[g], 20);
+      s[4].et       = 1;
+      s[4].et_layer = 1;
+      s[4].min_iter = probe.exp_iters;
+
+      foreach (s[i]) send_job(s[i]);
+      drain();
+      require(s[0].exp_stop_pos == graph_rows[g] - 1 && s[0].exp_iters >= probe.exp_iters,
+              "iteration-level termination ends at a boundary, no earlier than the row test");
+      require(s[1].exp_iters == probe.exp_iters + 1 && !s[1].exp_early,
+              "et_layer without et_enable runs to the cap");
+      require(probe.exp_iters == 1 || (s[2].exp_stop_pos == graph_rows[g] - 1 && !s[2].exp_early),
+              "a cap below the stop iteration ends at the boundary");
+      require(
+          s[3].exp_iters == probe.exp_iters + 1 && s[3].exp_stop_pos == graph_rows[g] - 1
+              && s[3].exp_early,
+          "min_iter defers the stop to the end of iteration min_iter");
+      require(
+          probe.exp_stop_pos == graph_rows[g] - 1 || (s[4].exp_iters == probe.exp_iters
+              && s[4].exp_stop_pos == graph_rows[g] - 1 && s[4].exp_min_row_stop > 0),
+          "a stop that min_iter held back is taken at the last position of iteration min_iter");
+    end
+    require(inner_stops >= 2, "at least two probes stop inside an iteration");
+
+    // half jobs, each with its own stop
+    a          = half_job(0, 46, 10, 1'b0);
+    a.et       = 1;
+    a.et_layer = 1;
+    b          = half_job(0, 46, 6, 1'b1);
+    send_group('{a, b});
+    require(is_pair(a, b) && a.exp_early && a.exp_iters <= b.exp_iters,
+            "first half stops on the row test while the second runs");
+
+    a          = half_job(0, 12, 6, 1'b1);
+    b          = half_job(0, 12, 10, 1'b0);
+    b.et       = 1;
+    b.et_layer = 1;
+    send_group('{a, b});
+    require(is_pair(a, b) && b.exp_early, "second half stops on the row test and waits");
+
+    a          = half_job(0, 12, 10, 1'b0);
+    a.et       = 1;
+    a.et_layer = 1;
+    b          = half_job(0, 12, 10, 1'b1);
+    b.et       = 1;
+    b.et_layer = 1;
+    b.min_iter = 3;
+    send_group('{a, b});
+    require(is_pair(a, b) && a.exp_early, "both halves with the row test, the first stops on it");
+  endtask
+
+  // ===========================================================================
+  // Case layer_positions
+  // ===========================================================================
+  // Stops at R = 4 in both graphs, over every case file of the graph, both
+  // signs of the channel and both offset tables, so that stops fall at more
+  // than one schedule position. The positions seen are listed per graph.
+  task automatic case_layer_positions();
+    job_spec probe;
+    job_spec probes[$];
+    int      seen  [2] [4];
+    int      held  [2];
+
+    foreach (seen[g, b]) seen[g][b] = 0;
+    for (int c = 0; c < CASES; c++) begin
+      for (int variant = 0; variant < 4; variant++) begin
+        probe          = fixed_job(c, 4, 12);
+        probe.et       = 1;
+        probe.et_layer = 1;
+        probe.negate   = variant[0];
+        probe.ofs_bank = variant[1];
+        probes.push_back(probe);
+        send_job(probe);
+      end
+      drain();
+    end
+
+    // min_iter at the stop iteration moves one stop of each graph to position 3
+    held = '{0, 0};
+    foreach (probes[n]) begin
+      if (probes[n].exp_early && probes[n].exp_stop_pos < 3 && held[probes[n].bg] == 0) begin
+        held[probes[n].bg] = 1;
+        probe              = fixed_job(probes[n].case_id, 4, 12);
+        probe.et           = 1;
+        probe.et_layer     = 1;
+        probe.negate       = probes[n].negate;
+        probe.ofs_bank     = probes[n].ofs_bank;
+        probe.min_iter     = probes[n].exp_iters;
+        probes.push_back(probe);
+        send_job(probe);
+      end
+    end
+    drain();
+
+    foreach (probes[n]) begin
+      if (probes[n].exp_early) seen[probes[n].bg][probes[n].exp_stop_pos]++;
+    end
+    for (int g = 0; g < 2; g++) begin
+      int positions;
+      positions = 0;
+      for (int b = 0; b < 4; b++) if (seen[g][b] != 0) positions++;
+      $display("layer_positions: BG%0d R 4 stops at positions 0 to 3: %0d %0d %0d %0d", g + 1,
+               seen[g][0], seen[g][1], seen[g][2], seen[g][3]);
+      require(positions >= 2 && seen[g][3] != 0,
+              "stops at two positions or more, the last included");
+    end
+  endtask
+
   string all_cases[$] = '{
       "mixed_jobs",
       "et_not_confirmed",
@@ -1944,7 +2168,9 @@ module tb_dec_core #(
       "late_flag",
       "pairs",
       "pair_refused",
-      "weighted_tables"
+      "weighted_tables",
+      "layer_stop",
+      "layer_positions"
   };
 
   task automatic run_case(input string name);
@@ -1966,6 +2192,8 @@ module tb_dec_core #(
       "pairs":                case_pairs();
       "pair_refused":         case_pair_refused();
       "weighted_tables":      case_weighted_tables();
+      "layer_stop":           case_layer_stop();
+      "layer_positions":      case_layer_positions();
       default: begin
         $error("no case named %s", name);
         errors++;
