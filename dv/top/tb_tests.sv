@@ -512,6 +512,7 @@ package sk_tb_tests;
         "et_layer_without_enable": t_et_layer_without_enable();
         "et_layer_random":    t_et_layer_random();
         "et_layer_pairs":     t_et_layer_pairs();
+        "et_layer_pair_mix":  t_et_layer_pair_mix();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
       finish_test();
@@ -5646,6 +5647,316 @@ package sk_tb_tests;
                    $sformatf("%s and %s stopped at the same position %0d", firsts[i].describe(),
                              seconds[i].describe(), record_stop(firsts[i])));
       end
+    endtask
+
+    // =========================================================================
+    // Layer-level stops in pairs beside caps and skips
+    // =========================================================================
+    // two halves behind nothing yet, both with layer termination
+    function void mix_pair(int bg, bit short_rows, output tb_job a, output tb_job b);
+      a = half_job(bg, 8);
+      if (short_rows) a.e = (bg == 1 ? 24 : 12) * a.zc;
+      b = partner(a);
+      b.qm = a.qm;
+      b.llr_scale = a.llr_scale;
+      a.min_iter = 1;
+      b.min_iter = 1;
+      a.max_iter = 8;
+      b.max_iter = 8;
+      a.et_enable = 1;
+      b.et_enable = 1;
+      a.et_layer = 1;
+      b.et_layer = 1;
+      a.name = short_rows ? "mix R 4" : "mix";
+      b.name = short_rows ? "mix partner R 4" : "mix partner";
+    endfunction
+
+    // noise drawn until the model stops the job on the test before position
+    // R - 1 of an iteration from low to high
+    function bit mix_inside(tb_job j, int low, int high, output int iters, output int stop);
+      int status, rows;
+      for (int t = 0; t < 3000; t++) begin
+        layer_noise(j, rng.range(1, 12), rng.range(1, 6), rng.range(10, 40));
+        layer_probe(j, status, iters, stop, rows);
+        if (early_stop(status) && stop < rows - 1 && iters >= low && iters <= high) return 1;
+      end
+      return 0;
+    endfunction
+
+    // Magnitudes of the first job's LLRs moved at random, signs kept, until
+    // the model stops the second job at the same iteration and position.
+    function bit mix_twin(tb_job from, tb_job j, int iters, int stop);
+      int status, j_iters, j_stop, rows;
+      for (int t = 0; t < 3000; t++) begin
+        int moved = 0;
+        j.llr = from.llr;
+        foreach (j.llr[i]) begin
+          int v = j.llr[i];
+          int m = (v < 0 ? -v : v) + rng.range(-4, 4);
+          if (!rng.chance(40)) continue;
+          if (m < 1) m = 1;
+          if (m > 60) m = 60;
+          if ((v < 0 ? -m : m) != v) moved++;
+          j.llr[i] = byte'(v < 0 ? -m : m);
+        end
+        if (moved == 0) continue;
+        layer_probe(j, status, j_iters, j_stop, rows);
+        if (early_stop(status) && j_iters == iters && j_stop == stop) return 1;
+      end
+      return 0;
+    endfunction
+
+    // heavy noise, no clean window before the boundary of the cap
+    function bit mix_unconfirmed(tb_job j);
+      int status, iters, stop, rows;
+      for (int t = 0; t < 300; t++) begin
+        layer_noise(j, rng.range(15, 30), 1, rng.range(10, 40));
+        layer_probe(j, status, iters, stop, rows);
+        if ((status & 15) == ST_DECODED && status[4+FL_NOT_CONFIRMED] &&
+            !status[4+FL_EARLY_TERM] && iters == j.max_iter && stop == rows - 1)
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    // Counter first at R after position R - 1 of an iteration later than
+    // after, and the cap then set to that iteration.
+    function bit mix_clean_cap(tb_job j, int after);
+      int status, iters, stop, rows;
+      for (int t = 0; t < 3000; t++) begin
+        j.max_iter = 8;
+        layer_noise(j, rng.range(1, 12), rng.range(1, 6), rng.range(10, 40));
+        layer_probe(j, status, iters, stop, rows);
+        if (!early_stop(status) || stop != rows - 1 || iters <= after) continue;
+        j.max_iter = iters;
+        layer_probe(j, status, iters, stop, rows);
+        if ((status & 15) == ST_DECODED && !status[4+FL_NOT_CONFIRMED] &&
+            !status[4+FL_EARLY_TERM] && iters == j.max_iter && stop == rows - 1)
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    // a deadline past at any start, so the minimum iterations never fit
+    function bit mix_skip(tb_job j);
+      int status, iters, stop, rows;
+      j.deadline = 100;
+      layer_probe(j, status, iters, stop, rows);
+      return (status & 15) == ST_DEADLINE && iters == 0 && stop == 0;
+    endfunction
+
+    function void mix_expect(tb_job j, int code, int iters, int stop, bit early,
+                             bit unconfirmed);
+      int status = record_status(j);
+      tb_check(j.recorded && (status & 15) == code && int'(j.record_raw[37:32]) == iters &&
+               record_stop(j) == stop && status[4+FL_EARLY_TERM] == early &&
+               status[4+FL_NOT_CONFIRMED] == unconfirmed && !status[4+FL_CAPPED],
+               $sformatf("%s record status %h iterations %0d stop_pos %0d, expected code %0d iterations %0d stop_pos %0d EARLY_TERM %0b NOT_CONFIRMED %0b CAPPED 0",
+                         j.describe(), status, j.record_raw[37:32], record_stop(j), code, iters,
+                         stop, early, unconfirmed));
+    endfunction
+
+    // finish cycle from the record and the published W table, t_s when skipped
+    function longint mix_finish(tb_job j, longint start);
+      if ((record_status(j) & 15) != ST_DECODED) return start;
+      return start + sb.finish_time(j, int'(j.record_raw[37:32]), record_stop(j));
+    endfunction
+
+    // Hand-on of a pair: A at its own finish, B not before A, and the next
+    // decode start not before the later finish.
+    function void mix_handon(tb_job a, tb_job b, tb_job next, int relation);
+      longint start = timer.cycle_of(a.record_t_start, sys.cycle);
+      longint a_finish = mix_finish(a, start);
+      longint b_finish = mix_finish(b, start);
+      longint later = a_finish > b_finish ? a_finish : b_finish;
+      longint a_response = record_response(a);
+      longint b_response = record_response(b);
+      bit     a_sent = (record_status(a) & 15) == ST_DECODED;
+      bit     b_sent = (record_status(b) & 15) == ST_DECODED;
+      string  names = $sformatf("pair of %s and %s", a.describe(), b.describe());
+      longint slack = 500;
+      tb_note($sformatf("%s: start %0d, iterations %0d and %0d, stop_pos %0d and %0d, finishes %0d and %0d, TLAST %0d and %0d, record responses %0d and %0d, next start %0d",
+                        names, start, a.record_raw[37:32], b.record_raw[37:32], record_stop(a),
+                        record_stop(b), a_finish, b_finish, a.tlast_cycle, b.tlast_cycle,
+                        a_response, b_response, next.decode_cycle));
+      tb_check(a.recorded && b.recorded && a.paired && b.paired && a.partner == b,
+               $sformatf("%s did not pair", names));
+      tb_check(start >= 0 && a.record_t_start == b.record_t_start,
+               $sformatf("%s: t_start %0d and %0d", names, a.record_t_start, b.record_t_start));
+
+      // the finish order each case was built for
+      case (relation)
+        0: tb_check(a_finish == b_finish,
+                    $sformatf("%s: finishes %0d and %0d, expected the same", names, a_finish,
+                              b_finish));
+        1: tb_check(a_finish < b_finish,
+                    $sformatf("%s: finishes %0d and %0d, expected A first", names, a_finish,
+                              b_finish));
+        default: tb_check(b_finish < a_finish,
+                          $sformatf("%s: finishes %0d and %0d, expected B first", names,
+                                    a_finish, b_finish));
+      endcase
+
+      // each job handed on in job order, not before its own finish
+      tb_check(a_response > a_finish && b_response > b_finish && b_response > a_response,
+               $sformatf("%s: record responses %0d and %0d, finishes %0d and %0d", names,
+                         a_response, b_response, a_finish, b_finish));
+      tb_check(a_sent == (a.tlast_cycle >= 0) && b_sent == (b.tlast_cycle >= 0),
+               $sformatf("%s: TLAST %0d and %0d with codes %0d and %0d", names, a.tlast_cycle,
+                         b.tlast_cycle, record_status(a) & 15, record_status(b) & 15));
+      if (a_sent)
+        tb_check(a.tlast_cycle > a_finish,
+                 $sformatf("%s: A TLAST in cycle %0d, finish %0d", names, a.tlast_cycle, a_finish));
+      if (b_sent)
+        tb_check(b.tlast_cycle > b_finish && (!a_sent || b.tlast_cycle > a.tlast_cycle),
+                 $sformatf("%s: B TLAST in cycle %0d, finish %0d, A TLAST %0d", names,
+                           b.tlast_cycle, b_finish, a.tlast_cycle));
+
+      // B finishing first waits for A
+      if (b_finish <= a_finish)
+        tb_check(b_response > a_finish && (!b_sent || b.tlast_cycle > a_finish),
+                 $sformatf("%s: B record response %0d, TLAST %0d, before A's finish %0d", names,
+                           b_response, b.tlast_cycle, a_finish));
+
+      // A finishing well before B leaves while B decodes. With the sink
+      // always ready, a packet of three beats and its record response come
+      // well within the slack.
+      if (b_finish - a_finish >= slack)
+        tb_check(a_response < b_finish && (!a_sent || a.tlast_cycle < b_finish),
+                 $sformatf("%s: A record response %0d, TLAST %0d, not before B's finish %0d",
+                           names, a_response, a.tlast_cycle, b_finish));
+
+      // the decode of the pair ends with the later finish
+      tb_check(next.decode_cycle >= later,
+               $sformatf("%s: next decode start in cycle %0d, before the later finish %0d",
+                         names, next.decode_cycle, later));
+    endfunction
+
+    // Each pair stands behind a leader, and a last leader follows the last
+    // pair. relation: 0 same finish, 1 A first, 2 B first.
+    task t_et_layer_pair_mix();
+      tb_job  firsts[$];
+      tb_job  seconds[$];
+      tb_job  leads[$];
+      int     relations[$];
+      tb_job  jobs[$];
+      int     codes[$];
+      int     want_iters[$];
+      int     want_stops[$];
+      bit     want_early[$];
+      bit     want_unconfirmed[$];
+      layer_setup();
+      sink.ready_pct = 100;
+
+      // both halves stop after the same position of the same iteration
+      for (int p = 0; p < 3; p++) begin
+        tb_job a, b;
+        int iters, stop;
+        mix_pair(1 + p % 2, p == 2, a, b);
+        tb_check(mix_inside(a, 2, 8, iters, stop),
+                 $sformatf("stimulus: %s found no stop inside an iteration", a.describe()));
+        tb_check(mix_twin(a, b, iters, stop),
+                 $sformatf("stimulus: %s found no noise stopping after iteration %0d position %0d",
+                           b.describe(), iters, stop));
+        firsts.push_back(a);
+        seconds.push_back(b);
+        relations.push_back(0);
+        for (int k = 0; k < 2; k++) begin
+          jobs.push_back(k == 0 ? a : b);
+          codes.push_back(ST_DECODED);
+          want_iters.push_back(iters);
+          want_stops.push_back(stop);
+          want_early.push_back(1);
+          want_unconfirmed.push_back(0);
+        end
+      end
+
+      // One half stops inside an iteration, the other runs to its cap, not
+      // confirmed or with its counter at R only at the cap's boundary. Even
+      // cases stop A, odd cases stop B. The counter rarely reaches R first
+      // after the last of 46 rows, so the clean caps run at R = 4.
+      for (int p = 0; p < 4; p++) begin
+        tb_job a, b, early, capped;
+        int iters, stop;
+        bit clean = p >= 2;
+        mix_pair(1 + (p + p / 2) % 2, clean, a, b);
+        early = p % 2 == 0 ? a : b;
+        capped = p % 2 == 0 ? b : a;
+        tb_check(mix_inside(early, 2, 4, iters, stop),
+                 $sformatf("stimulus: %s found no stop inside iterations 2 to 4",
+                           early.describe()));
+        if (clean)
+          tb_check(mix_clean_cap(capped, iters),
+                   $sformatf("stimulus: %s found no cap after iteration %0d with the counter at R",
+                             capped.describe(), iters));
+        else
+          tb_check(mix_unconfirmed(capped),
+                   $sformatf("stimulus: %s always found a clean window", capped.describe()));
+        firsts.push_back(a);
+        seconds.push_back(b);
+        relations.push_back(p % 2 == 0 ? 1 : 2);
+        jobs.push_back(early);
+        codes.push_back(ST_DECODED);
+        want_iters.push_back(iters);
+        want_stops.push_back(stop);
+        want_early.push_back(1);
+        want_unconfirmed.push_back(0);
+        jobs.push_back(capped);
+        codes.push_back(ST_DECODED);
+        want_iters.push_back(capped.max_iter);
+        want_stops.push_back(-1);
+        want_early.push_back(0);
+        want_unconfirmed.push_back(!clean);
+      end
+
+      // one half skipped by the deadline scheduler, the other stopping inside
+      // an iteration; A skipped first, then B
+      for (int p = 0; p < 2; p++) begin
+        tb_job a, b, skipped, decoded;
+        int iters, stop;
+        mix_pair(1 + p, 0, a, b);
+        skipped = p == 0 ? a : b;
+        decoded = p == 0 ? b : a;
+        tb_check(mix_inside(decoded, 2, 8, iters, stop),
+                 $sformatf("stimulus: %s found no stop inside an iteration", decoded.describe()));
+        tb_check(mix_skip(skipped),
+                 $sformatf("stimulus: %s not skipped on the model", skipped.describe()));
+        firsts.push_back(a);
+        seconds.push_back(b);
+        relations.push_back(p == 0 ? 1 : 2);
+        jobs.push_back(skipped);
+        codes.push_back(ST_DEADLINE);
+        want_iters.push_back(0);
+        want_stops.push_back(0);
+        want_early.push_back(0);
+        want_unconfirmed.push_back(0);
+        jobs.push_back(decoded);
+        codes.push_back(ST_DECODED);
+        want_iters.push_back(iters);
+        want_stops.push_back(stop);
+        want_early.push_back(1);
+        want_unconfirmed.push_back(0);
+      end
+
+      foreach (firsts[p]) begin
+        tb_job lead = leader_job();
+        pair_submit(lead);
+        expect_alone(lead);
+        leads.push_back(lead);
+        pair_submit(firsts[p]);
+        pair_submit(seconds[p]);
+        expect_pair(firsts[p], seconds[p]);
+      end
+      leads.push_back(leader_job());
+      pair_submit(leads[$]);
+      expect_alone(leads[$]);
+      wait_records(400000);
+
+      foreach (jobs[i])
+        mix_expect(jobs[i], codes[i], want_iters[i],
+                   want_stops[i] < 0 ? sk_model_job_rows(jobs[i].handle) - 1 : want_stops[i],
+                   want_early[i], want_unconfirmed[i]);
+      foreach (firsts[p]) mix_handon(firsts[p], seconds[p], leads[p+1], relations[p]);
     endtask
 
   endclass
