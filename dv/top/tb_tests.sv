@@ -5652,7 +5652,7 @@ package sk_tb_tests;
     // =========================================================================
     // Layer-level stops in pairs beside caps and skips
     // =========================================================================
-    // two halves behind nothing yet, both with layer termination
+    // two matching halves, both with layer termination
     function void mix_pair(int bg, bit short_rows, output tb_job a, output tb_job b);
       a = half_job(bg, 8);
       if (short_rows) a.e = (bg == 1 ? 24 : 12) * a.zc;
