@@ -512,6 +512,9 @@ package sk_tb_tests;
         "et_layer_without_enable": t_et_layer_without_enable();
         "et_layer_random":    t_et_layer_random();
         "et_layer_pairs":     t_et_layer_pairs();
+        "et_layer_window":    t_et_layer_window();
+        "et_layer_time_load": t_et_layer_time_load();
+        "et_layer_deadline_skip": t_et_layer_deadline_skip();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
       finish_test();
@@ -5645,6 +5648,295 @@ package sk_tb_tests;
           tb_check(record_stop(firsts[i]) != record_stop(seconds[i]),
                    $sformatf("%s and %s stopped at the same position %0d", firsts[i].describe(),
                              seconds[i].describe(), record_stop(firsts[i])));
+      end
+    endtask
+
+    // =========================================================================
+    // Layer-level termination: window, time load, deadline
+    // =========================================================================
+    // decode times from the published terms, T_START + I * P + T_TAIL, and
+    // T_START + (k - 1) * P + W(b) + 1 for an end after position b
+    function int layer_time(int bg, int rows, int iters);
+      return sk_model_t_start() + iters * sk_model_period(bg - 1, rows) +
+             sk_model_tail(bg - 1, rows);
+    endfunction
+
+    function int layer_stop_time(int bg, int rows, int iters, int position);
+      return sk_model_t_start() + (iters - 1) * sk_model_period(bg - 1, rows) +
+             sk_model_sched_w(bg - 1, rows, position) + 1;
+    endfunction
+
+    // every record field that depends on how far the job went
+    function void expect_layer_record(tb_job j, int status, int iters, int cap, int position,
+                                      longint unsigned finish);
+      tb_check(j.recorded && record_status(j) == status && int'(j.record_raw[37:32]) == iters &&
+               int'(j.record_raw[45:40]) == cap && record_stop(j) == position &&
+               j.record_raw[255:192] == finish,
+               $sformatf("%s record status %h iterations %0d cap %0d stop_pos %0d t_finish %0d, expected %h %0d %0d %0d %0d",
+                         j.describe(), record_status(j), j.record_raw[37:32], j.record_raw[45:40],
+                         record_stop(j), j.record_raw[255:192], status, iters, cap, position,
+                         finish));
+    endfunction
+
+    // Noise drawn until the model stops the job after a position from low to
+    // high, below R - 1, of an iteration after max(1, min_iter). The counter
+    // then reached R first at that row, so the window began at position b + 1
+    // of the iteration before, whose row b was not clean. The probe with
+    // et_layer 0 must therefore run past that earlier iteration.
+    function bit window_find(tb_job j, int low, int high, output int iters, output int position);
+      int status, rows, level_status, level_iters, level_stop;
+      for (int t = 0; t < 3000; t++) begin
+        layer_noise(j, rng.range(1, 12), rng.range(1, 6), rng.range(10, 40));
+        layer_probe(j, status, iters, position, rows);
+        if (!early_stop(status) || iters < 2 || iters <= j.min_iter) continue;
+        if (position < low || position > high || position >= rows - 1) continue;
+        j.et_layer = 0;
+        layer_probe(j, level_status, level_iters, level_stop, rows);
+        j.et_layer = 1;
+        if ((level_status & 15) != ST_DECODED || level_iters < iters) continue;
+        tb_note($sformatf("%s window from position %0d of iteration %0d to position %0d of iteration %0d, R %0d, iteration-level end %0d",
+                          j.describe(), position + 1, iters - 1, position, iters, rows,
+                          level_iters));
+        return 1;
+      end
+      tb_error($sformatf("stimulus: no window found for %s ending at a position from %0d to %0d",
+                         j.describe(), low, high));
+      return 0;
+    endfunction
+
+    task t_et_layer_window();
+      tb_job jobs[$];
+      int want_iters[$];
+      int want_stop[$];
+      int low[4] = '{0, 2, 1, 1};
+      int high[4] = '{0, 2, 99, 99};
+      layer_setup();
+      for (int bg = 1; bg <= 2; bg++) begin
+        for (int n = 0; n < 4; n++) begin
+          tb_job j = layer_job(bg, n < 2 ? 16 : 4, n >= 2);
+          int iters, position;
+          j.min_iter = n == 3 ? 2 : 1;
+          if (!window_find(j, low[n], high[n], iters, position)) continue;
+          jobs.push_back(j);
+          want_iters.push_back(iters);
+          want_stop.push_back(position);
+        end
+      end
+      foreach (jobs[i]) begin
+        sink.ready_pct = rng.range(40, 100);
+        submit_and_send(jobs[i]);
+      end
+      wait_records();
+      foreach (jobs[i]) begin
+        tb_job j = jobs[i];
+        int rows = sk_model_job_rows(j.handle);
+        longint unsigned start = j.record_raw[191:128];
+        int stop_time = layer_stop_time(j.bg, rows, want_iters[i], want_stop[i]);
+        expect_layer_record(j, ST_DECODED | 1 << (4 + FL_EARLY_TERM), want_iters[i], j.max_iter,
+                            want_stop[i], start + stop_time);
+        tb_check(stop_time < layer_time(j.bg, rows, want_iters[i]),
+                 $sformatf("%s T(bg, R, %0d, %0d) = %0d not before the boundary", j.describe(),
+                           want_iters[i], want_stop[i], stop_time));
+      end
+    endtask
+
+    // Noise drawn until the model stops the job on the layer test in an
+    // iteration from first to 6, before its position R - 1 if before_last is set
+    function bit layer_late_find(tb_job j, int first, bit before_last, output int iters,
+                                 output int position, output int rows);
+      int status;
+      for (int t = 0; t < 3000; t++) begin
+        layer_noise(j, rng.range(1, 12), rng.range(1, 6), rng.range(10, 40));
+        layer_probe(j, status, iters, position, rows);
+        if (early_stop(status) && iters >= first && iters <= 6 && (!before_last || position < rows - 1))
+          return 1;
+      end
+      tb_error($sformatf("stimulus: no noise found that stops %s in iteration %0d or later",
+                         j.describe(), first));
+      return 0;
+    endfunction
+
+    // Starts a layer job with a far deadline and, in the middle of iteration
+    // check_iter, loads the time so that the boundary check after check_iter
+    // sees time + 2 + P at the deadline plus margin, or, with past set, at
+    // 1,000 past the deadline plus 2 + P. A margin of -10 lets the decode run
+    // on, one of 10 ends it at that boundary.
+    task time_load_run(tb_job j, int rows, int check_iter, longint margin, bit past,
+                       output longint start, output longint load_cycle,
+                       output longint unsigned loaded);
+      int period = sk_model_period(j.bg - 1, rows);
+      longint boundary;
+      j.deadline = timer.time_at(sys.cycle) + 500000;
+      submit_and_send(j);
+      wait_decoding(j, start);
+      load_cycle = start + sk_model_t_start() + (check_iter - 1) * period + period / 2;
+      boundary = start + layer_time(j.bg, rows, check_iter) - 2;
+      loaded = past ? j.deadline + 1000 :
+               j.deadline + margin - 2 - period - longint'(boundary - load_cycle - 1);
+      tb_check(load_cycle > sys.cycle + 2,
+               $sformatf("stimulus: time load for %s in cycle %0d, already cycle %0d",
+                         j.describe(), load_cycle, sys.cycle));
+      timer.request_load(load_cycle, loaded);
+      while (sys.cycle <= load_cycle + 1) @(posedge sys.clk);
+      check_time_load(load_cycle, start, start + layer_time(j.bg, rows, j.max_iter));
+      wait_records();
+    endtask
+
+    // A passes the check after iteration k - 1 and stops inside k; B fails
+    // the check after k - 1 with its layer stop only in iteration k, late
+    // with a load past the deadline and in time without
+    task t_et_layer_time_load();
+      string kinds[5] = '{"A", "B", "B late", "A", "B late"};
+      layer_setup();
+      for (int bg = 1; bg <= 2; bg++) begin
+        for (int n = 0; n < 5; n++) begin
+          tb_job j = layer_job(bg, n >= 3 ? 16 : 4, n < 3);
+          int iters, position, rows, check_iter, status;
+          longint start, load_cycle;
+          longint unsigned loaded, finish;
+          bit late = kinds[n] == "B late";
+          if (kinds[n] == "A") begin
+            if (!layer_late_find(j, n >= 3 ? 3 : 2, 1, iters, position, rows)) continue;
+            check_iter = iters - 1;
+            time_load_run(j, rows, check_iter, -10, 0, start, load_cycle, loaded);
+            finish = loaded + longint'(start + layer_stop_time(bg, rows, iters, position) -
+                                       load_cycle - 1);
+            tb_check(finish <= j.deadline,
+                     $sformatf("stimulus: %s finish time %0d past its deadline %0d", j.describe(),
+                               finish, j.deadline));
+            status = ST_DECODED | 1 << (4 + FL_EARLY_TERM);
+            expect_layer_record(j, status, iters, j.max_iter, position, finish);
+            continue;
+          end
+
+          if (!layer_late_find(j, 3, 0, iters, position, rows)) continue;
+          check_iter = iters - 1;
+          time_load_run(j, rows, check_iter, 10, late, start, load_cycle, loaded);
+          finish = loaded + longint'(start + layer_time(bg, rows, check_iter) - load_cycle - 1);
+          tb_check((finish > j.deadline) == late,
+                   $sformatf("stimulus: %s finish time %0d, deadline %0d, meant LATE %0b",
+                             j.describe(), finish, j.deadline, late));
+          status = ST_DECODED | 1 << (4 + FL_NOT_CONFIRMED) | (late ? 1 << (4 + FL_LATE) : 0);
+          expect_layer_record(j, status, check_iter, j.max_iter, rows - 1, finish);
+        end
+      end
+    endtask
+
+    // Submits the job with a deadline that fits the given iteration count
+    // when the decode starts as many cycles after this call as the decode of
+    // the job before did, waits for its record and takes its start delay.
+    // Every memory latency is fixed, so the delay repeats.
+    task deadline_run(tb_job j, int rows, int fits, inout longint delay);
+      longint here = sys.cycle;
+      int period = sk_model_period(j.bg - 1, rows);
+      if (fits > 0)
+        j.deadline = timer.time_at(here) + delay + layer_time(j.bg, rows, fits) + period / 2;
+      submit_and_send(j);
+      wait_records();
+      if (j.recorded && j.record_raw[191:128] != 0)
+        delay = timer.cycle_of(j.record_raw[191:128], sys.cycle) - here;
+    endtask
+
+    // cap of the Interface Specification, section 11, from the record's t_start
+    function int spec_cap(tb_job j, int rows);
+      longint unsigned tau = j.record_raw[191:128];
+      for (int i = j.max_iter; i >= 1; i--)
+        if (tau + layer_time(j.bg, rows, i) <= j.deadline) return i;
+      return 0;
+    endfunction
+
+    // Delays are kept per shape, index 0 for all rows at Zc 4 and 1 for
+    // R = 4 at Zc 16, because the packet length sets the decode start.
+    task t_et_layer_deadline_skip();
+      int status, iters, position, rows;
+      layer_setup();
+      dram.lat_min = 80;
+      dram.lat_max = 80;
+      dram.ready_pct = 100;
+      dram.gap_pct = 0;
+      source.gap_pct = 0;
+      sink.ready_pct = 100;
+      for (int bg = 1; bg <= 2; bg++) begin
+        longint delay[2] = '{0, 0};
+        tb_job skipped[$];
+        int skip_rows[$];
+
+        // start delay of each shape, no deadline
+        for (int shape = 0; shape < 2; shape++) begin
+          tb_job j = layer_job(bg, shape == 0 ? 4 : 16, shape == 0);
+          layer_probe(j, status, iters, position, rows);
+          deadline_run(j, rows, 0, delay[shape]);
+          tb_note($sformatf("%s decode start %0d cycles after its submission", j.describe(),
+                            delay[shape]));
+          tb_check(j.recorded && (record_status(j) & 15) == ST_DECODED && delay[shape] > 0,
+                   $sformatf("stimulus: %s not decoded", j.describe()));
+        end
+
+        // min_iter 3 with two iterations in the deadline, on a clean codeword
+        // that the layer test would end at the boundary of iteration 3
+        begin
+          tb_job j = layer_job(bg, 4, 1);
+          clean_codeword(j);
+          j.min_iter = 3;
+          layer_probe(j, status, iters, position, rows);
+          tb_check(early_stop(status) && iters == 3 && position == rows - 1,
+                   $sformatf("stimulus: %s without a deadline ended in iteration %0d position %0d",
+                             j.describe(), iters, position));
+          deadline_run(j, rows, 2, delay[0]);
+          skipped.push_back(j);
+          skip_rows.push_back(rows);
+        end
+
+        // a deadline before the start, min_iter 1, R = 4
+        begin
+          tb_job j = layer_job(bg, 16, 0);
+          j.deadline = 100;
+          layer_probe(j, status, iters, position, rows);
+          deadline_run(j, rows, 0, delay[1]);
+          skipped.push_back(j);
+          skip_rows.push_back(rows);
+        end
+
+        foreach (skipped[i]) begin
+          tb_job j = skipped[i];
+          int cap = spec_cap(j, skip_rows[i]);
+          tb_check(cap < j.min_iter && (j.deadline == 100 || cap >= 1) &&
+                   sk_model_job_cap(j.handle) == cap,
+                   $sformatf("stimulus: %s cap %0d (model %0d), min_iter %0d", j.describe(), cap,
+                             sk_model_job_cap(j.handle), j.min_iter));
+          expect_layer_record(j, ST_DEADLINE, 0, cap, 0, j.record_raw[191:128]);
+          tb_check(int'(j.record_raw[53:48]) == skip_rows[i],
+                   $sformatf("%s record rows %0d, expected %0d", j.describe(), j.record_raw[53:48],
+                             skip_rows[i]));
+          tb_check(j.writes_seen == 0 && j.out_packet == null,
+                   $sformatf("%s skipped, but %0d APP writes and %s output packet", j.describe(),
+                             j.writes_seen, j.out_packet == null ? "no" : "an"));
+        end
+
+        // capped at the iteration of a stop inside it, on both shapes
+        for (int shape = 0; shape < 2; shape++) begin
+          tb_job j = layer_job(bg, shape == 0 ? 4 : 16, shape == 0);
+          bit hit = 0;
+          if (!layer_late_find(j, 2, 1, iters, position, rows)) continue;
+          for (int attempt = 0; attempt < 3 && !hit; attempt++) begin
+            tb_job run = attempt == 0 ? j : layer_copy(j);
+            run.et_enable = 1;
+            run.et_layer = 1;
+            deadline_run(run, rows, iters, delay[shape]);
+            if (!run.recorded || sk_model_job_cap(run.handle) != iters) begin
+              tb_note($sformatf("%s cap %0d, wanted %0d", run.describe(),
+                                sk_model_job_cap(run.handle), iters));
+              continue;
+            end
+            hit = 1;
+            expect_layer_record(run, ST_DECODED | 1 << (4 + FL_CAPPED) | 1 << (4 + FL_EARLY_TERM),
+                                iters, iters, position,
+                                run.record_raw[191:128] +
+                                layer_stop_time(bg, rows, iters, position));
+          end
+          tb_check(hit, $sformatf("stimulus: %s never capped at iteration %0d", j.describe(),
+                                  iters));
+        end
       end
     endtask
 
