@@ -5782,11 +5782,11 @@ package sk_tb_tests;
       wait_records();
     endtask
 
-    // A passes the check after iteration k - 1 and stops inside k; B fails
-    // the check after k - 1 with its layer stop only in iteration k, late
-    // with a load past the deadline and in time without
+    // A job that passes the check after iteration k - 1 and stops inside k,
+    // and jobs that the check after k - 1 ends before their layer stop in
+    // iteration k, late after a load past the deadline and in time without
     task t_et_layer_time_load();
-      string kinds[5] = '{"A", "B", "B late", "A", "B late"};
+      string kinds[5] = '{"pass", "end", "end late", "pass", "end late"};
       layer_setup();
       for (int bg = 1; bg <= 2; bg++) begin
         for (int n = 0; n < 5; n++) begin
@@ -5794,8 +5794,8 @@ package sk_tb_tests;
           int iters, position, rows, check_iter, status;
           longint start, load_cycle;
           longint unsigned loaded, finish;
-          bit late = kinds[n] == "B late";
-          if (kinds[n] == "A") begin
+          bit late = kinds[n] == "end late";
+          if (kinds[n] == "pass") begin
             if (!layer_late_find(j, n >= 3 ? 3 : 2, 1, iters, position, rows)) continue;
             check_iter = iters - 1;
             time_load_run(j, rows, check_iter, -10, 0, start, load_cycle, loaded);
