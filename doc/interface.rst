@@ -1138,7 +1138,8 @@ Bit    Flag             Set when
                         counter was below R (Skerryn-LDPC Numerics
                         Specification, section 5)
 6      EARLY_TERM       the decode stopped on the termination test before the
-                        boundary of its cap
+                        boundary of its cap, also where the boundary check
+                        after a time load ended it at the same boundary
 7      CAPPED           the iteration cap was below max_iter
 8      ZERO_OLD         the old buffer was taken as zero after a read error or a
                         rejected header

@@ -381,7 +381,10 @@ With et_layer 0 the decode stops after iteration k when et_enable is 1,
 k >= min_iter and every row of iteration k was clean. If a row of the last
 iteration run was not clean, NOT_CONFIRMED is set, whether or not early
 termination is enabled. EARLY_TERM is set when the decode stopped on the test
-before reaching its cap.
+before reaching its cap. This includes an iteration boundary at which the
+boundary check after a time load (Skerryn-LDPC Interface Specification,
+section 11) also ends the decode, because the test alone would have stopped
+it there.
 
 5.3 Layer-level termination
 ---------------------------
@@ -429,7 +432,9 @@ With et_layer 1 the flags are set as follows:
 
 - EARLY_TERM when the decode stopped on the test before the boundary of its
   cap, that is after iteration k < cap, or after a position b < R - 1 of
-  iteration cap.
+  iteration cap. As in section 5.2, this includes a stop after position R - 1
+  at a boundary where the boundary check after a time load also ends the
+  decode.
 - NOT_CONFIRMED when the counter is below R at the end of the decode.
 
 A decode whose counter is at R only at the boundary of its cap ends there
