@@ -444,6 +444,22 @@ sk_axi_arbiter      the same, and grant within 8 cycles (AR)    bounded, 30 cycl
                     stalls and W offered while owed
 sk_c2v_store        a read returns the last word written to     k-induction, depth 8
                     its row, through the write buffer
+sk_dec_slot         a stop comes only in a row's last write, a  k-induction, depth 10
+                    layer-level stop only with et_enable 1,
+                    et_layer 1, the clean-row counter at R
+                    after the row and k > min_iter or
+                    k = min_iter at position R - 1, and
+                    always when these hold, with et_layer 0 a
+                    stop only at a decision and there by the
+                    iteration-level rule, the cap and a failed
+                    boundary check always stop, no write
+                    request from the stop to the next load,
+                    the counter never above R, and stop_pos,
+                    NOT_CONFIRMED and EARLY_TERM of the record
+sk_dec_slot         7 cover points, among them layer stops      cover, reached within 9
+(reach)             after position 0 and after a middle         of 24 steps
+                    position, a stop at a decision and a stop
+                    that min_iter deferred
 sk_harq_dma         no read is presented over a beat whose      k-induction, depth 4
                     write is open, the header read and the
                     pending header wait for every earlier
@@ -491,6 +507,20 @@ the end of the highest write queued in the job. A bounded run of an earlier
 form of the harness found a read issued over an open write after a header read
 error, which was fixed in the RTL, and the induction fails on that fault. The offset bank proof takes the decode start rule of the
 decode control as an assumption, which its checker asserts in every test.
+
+The decode slot proof drives one slot under the rules of the decode control.
+A slot starts only with a load, and a decoded job has R from 4 to the graph's
+row count. Every decision falls in a row's last-write cycle, row_pos counts the
+rows since the start or the last decision, a running job's decision comes
+exactly at position R - 1, and iter is 1 after the start and steps by one at a
+decision. The harness keeps its own clean-row counter, iteration test and
+boundary-check outcome by the rules of the Numerics Specification, section 5,
+and checks the slot's stops, write mask and record against them. Depth 10 is
+needed for the base case to reach a stop inside an iteration. That the
+decision falls on position R - 1 rests on the datapath's write timing, which
+the decode-control checker asserts in simulation only (a_last_position_offset,
+a_offset_repeats). The proof front end does not take the slot checker's
+implications, so the harness states the properties as immediate assertions.
 
 The scheduler proofs watch one column chosen freely at reset, over the real
 schedule tables of both graphs, with any row count, period and stop and an
@@ -1250,17 +1280,30 @@ et_layer_min_iter        a job clean from mid-iteration before min_iter (R = 46,
 et_layer_cap             decodes that reach their cap without a clean window,     NOT_CONFIRMED,
                          and one whose counter reaches R only at the boundary     stop_pos R - 1, no
                          of its cap                                               EARLY_TERM
-et_layer_time_load       time loads during decodes, so that a boundary check      boundary stop,
-                         ends one decode and another passes its check and then    LATE, finish cycles
-                         stops inside the next iteration
-et_layer_deadline_skip   jobs whose min_iter does not fit their deadline, and     DEADLINE_SKIP,
-                         capped jobs that stop inside their last iteration        stop_pos 0, CAPPED
+et_layer_time_load       time loads during decodes, so that a boundary check      boundary stop with
+                         ends one decode and another passes its check and then    stop_pos R - 1 and
+                         stops inside the next iteration                          NOT_CONFIRMED, LATE,
+                                                                                  stop inside the next
+                                                                                  iteration with
+                                                                                  EARLY_TERM, finish
+                                                                                  times
+et_layer_deadline_skip   jobs whose min_iter does not fit their deadline, and     DEADLINE_SKIP with
+                         capped jobs that stop inside their last iteration        iter_cap and t_finish
+                                                                                  = t_start, stop_pos
+                                                                                  0, CAPPED with
+                                                                                  EARLY_TERM
 et_layer_without_enable  the same jobs with et_enable 0 and et_layer 1, and with  identical APP writes,
                          et_enable 0 and et_layer 0                               packets and records
                                                                                   apart from times
 et_layer_pairs           pairs whose jobs stop at different positions, in both    per-half stops,
-                         orders, a pair with et_layer 1 on one job only, and a    finish cycles,
-                         pair with one job skipped                                hand-on order, model
+                         orders, and a pair with et_layer 1 on one job only       finish cycles,
+                                                                                  hand-on order, model
+et_layer_pair_mix        pairs whose jobs stop after the same position of the     per-half stops, flags,
+                         same iteration, pairs with one job stopping inside an    finish cycles,
+                         iteration while the other runs to its cap (not           hand-on order, next
+                         confirmed, or with its counter at R at the cap, R = 4),  decode start, model
+                         in both orders, and pairs with one job skipped by the
+                         deadline scheduler, in both orders, seeds 1 and 2
 et_layer_random          random jobs of both graphs with random et_enable and     every check above
                          et_layer, random per-edge tables, pairs, stream and
                          output backpressure, seeds 1 and 2
@@ -1270,12 +1313,22 @@ all_zc_layer             product build: the jobs of all_zc with et_layer 1      
 
 Each test checks its premise on the model. In et_layer_positions each
 position listed must be the stop position of at least one job on each graph
-named for it. In et_layer_window the first clean row of the window must lie
-after position 0 and the stop before position R - 1. In et_layer_min_iter the
+named for it. In et_layer_window each job must stop after a position b below
+R - 1 of an iteration k after the first and after min_iter, so that its window
+begins at position b + 1 of iteration k - 1, and the same job with et_layer 0
+must not end before iteration k. In et_layer_time_load every load must move
+the time forward during the decode, the job that passes its check must stop
+inside the next iteration, and each job ended by the check must have its layer
+stop only in a later iteration. In et_layer_deadline_skip each skipped job
+must have a cap below its min_iter, and each capped job a cap equal to the
+iteration of its stop, with the stop before position R - 1. In et_layer_min_iter the
 counter must reach R at a position where min_iter does not allow a stop, and
 in et_layer_cap one job must end with its counter at R only after position
 R - 1 of its cap. In et_layer_pairs the two stop positions of each pair must
-differ.
+differ. In et_layer_pair_mix the model must stop both jobs of a same-position
+pair after the same position of the same iteration, inside that iteration,
+must end the capped job at its cap with stop_pos R - 1, and must skip the
+skipped job.
 
 17.3 Cover points
 -----------------
