@@ -1735,6 +1735,21 @@ int sk_model_tb_step(int h)
 /* ----------------------------------------------------------------------------
  * Job queries
  * -------------------------------------------------------------------------- */
+/* A layer-level stop that min_iter deferred: the counter was already at R
+ * after the position before the stop, where the stop was not yet allowed. */
+static int layer_deferred(const job_t *j)
+{
+    int k = j->iters;
+    int b = j->stop_pos;
+    if (!j->decoded || !j->et_enable || !j->et_layer || !j->layer_iter)
+        return 0;
+    if (j->layer_iter != k || j->layer_pos != b)
+        return 0;
+    if (b > 0)
+        return j->clean_run[k][b - 1] == j->rows;
+    return k > 1 && j->clean_run[k - 1][j->rows - 1] == j->rows;
+}
+
 #define JOB_FIELD(fn, expr)         \
     int fn(int h)                   \
     {                               \
@@ -1753,6 +1768,7 @@ JOB_FIELD(sk_model_job_cycles, j->cycles)
 JOB_FIELD(sk_model_job_decoded, j->decoded)
 JOB_FIELD(sk_model_job_et_iter, j->et_iter)
 JOB_FIELD(sk_model_job_stop_pos, j->decoded ? j->stop_pos : 0)
+JOB_FIELD(sk_model_job_layer_deferred, layer_deferred(j))
 JOB_FIELD(sk_model_job_sb_mode, j->sb_mode)
 JOB_FIELD(sk_model_job_sb_bytes, j->sb_bytes)
 JOB_FIELD(sk_model_job_filler_first, j->pf0)

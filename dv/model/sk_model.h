@@ -136,6 +136,7 @@ int  sk_model_job_cycles(int h);
 int  sk_model_job_decoded(int h);
 int  sk_model_job_et_iter(int h);
 int  sk_model_job_stop_pos(int h);
+int  sk_model_job_layer_deferred(int h);
 
 int      sk_model_job_out_bits(int h);
 int      sk_model_job_out_beats(int h);

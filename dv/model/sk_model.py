@@ -169,6 +169,10 @@ class Model:
         """Schedule position of the last row run; R - 1 for an end at an iteration boundary."""
         return self.lib.sk_model_job_stop_pos(h)
 
+    def layer_deferred(self, h):
+        """1 when the counter was at R before a layer-level stop that min_iter held back."""
+        return self.lib.sk_model_job_layer_deferred(h)
+
     def sched_w(self, bg, rows, pos):
         """W: last write of schedule position pos from its iteration start (graph index 0 or 1)."""
         return self.lib.sk_model_sched_w(bg, rows, pos)

@@ -76,6 +76,7 @@ package sk_model_dpi;
   import "DPI-C" function int sk_model_job_decoded(input int h);
   import "DPI-C" function int sk_model_job_et_iter(input int h);
   import "DPI-C" function int sk_model_job_stop_pos(input int h);
+  import "DPI-C" function int sk_model_job_layer_deferred(input int h);
   import "DPI-C" function int sk_model_job_out_bits(input int h);
   import "DPI-C" function int sk_model_job_out_beats(input int h);
   import "DPI-C" function longint unsigned sk_model_job_out_beat(input int h, input int beat);
