@@ -30,6 +30,14 @@ REQUIRED = (
     "sb4_flush",
     "sb4_pair",
     "sb4_write_error",
+    "et_layer_stop_first_bg1",
+    "et_layer_stop_first_bg2",
+    "et_layer_stop_last_bg1",
+    "et_layer_stop_last_bg2",
+    "et_layer_stop_between_bg1",
+    "et_layer_stop_between_bg2",
+    "et_layer_stop_deferred",
+    "et_layer_pair_split",
 )
 
 

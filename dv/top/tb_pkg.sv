@@ -76,7 +76,10 @@ package sk_tb_pkg;
       "tb_closed_pass", "tb_crc_fail_seen", "tb_incomplete_seen", "tb_abandon_seen",
       "tb_orphan_seen", "tb_context_3_used", "tb_single_crc16", "tb_crc_end_last_byte",
       "sb4_job", "sb4_odd_walk", "sb4_even_walk", "sb4_tie", "sb4_reject_format",
-      "sb4_reject_levels", "sb4_restart", "sb4_flush", "sb4_pair", "sb4_write_error"
+      "sb4_reject_levels", "sb4_restart", "sb4_flush", "sb4_pair", "sb4_write_error",
+      "et_layer_stop_first_bg1", "et_layer_stop_first_bg2", "et_layer_stop_last_bg1",
+      "et_layer_stop_last_bg2", "et_layer_stop_between_bg1", "et_layer_stop_between_bg2",
+      "et_layer_stop_deferred", "et_layer_pair_split"
   };
   int unsigned cover_hits[string];
 
@@ -2129,6 +2132,9 @@ package sk_tb_pkg;
       if (a.nibbles() && b.nibbles()) cover_hit("sb4_pair");
       if (a.record_code == ST_DEADLINE || b.record_code == ST_DEADLINE)
         cover_hit("pair_one_skipped");
+      if (a.record_code == ST_DECODED && b.record_code == ST_DECODED &&
+          a.record_raw[85:80] != b.record_raw[85:80])
+        cover_hit("et_layer_pair_split");
       tb_note($sformatf("%s, t_start %0d", names, a.record_t_start));
 
       tb_check(b.order == a.order + 1,
@@ -2294,6 +2300,7 @@ package sk_tb_pkg;
       if (sk_model_job_sb_mode(j.handle) == SB_FLUSHED && j.sb_checked)
         cover_hit("flush_without_packet");
       cover_sb4(j, status);
+      cover_layer_stop(j);
       if (code != ST_DECODED) return;
 
       j.decode_cycle = timer.cycle_of(t_start, sys.cycle);
@@ -2322,6 +2329,25 @@ package sk_tb_pkg;
         if (ofs_load_bank[i] == j.ofs_bank && ofs_load_cycle[i] >= j.decode_cycle &&
             ofs_load_cycle[i] < j.finish_cycle)
           cover_hit("ofs_load_bank_busy");
+    endfunction
+
+    // A decode that the layer test ended carries EARLY_TERM in its record,
+    // and its stop_pos names the position.
+    function void cover_layer_stop(tb_job j);
+      logic [15:0] status = j.record_raw[31:16];
+      int          stop = int'(j.record_raw[85:80]);
+      int          rows = int'(j.record_raw[53:48]);
+      string       graph = j.bg == 1 ? "bg1" : "bg2";
+      if (!j.et_enable || !j.et_layer) return;
+      if (status[3:0] != ST_DECODED || !status[4+FL_EARLY_TERM]) return;
+      if (stop == 0) cover_hit({"et_layer_stop_first_", graph});
+      else if (stop == rows - 1) cover_hit({"et_layer_stop_last_", graph});
+      else cover_hit({"et_layer_stop_between_", graph});
+      if (!sk_model_job_layer_deferred(j.handle)) return;
+      tb_check(int'(j.record_raw[37:32]) == j.min_iter && stop == rows - 1,
+               $sformatf("%s deferred stop after iteration %0d position %0d, expected %0d and %0d",
+                         j.describe(), j.record_raw[37:32], stop, j.min_iter, rows - 1));
+      cover_hit("et_layer_stop_deferred");
     endfunction
 
     function void cover_sb4(tb_job j, int status);
