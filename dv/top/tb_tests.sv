@@ -512,6 +512,7 @@ package sk_tb_tests;
         "et_layer_without_enable": t_et_layer_without_enable();
         "et_layer_random":    t_et_layer_random();
         "et_layer_pairs":     t_et_layer_pairs();
+        "all_zc_layer":       t_all_zc_layer();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
       finish_test();
@@ -1655,6 +1656,10 @@ package sk_tb_tests;
       j.max_iter = rng.chance(5) ? rng.range(21, 24) : rng.range(1, 4);
       j.min_iter = rng.range(1, j.max_iter);
       j.et_enable = rng.chance(50);
+      if (all_zc_layer) begin
+        j.et_enable = 1;
+        j.et_layer = 1;
+      end
       j.ofs_bank = rng.range(0, 1);
       // A flipped bit is kept weak, because a strong one on a degree-1 column
       // outweighs any C2V less its offset and the parity never holds.
@@ -5646,6 +5651,31 @@ package sk_tb_tests;
                    $sformatf("%s and %s stopped at the same position %0d", firsts[i].describe(),
                              seconds[i].describe(), record_stop(firsts[i])));
       end
+    endtask
+
+    // =========================================================================
+    // Layer-level stops on every lifting size
+    // =========================================================================
+    // set by all_zc_layer, so the all_zc transmissions draw the same numbers
+    // and then take et_enable 1 and et_layer 1
+    bit all_zc_layer = 0;
+
+    task t_all_zc_layer();
+      int stops_inside = 0;
+      int stops_at_boundary = 0;
+      all_zc_layer = 1;
+      t_all_zc();
+      foreach (sb.finished[i]) begin
+        tb_job j = sb.finished[i];
+        tb_check(j.et_enable && j.et_layer,
+                 $sformatf("stimulus: %s without et_enable and et_layer", j.describe()));
+        if (!early_stop(record_status(j))) continue;
+        if (record_stop(j) < sk_model_job_rows(j.handle) - 1) stops_inside++;
+        else stops_at_boundary++;
+      end
+      tb_note($sformatf("ALL_ZC_LAYER %0d stops inside an iteration, %0d at a boundary", stops_inside,
+                        stops_at_boundary));
+      tb_check(stops_inside > 0, "stimulus: no decode stopped inside an iteration");
     endtask
 
   endclass
