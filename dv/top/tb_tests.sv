@@ -5551,6 +5551,7 @@ package sk_tb_tests;
     task t_et_layer_random();
       int count = 20;
       int stops = 0;
+      int status, iters, stop, rows;
       tb_job jobs[$];
       void'($value$plusargs("jobs=%d", count));
       host.dring_size = 32;
@@ -5580,6 +5581,23 @@ package sk_tb_tests;
           jobs.push_back(j);
           jobs.push_back(b);
           i++;
+          continue;
+        end
+        // A share of rv-0 jobs whose noise is redrawn a few times on the
+        // model until one stops inside an iteration, because random noise
+        // alone leaves some seeds with too few such stops.
+        if (rng.chance(40)) begin
+          j = layer_job(rng.range(1, 2), pick_zc(), rng.chance(50));
+          j.ofs_bank = rng.range(0, 1);
+          j.min_iter = rng.range(1, 3);
+          j.max_iter = rng.range(j.min_iter + 1, 8);
+          for (int t = 0; t < 40; t++) begin
+            layer_noise(j, rng.range(1, 10), rng.range(1, 6), rng.range(10, 40));
+            layer_probe(j, status, iters, stop, rows);
+            if (early_stop(status) && stop < rows - 1) break;
+          end
+          submit_and_send(j);
+          jobs.push_back(j);
           continue;
         end
         j = random_job();
