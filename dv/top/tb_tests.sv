@@ -1683,6 +1683,7 @@ package sk_tb_tests;
       all_zc_transmission(j, zero_codeword);
       j.name = zero_codeword ? "all_zc codeword" : "all_zc random";
       j.sb_addr = new_buffer();
+      if (all_zc_layer && zero_codeword) all_zc_layer_redraw(j);
       return j;
     endfunction
 
@@ -5677,6 +5678,18 @@ package sk_tb_tests;
     // set by all_zc_layer, so the all_zc transmissions draw the same numbers
     // and then take et_enable 1 and et_layer 1
     bit all_zc_layer = 0;
+
+    // Most all_zc transmissions never converge, so a new-data codeword job
+    // is drawn again, up to 20 times, until the model stops it inside an
+    // iteration.
+    function void all_zc_layer_redraw(tb_job j);
+      int status, iters, stop, rows;
+      for (int t = 0; t < 20; t++) begin
+        layer_probe(j, status, iters, stop, rows);
+        if (early_stop(status) && stop < rows - 1) return;
+        all_zc_transmission(j, 1);
+      end
+    endfunction
 
     task t_all_zc_layer();
       int stops_inside = 0;
