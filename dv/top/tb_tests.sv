@@ -516,6 +516,7 @@ package sk_tb_tests;
         "et_layer_window":    t_et_layer_window();
         "et_layer_time_load": t_et_layer_time_load();
         "et_layer_deadline_skip": t_et_layer_deadline_skip();
+        "all_zc_layer":       t_all_zc_layer();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
       finish_test();
@@ -1659,6 +1660,10 @@ package sk_tb_tests;
       j.max_iter = rng.chance(5) ? rng.range(21, 24) : rng.range(1, 4);
       j.min_iter = rng.range(1, j.max_iter);
       j.et_enable = rng.chance(50);
+      if (all_zc_layer) begin
+        j.et_enable = 1;
+        j.et_layer = 1;
+      end
       j.ofs_bank = rng.range(0, 1);
       // A flipped bit is kept weak, because a strong one on a degree-1 column
       // outweighs any C2V less its offset and the parity never holds.
@@ -1682,6 +1687,7 @@ package sk_tb_tests;
       all_zc_transmission(j, zero_codeword);
       j.name = zero_codeword ? "all_zc codeword" : "all_zc random";
       j.sb_addr = new_buffer();
+      if (all_zc_layer && zero_codeword) all_zc_layer_redraw(j);
       return j;
     endfunction
 
@@ -5550,6 +5556,7 @@ package sk_tb_tests;
     task t_et_layer_random();
       int count = 20;
       int stops = 0;
+      int status, iters, stop, rows;
       tb_job jobs[$];
       void'($value$plusargs("jobs=%d", count));
       host.dring_size = 32;
@@ -5579,6 +5586,23 @@ package sk_tb_tests;
           jobs.push_back(j);
           jobs.push_back(b);
           i++;
+          continue;
+        end
+        // A share of rv-0 jobs whose noise is redrawn a few times on the
+        // model until one stops inside an iteration, because random noise
+        // alone leaves some seeds with too few such stops.
+        if (rng.chance(40)) begin
+          j = layer_job(rng.range(1, 2), pick_zc(), rng.chance(50));
+          j.ofs_bank = rng.range(0, 1);
+          j.min_iter = rng.range(1, 3);
+          j.max_iter = rng.range(j.min_iter + 1, 8);
+          for (int t = 0; t < 40; t++) begin
+            layer_noise(j, rng.range(1, 10), rng.range(1, 6), rng.range(10, 40));
+            layer_probe(j, status, iters, stop, rows);
+            if (early_stop(status) && stop < rows - 1) break;
+          end
+          submit_and_send(j);
+          jobs.push_back(j);
           continue;
         end
         j = random_job();
@@ -6249,6 +6273,43 @@ package sk_tb_tests;
                                   iters));
         end
       end
+    endtask
+
+    // =========================================================================
+    // Layer-level stops on every lifting size
+    // =========================================================================
+    // set by all_zc_layer, so the all_zc transmissions draw the same numbers
+    // and then take et_enable 1 and et_layer 1
+    bit all_zc_layer = 0;
+
+    // Most all_zc transmissions never converge, so a new-data codeword job
+    // is drawn again, up to 20 times, until the model stops it inside an
+    // iteration.
+    function void all_zc_layer_redraw(tb_job j);
+      int status, iters, stop, rows;
+      for (int t = 0; t < 20; t++) begin
+        layer_probe(j, status, iters, stop, rows);
+        if (early_stop(status) && stop < rows - 1) return;
+        all_zc_transmission(j, 1);
+      end
+    endfunction
+
+    task t_all_zc_layer();
+      int stops_inside = 0;
+      int stops_at_boundary = 0;
+      all_zc_layer = 1;
+      t_all_zc();
+      foreach (sb.finished[i]) begin
+        tb_job j = sb.finished[i];
+        tb_check(j.et_enable && j.et_layer,
+                 $sformatf("stimulus: %s without et_enable and et_layer", j.describe()));
+        if (!early_stop(record_status(j))) continue;
+        if (record_stop(j) < sk_model_job_rows(j.handle) - 1) stops_inside++;
+        else stops_at_boundary++;
+      end
+      tb_note($sformatf("ALL_ZC_LAYER %0d stops inside an iteration, %0d at a boundary", stops_inside,
+                        stops_at_boundary));
+      tb_check(stops_inside > 0, "stimulus: no decode stopped inside an iteration");
     endtask
 
   endclass
