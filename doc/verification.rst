@@ -1307,8 +1307,8 @@ et_layer_pair_mix        pairs whose jobs stop after the same position of the   
 et_layer_random          random jobs of both graphs with random et_enable and     every check above
                          et_layer, random per-edge tables, pairs, stream and
                          output backpressure, seeds 1 and 2
-all_zc_layer             product build: the jobs of all_zc with et_layer 1        model compare,
-                                                                                  exact timing
+all_zc_layer             product build: the jobs of all_zc with et_enable 1 and   model compare,
+                         et_layer 1, seeds 1 and 2                                exact timing
 =======================  =======================================================  ======================
 
 Each test checks its premise on the model. In et_layer_positions each
@@ -1328,14 +1328,23 @@ R - 1 of its cap. In et_layer_pairs the two stop positions of each pair must
 differ. In et_layer_pair_mix the model must stop both jobs of a same-position
 pair after the same position of the same iteration, inside that iteration,
 must end the capped job at its cap with stop_pos R - 1, and must skip the
-skipped job.
+skipped job. In et_layer_random two single jobs in five are rv 0 jobs whose
+noise is drawn again on the model, up to 40 times, until the job stops inside
+an iteration, and at least two decodes must stop inside an iteration. In
+all_zc_layer each new-data codeword job is drawn again on the model, up to 20
+times, until it stops inside an iteration, and at least one decode must stop
+inside an iteration.
 
 17.3 Cover points
 -----------------
 
 The cover points below belong to the list of section 5 and gate
 ``cover_summary`` like the others. The stop positions are seen from the
-records, and the deferred stop from the model.
+records, and the deferred stop from the model query
+sk_model_job_layer_deferred. Each hit of the deferred stop also requires iters
+equal to min_iter and stop_pos R - 1 in the record. A stop position counts
+only on a decoded job with et_layer 1 and EARLY_TERM, so an end at the cap's
+boundary is not counted.
 
 ================================  =================================================
 Cover point                       Counted when
