@@ -1632,9 +1632,11 @@ int sk_model_job_finish(int h, uint64_t tau, int iter_limit)
         j->iters = iter_limit;
     j->stop_pos = j->rows - 1;
     if (j->et_enable && j->et_layer) {
-        /* a stop on the last position of the end iteration is that boundary */
-        if (j->layer_iter && (j->layer_iter < j->iters ||
-                              (j->layer_iter == j->iters && j->layer_pos < j->rows - 1))) {
+        /* a stop on the last position of the end iteration is that boundary,
+         * which is still early below the cap, where a time load lowered iters */
+        if (j->layer_iter &&
+            (j->layer_iter < j->iters ||
+             (j->layer_iter == j->iters && (j->layer_pos < j->rows - 1 || j->iters < cap)))) {
             j->iters = j->layer_iter;
             j->stop_pos = j->layer_pos;
             j->layer_end = j->layer_pos < j->rows - 1;
@@ -1643,7 +1645,8 @@ int sk_model_job_finish(int h, uint64_t tau, int iter_limit)
         if (j->clean_run[j->iters][j->stop_pos] < j->rows)
             j->flags |= 1 << SK_FL_NOT_CONFIRMED;
     } else {
-        if (j->et_iter && j->et_iter < j->iters) {
+        /* a test that passes where a time load ends the decode is early below the cap */
+        if (j->et_iter && j->et_iter <= j->iters && j->et_iter < cap) {
             j->iters = j->et_iter;
             j->flags |= 1 << SK_FL_EARLY_TERM;
         }
