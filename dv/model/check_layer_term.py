@@ -204,11 +204,20 @@ def cases():
 # -----------------------------------------------------------------------------
 # et_layer 0 against the reference build, and with et_enable 0
 # -----------------------------------------------------------------------------
+def limit_meets_test(limit, iters, cap, et_iter):
+    """The decode ended on its iteration limit below the cap, at the iteration where the
+    termination test passed, which is early by Numerics Specification section 5.2."""
+    return 0 < limit < cap and iters == limit and et_iter == limit
+
+
 def check_off(model, reference, jobs, check):
+    """Every result as the reference, except EARLY_TERM where the limit meets the test."""
+    limited = 0
     for c in jobs:
+        bgi = c.bg - 1
+        capped = 100 + model.decode_time(bgi, BG_ROWS[bgi], 3)
         for tau, limit, deadline in ((0, 0, (1 << 64) - 1), (0, 2, (1 << 64) - 1),
-                                     (100, 0, 100 + model.decode_time(c.bg - 1, 46 if c.bg == 1
-                                                                      else 42, 3))):
+                                     (100, 0, capped), (100, 2, capped), (100, 3, capped)):
             for et_enable in (0, 1):
                 ref = c.run(reference, tau=tau, iter_limit=limit, deadline=deadline,
                             et_enable=et_enable)
@@ -217,6 +226,17 @@ def check_off(model, reference, jobs, check):
                 expected = result(reference, ref, with_stop=False)
                 seen = result(model, new)
                 stop = seen.pop("stop_pos")
+
+                # the one difference from the reference
+                if expected["decoded"] and limit_meets_test(limit, expected["iters"],
+                                                            expected["cap"], expected["et_iter"]):
+                    check.expect(not flag(expected["status"], sk_model.FL_EARLY_TERM) and
+                                 not flag(expected["status"], sk_model.FL_NOT_CONFIRMED),
+                                 f"{c.describe()} tau {tau} limit {limit}: reference status "
+                                 f"{expected['status']:#x} where the limit meets the test")
+                    expected["status"] |= 1 << sk_model.FL_EARLY_TERM
+                    limited += 1
+
                 same = seen == expected
                 check.expect(same, f"{c.describe()} tau {tau} limit {limit}: et_layer 0 differs "
                              f"from the reference: " + ", ".join(
@@ -232,6 +252,9 @@ def check_off(model, reference, jobs, check):
                     model.job_close(ignored)
                 reference.job_close(ref)
                 model.job_close(new)
+    print(f"{limited} et_layer 0 jobs differ from the reference by EARLY_TERM alone, "
+          "ended on an iteration limit below the cap where the test passed")
+    check.expect(limited > 0, "no et_layer 0 job ended on its limit where the test passed")
 
 
 # -----------------------------------------------------------------------------
@@ -240,6 +263,7 @@ def check_off(model, reference, jobs, check):
 def check_on(model, jobs, check):
     stops = {}
     deferred = 0
+    limited = 0
     for c in jobs:
         for tau, limit in ((0, 0), (0, 2)):
             base = c.run(model, tau=tau, iter_limit=limit)
@@ -251,14 +275,24 @@ def check_on(model, jobs, check):
             k = model.job_iters(layer)
             b = model.job_stop_pos(layer)
             k_iter = model.job_iters(base)
-            end = min(model.job_cap(layer), limit or 99)
+            cap = model.job_cap(layer)
+            end = min(cap, limit or 99)
 
             # never later than the iteration-level stop
             check.expect((k, b) <= (k_iter, rows - 1),
                          f"{name}: layer stop ({k}, {b}) after the iteration stop {k_iter}")
 
-            # min_iter on a stop by the test, else the end boundary as today
+            # min_iter on a stop by the test, else the end boundary as today, which is early
+            # when the limit ends the decode below the cap where the test passes
             early = (k, b) < (end, rows - 1)
+            if limit and (k, b) == (end, rows - 1) and end < cap:
+                free = c.run(model, et_layer=1, tau=tau)
+                if (model.job_iters(free), model.job_stop_pos(free)) == (end, rows - 1):
+                    check.expect(flag(model.job_status(free), sk_model.FL_EARLY_TERM),
+                                 f"{name}: no EARLY_TERM without the limit")
+                    early = True
+                    limited += 1
+                model.job_close(free)
             check.expect(flag(status, sk_model.FL_EARLY_TERM) == early,
                          f"{name}: EARLY_TERM {flag(status, sk_model.FL_EARLY_TERM)} at ({k}, {b}),"
                          f" end boundary {end}")
@@ -318,7 +352,9 @@ def check_on(model, jobs, check):
                 model.job_close(free)
             model.job_close(base)
             model.job_close(layer)
-    return stops, deferred
+    print(f"{limited} et_layer 1 jobs ended on an iteration limit below the cap where the test "
+          "passed")
+    return stops, deferred, limited
 
 
 def model_row(model, bgi, rows, b):
@@ -331,7 +367,7 @@ def check_smallest(model, check):
     """At R = 4 of both graphs, stops by the test at every schedule position."""
     jobs = [Case(1, 16, 370, 8.0, 9000 + 2 * seed, 1, 12) for seed in range(40)]
     jobs += [Case(2, 16, 180, 8.0, 9000 + 2 * seed, 1, 12) for seed in range(40)]
-    stops, _ = check_on(model, jobs, check)
+    stops, _, _ = check_on(model, jobs, check)
     for bg in (1, 2):
         seen = sorted(stops.get((bg, 4), ()))
         print(f"BG{bg} R 4: stops by the test at positions {seen}")
@@ -402,11 +438,12 @@ def main():
         reference.load_offsets(0, sk_model.uniform_image(1))
         check_off(model, reference, jobs, check)
 
-    stops, deferred = check_on(model, jobs, check)
+    stops, deferred, limited = check_on(model, jobs, check)
     for key in sorted(stops):
         print(f"BG{key[0]} R {key[1]}: stops by the test at positions {sorted(stops[key])}")
     check.expect(deferred > 0, "no job had its stop deferred by min_iter")
     print(f"{deferred} stops deferred by min_iter")
+    check.expect(limited > 0, "no et_layer 1 job ended on its limit where the test passed")
     check_smallest(model, check)
     check_batch(model, check)
     check_shared(model, jobs, check)
