@@ -516,6 +516,7 @@ package sk_tb_tests;
         "et_layer_window":    t_et_layer_window();
         "et_layer_time_load": t_et_layer_time_load();
         "et_layer_deadline_skip": t_et_layer_deadline_skip();
+        "et_time_load_test_pass": t_et_time_load_test_pass();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
       finish_test();
@@ -6247,6 +6248,76 @@ package sk_tb_tests;
           end
           tb_check(hit, $sformatf("stimulus: %s never capped at iteration %0d", j.describe(),
                                   iters));
+        end
+      end
+    endtask
+
+    // =========================================================================
+    // Termination test at the boundary a time load ends
+    // =========================================================================
+    // Noise drawn until the model, without a time load, stops the job on the
+    // test after position R - 1 of an iteration from first to 6
+    function bit boundary_stop_find(tb_job j, int first, output int iters, output int rows);
+      int status, position;
+      for (int t = 0; t < 3000; t++) begin
+        layer_noise(j, rng.range(1, 12), rng.range(1, 6), rng.range(10, 40));
+        layer_probe(j, status, iters, position, rows);
+        if (early_stop(status) && iters >= first && iters <= 6 && position == rows - 1) return 1;
+      end
+      tb_error($sformatf("stimulus: no noise found that stops %s at the boundary of iteration %0d or later",
+                         j.describe(), first));
+      return 0;
+    endfunction
+
+    // The boundary check after iteration k ends the decode where the test
+    // passes as well, so EARLY_TERM is set as for a stop on the test alone.
+    // The contrast job passes the test one iteration after the check ends it.
+    task t_et_time_load_test_pass();
+      string kinds[4] = '{"pass", "pass late", "deferred", "one later"};
+      layer_setup();
+      for (int layer = 0; layer <= 1; layer++) begin
+        for (int bg = 1; bg <= 2; bg++) begin
+          for (int n = 0; n < 4; n++) begin
+            bit all_rows = kinds[n] == "pass" || kinds[n] == "one later";
+            tb_job j = layer_job(bg, all_rows ? 4 : 16, all_rows);
+            int iters, position, rows, status, check_iter, limit;
+            longint start, load_cycle;
+            longint unsigned loaded, finish;
+            bit late = kinds[n] == "pass late";
+            bit later = kinds[n] == "one later";
+            j.et_layer = layer;
+            j.name = {j.name, " ", kinds[n], layer ? " et_layer 1" : " et_layer 0"};
+
+            // end on the test without a time load
+            if (kinds[n] == "deferred") begin
+              clean_codeword(j);
+              j.min_iter = 3;
+              layer_probe(j, status, iters, position, rows);
+              if (!early_stop(status) || iters != 3 || position != rows - 1) begin
+                tb_error($sformatf("stimulus: %s without a time load ended in iteration %0d position %0d, status %h",
+                                   j.describe(), iters, position, status));
+                continue;
+              end
+            end else if (!boundary_stop_find(j, later ? 3 : 2, iters, rows)) begin
+              continue;
+            end
+            check_iter = later ? iters - 1 : iters;
+            tb_note($sformatf("%s stops on the test after iteration %0d, R %0d, check ends it after %0d",
+                              j.describe(), iters, rows, check_iter));
+
+            // end on the boundary check after check_iter
+            time_load_run(j, rows, check_iter, 10, late, start, load_cycle, loaded);
+            finish = loaded + longint'(start + layer_time(bg, rows, check_iter) - load_cycle - 1);
+            limit = sb.iteration_limit(j, j.record_raw[191:128]);
+            tb_check(limit == check_iter && check_iter < j.max_iter &&
+                     (finish > j.deadline) == late,
+                     $sformatf("stimulus: %s iteration limit %0d, meant %0d below cap %0d, finish time %0d, deadline %0d, meant LATE %0b",
+                               j.describe(), limit, check_iter, j.max_iter, finish, j.deadline,
+                               late));
+            status = ST_DECODED | (late ? 1 << (4 + FL_LATE) : 0) |
+                     (later ? 1 << (4 + FL_NOT_CONFIRMED) : 1 << (4 + FL_EARLY_TERM));
+            expect_layer_record(j, status, check_iter, j.max_iter, rows - 1, finish);
+          end
         end
       end
     endtask
