@@ -264,11 +264,19 @@ def check_on(model, jobs, check):
     stops = {}
     deferred = 0
     limited = 0
+    at_cap = 0
     for c in jobs:
-        for tau, limit in ((0, 0), (0, 2)):
-            base = c.run(model, tau=tau, iter_limit=limit)
-            layer = c.run(model, et_layer=1, tau=tau, iter_limit=limit)
-            name = f"{c.describe()} limit {limit}"
+        # the last setting ends on a limit at the cap, which is not early
+        low = max(2, c.min_iter)
+        for tau, limit, fits in ((0, 0, 0), (0, 2, 0), (100, low, low)):
+            deadline = (1 << 64) - 1
+            if fits:
+                probe = c.run(model)
+                deadline = tau + model.decode_time(c.bg - 1, model.job_rows(probe), fits)
+                model.job_close(probe)
+            base = c.run(model, tau=tau, iter_limit=limit, deadline=deadline)
+            layer = c.run(model, et_layer=1, tau=tau, iter_limit=limit, deadline=deadline)
+            name = f"{c.describe()} limit {limit}" + (f" cap {fits}" if fits else "")
             bgi = c.bg - 1
             rows = model.job_rows(layer)
             status = model.job_status(layer)
@@ -285,13 +293,16 @@ def check_on(model, jobs, check):
             # min_iter on a stop by the test, else the end boundary as today, which is early
             # when the limit ends the decode below the cap where the test passes
             early = (k, b) < (end, rows - 1)
-            if limit and (k, b) == (end, rows - 1) and end < cap:
+            if fits:
+                check.expect(cap == fits, f"{name}: cap {cap}")
+            if limit and (k, b) == (end, rows - 1):
                 free = c.run(model, et_layer=1, tau=tau)
                 if (model.job_iters(free), model.job_stop_pos(free)) == (end, rows - 1):
                     check.expect(flag(model.job_status(free), sk_model.FL_EARLY_TERM),
                                  f"{name}: no EARLY_TERM without the limit")
-                    early = True
-                    limited += 1
+                    early = end < cap
+                    limited += early
+                    at_cap += not early
                 model.job_close(free)
             check.expect(flag(status, sk_model.FL_EARLY_TERM) == early,
                          f"{name}: EARLY_TERM {flag(status, sk_model.FL_EARLY_TERM)} at ({k}, {b}),"
@@ -353,7 +364,7 @@ def check_on(model, jobs, check):
             model.job_close(base)
             model.job_close(layer)
     print(f"{limited} et_layer 1 jobs ended on an iteration limit below the cap where the test "
-          "passed")
+          f"passed, {at_cap} at the cap")
     return stops, deferred, limited
 
 
