@@ -213,6 +213,7 @@ def limit_meets_test(limit, iters, cap, et_iter):
 def check_off(model, reference, jobs, check):
     """Every result as the reference, except EARLY_TERM where the limit meets the test."""
     limited = 0
+    at_cap = 0
     for c in jobs:
         bgi = c.bg - 1
         capped = 100 + model.decode_time(bgi, BG_ROWS[bgi], 3)
@@ -236,6 +237,8 @@ def check_off(model, reference, jobs, check):
                                  f"{expected['status']:#x} where the limit meets the test")
                     expected["status"] |= 1 << sk_model.FL_EARLY_TERM
                     limited += 1
+                elif expected["decoded"] and limit == expected["cap"] == expected["et_iter"]:
+                    at_cap += 1
 
                 same = seen == expected
                 check.expect(same, f"{c.describe()} tau {tau} limit {limit}: et_layer 0 differs "
@@ -253,7 +256,8 @@ def check_off(model, reference, jobs, check):
                 reference.job_close(ref)
                 model.job_close(new)
     print(f"{limited} et_layer 0 jobs differ from the reference by EARLY_TERM alone, "
-          "ended on an iteration limit below the cap where the test passed")
+          f"ended on an iteration limit below the cap where the test passed, {at_cap} as the "
+          "reference at the cap")
     check.expect(limited > 0, "no et_layer 0 job ended on its limit where the test passed")
 
 
