@@ -118,16 +118,16 @@ module sk_dec_core_chk
     end
   end
 
-  a_no_write_after_stop :
+  a_layer_no_write_after_stop :
   assert property (@(posedge clk) disable iff (!rst_n)
       (wr_next_en & (stopped | stopping)) == SIDES_NONE)
   else $error("decoder core: APP write request on side %b after its job stopped", wr_next_en);
 
-  a_no_commit_after_stop :
+  a_layer_no_commit_after_stop :
   assert property (@(posedge clk) disable iff (!rst_n) (commit_sides & stopped) == SIDES_NONE)
   else $error("decoder core: APP commit on side %b after its job stopped", commit_sides);
 
-  a_no_hd_after_stop :
+  a_layer_no_hd_after_stop :
   assert property (@(posedge clk) disable iff (!rst_n) (hd_valid & $past(stopped, 2)) == SIDES_NONE)
   else $error("decoder core: hard-decision write on side %b after its job stopped", hd_valid);
 

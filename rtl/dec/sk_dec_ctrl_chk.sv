@@ -183,7 +183,7 @@ module sk_dec_ctrl_chk
   endfunction
 
   for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_stop
-    a_finish_table :
+    a_layer_finish_cycle :
     assert property (@(posedge clk) disable iff (!rst_n) finish[s] |-> int'(rel) == row_decode_time(
         bg, rows, iters[s], stop_pos[s]
     ))

@@ -22,7 +22,8 @@ module sk_dec_slot_chk
     input logic                stop_next,
     input logic                finish,
     input logic   [ ROW_W-1:0] row_pos,
-    input logic   [ ROW_W-1:0] stop_pos
+    input logic   [ ROW_W-1:0] stop_pos,
+    input logic   [ ROW_W-1:0] clean_rows
 );
 
   // ---------------------------------------------------------------------------
@@ -66,11 +67,25 @@ module sk_dec_slot_chk
       stop_next |-> live && row_done && (decide || (layer_on && full_after && min_met)))
   else $error("decode slot: stop outside a row's last write or without the row test");
 
-  a_layer_stop_rule :
+  a_layer_stop_counter :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stop_next && layer_on && !boundary_end |-> full_after && min_met)
+      stop_next && layer_on && !boundary_end |-> full_after)
+  else $error("decode slot: layer-level stop at iteration %0d with the count below R", iter);
+
+  a_layer_stop_min_iter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stop_next && layer_on && !boundary_end |-> min_met)
   else
-    $error("decode slot: layer-level stop at iteration %0d with the count or min_iter unmet", iter);
+    $error(
+        "decode slot: layer-level stop at iteration %0d position %0d before min_iter %0d",
+        iter,
+        row_pos,
+        min_iter
+    );
+
+  a_layer_counter_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) clean_rows <= rows)
+  else $error("decode slot: clean-row counter %0d above R %0d", clean_rows, rows);
 
   a_layer_stop_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
