@@ -19,6 +19,13 @@ module tb_dec_core #(
   localparam logic [TIME_W-1:0] NO_DEADLINE = '1;
   localparam logic [TIME_W-1:0] FAR_DEADLINE = 64'h0000_0010_0000_0000;
 
+  // Placed channel of the all-zero codeword: every value strong, or every
+  // lane of one column weak and of the wrong sign
+  localparam int NO_WEAK_COL = -2;
+  localparam int ALL_STRONG = -1;
+  localparam int STRONG_LLR = 16;
+  localparam int WEAK_LLR = -2;
+
   logic clk;
   logic rst_n;
 
@@ -224,6 +231,7 @@ module tb_dec_core #(
     bit                         with_bank;
     bit                         expect_cw;
     bit                         negate;
+    int                         weak_col;
     sides_t                     sides;
     bank_index_t                bank_index;
     bit                         exp_paired;
@@ -283,6 +291,7 @@ module tb_dec_core #(
       this.with_bank    = 1'b1;
       this.expect_cw    = 1'b0;
       this.negate       = 1'b0;
+      this.weak_col     = NO_WEAK_COL;
       this.sides        = SIDES_NONE;
       this.bank_index   = '0;
       this.exp_paired   = 1'b0;
@@ -294,6 +303,57 @@ module tb_dec_core #(
       this.exp_t_finish = '0;
     endfunction
   endclass
+
+  // A job reads its case's channel values, or a placed channel when weak_col
+  // is set. A placed job takes the zero offset table, so the row at the first
+  // position holding the weak column flips it and is the only row not clean:
+  // the counter reaches R on that position of the next iteration.
+  function automatic int spec_channel(job_spec s, input int col, input int lane);
+    if (s.weak_col == NO_WEAK_COL) return job_channel(s.case_id, s.negate, col, lane);
+    return (col == s.weak_col) ? WEAK_LLR : STRONG_LLR;
+  endfunction
+
+  // base-graph row at schedule position b of the active schedule
+  function automatic int row_at(input int bg, input int rows, input int position);
+    int b;
+    b = 0;
+    for (int q = 0; q < BG_ROWS[bg]; q++) begin
+      int row;
+      row = ROW_ORDER[bg][q];
+      if (row >= rows) continue;
+      if (b == position) return row;
+      b++;
+    end
+    return -1;
+  endfunction
+
+  // a column of the row at position b that no earlier position reads, or -1
+  function automatic int fresh_column(input int bg, input int rows, input int position);
+    bit seen[NCOL_MAX];
+    foreach (seen[c]) seen[c] = 1'b0;
+    for (int b = 0; b < position; b++) begin
+      int row;
+      row = row_at(bg, rows, b);
+      for (int p = 0; p < ROW_DEG[bg][row]; p++) seen[SLOT_COL[bg][ROW_SLOT[bg][row]+p]] = 1'b1;
+    end
+    begin
+      int row;
+      row = row_at(bg, rows, position);
+      for (int p = 0; p < ROW_DEG[bg][row]; p++) begin
+        if (!seen[SLOT_COL[bg][ROW_SLOT[bg][row]+p]]) return SLOT_COL[bg][ROW_SLOT[bg][row]+p];
+      end
+    end
+    return -1;
+  endfunction
+
+  // The row after position b writes its first edge right after the last
+  // write of b, so a request masked one cycle late would land.
+  function automatic bit writes_adjacent(input int bg, input int rows, input int position);
+    int next_row;
+    next_row = row_at(bg, rows, position + 1);
+    return int'(W_LAST[bg][rows][position+1]) - int'(ROW_DEG[bg][next_row]) + 1
+        == int'(W_LAST[bg][rows][position]) + 1;
+  endfunction
 
   // ===========================================================================
   // Pipeline replay
@@ -441,8 +501,7 @@ module tb_dec_core #(
     end
     for (int c = 0; c < NCOL_MAX; c++) begin
       for (int i = 0; i < ZC_MAX; i++) begin
-        app_ref[c][i] = (c < BG_COLS[s.bg] && i < s.zc) ? job_channel(s.case_id, s.negate, c, i) :
-            0;
+        app_ref[c][i] = (c < BG_COLS[s.bg] && i < s.zc) ? spec_channel(s, c, i) : 0;
       end
     end
     foreach (c2v_ref[e, i]) c2v_ref[e][i] = 0;
@@ -1212,8 +1271,7 @@ module tb_dec_core #(
     lanes = LANES;
     for (int c = 0; c < NCOL_MAX; c++) begin
       for (int lane = 0; lane < lanes; lane++) begin
-        column[lane] = (c < BG_COLS[s.bg] && lane < s.zc) ?
-            app_t'(job_channel(s.case_id, s.negate, c, lane)) : '0;
+        column[lane] = (c < BG_COLS[s.bg] && lane < s.zc) ? app_t'(spec_channel(s, c, lane)) : '0;
       end
       app_load.valid <= 1'b1;
       app_load.col   <= COL_W'(c);
@@ -2158,6 +2216,166 @@ module tb_dec_core #(
     end
   endtask
 
+  // ===========================================================================
+  // Case layer_rows
+  // ===========================================================================
+  // Placed channels put the stop on a chosen position: position 0 at R = 4 on
+  // both graphs, and positions 0 and R - 1 at R = 46 on BG1 and R = 42 on
+  // BG2. Then pairs of half jobs: both halves stopping in the same cycle, a
+  // half stopping on the row test while its partner reaches its cap (later,
+  // in the same cycle, and earlier), and a half stopping where the next row
+  // writes in the very next cycle while its partner runs on.
+  function automatic job_spec placed_job(input int case_id, input int rows, input int position,
+                                         input int cap);
+    job_spec s;
+    s          = fixed_job(case_id, rows, cap);
+    s.et       = 1;
+    s.et_layer = 1;
+    s.weak_col = (position < 0) ? ALL_STRONG : fresh_column(case_bg[case_id], rows, position);
+    return s;
+  endfunction
+
+  // a half job of a placed all-strong channel that runs to its cap
+  function automatic job_spec capped_half(input int case_id, input int rows, input int cap);
+    job_spec s;
+    s          = fixed_job(case_id, rows, cap);
+    s.weak_col = ALL_STRONG;
+    return s;
+  endfunction
+
+  function automatic bit stops_at(job_spec s, input int iters, input int position);
+    return s.exp_early && s.exp_iters == iters && s.exp_stop_pos == position;
+  endfunction
+
+  task automatic case_layer_rows();
+    int      full_case  [2] = '{2, 3};
+    int      half_case  [2] = '{0, 1};
+    job_spec first      [2];
+    job_spec last_fresh [2];
+    job_spec last_clean [2];
+    job_spec small_first[2];
+    job_spec a;
+    job_spec b;
+    int      middle;
+    int      adjacent;
+
+    // single jobs, stops at chosen positions
+    for (int g = 0; g < 2; g++) begin
+      int rows;
+      rows           = BG_ROWS[g];
+      small_first[g] = placed_job(full_case[g], 4, 0, 6);
+      first[g]       = placed_job(full_case[g], rows, 0, 6);
+      last_fresh[g]  = placed_job(full_case[g], rows, rows - 1, 6);
+      last_clean[g]  = placed_job(full_case[g], rows, -1, 6);
+      send_job(small_first[g]);
+      send_job(first[g]);
+      send_job(last_fresh[g]);
+      send_job(last_clean[g]);
+    end
+    drain();
+    for (int g = 0; g < 2; g++) begin
+      int rows;
+      rows = BG_ROWS[g];
+      $display(
+          "layer_rows: BG%0d stops R 4 b %0d k %0d, R %0d b %0d k %0d, b %0d k %0d, b %0d k %0d",
+          g + 1, small_first[g].exp_stop_pos, small_first[g].exp_iters, rows,
+          first[g].exp_stop_pos, first[g].exp_iters, last_fresh[g].exp_stop_pos,
+          last_fresh[g].exp_iters, last_clean[g].exp_stop_pos, last_clean[g].exp_iters);
+      require(stops_at(small_first[g], 2, 0), "R 4 stops after position 0 of iteration 2");
+      require(stops_at(first[g], 2, 0), "full R stops after position 0 of iteration 2");
+      require(stops_at(last_fresh[g], 2, rows - 1),
+              "full R stops after position R - 1 of iteration 2");
+      require(stops_at(last_clean[g], 1, rows - 1),
+              "a clean first iteration stops after position R - 1 of iteration 1");
+    end
+
+    // the last iteration's cap, and the boundary check of a time load
+    begin
+      job_spec in_cap;
+      job_spec checked;
+      job_spec held;
+      in_cap          = placed_job(full_case[0], 46, 23, 2);
+      checked         = placed_job(full_case[1], 42, 21, 6);
+      checked.stop_at = 1;
+      held            = placed_job(full_case[1], 42, -1, 6);
+      held.min_iter   = 3;
+      held.stop_at    = 2;
+      send_job(in_cap);
+      send_job(checked);
+      send_job(held);
+      drain();
+      require(stops_at(in_cap, 2, 23), "a stop inside the cap's iteration is an early end");
+      require(
+          checked.exp_iters == 1 && checked.exp_stop_pos == 41 && checked.exp_not_confirmed
+                  && !checked.exp_early,
+          "the boundary check ends a decode before its counter reaches R");
+      require(
+          held.exp_iters == 2 && held.exp_stop_pos == 41 && !held.exp_not_confirmed
+                  && !held.exp_early,
+          "the boundary check ends a decode whose stop min_iter holds back");
+    end
+
+    for (int g = 0; g < 2; g++) begin
+      int rows;
+      rows   = BG_ROWS[g];
+
+      // a position inside the iteration with a fresh column, and one whose
+      // next row writes right after it
+      middle = rows / 2;
+      while (fresh_column(g, rows, middle) < 0) middle++;
+      adjacent = 1;
+      while (fresh_column(g, rows, adjacent) < 0 || !writes_adjacent(g, rows, adjacent)) adjacent++;
+
+      // both halves stop in the same cycle
+      a = placed_job(half_case[g], rows, middle, 6);
+      b = placed_job(half_case[g], rows, middle, 6);
+      send_group('{a, b});
+      require(is_pair(a, b) && stops_at(a, 2, middle) && stops_at(b, 2, middle
+              ) && a.finish_cycle == b.finish_cycle,
+              "both halves of a pair stop after the same position in the same cycle");
+
+      // the first half stops on the row test, the second runs to its cap
+      a = placed_job(half_case[g], rows, middle, 6);
+      b = capped_half(half_case[g], rows, 3);
+      send_group('{a, b});
+      require(is_pair(a, b) && stops_at(a, 2, middle
+              ) && b.exp_iters == 3 && !b.exp_early && a.finish_cycle < b.finish_cycle,
+              "first half stops on the row test before its partner's cap");
+
+      // the second half stops on the row test held back by min_iter, in the
+      // cycle where the first reaches its cap
+      a          = capped_half(half_case[g], rows, 2);
+      b          = placed_job(half_case[g], rows, middle, 6);
+      b.min_iter = 2;
+      send_group('{a, b});
+      require(is_pair(a, b) && a.exp_iters == 2 && !a.exp_early && stops_at(b, 2, rows - 1
+              ) && b.exp_min_row_stop > 0 && a.finish_cycle == b.finish_cycle,
+              "one half stops on the row test in the cycle where the other reaches its cap");
+
+      // the first half reaches its cap, the second stops later on the row test
+      a = capped_half(half_case[g], rows, 1);
+      b = placed_job(half_case[g], rows, middle, 6);
+      send_group('{a, b});
+      require(is_pair(a, b) && a.exp_iters == 1 && stops_at(b, 2, middle
+              ) && a.finish_cycle < b.finish_cycle,
+              "second half stops on the row test after its partner's cap");
+
+      // a stop whose next row writes in the following cycle, partner running
+      a = placed_job(half_case[g], rows, adjacent, 6);
+      b = capped_half(half_case[g], rows, 3);
+      send_group('{a, b});
+      require(is_pair(a, b) && stops_at(a, 2, adjacent) && b.exp_iters == 3,
+              "a half stops where the next row writes right after, its partner runs on");
+      a = capped_half(half_case[g], rows, 3);
+      b = placed_job(half_case[g], rows, adjacent, 6);
+      send_group('{a, b});
+      require(is_pair(a, b) && stops_at(b, 2, adjacent) && a.exp_iters == 3,
+              "the second half stops where the next row writes right after");
+      $display("layer_rows: BG%0d R %0d pairs stop after position %0d, adjacent write after %0d",
+               g + 1, rows, middle, adjacent);
+    end
+  endtask
+
   string all_cases[$] = '{
       "mixed_jobs",
       "et_not_confirmed",
@@ -2170,7 +2388,8 @@ module tb_dec_core #(
       "pair_refused",
       "weighted_tables",
       "layer_stop",
-      "layer_positions"
+      "layer_positions",
+      "layer_rows"
   };
 
   task automatic run_case(input string name);
@@ -2194,6 +2413,7 @@ module tb_dec_core #(
       "weighted_tables":      case_weighted_tables();
       "layer_stop":           case_layer_stop();
       "layer_positions":      case_layer_positions();
+      "layer_rows":           case_layer_rows();
       default: begin
         $error("no case named %s", name);
         errors++;
