@@ -1022,6 +1022,23 @@ module tb_dec_core #(
     end
   endtask
 
+  task automatic recheck_hard_decisions(job_spec s, input logic buffer);
+    int wrong;
+    wrong = 0;
+    for (int c = 0; c < KB[s.bg]; c++) begin
+      for (int i = 0; i < s.zc; i++) begin
+        int lane;
+        lane = (s.sides == SIDES_UPPER) ? HALF_LANES + i : i;
+        if (hd_mem[buffer][c][lane] != s.exp_hd[c][i]) wrong++;
+      end
+    end
+    if (wrong != 0) begin
+      $error("job %0d: %0d hard decisions changed after its hand-on, while its partner decoded",
+             s.id, wrong);
+      errors++;
+    end
+  endtask
+
   task automatic check_job(job_spec s, job_t job);
     int period;
     int expected_t;
@@ -1149,6 +1166,13 @@ module tb_dec_core #(
           errors++;
         end
       end
+    end
+
+    // The first job of a pair was handed on while this one still decoded,
+    // and its half of the shared buffer must still hold what it left.
+    if (s.exp_paired && s.partner != null && s.partner.id < s.id
+        && s.partner.exp_code == ST_DECODED) begin
+      recheck_hard_decisions(s.partner, job.hd_buf);
     end
 
     $display(
