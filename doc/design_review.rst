@@ -327,8 +327,9 @@ every iteration.
        R - 1. The W table is indexed and stop_pos is recorded by position.
      - top-level tests et_layer_positions (a stop at every position of
        R = 4 in both graphs and at positions 0 and R - 1 of the largest R,
-       finish cycles against the W table) and et_layer_min_iter (min_iter = 2
-       with a clean first iteration)
+       finish cycles against the W table), et_layer_min_iter (min_iter = 2
+       with a clean first iteration) and the decoder-core case layer_rows
+       (stops after positions 0 and R - 1 placed by the channel values)
    * - L2
      - The requirements' invariant names a decode time of base graph, active
        rows and iteration count, because termination acts only at iteration
@@ -354,8 +355,11 @@ every iteration.
      - The counter saturates at R, and the stop is taken at the first
        position that min_iter allows with the counter at R.
      - top-level tests et_layer_min_iter (a job clean from mid-iteration
-       before min_iter, stopping at the end of iteration min_iter) and
-       et_layer_window (a clean window across an iteration boundary)
+       before min_iter, stopping at the end of iteration min_iter),
+       et_layer_window (a clean window across an iteration boundary), the
+       cover point et_layer_stop_deferred and the decode slot proof (counter
+       at most R, a stop exactly when the counter is at R and min_iter allows
+       it)
    * - L4
      - A row flips two signs in one lane and reaches a codeword. The row is
        not clean, so the counter is reset and the decode goes on, although

@@ -1365,24 +1365,54 @@ et_layer_pair_split               the two jobs of a pair end after different
 17.4 Checker assertions
 -----------------------
 
-The decode-control checker gains the assertions below, which every test
-runs.
+The checkers of the decode slot, the decode control and the decoder core
+gain the assertions below, which every test runs.
 
 ============================  ===========================================================
 Assertion                     Holds when
 ============================  ===========================================================
-a_layer_no_write_after_stop   no APP write and no hard-decision write of a job, or of a
-                              half in a pair, takes effect after the last write of its
-                              stop position
-a_layer_stop_counter          a stop after a row is taken only with et_enable 1,
-                              et_layer 1 and the job's clean-row counter at R
+a_layer_no_write_after_stop   no APP write request of a job, or of a half in a pair,
+                              from the cycle of its stop on (decoder core)
+a_layer_no_commit_after_stop  no APP commit of a stopped job or half (decoder core)
+a_layer_no_hd_after_stop      no hard-decision write of a stopped job or half (decoder
+                              core)
+a_stop_on_row                 a stop is taken only in a row's last-write cycle of a live
+                              job, at the decision or on the layer test (decode slot)
+a_layer_stop_counter          a stop inside an iteration is taken only with et_enable 1,
+                              et_layer 1 and the clean-row counter at R after the row
+                              (decode slot)
 a_layer_stop_min_iter         a stop after position b of iteration k is taken only with
-                              k > min_iter, or k = min_iter and b = R - 1
-a_layer_counter_bound         the clean-row counter never exceeds R
+                              k > min_iter, or k = min_iter and b = R - 1 (decode slot)
+a_layer_stop_taken            a row after which the layer test holds always stops the
+                              job (decode slot)
+a_no_layer_stop_off           with et_layer 0 a stop comes only at the decision (decode
+                              slot)
+a_layer_counter_bound         the clean-row counter never exceeds R (decode slot)
+a_stop_pos                    the recorded stop_pos is the position of the stop, R - 1
+                              at a boundary (decode slot)
 a_layer_finish_cycle          every job finishes in cycle t_s + T(bg, R, k, b) of the
                               published W table, and at t_s + T(bg, R, k) with
-                              et_layer 0
+                              et_layer 0 (decode control)
+a_last_position_offset,       the last write of position R - 1 lies at
+a_offset_repeats              P + T_TAIL - 1 from its iteration start, and each
+                              position's offset is the same in every iteration (decode
+                              control)
 ============================  ===========================================================
+
+Each assertion of this table was seen to fire on a fault planted by hand in a
+copy of the RTL. No assertion checks EARLY_TERM itself, which the top-level
+scoreboard and the decoder-core case et_not_confirmed compare with their
+references. A hard-decision write after a stop carries the signs already
+written, so only a_layer_no_hd_after_stop sees it.
+
+The decoder-core case layer_rows places each stop with channels of the
+all-zero codeword in which one column is weak and of the wrong sign. It stops
+after position 0 at R = 4 on both graphs and after positions 0 and R - 1 at
+R = 46 on BG1 and R = 42 on BG2. It also runs pairs whose halves stop in the
+same cycle, pairs in which one half stops on the row test before, at and after
+its partner's cap, and a stop whose next row writes in the following cycle.
+The slot rules of the table, apart from the finish cycle, are also proved on
+sk_dec_slot by k-induction (section 10).
 
 17.5 Accuracy
 -------------
