@@ -1399,8 +1399,9 @@ a_offset_repeats              P + T_TAIL - 1 from its iteration start, and each
                               control)
 ============================  ===========================================================
 
-Each assertion of this table was seen to fire on a fault planted by hand in a
-copy of the RTL. No assertion checks EARLY_TERM itself, which the top-level
+Every assertion of this table apart from a_stop_on_row and
+a_last_position_offset was seen to fire, on a fault planted by hand in a copy
+of the RTL or on a row of m65 to m72. Those two were not tried. No assertion checks EARLY_TERM itself, which the top-level
 scoreboard and the decoder-core case et_not_confirmed compare with their
 references. A hard-decision write after a stop carries the signs already
 written, so only a_layer_no_hd_after_stop sees it.
