@@ -534,7 +534,7 @@ only (``a_read_committed``).
 11. Mutants
 ===========
 
-``make mutants`` applies the 60 one-line faults of ``dv/mutants.tsv`` to
+``make mutants`` applies the 68 one-line faults of ``dv/mutants.tsv`` to
 copies of the tree and runs the test named for each. The first 30 rows were
 drawn once with ``shuf`` across the units, half in control logic, and the table
 says that they are deliberate test bugs. Rows m31 to m40 were drawn the same
@@ -555,7 +555,11 @@ the CRC package shared with the transport-block check, which writes its
 polynomial choice differently. Rows m57 to m64 were drawn the same way over
 the lines added or changed for 4-bit soft-buffer storage, six in the
 soft-buffer DMA and its code stages and two in the descriptor check, four in
-control logic and four in the data path. Mutant m16
+control logic and four in the data path. Rows m65 to m72 were drawn the same
+way over the lines added or changed for layer-level early termination
+(``--since`` at the last commit before it) and committed before any run. The
+draw put all eight in the decode slot, four in control logic and four in the
+data path, and every one is killed by the decoder-core unit test. Mutant m16
 survives and is waived because ``formal/mutants/run.sh m16`` proves it
 equivalent to the shipped RTL with eqy. Mutant m58 survives as well. It
 writes the register that holds a lower half's codes also on an upper half,
@@ -1427,7 +1431,9 @@ the BLER. This is a measurement with no target. No figures are recorded yet.
 17.6 Mutants
 ------------
 
-Rows m65 to m72 will be drawn the same way as the rows of section 11, over
-the lines added or changed for layer-level termination, and committed to
-``dv/mutants.tsv`` before any of them is run. Each names the test above that
-catches it.
+Rows m65 to m72 were drawn over the lines added or changed for layer-level
+termination, all in the decode slot, and committed to ``dv/mutants.tsv``
+before any of them was run (section 11). Each names the decoder-core unit
+test, which kills all eight. Seven are caught by the checker assertions of
+section 17.4 and m72, which lets EARLY_TERM be set at the cap, by the flag
+compare of the case et_not_confirmed.
