@@ -48,6 +48,12 @@ LEVELS_MAX = 31
 # Recommended 4-bit levels L1..L7, roughly geometric, best of the tables measured here
 SB_LEVELS = (1, 2, 3, 6, 10, 17, 31)
 
+# Sums kept per early-termination mode and SNR point
+TERM_ERRORS, TERM_CYCLES, TERM_ITERS, TERM_INSIDE, TERM_EARLY, TERM_DIFFER = range(6)
+TERM_FIELDS = 6
+TERM_ENTRIES = ("sk_model_job_et_layer", "sk_model_job_stop_pos", "sk_model_job_cycles",
+                "sk_model_sched_w", "sk_model_period", "sk_model_t_start")
+
 # Fillers are known zeros. A large finite LLR stands in for the infinity of
 # py3gpp rate recovery, so a row with two fillers cannot form inf - inf.
 FILLER_LLR = 1.0e6
@@ -349,6 +355,67 @@ def fixed_bits(model, graph, args, stream, rvs, rows, levels):
     return result
 
 
+def finish_time(model, rows, iters, stop_pos):
+    """T(bg, R, k, b) = T_START + (k - 1) P(bg, R) + W(bg, R, b) + 1 from the published terms."""
+    period = model.period(BG_INDEX, rows)
+    last_write = model.sched_w(BG_INDEX, rows, stop_pos)
+    if period <= 0 or last_write < 0:
+        raise MeasurementError(f"no P or W for R {rows}, position {stop_pos}")
+    return model.t_start() + (iters - 1) * period + last_write + 1
+
+
+def terminated_bits(model, graph, args, stream, rv, rows, et_layer):
+    """Hard decisions and statistics of one transmission per codeblock, decoded with early
+    termination and min_iter 1.
+
+    Returns the hard decisions and, per codeblock, T(bg, R, k, b), k, b and the
+    EARLY_TERM flag. Every decode is checked against the rules of its mode.
+    """
+    kprime = KB * graph.zc - args.filler
+    beats = (kprime + 63) // 64
+    count = stream.shape[0]
+    result = np.empty((count, kprime), dtype=np.uint8)
+    stats = np.empty((count, 4), dtype=np.int64)
+    for b in range(count):
+        handle = model.open_job(bg=BG, zc=graph.zc, qm=QM, e=args.e, rv=rv, filler=args.filler,
+                                llr_scale=args.llr_scale, sb_addr=SB_ADDR, new_data=1,
+                                et_enable=1, min_iter=1, max_iter=args.iters, ofs_bank=0,
+                                et_layer=et_layer)
+        if handle < 0:
+            raise MeasurementError(model.error().decode())
+        model.set_llr(handle, stream[b])
+        model.job_prepare(handle)
+        status = model.job_finish(handle, 0, 0)
+        iters = model.job_iters(handle)
+        stop_pos = model.job_stop_pos(handle)
+        cycles = model.job_cycles(handle)
+        early = (status >> sk_model.FL_EARLY_TERM) & 1
+        rejected = status & ((1 << sk_model.FL_ZERO_OLD) | (1 << sk_model.FL_HDR_REJECT))
+        where = (f"et_layer {et_layer} job ended with status {status:#x}, k {iters}, "
+                 f"b {stop_pos}, R {model.job_rows(handle)}, T {cycles}")
+        if (status & 15) != sk_model.DECODED or rejected or model.job_rows(handle) != rows or \
+                model.job_out_bits(handle) != kprime or not 1 <= iters <= args.iters or \
+                not 0 <= stop_pos < rows:
+            raise MeasurementError(where)
+        if et_layer == 0 and stop_pos != rows - 1:
+            raise MeasurementError(where + ": a stop inside an iteration without et_layer")
+        if early != (iters < args.iters or stop_pos < rows - 1):
+            raise MeasurementError(where + ": EARLY_TERM disagrees with k and b")
+
+        # model finish cycle against the published formula
+        published = finish_time(model, rows, iters, stop_pos)
+        if cycles != published or \
+                (stop_pos == rows - 1 and
+                 published != model.decode_time(BG_INDEX, rows, iters)):
+            raise MeasurementError(where + f": published T(bg, R, k, b) is {published}")
+
+        words = np.array([model.job_out_beat(handle, i) for i in range(beats)], dtype="<u8")
+        result[b] = np.unpackbits(words.view(np.uint8), bitorder="little")[:kprime]
+        stats[b] = (cycles, iters, stop_pos, early)
+        model.job_close(handle)
+    return result, stats
+
+
 # -----------------------------------------------------------------------------
 # Points and worker processes
 # -----------------------------------------------------------------------------
@@ -356,15 +423,20 @@ class Point:
     """One table and transmission sequence: a floating-point curve and bit-true curves.
 
     Each entry of buffers is None for the byte format or a 4-bit level table.
+    Each entry of terminations is an et_layer value, with which the codeblocks
+    are also decoded with early termination beside the curves.
     """
 
-    def __init__(self, rvs, table_format, offset, weight, buffers, names):
+    def __init__(self, rvs, table_format, offset, weight, buffers, names, terminations=()):
         self.rvs = tuple(rvs)
         self.table_format = table_format
         self.offset = offset
         self.weight = weight
         self.buffers = list(buffers)
         self.names = list(names) + ["float"]
+        self.terminations = tuple(terminations)
+        if self.terminations and len(self.rvs) != 1:
+            raise MeasurementError("early termination is measured on one transmission only")
 
 
 _worker = {}
@@ -398,8 +470,8 @@ def decoder(rows, offset, weight, limits=None):
 
 
 def run_chunk(task):
-    """Block errors of every curve of a point, and integer-form mismatches, for codeblocks
-    first to last - 1."""
+    """Block errors of every curve of a point, integer-form mismatches and the sums of each
+    early-termination mode, for codeblocks first to last - 1."""
     point, snr, first, last = task
     args, graph, model = _worker["args"], _worker["graph"], _worker["model"]
     blocks = _worker["blocks"][point.rvs]
@@ -412,9 +484,10 @@ def run_chunk(task):
     llr = blocks.llr(snr, first, last)
     stream = stream_llr(llr, args)
 
-    errors, differ = [], 0
+    errors, differ, plain = [], 0, None
     for levels in point.buffers:
         seen = fixed_bits(model, graph, args, stream, blocks.rvs, rows, levels)
+        plain = seen if plain is None else plain
         errors.append(block_errors(seen, info))
         expected = float_bits(graph, integer, args,
                               integer_channel(graph, args, stream, blocks.starts, levels))
@@ -422,7 +495,17 @@ def run_chunk(task):
     bits = float_bits(graph, decoder(rows, point.offset * channel_step, weight), args,
                       float_channel(graph, args, llr, blocks.starts))
     errors.append(block_errors(bits, info))
-    return np.array(errors), differ
+
+    # early termination: errors, sums of T and k, stops inside an iteration,
+    # EARLY_TERM count, and codeblocks whose bits differ from the full decode
+    sums = np.zeros((len(point.terminations), TERM_FIELDS), dtype=np.int64)
+    for mode, et_layer in enumerate(point.terminations):
+        seen, stats = terminated_bits(model, graph, args, stream[0], blocks.rvs[0], rows,
+                                      et_layer)
+        sums[mode] = (block_errors(seen, info), stats[:, 0].sum(), stats[:, 1].sum(),
+                      np.count_nonzero(stats[:, 2] < rows - 1), stats[:, 3].sum(),
+                      np.count_nonzero(np.any(seen != plain, axis=1)))
+    return np.array(errors), differ, sums
 
 
 class SerialPool:
@@ -466,17 +549,19 @@ def crossing(points, bler, blocks):
 
 
 def sweep(pool, point, args, start, start_option):
-    """Raise Es/N0 until every curve has crossed 10% BLER; returns the crossings,
-    the floating-point curve last."""
+    """Raise Es/N0 until every curve has crossed 10% BLER; returns the crossings, the
+    floating-point curve last, the SNR points and the early-termination sums of each."""
     kprime = KB * args.zc - args.filler
     to_eb_n0 = -10 * np.log10(QM * kprime / (len(point.rvs) * args.e))
     chunks = [c for c in np.array_split(np.arange(args.blocks), args.jobs) if len(c)]
     widths = [max(10, len("BLER " + name)) for name in point.names]
+    modes = [f"et_layer {et_layer}" for et_layer in point.terminations]
+    term_names = [f"{field} {mode}" for mode in modes for field in ("BLER", "cycles")]
 
     print(f"{'Es/N0 dB':>9s}  {'Eb/N0 dB':>9s}  " +
           "  ".join(f"{'BLER ' + name:>{w}s}" for name, w in zip(point.names, widths)) +
-          f"  {'integer form differs':>20s}")
-    points, bler = [], [[] for _ in point.names]
+          f"  {'integer form differs':>20s}" + "".join(f"  {name:>17s}" for name in term_names))
+    points, bler, term_sums = [], [[] for _ in point.names], []
     mismatches = 0
     snr = start
     started = time.time()
@@ -484,13 +569,17 @@ def sweep(pool, point, args, start, start_option):
         results = pool.map(run_chunk, [(point, snr, int(c[0]), int(c[-1]) + 1) for c in chunks])
         errors = sum(r[0] for r in results)
         differ = sum(r[1] for r in results)
+        sums = sum(r[2] for r in results)
         mismatches += differ
         for curve, count in zip(bler, errors):
             curve.append(count / args.blocks)
         points.append(snr)
+        term_sums.append(sums)
+        terms = "".join(f"  {row[TERM_ERRORS] / args.blocks:17.4f}"
+                        f"  {row[TERM_CYCLES] / args.blocks:17.1f}" for row in sums)
         print(f"{snr:9.2f}  {snr + to_eb_n0:9.2f}  " +
               "  ".join(f"{curve[-1]:{w}.4f}" for curve, w in zip(bler, widths)) +
-              f"  {differ:20d}", flush=True)
+              f"  {differ:20d}" + terms, flush=True)
         if len(points) == 1 and min(curve[0] for curve in bler) < TARGET_BLER:
             raise MeasurementError(f"BLER already below 10% at {snr} dB; lower {start_option}")
         crossed = [crossing(points, curve, args.blocks) for curve in bler]
@@ -505,23 +594,62 @@ def sweep(pool, point, args, start, start_option):
     runs = len(points) * args.blocks * len(point.buffers)
     print(f"\n{len(points)} points in {elapsed:.0f} s. The integer form of the floating-point "
           f"decoder differed from the bit-true model on {mismatches} of {runs} codeblocks.\n")
-    return crossed, to_eb_n0
+    return crossed, to_eb_n0, points, np.array(term_sums)
 
 
-def measure_point(pool, point, args):
+def termination_summary(point, args, rows, points, term_sums, snr_fixed, model):
+    """Mean decode cycles and iterations of each mode at the bit-true 10% BLER crossing."""
+    full = model.decode_time(BG_INDEX, rows, args.iters)
+    if full <= 0:
+        raise MeasurementError(f"no T(bg, R, I) for R {rows}, {args.iters} iterations")
+    if term_sums.shape != (len(points), len(point.terminations), TERM_FIELDS):
+        raise MeasurementError(f"early-termination sums have shape {term_sums.shape}")
+    totals = term_sums.sum(axis=0)
+    runs = len(points) * args.blocks
+    for et_layer, total in zip(point.terminations, totals):
+        if total[TERM_EARLY] == 0:
+            raise MeasurementError(f"no decode with et_layer {et_layer} ended early")
+        if et_layer and total[TERM_INSIDE] == 0:
+            raise MeasurementError("no decode with et_layer 1 stopped inside an iteration")
+
+    print(f"Early termination at the bit-true 10% BLER point, Es/N0 {snr_fixed:.2f} dB, "
+          f"interpolated. Without termination every decode takes T(bg, R, {args.iters}) = "
+          f"{full} cycles.")
+    print(f"{'Mode':<12s}  {'cycles':>8s}  {'iterations':>10s}  {'saved':>6s}")
+    for mode, et_layer in enumerate(point.terminations):
+        cycles = np.interp(snr_fixed, points, term_sums[:, mode, TERM_CYCLES] / args.blocks)
+        iters = np.interp(snr_fixed, points, term_sums[:, mode, TERM_ITERS] / args.blocks)
+        if not np.isfinite(cycles) or not 0 < cycles <= full:
+            raise MeasurementError(f"mean decode cycles {cycles} of et_layer {et_layer}")
+        print(f"{'et_layer ' + str(et_layer):<12s}  {cycles:8.1f}  {iters:10.2f}  "
+              f"{100 * (1 - cycles / full):5.1f}%")
+    print()
+    print(f"Over the {len(points)} points, {runs} codeblocks in each mode:")
+    print(f"{'Mode':<12s}  {'ended early':>11s}  {'inside an iteration':>19s}  "
+          f"{'bits differ from full decode':>28s}  {'block errors':>12s}")
+    for et_layer, total in zip(point.terminations, totals):
+        print(f"{'et_layer ' + str(et_layer):<12s}  {total[TERM_EARLY]:11d}  "
+              f"{total[TERM_INSIDE]:19d}  {total[TERM_DIFFER]:28d}  {total[TERM_ERRORS]:12d}")
+    print()
+
+
+def measure_point(pool, point, args, rows=None, model=None):
     """Sweep one single-transmission table; returns the gap of bit-true to floating point."""
-    (snr_fixed, snr_float), to_eb_n0 = sweep(pool, point, args, args.start, "--start")
+    (snr_fixed, snr_float), to_eb_n0, points, term_sums = \
+        sweep(pool, point, args, args.start, "--start")
     gap = snr_fixed - snr_float
     print(f"{'At 10% BLER':<16s}  {'Es/N0 dB':>9s}  {'Eb/N0 dB':>9s}")
     print(f"{'floating point':<16s}  {snr_float:9.2f}  {snr_float + to_eb_n0:9.2f}")
     print(f"{'bit-true':<16s}  {snr_fixed:9.2f}  {snr_fixed + to_eb_n0:9.2f}")
     print(f"{'gap':<16s}  {gap:9.2f}\n")
+    if point.terminations:
+        termination_summary(point, args, rows, points, term_sums, snr_fixed, model)
     return gap
 
 
 def measure_harq(pool, point, args):
     """Sweep the HARQ point; returns the gaps of the byte and the 4-bit curves."""
-    crossed, to_eb_n0 = sweep(pool, point, args, args.harq_start, "--harq-start")
+    crossed, to_eb_n0, _, _ = sweep(pool, point, args, args.harq_start, "--harq-start")
     snr_float = crossed[-1]
     labels = ["bit-true, byte format"] + \
         [f"bit-true, 4-bit {','.join(map(str, levels))}" for levels in point.buffers[1:]]
@@ -550,7 +678,9 @@ def parse_args():
     parser = argparse.ArgumentParser(
         description="Es/N0 of 10% BLER of the bit-true model and of floating-point weighted offset "
                     "min-sum, BG2 QPSK over AWGN, for a uniform offset table, a uniform weight "
-                    "table and a HARQ retransmission with byte and 4-bit soft buffers")
+                    "table and a HARQ retransmission with byte and 4-bit soft buffers, and the "
+                    "mean decode cycles of iteration-level and layer-level early termination at "
+                    "the uniform offset table")
     parser.add_argument("--quick", action="store_true", help="smoke run, 200 codeblocks a point")
     parser.add_argument("--points", nargs="+", choices=("offset", "weight", "harq"),
                         default=["offset", "weight", "harq"], help="points to measure")
@@ -615,6 +745,9 @@ def measure(args):
     graph = Graph(args.zc)
     if model.zc_set(args.zc) != graph.set_index:
         raise MeasurementError("bit-true model and py3gpp disagree on the lifting-size set")
+    for name in TERM_ENTRIES:
+        if not hasattr(model.lib, name):
+            raise MeasurementError(f"bit-true model has no {name}")
     channel_step = args.input_step * 16 / args.llr_scale
     kprime = KB * args.zc - args.filler
     rate = kprime / args.e
@@ -628,7 +761,8 @@ def measure(args):
     print(f"BG2 Zc {args.zc}: K {KB * args.zc}, K' {kprime} (F {args.filler}), E {args.e}, "
           f"code rate {rate:.3f}, R {active_rows(graph, args.filler, args.e, (0,))}, "
           f"QPSK over AWGN, rv 0, new data")
-    print(f"{args.iters} iterations, early termination off, {args.blocks} codeblocks a point, "
+    print(f"{args.iters} iterations, early termination off except where stated, "
+          f"{args.blocks} codeblocks a point, "
           f"seed {args.seed}, the same codeblocks and noise for both tables, "
           f"{args.jobs} worker processes")
     print(f"Stream LLR step {args.input_step:g}, llr_scale {args.llr_scale} "
@@ -641,8 +775,15 @@ def measure(args):
         if "offset" in args.points:
             print(f"Point 1: uniform offset {args.offset} ({args.offset * channel_step:g} LLR), "
                   f"format 0, weight 1.0, against floating-point offset min-sum")
-            point = Point((0,), 0, args.offset, WEIGHT_ONE, [None], ["bit-true"])
-            checks.append((f"uniform offset {args.offset}", measure_point(pool, point, args)))
+            print(f"The same codeblocks are also decoded bit-true with early termination and "
+                  f"min_iter 1, ending at iteration boundaries (et_layer 0) and after any row "
+                  f"(et_layer 1). Their cycles are the mean of T(bg, R, k, b) over the "
+                  f"codeblocks, cap {args.iters}.")
+            rows = active_rows(graph, args.filler, args.e, (0,))
+            point = Point((0,), 0, args.offset, WEIGHT_ONE, [None], ["bit-true"],
+                          terminations=(0, 1))
+            checks.append((f"uniform offset {args.offset}",
+                           measure_point(pool, point, args, rows, model)))
 
         if "weight" in args.points:
             print(f"Point 2: uniform weight {args.weight}/8 = {args.weight / WEIGHT_ONE:g} "
