@@ -307,7 +307,8 @@ checker-faults:
 # -----------------------------------------------------------------------------
 # The bit-true model against floating-point offset min-sum at 10% BLER. A
 # script that fails, a missing gap line or a gap over the requirement's limit
-# fails the target.
+# fails the target. The mean decode cycles of both early-termination modes are
+# a measurement with no target, but a report without them fails as well.
 ACCURACY_DIR     := $(BUILD_DIR)/accuracy
 ACCURACY_GAP_MAX := 0.3
 
@@ -320,6 +321,13 @@ accuracy:
 	  if [[ -z "$$gap" ]]; then echo "accuracy: no gap line in $(ACCURACY_DIR)/report.txt"; exit 1; fi; \
 	  awk -v gap="$$gap" -v limit=$(ACCURACY_GAP_MAX) 'BEGIN {exit !(gap + 0 == gap && gap <= limit)}' \
 	    || { echo "accuracy: gap $$gap dB over $(ACCURACY_GAP_MAX) dB"; exit 1; }; \
+	  for mode in 0 1; do \
+	    cycles=$$(awk -v mode=$$mode '$$1 == "et_layer" && $$2 == mode && NF == 5 {print $$3}' \
+	      $(ACCURACY_DIR)/report.txt | tail -1); \
+	    awk -v cycles="$$cycles" 'BEGIN {exit !(cycles != "" && cycles + 0 == cycles && cycles > 0)}' \
+	      || { echo "accuracy: no mean decode cycles of et_layer $$mode in $(ACCURACY_DIR)/report.txt"; exit 1; }; \
+	    echo "accuracy: et_layer $$mode, $$cycles mean decode cycles at 10% BLER, no target"; \
+	  done; \
 	  echo "accuracy: gap $$gap dB, at most $(ACCURACY_GAP_MAX) dB"
 
 # -----------------------------------------------------------------------------
