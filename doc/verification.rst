@@ -1424,9 +1424,33 @@ sk_dec_slot by k-induction (section 10).
 
 ``make accuracy`` also decodes the codeblocks of the first point of section 8
 with the bit-true model, early termination enabled and min_iter 1, once with
-et_layer 0 and once with et_layer 1. At each SNR point it prints the mean
-decode cycles of each mode, T(bg, R, k, b) averaged over the codeblocks, beside
-the BLER. This is a measurement with no target. No figures are recorded yet.
+et_layer 0 and once with et_layer 1. At each SNR point it prints the BLER of
+each mode and its mean decode cycles, T(bg, R, k, b) averaged over the
+codeblocks, and it gives both means at the bit-true 10% BLER point,
+interpolated between the points measured. This is a measurement with no
+target. Each decode is checked as it runs: the model's finish cycle must equal
+T(bg, R, k, b) from the published T_START, P and W, a decode with et_layer 0
+must end at position R - 1, and EARLY_TERM must agree with k and b. The target
+fails when either mode never ends early, when no decode with et_layer 1 stops
+inside an iteration, or when the report lacks the mean cycles of either mode.
+
+The last run (BG2, Zc = 16, R = 9, cap 8, 2,000 codeblocks a point) gave the
+figures below at the bit-true 10% BLER point, Es/N0 = 3.21 dB. Without
+termination every decode takes T(BG2, 9, 8) = 908 cycles.
+
+==========  ==================  ===============  ======================
+Mode        Mean decode cycles  Mean iterations  Saved against 8 iter.
+==========  ==================  ===============  ======================
+et_layer 0  671.2               5.89             26.1%
+et_layer 1  619.4               5.89             31.8%
+==========  ==================  ===============  ======================
+
+Over the 23 points (46,000 codeblocks a mode), 21,662 decodes with et_layer 1
+stopped inside an iteration. With et_layer 0 the decoded bits equal those of
+the decode without termination on every codeblock. With et_layer 1 they differ
+on 2 codeblocks, which the stop inside an iteration decoded correctly where 8
+iterations did not, so the BLER of et_layer 1 is 0.0005 lower at 2.5 and 2.6
+dB and the same at every other point.
 
 17.6 Mutants
 ------------
