@@ -8,7 +8,8 @@ hard decisions. A soft buffer is kept at one byte a position or, at half the
 size and DRAM traffic, at 4 bits a position as codes of a level table that the
 descriptor carries. Codeblocks marked as parts of a transport block stream only
 their share of its payload, and the transport-block CRC is checked across
-them. Every decode ends on a cycle given in advance by a published formula.
+them. Every decode ends on a cycle given in advance by a published formula,
+also when a descriptor lets it stop after any row of its schedule.
 
 ## Block diagram
 
@@ -76,6 +77,25 @@ them. Every decode ends on a cycle given in advance by a published formula.
 - Exact decode time T(bg, R, I) = T_START + I x P(bg, R) + T_TAIL(bg, R),
   with an iteration cap from the job's deadline and early termination at
   iteration boundaries.
+- Layer-level early termination: with the descriptor bits et_enable and
+  et_layer set, a decode stops after any row once its last R rows in schedule
+  order were all clean (even parity, no sign changed) and min_iter full
+  iterations are done. The job's APP and hard-decision writes end with that
+  row, the record gives its schedule position b in stop_pos, and the job
+  finishes exactly at t_s + T(bg, R, k, b) = t_s + T_START + (k - 1) P(bg, R)
+  + W(bg, R, b) + 1, with W published per graph, R and position (Decode
+  timing, sections 4.1 and 9). The two modes guarantee the following:
+
+  | et_layer | termination acts | finish cycle | guarantee |
+  | --- | --- | --- | --- |
+  | 0 | at iteration boundaries only | t_s + T(bg, R, k) | everything exactly as without the option, cycle for cycle |
+  | 1 | after any row | t_s + T(bg, R, k, b), which equals T(bg, R, k) at a boundary | never later than with et_layer 0 on the same job, so no deadline is missed that et_layer 0 meets |
+
+  The test is sufficient, not necessary: a decode that reaches a codeword
+  through a row that is not clean goes on to the next clean window or its
+  cap. The cap, the deadline scheduler and the boundary check after a time
+  load act at iteration boundaries in both modes. In a pair, each job keeps
+  its own counter and stop.
 - Codeblock CRC check (24A, 24B, 16) and a 64-bit hard-decision stream.
 - Pair decoding: two adjacent codeblocks with Zc up to half the lanes (192 in
   the product build) and the same graph, Zc, row count and offset bank decode
@@ -114,10 +134,10 @@ listed in tools/README.rst.
 | elab | synthesis lint: no latch, loop, undriven or multiply driven net |
 | model | Murphi models of the soft-buffer protocol and the layer pipeline |
 | coverage | line and branch coverage of the Verilator builds of every test, gate 90% |
-| formal | proofs of the APP half banks and offset banks, soft-buffer order, deinterleave stores, column scoreboard, AXI arbiter, output stage and C2V store write buffer |
-| mutants | 60 one-line faults on copies of the RTL, each against the test that should catch it |
+| formal | proofs of the APP half banks and offset banks, soft-buffer order, deinterleave stores, column scoreboard, AXI arbiter, output stage, C2V store write buffer and the decode slot's stop rules |
+| mutants | 68 one-line faults on copies of the RTL, each against the test that should catch it |
 | checker-faults | one planted fault per output-stage checker assertion, which must fire |
-| accuracy | gap of the bit-true model to the floating-point model at 10% BLER |
+| accuracy | gap of the bit-true model to the floating-point model at 10% BLER, and the mean decode cycles of both termination modes |
 | synth | synthesis and timing of the 384-lane product build |
 | pnr | synthesis, layout and equivalence of the whole 32-lane layout build |
 | gatesim | smoke test on the synthesized layout-build netlist, from unknown state |
@@ -134,7 +154,14 @@ desegmentation, the third, followed: the Interface Specification, section
 18, gives its rules. Non-uniform 4-bit soft-buffer storage, the fourth, came
 next: the Interface Specification, section 10, and the Numerics
 Specification, sections 3.8 and 3.9, give its layout, code and quantizer.
-Each figure below was measured on this tree, with all four features in.
+Layer-level early termination, the fifth and last, followed: the Numerics
+Specification, section 5.3, gives the stop rule, the Interface Specification,
+section 11.1, the modes and the record field, and the Decode timing document,
+sections 4.1 and 9, the W table. With it, the specification also states that
+EARLY_TERM is set when the termination test passes at the boundary at which
+a time-load check ends the decode, as the RTL has done since release 1.0; the
+bit-true model had left the flag clear there, and no test had reached the
+case. Each figure below was measured on this tree, with all five features in.
 
 ## Measured results
 
@@ -209,8 +236,6 @@ takes each job's storage format and level table as free inputs.
   levels did not decide its second level within 8 minutes.
 - The offset bank proof assumes the decode start rule of the decode control,
   which its checker asserts in every test but no proof covers.
-- Not built (later work of the requirements): layer-level early
-  termination.
 - A planted fault that frees a 4-bit read-buffer slot after the first of its
   two walk beats passes every test: the HARQ unit test, whose walks never
   fill the 128-beat read buffer, and, tried by hand, sb4_harq_product and
@@ -261,5 +286,23 @@ takes each job's storage format and level table as free inputs.
   recorded time loads, which is ambiguous after a load that moves the time
   backward during a decode. No test does that, and pair_stop_time_load fails
   itself if one of its loads would.
+- The decode slot proof assumes that the decision falls on the last write
+  of position R - 1 and that row_pos counts the positions of an iteration.
+  Both rest on the datapath's write timing, which the decode-control checker
+  asserts in every simulation (a_last_position_offset, a_offset_repeats) but
+  no proof covers. Of the layer-stop assertions, a_stop_on_row and
+  a_last_position_offset were not tried against a planted fault.
+- A hard-decision write of a job after its layer-level stop carries the
+  signs already written, so the testbench's compare cannot see it. Tried by
+  hand on a copy of the RTL, such a fault passed every test and was caught
+  only by the decoder-core checker assertion a_layer_no_hd_after_stop.
+- EARLY_TERM where a time-load check ends a decode exactly at its cap while
+  the termination test passes there (the flag stays clear) is checked by the
+  model check only. Every top-level time-load end is below the cap.
+- The layer-level tests draw their noise on the bit-true model until the
+  wanted stop appears, and the accuracy target reads T(bg, R, k, b) from the
+  model's own tables. A fault that the model shared with the RTL would go
+  unseen there. The W table itself is checked against a simulation of the
+  schedule by the schedule check.
 - The formatter does not align the values of package constants in columns,
   so rtl/sk_pkg.sv follows the formatter rather than the aligned style.
