@@ -293,9 +293,9 @@ takes each job's storage format and level table as free inputs.
   no proof covers. Of the layer-stop assertions, a_stop_on_row and
   a_last_position_offset were not tried against a planted fault.
 - A hard-decision write of a job after its layer-level stop carries the
-  signs already written, so the testbench's compare cannot see it. Tried by
-  hand on a copy of the RTL, such a fault passed every test and was caught
-  only by the decoder-core checker assertion a_layer_no_hd_after_stop.
+  signs already written, so no compare of hard decisions can see it. Tried
+  by hand on a copy of the RTL in the decoder-core unit test, such a fault
+  was caught only by the checker assertion a_layer_no_hd_after_stop.
 - EARLY_TERM where a time-load check ends a decode exactly at its cap while
   the termination test passes there (the flag stays clear) is checked by the
   model check only. Every top-level time-load end is below the cap.
