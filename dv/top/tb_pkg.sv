@@ -1561,13 +1561,14 @@ package sk_tb_pkg;
                            expected, rows));
     endfunction
 
-    // Finish cycle of a decoded job from the published terms,
-    // T = T_START + (k - 1) * P + W(b) + 1
-    function int finish_time(tb_job j, int iters, int stop_pos);
-      int bgi = j.bg == 1 ? 0 : 1;
-      int rows = sk_model_job_rows(j.handle);
+    // Finish cycle from the published terms, T = T_START + (k - 1) * P + W(b) + 1
+    function int stop_time(int bgi, int rows, int iters, int stop_pos);
       return sk_model_t_start() + (iters - 1) * sk_model_period(bgi, rows) +
              sk_model_sched_w(bgi, rows, stop_pos) + 1;
+    endfunction
+
+    function int finish_time(tb_job j, int iters, int stop_pos);
+      return stop_time(j.bg == 1 ? 0 : 1, sk_model_job_rows(j.handle), iters, stop_pos);
     endfunction
 
     // -------------------------------------------------------------------------

@@ -5998,8 +5998,7 @@ package sk_tb_tests;
     endfunction
 
     function int layer_stop_time(int bg, int rows, int iters, int position);
-      return sk_model_t_start() + (iters - 1) * sk_model_period(bg - 1, rows) +
-             sk_model_sched_w(bg - 1, rows, position) + 1;
+      return sb.stop_time(bg - 1, rows, iters, position);
     endfunction
 
     // every record field that depends on how far the job went
