@@ -166,7 +166,7 @@ case. Each figure below was measured on this tree, with all five features in.
 ## Measured results
 
 Each figure names the make target that measured it. The layout runs the whole
-32-lane build in one piece (376,235 cells after synthesis) from the same
+32-lane build in one piece (377,114 cells after synthesis) from the same
 config.mk and SDC, and make synth times the full 384-lane build.
 
 | quantity | target | measured | measured by |
@@ -181,16 +181,18 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | pair completion spacing at Zc 192 with the jobs marked as one transport block | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_tb, 384-lane build) |
 | pair completion spacing at Zc 192 with 4-bit soft buffers | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_sb4, 384-lane build) |
 | decode finish cycle against the formula | zero deviation | zero deviation on every job of the regression, paired or not, every lifting size on the 384-lane build | make test (top-level and dec_core tests, all_zc) |
+| finish cycle with layer-level termination against t_s + T(bg, R, k, b) and the published W table | zero deviation | zero deviation on every job of the et_layer tests, stops after every position of R = 4 and after positions 0 and R - 1 of R = 46 (BG1) and 42 (BG2), in pairs, and on every lifting size of the 384-lane build | make test (et_layer and dec_core tests, all_zc_layer) |
+| mean decode cycles at 10% BLER with early termination, min_iter 1, cap 8, T = 908 without termination | a measurement, no target | 671.2 with iteration-level termination (et_layer 0), 619.4 with layer-level termination (et_layer 1), BG2, Zc 16, R 9, Es/N0 3.21 dB, 2,000 codeblocks a point | make accuracy |
 | gap to the floating-point model at 10% BLER, uniform offset table | at most 0.3 dB | 0.05 dB (BG2, Zc 16, QPSK, 8 iterations, 2,000 codeblocks a point) | make accuracy |
 | gap to the floating-point weighted model at 10% BLER, uniform weight 0.75 and offset 0 | at most 0.3 dB | 0.09 dB (same conditions) | make accuracy |
 | gap to the floating-point model with unquantized combining at 10% BLER of the second decode (rv 0, then rv 2 with new noise), 4-bit buffers with the recommended table | at most 0.3 dB | 0.10 dB (byte-format buffers 0.07 dB at the same point) | make accuracy |
 | one check-node lane of the product build at 2,500 ps, slow corner | no negative setup slack | +935.8 ps worst setup slack with the SDC's port delays, 660 cells | make synth TOP=sk_cnu_lane |
-| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +252.0 ps worst setup slack, 0 total negative slack, 563,725 cells (102,024 registers) | make synth |
-| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 437,455 of 437,455 nets routed, 0 DRC violations, setup +72.8 ps (WC) and +836.8 ps (BC), hold +22.7 ps (WC) and +9.6 ps (BC) | make pnr |
+| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +230.9 ps worst setup slack, 0 total negative slack, 563,284 cells (102,094 registers) | make synth |
+| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 435,679 of 435,679 nets routed, 0 DRC violations, setup +28.4 ps (WC) and +805.3 ps (BC), hold +15.9 ps (WC) and +12.0 ps (BC) | make pnr |
 | routed netlist against the RTL | equivalent | equivalent | make pnr |
-| synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 340 checks, every control output known | make gatesim |
+| synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 348 checks, every control output known | make gatesim |
 | line and branch coverage of rtl/ | at least 90% | 98.9% of lines, 99.1% of branches (layout-build runs) | make coverage |
-| mutants killed | 60 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 8 over the 4-bit storage lines, 4 gone with their lines), at most 2 waived | 58 killed, 2 waived as proved equivalent (m16 by eqy, m58 by a SymbiYosys miter) | make mutants |
+| mutants killed | 68 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 8 over the 4-bit storage lines, 8 over the layer-termination lines, 4 gone with their lines), at most 2 waived | 66 killed, 2 waived as proved equivalent (m16 by eqy, m58 by a SymbiYosys miter) | make mutants |
 | output-stage checker assertions seen to fire | every one | 22 of 22 fired | make checker-faults |
 
 ## Verification
