@@ -344,6 +344,14 @@ COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
 COVERAGE_OPTIONS    := --coverage-line --coverage-user
 COVERAGE_RUN_LIMIT  := 3600
 
+# The decoder-core testbench compiles to one initial process of over 200,000
+# lines of C++, which the compiler takes more than half an hour over at its
+# default -Os. Unoptimized it builds in about 3 minutes and runs about four
+# times slower, which the line and branch counts do not depend on.
+COVERAGE_UNOPTIMIZED := dec_core
+coverage_unit_make = $(if $(filter $(1),$(COVERAGE_UNOPTIMIZED)), \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
+
 # Runs of the 384-lane build are left out: their coverage build takes over half
 # an hour to compile, and the layout runs reach the same RTL lines.
 coverage_top_runs := $(shell sed -e 's/\#.*//' dv/top/tests.txt 2> /dev/null \
@@ -359,7 +367,8 @@ COVERAGE_RESULTS := \
 
 $(COVERAGE_DIR)/unit/%/obj/tb: FORCE
 	@mkdir -p $(@D)
-	@verilator $(VERILATOR_TB_OPTIONS) $(COVERAGE_OPTIONS) --Mdir $(@D) --top-module tb_$* -o tb \
+	@verilator $(VERILATOR_TB_OPTIONS) $(COVERAGE_OPTIONS) $(call coverage_unit_make,$*) \
+	  --Mdir $(@D) --top-module tb_$* -o tb \
 	  $(VERILATOR_WAIVERS) $(call unit_sources,$*) > $(@D)/build.log 2>&1 \
 	  || { rm -f $@; echo "coverage: $* does not build, see $(@D)/build.log"; }
 
