@@ -307,7 +307,8 @@ checker-faults:
 # -----------------------------------------------------------------------------
 # The bit-true model against floating-point offset min-sum at 10% BLER. A
 # script that fails, a missing gap line or a gap over the requirement's limit
-# fails the target.
+# fails the target. The mean decode cycles of both early-termination modes are
+# a measurement with no target, but a report without them fails as well.
 ACCURACY_DIR     := $(BUILD_DIR)/accuracy
 ACCURACY_GAP_MAX := 0.3
 
@@ -320,6 +321,13 @@ accuracy:
 	  if [[ -z "$$gap" ]]; then echo "accuracy: no gap line in $(ACCURACY_DIR)/report.txt"; exit 1; fi; \
 	  awk -v gap="$$gap" -v limit=$(ACCURACY_GAP_MAX) 'BEGIN {exit !(gap + 0 == gap && gap <= limit)}' \
 	    || { echo "accuracy: gap $$gap dB over $(ACCURACY_GAP_MAX) dB"; exit 1; }; \
+	  for mode in 0 1; do \
+	    cycles=$$(awk -v mode=$$mode '$$1 == "et_layer" && $$2 == mode && NF == 5 {print $$3}' \
+	      $(ACCURACY_DIR)/report.txt | tail -1); \
+	    awk -v cycles="$$cycles" 'BEGIN {exit !(cycles != "" && cycles + 0 == cycles && cycles > 0)}' \
+	      || { echo "accuracy: no mean decode cycles of et_layer $$mode in $(ACCURACY_DIR)/report.txt"; exit 1; }; \
+	    echo "accuracy: et_layer $$mode, $$cycles mean decode cycles at 10% BLER, no target"; \
+	  done; \
 	  echo "accuracy: gap $$gap dB, at most $(ACCURACY_GAP_MAX) dB"
 
 # -----------------------------------------------------------------------------
@@ -336,6 +344,14 @@ COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
 COVERAGE_OPTIONS    := --coverage-line --coverage-user
 COVERAGE_RUN_LIMIT  := 3600
 
+# The decoder-core testbench compiles to one initial process of over 200,000
+# lines of C++, which the compiler takes more than half an hour over at its
+# default -Os. Unoptimized it builds in about 3 minutes and runs about four
+# times slower, which the line and branch counts do not depend on.
+COVERAGE_UNOPTIMIZED := dec_core
+coverage_unit_make = $(if $(filter $(1),$(COVERAGE_UNOPTIMIZED)), \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
+
 # Runs of the 384-lane build are left out: their coverage build takes over half
 # an hour to compile, and the layout runs reach the same RTL lines.
 coverage_top_runs := $(shell sed -e 's/\#.*//' dv/top/tests.txt 2> /dev/null \
@@ -351,7 +367,8 @@ COVERAGE_RESULTS := \
 
 $(COVERAGE_DIR)/unit/%/obj/tb: FORCE
 	@mkdir -p $(@D)
-	@verilator $(VERILATOR_TB_OPTIONS) $(COVERAGE_OPTIONS) --Mdir $(@D) --top-module tb_$* -o tb \
+	@verilator $(VERILATOR_TB_OPTIONS) $(COVERAGE_OPTIONS) $(call coverage_unit_make,$*) \
+	  --Mdir $(@D) --top-module tb_$* -o tb \
 	  $(VERILATOR_WAIVERS) $(call unit_sources,$*) > $(@D)/build.log 2>&1 \
 	  || { rm -f $@; echo "coverage: $* does not build, see $(@D)/build.log"; }
 

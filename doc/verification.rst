@@ -48,7 +48,9 @@ output stream                  every bit, TLAST position and TUSER of every beat
 completion records             every field, in order
 soft buffers in DRAM           header and every position after each job's
                                write-back
-decode time                    t_finish - t_start = T(bg, R, iters) exactly
+decode time                    t_finish - t_start = T(bg, R, iters, stop_pos)
+                               exactly, which is T(bg, R, iters) when stop_pos
+                               is R - 1
 iteration cap                  cap is the largest count that fits, so no job is
                                capped when the uncapped count would fit
 deadline                       t_finish <= deadline unless LATE after a time load
@@ -442,6 +444,22 @@ sk_axi_arbiter      the same, and grant within 8 cycles (AR)    bounded, 30 cycl
                     stalls and W offered while owed
 sk_c2v_store        a read returns the last word written to     k-induction, depth 8
                     its row, through the write buffer
+sk_dec_slot         a stop comes only in a row's last write, a  k-induction, depth 10
+                    layer-level stop only with et_enable 1,
+                    et_layer 1, the clean-row counter at R
+                    after the row and k > min_iter or
+                    k = min_iter at position R - 1, and
+                    always when these hold, with et_layer 0 a
+                    stop only at a decision and there by the
+                    iteration-level rule, the cap and a failed
+                    boundary check always stop, no write
+                    request from the stop to the next load,
+                    the counter never above R, and stop_pos,
+                    NOT_CONFIRMED and EARLY_TERM of the record
+sk_dec_slot         7 cover points, among them layer stops      cover, reached within 9
+(reach)             after position 0 and after a middle         of 24 steps
+                    position, a stop at a decision and a stop
+                    that min_iter deferred
 sk_harq_dma         no read is presented over a beat whose      k-induction, depth 4
                     write is open, the header read and the
                     pending header wait for every earlier
@@ -490,6 +508,20 @@ form of the harness found a read issued over an open write after a header read
 error, which was fixed in the RTL, and the induction fails on that fault. The offset bank proof takes the decode start rule of the
 decode control as an assumption, which its checker asserts in every test.
 
+The decode slot proof drives one slot under the rules of the decode control.
+A slot starts only with a load, and a decoded job has R from 4 to the graph's
+row count. Every decision falls in a row's last-write cycle, row_pos counts the
+rows since the start or the last decision, a running job's decision comes
+exactly at position R - 1, and iter is 1 after the start and steps by one at a
+decision. The harness keeps its own clean-row counter, iteration test and
+boundary-check outcome by the rules of the Numerics Specification, section 5,
+and checks the slot's stops, write mask and record against them. Depth 10 is
+needed for the base case to reach a stop inside an iteration. That the
+decision falls on position R - 1 rests on the datapath's write timing, which
+the decode-control checker asserts in simulation only (a_last_position_offset,
+a_offset_repeats). The proof front end does not take the slot checker's
+implications, so the harness states the properties as immediate assertions.
+
 The scheduler proofs watch one column chosen freely at reset, over the real
 schedule tables of both graphs, with any row count, period and stop and an
 iteration cap that only rises. The read check closes by induction once the
@@ -502,7 +534,7 @@ only (``a_read_committed``).
 11. Mutants
 ===========
 
-``make mutants`` applies the 60 one-line faults of ``dv/mutants.tsv`` to
+``make mutants`` applies the 68 one-line faults of ``dv/mutants.tsv`` to
 copies of the tree and runs the test named for each. The first 30 rows were
 drawn once with ``shuf`` across the units, half in control logic, and the table
 says that they are deliberate test bugs. Rows m31 to m40 were drawn the same
@@ -523,7 +555,11 @@ the CRC package shared with the transport-block check, which writes its
 polynomial choice differently. Rows m57 to m64 were drawn the same way over
 the lines added or changed for 4-bit soft-buffer storage, six in the
 soft-buffer DMA and its code stages and two in the descriptor check, four in
-control logic and four in the data path. Mutant m16
+control logic and four in the data path. Rows m65 to m72 were drawn the same
+way over the lines added or changed for layer-level early termination
+(``--since`` at the last commit before it) and committed before any run. The
+draw put all eight in the decode slot, four in control logic and four in the
+data path, and every one is killed by the decoder-core unit test. Mutant m16
 survives and is waived because ``formal/mutants/run.sh m16`` proves it
 equivalent to the shipped RTL with eqy. Mutant m58 survives as well. It
 writes the register that holds a lower half's codes also on an upper half,
@@ -558,10 +594,10 @@ and the output stream. A record with the paired bit must have a partner
 record with the paired bit next to it in job order. Both records must carry
 the same t_start, bg and rows, both jobs must be half jobs with the same zc
 and ofs_bank, and neither may end with a code other than DECODED or
-DEADLINE_SKIP. Every job, paired or not, must finish at t_start + T(bg, R,
-iters) exactly, and packets and records must keep job order. The model
-compare of section 2 is unchanged, because each job of a pair computes what
-it would compute alone.
+DEADLINE_SKIP. Every job, paired or not, must finish at
+t_start + T(bg, R, iters, stop_pos) exactly, and packets and records must keep
+job order. The model compare of section 2 is unchanged, because each job of a
+pair computes what it would compute alone.
 
 The APP-write compare observes each half of the lanes on its own, with a
 valid bit, a job ID and the written lanes per half (section 2.2), and compares
@@ -1197,3 +1233,231 @@ floating-point model, and the target fails when it does not. The bit-true
 model with byte storage is measured at the same point, and its gap is
 reported beside the 4-bit one. The recommended table is chosen by this
 measurement.
+
+17. Layer-Level Early Termination
+=================================
+
+The checks and tests of this section cover the termination after any row
+(Skerryn-LDPC Numerics Specification, section 5.3, and Interface
+Specification, section 11.1). They run in ``make test`` like those of the
+sections above.
+
+17.1 Checks
+-----------
+
+The bit-true model keeps the clean-row counter of each job over the job's own
+lanes, stops by the rule of the Numerics Specification, section 5.3, and gives
+the stop position with the iteration count. The compare of section 2 is
+unchanged. It covers every APP write up to the last write of the stop
+position, so a write of a job or half after its stop position fails the
+compare, because the model has none. It also covers the hard decisions in the
+output stream and every record field, including stop_pos and the flags.
+
+The scoreboard checks the finish cycle of every decoded job against the
+extended formula, t_finish - t_start = T(bg, R, iters, stop_pos), with P,
+T_START and the W table published in the timing document ("Decode timing").
+It also requires stop_pos R - 1 on every decoded job with et_layer 0 or
+et_enable 0, so every existing run, all of which post et_layer 0, is checked
+against today's formula T(bg, R, iters) unchanged. stop_pos R - 1 on their
+decoded jobs is the only change to their expected results. The scoreboard
+also requires stop_pos 0 on every job that is not decoded.
+
+17.2 Top-level tests
+--------------------
+
+The top-level tests of layer-level termination are listed below. They run on
+the layout build unless marked as product runs. Every job in them has
+et_enable 1 and et_layer 1 unless the stimulus says otherwise.
+
+=======================  =======================================================  ======================
+Test                     Stimulus                                                 Checks
+=======================  =======================================================  ======================
+et_layer_positions       stops at every position of R = 4 on both graphs, and at  finish cycles against
+                         positions 0 and R - 1 of R = 46 on BG1 and R = 42 on     the W table, stop_pos,
+                         BG2                                                      model
+et_layer_window          a clean window that starts inside one iteration and      stop in the later
+                         ends inside the next, on both graphs                     iteration, iters,
+                                                                                  finish cycle
+et_layer_min_iter        a job clean from mid-iteration before min_iter (R = 46,  deferred stop at the
+                         min_iter = 3), and min_iter = 2 with a clean first       end of iteration
+                         iteration                                                min_iter, EARLY_TERM
+et_layer_cap             decodes that reach their cap without a clean window,     NOT_CONFIRMED,
+                         and one whose counter reaches R only at the boundary     stop_pos R - 1, no
+                         of its cap                                               EARLY_TERM
+et_layer_time_load       time loads during decodes, so that a boundary check      boundary stop with
+                         ends one decode and another passes its check and then    stop_pos R - 1 and
+                         stops inside the next iteration                          NOT_CONFIRMED, LATE,
+                                                                                  stop inside the next
+                                                                                  iteration with
+                                                                                  EARLY_TERM, finish
+                                                                                  times
+et_layer_deadline_skip   jobs whose min_iter does not fit their deadline, and     DEADLINE_SKIP with
+                         capped jobs that stop inside their last iteration        iter_cap and t_finish
+                                                                                  = t_start, stop_pos
+                                                                                  0, CAPPED with
+                                                                                  EARLY_TERM
+et_layer_without_enable  the same jobs with et_enable 0 and et_layer 1, and with  identical APP writes,
+                         et_enable 0 and et_layer 0                               packets and records
+                                                                                  apart from times
+et_layer_pairs           pairs whose jobs stop at different positions, in both    per-half stops,
+                         orders, and a pair with et_layer 1 on one job only       finish cycles,
+                                                                                  hand-on order, model
+et_layer_pair_mix        pairs whose jobs stop after the same position of the     per-half stops, flags,
+                         same iteration, pairs with one job stopping inside an    finish cycles,
+                         iteration while the other runs to its cap (not           hand-on order, next
+                         confirmed, or with its counter at R at the cap, R = 4),  decode start, model
+                         in both orders, and pairs with one job skipped by the
+                         deadline scheduler, in both orders, seeds 1 and 2
+et_layer_random          random jobs of both graphs with random et_enable and     every check above
+                         et_layer, random per-edge tables, pairs, stream and
+                         output backpressure, seeds 1 and 2
+all_zc_layer             product build: the jobs of all_zc with et_enable 1 and   model compare,
+                         et_layer 1, seeds 1 and 2                                exact timing
+=======================  =======================================================  ======================
+
+Each test checks its premise on the model. In et_layer_positions each
+position listed must be the stop position of at least one job on each graph
+named for it. In et_layer_window each job must stop after a position b below
+R - 1 of an iteration k after the first and after min_iter, so that its window
+begins at position b + 1 of iteration k - 1, and the same job with et_layer 0
+must not end before iteration k. In et_layer_time_load every load must move
+the time forward during the decode, the job that passes its check must stop
+inside the next iteration, and each job ended by the check must have its layer
+stop only in a later iteration. In et_layer_deadline_skip each skipped job
+must have a cap below its min_iter, and each capped job a cap equal to the
+iteration of its stop, with the stop before position R - 1. In et_layer_min_iter the
+counter must reach R at a position where min_iter does not allow a stop, and
+in et_layer_cap one job must end with its counter at R only after position
+R - 1 of its cap. In et_layer_pairs the two stop positions of each pair must
+differ. In et_layer_pair_mix the model must stop both jobs of a same-position
+pair after the same position of the same iteration, inside that iteration,
+must end the capped job at its cap with stop_pos R - 1, and must skip the
+skipped job. In et_layer_random two single jobs in five are rv 0 jobs whose
+noise is drawn again on the model, up to 40 times, until the job stops inside
+an iteration, and at least two decodes must stop inside an iteration. In
+all_zc_layer each new-data codeword job is drawn again on the model, up to 20
+times, until it stops inside an iteration, and at least one decode must stop
+inside an iteration.
+
+17.3 Cover points
+-----------------
+
+The cover points below belong to the list of section 5 and gate
+``cover_summary`` like the others. The stop positions are seen from the
+records, and the deferred stop from the model query
+sk_model_job_layer_deferred. Each hit of the deferred stop also requires iters
+equal to min_iter and stop_pos R - 1 in the record. A stop position counts
+only on a decoded job with et_layer 1 and EARLY_TERM, so an end at the cap's
+boundary is not counted.
+
+================================  =================================================
+Cover point                       Counted when
+================================  =================================================
+et_layer_stop_first_bg1,          a decode of that graph ends on the test after
+et_layer_stop_first_bg2           position 0
+et_layer_stop_last_bg1,           a decode of that graph ends on the test after
+et_layer_stop_last_bg2            position R - 1
+et_layer_stop_between_bg1,        a decode of that graph ends on the test after a
+et_layer_stop_between_bg2         position from 1 to R - 2
+et_layer_stop_deferred            the counter is at R after a position where
+                                  min_iter does not allow a stop, and the decode
+                                  stops at the first position allowed
+et_layer_pair_split               the two jobs of a pair end after different
+                                  positions
+================================  =================================================
+
+17.4 Checker assertions
+-----------------------
+
+The checkers of the decode slot, the decode control and the decoder core
+gain the assertions below, which every test runs.
+
+============================  ===========================================================
+Assertion                     Holds when
+============================  ===========================================================
+a_layer_no_write_after_stop   no APP write request of a job, or of a half in a pair,
+                              from the cycle of its stop on (decoder core)
+a_layer_no_commit_after_stop  no APP commit of a stopped job or half (decoder core)
+a_layer_no_hd_after_stop      no hard-decision write of a stopped job or half (decoder
+                              core)
+a_stop_on_row                 a stop is taken only in a row's last-write cycle of a live
+                              job, at the decision or on the layer test (decode slot)
+a_layer_stop_counter          a stop inside an iteration is taken only with et_enable 1,
+                              et_layer 1 and the clean-row counter at R after the row
+                              (decode slot)
+a_layer_stop_min_iter         a stop after position b of iteration k is taken only with
+                              k > min_iter, or k = min_iter and b = R - 1 (decode slot)
+a_layer_stop_taken            a row after which the layer test holds always stops the
+                              job (decode slot)
+a_no_layer_stop_off           with et_layer 0 a stop comes only at the decision (decode
+                              slot)
+a_layer_counter_bound         the clean-row counter never exceeds R (decode slot)
+a_stop_pos                    the recorded stop_pos is the position of the stop, R - 1
+                              at a boundary (decode slot)
+a_layer_finish_cycle          every job finishes in cycle t_s + T(bg, R, k, b) of the
+                              published W table, and at t_s + T(bg, R, k) with
+                              et_layer 0 (decode control)
+a_last_position_offset,       the last write of position R - 1 lies at
+a_offset_repeats              P + T_TAIL - 1 from its iteration start, and each
+                              position's offset is the same in every iteration (decode
+                              control)
+============================  ===========================================================
+
+Every assertion of this table apart from a_stop_on_row and
+a_last_position_offset was seen to fire, on a fault planted by hand in a copy
+of the RTL or on a row of m65 to m72. Those two were not tried. No assertion checks EARLY_TERM itself, which the top-level
+scoreboard and the decoder-core case et_not_confirmed compare with their
+references. A hard-decision write after a stop carries the signs already
+written, so only a_layer_no_hd_after_stop sees it.
+
+The decoder-core case layer_rows places each stop with channels of the
+all-zero codeword in which one column is weak and of the wrong sign. It stops
+after position 0 at R = 4 on both graphs and after positions 0 and R - 1 at
+R = 46 on BG1 and R = 42 on BG2. It also runs pairs whose halves stop in the
+same cycle, pairs in which one half stops on the row test before, at and after
+its partner's cap, and a stop whose next row writes in the following cycle.
+The slot rules of the table, apart from the finish cycle, are also proved on
+sk_dec_slot by k-induction (section 10).
+
+17.5 Accuracy
+-------------
+
+``make accuracy`` also decodes the codeblocks of the first point of section 8
+with the bit-true model, early termination enabled and min_iter 1, once with
+et_layer 0 and once with et_layer 1. At each SNR point it prints the BLER of
+each mode and its mean decode cycles, T(bg, R, k, b) averaged over the
+codeblocks, and it gives both means at the bit-true 10% BLER point,
+interpolated between the points measured. This is a measurement with no
+target. Each decode is checked as it runs: the model's finish cycle must equal
+T(bg, R, k, b) from the published T_START, P and W, a decode with et_layer 0
+must end at position R - 1, and EARLY_TERM must agree with k and b. The target
+fails when either mode never ends early, when no decode with et_layer 1 stops
+inside an iteration, or when the report lacks the mean cycles of either mode.
+
+The last run (BG2, Zc = 16, R = 9, cap 8, 2,000 codeblocks a point) gave the
+figures below at the bit-true 10% BLER point, Es/N0 = 3.21 dB. Without
+termination every decode takes T(BG2, 9, 8) = 908 cycles.
+
+==========  ==================  ===============  ======================
+Mode        Mean decode cycles  Mean iterations  Saved against 8 iter.
+==========  ==================  ===============  ======================
+et_layer 0  671.2               5.89             26.1%
+et_layer 1  619.4               5.89             31.8%
+==========  ==================  ===============  ======================
+
+Over the 23 points (46,000 codeblocks a mode), 21,662 decodes with et_layer 1
+stopped inside an iteration. With et_layer 0 the decoded bits equal those of
+the decode without termination on every codeblock. With et_layer 1 they differ
+on 2 codeblocks, which the stop inside an iteration decoded correctly where 8
+iterations did not, so the BLER of et_layer 1 is 0.0005 lower at 2.5 and 2.6
+dB and the same at every other point.
+
+17.6 Mutants
+------------
+
+Rows m65 to m72 were drawn over the lines added or changed for layer-level
+termination, all in the decode slot, and committed to ``dv/mutants.tsv``
+before any of them was run (section 11). Each names the decoder-core unit
+test, which kills all eight. Seven are caught by the checker assertions of
+section 17.4 and m72, which lets EARLY_TERM be set at the cap, by the flag
+compare of the case et_not_confirmed.

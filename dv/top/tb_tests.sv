@@ -506,6 +506,18 @@ package sk_tb_tests;
         "throughput_sb4":     t_throughput(0, "recommended");
         "sb4_read_ahead":     t_sb4_read_ahead();
         "pair_throughput_sb4": t_pair_throughput(0, "recommended");
+        "et_layer_positions": t_et_layer_positions();
+        "et_layer_min_iter":  t_et_layer_min_iter();
+        "et_layer_cap":       t_et_layer_cap();
+        "et_layer_without_enable": t_et_layer_without_enable();
+        "et_layer_random":    t_et_layer_random();
+        "et_layer_pairs":     t_et_layer_pairs();
+        "et_layer_pair_mix":  t_et_layer_pair_mix();
+        "et_layer_window":    t_et_layer_window();
+        "et_layer_time_load": t_et_layer_time_load();
+        "et_layer_deadline_skip": t_et_layer_deadline_skip();
+        "all_zc_layer":       t_all_zc_layer();
+        "et_time_load_test_pass": t_et_time_load_test_pass();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
       finish_test();
@@ -1649,6 +1661,10 @@ package sk_tb_tests;
       j.max_iter = rng.chance(5) ? rng.range(21, 24) : rng.range(1, 4);
       j.min_iter = rng.range(1, j.max_iter);
       j.et_enable = rng.chance(50);
+      if (all_zc_layer) begin
+        j.et_enable = 1;
+        j.et_layer = 1;
+      end
       j.ofs_bank = rng.range(0, 1);
       // A flipped bit is kept weak, because a strong one on a degree-1 column
       // outweighs any C2V less its offset and the parity never holds.
@@ -1672,6 +1688,7 @@ package sk_tb_tests;
       all_zc_transmission(j, zero_codeword);
       j.name = zero_codeword ? "all_zc codeword" : "all_zc random";
       j.sb_addr = new_buffer();
+      if (all_zc_layer && zero_codeword) all_zc_layer_redraw(j);
       return j;
     endfunction
 
@@ -5244,6 +5261,1125 @@ package sk_tb_tests;
       end
       tb_note($sformatf("SB4 %0d write stalls over %0d jobs", dram.wr_stalls, count));
       tb_check(dram.wr_stalls >= 5 * count, "stimulus: too few write stalls");
+    endtask
+
+    // =========================================================================
+    // Layer-level early termination
+    // =========================================================================
+    // the all-zero codeword with a share of its signs flipped
+    function void layer_noise(tb_job j, int flip_pct, int low, int high);
+      j.llr.delete();
+      for (int i = 0; i < j.e; i++) begin
+        int v = rng.range(low, high);
+        if (rng.chance(flip_pct)) v = -v;
+        j.llr.push_back(byte'(v));
+      end
+    endfunction
+
+    // rv 0, with E covering columns up to Kb + 3 (R = 4) or the whole buffer
+    function tb_job layer_job(int bg, int zc, bit all_rows);
+      tb_job j = new(next_id++, bg, zc);
+      j.qm = 2;
+      j.rv = 0;
+      j.e = all_rows ? qm_multiple(j.ncb + j.ncb / 8) : (bg == 1 ? 24 : 12) * zc;
+      j.crc_type = 0;
+      j.min_iter = 1;
+      j.max_iter = 8;
+      j.et_enable = 1;
+      j.et_layer = 1;
+      j.name = all_rows ? "layer all rows" : "layer R 4";
+      j.sb_addr = new_buffer();
+      layer_noise(j, 4, 4, 40);
+      return j;
+    endfunction
+
+    // Decodes the job on the model alone, on a scratch buffer, and leaves it
+    // unprepared for its submission.
+    function void layer_probe(tb_job j, output int status, output int iters, output int stop,
+                              output int rows);
+      longint unsigned held = j.sb_addr;
+      j.sb_addr = 40'hF0_0000;
+      j.prepare();
+      void'(sk_model_job_finish(j.handle, 0, 0));
+      status = sk_model_job_status(j.handle);
+      iters = sk_model_job_iters(j.handle);
+      stop = sk_model_job_stop_pos(j.handle);
+      rows = sk_model_job_rows(j.handle);
+      sk_model_job_close(j.handle);
+      sk_model_sb_forget(j.sb_addr);
+      j.handle = -1;
+      j.sb_addr = held;
+    endfunction
+
+    function bit early_stop(int status);
+      return (status & 15) == ST_DECODED && status[4+FL_EARLY_TERM];
+    endfunction
+
+    // Noise drawn until the model stops the job after the wanted position in
+    // an iteration from min_iter + 1 on; -1 for R - 1 in any iteration.
+    function bit layer_find(tb_job j, int position, int tries = 3000);
+      int status, iters, stop, rows;
+      for (int t = 0; t < tries; t++) begin
+        layer_noise(j, rng.range(1, 12), rng.range(1, 6), rng.range(10, 40));
+        layer_probe(j, status, iters, stop, rows);
+        if (!early_stop(status)) continue;
+        if (position >= 0 && stop == position && iters > j.min_iter) return 1;
+        if (position < 0 && stop == rows - 1) return 1;
+      end
+      tb_error($sformatf("stimulus: no noise found that stops %s after position %0d", j.describe(),
+                         position));
+      return 0;
+    endfunction
+
+    function int record_stop(tb_job j);
+      return int'(j.record_raw[85:80]);
+    endfunction
+
+    function int record_status(tb_job j);
+      return int'(j.record_raw[31:16]);
+    endfunction
+
+    function void expect_stop(tb_job j, int iters, int position, bit early);
+      int status = record_status(j);
+      tb_check(j.recorded && (status & 15) == ST_DECODED && record_stop(j) == position &&
+               int'(j.record_raw[37:32]) == iters && status[4+FL_EARLY_TERM] == early,
+               $sformatf("%s record status %h iterations %0d stop_pos %0d, expected iterations %0d stop_pos %0d EARLY_TERM %0b",
+                         j.describe(), status, j.record_raw[37:32], record_stop(j), iters,
+                         position, early));
+    endfunction
+
+    task layer_setup();
+      host.dring_size = 32;
+      host.init();
+      load_table(0, "zero");
+      load_table(1, "uniform", 1, 1, 1);
+    endtask
+
+    task t_et_layer_positions();
+      tb_job jobs[$];
+      int want[$];
+      int largest[2] = '{46, 42};
+      layer_setup();
+      for (int bg = 1; bg <= 2; bg++) begin
+        for (int b = 0; b < 4; b++) begin
+          tb_job j = layer_job(bg, 16, 0);
+          void'(layer_find(j, b));
+          jobs.push_back(j);
+          want.push_back(b);
+        end
+        for (int k = 0; k < 2; k++) begin
+          tb_job j = layer_job(bg, 4, 1);
+          int b = k == 0 ? 0 : largest[bg-1] - 1;
+          void'(layer_find(j, b));
+          jobs.push_back(j);
+          want.push_back(b);
+        end
+      end
+      foreach (jobs[i]) begin
+        sink.ready_pct = rng.range(40, 100);
+        submit_and_send(jobs[i]);
+        tb_check(sk_model_job_rows(jobs[i].handle) ==
+                 (jobs[i].name == "layer R 4" ? 4 : largest[jobs[i].bg-1]),
+                 $sformatf("stimulus: %s R %0d", jobs[i].describe(),
+                           sk_model_job_rows(jobs[i].handle)));
+      end
+      wait_records();
+      foreach (jobs[i]) expect_stop(jobs[i], sk_model_job_iters(jobs[i].handle), want[i], 1);
+    endtask
+
+    task t_et_layer_min_iter();
+      tb_job jobs[$];
+      int want_iters[$];
+      int status, iters, stop, rows;
+      layer_setup();
+
+      // clean from mid-iteration before min_iter, so the stop waits for the
+      // end of iteration min_iter
+      for (int bg = 1; bg <= 2; bg++) begin
+        tb_job j = layer_job(bg, 4, 1);
+        bit found = 0;
+        for (int t = 0; t < 3000 && !found; t++) begin
+          j.min_iter = 1;
+          layer_noise(j, rng.range(1, 12), rng.range(1, 6), rng.range(10, 40));
+          layer_probe(j, status, iters, stop, rows);
+          if (!early_stop(status) || iters != 2 || stop == rows - 1) continue;
+          j.min_iter = 3;
+          layer_probe(j, status, iters, stop, rows);
+          found = early_stop(status) && iters == 3 && stop == rows - 1;
+        end
+        tb_check(found, $sformatf("stimulus: no deferred stop found for %s", j.describe()));
+        jobs.push_back(j);
+        want_iters.push_back(3);
+      end
+
+      // a clean first iteration with min_iter 2
+      for (int bg = 1; bg <= 2; bg++) begin
+        tb_job j = layer_job(bg, 16, 0);
+        clean_codeword(j);
+        layer_probe(j, status, iters, stop, rows);
+        tb_check(early_stop(status) && iters == 1 && stop == rows - 1,
+                 $sformatf("stimulus: %s with min_iter 1 ended after iteration %0d position %0d",
+                           j.describe(), iters, stop));
+        j.min_iter = 2;
+        jobs.push_back(j);
+        want_iters.push_back(2);
+      end
+
+      foreach (jobs[i]) submit_and_send(jobs[i]);
+      wait_records();
+      foreach (jobs[i])
+        expect_stop(jobs[i], want_iters[i], sk_model_job_rows(jobs[i].handle) - 1, 1);
+    endtask
+
+    task t_et_layer_cap();
+      tb_job jobs[$];
+      tb_job edge_jobs[$];
+      int caps[$];
+      int status, iters, stop, rows;
+      layer_setup();
+
+      // heavy noise, no clean window before the cap
+      for (int i = 0; i < 4; i++) begin
+        tb_job j = layer_job(1 + i % 2, 16, i >= 2);
+        bit found = 0;
+        j.max_iter = 2 + i % 2;
+        for (int t = 0; t < 200 && !found; t++) begin
+          layer_noise(j, rng.range(15, 30), 1, rng.range(10, 40));
+          layer_probe(j, status, iters, stop, rows);
+          found = (status & 15) == ST_DECODED && status[4+FL_NOT_CONFIRMED] &&
+                  !status[4+FL_EARLY_TERM];
+        end
+        tb_check(found, $sformatf("stimulus: %s always found a clean window", j.describe()));
+        jobs.push_back(j);
+      end
+
+      // counter at R first after position R - 1 of iteration k, and the cap at k
+      for (int bg = 1; bg <= 2; bg++) begin
+        tb_job j = layer_job(bg, 16, 0);
+        bit found = 0;
+        for (int t = 0; t < 3000 && !found; t++) begin
+          j.max_iter = 8;
+          layer_noise(j, rng.range(1, 12), rng.range(1, 6), rng.range(10, 40));
+          layer_probe(j, status, iters, stop, rows);
+          found = early_stop(status) && iters >= 2 && stop == rows - 1;
+        end
+        tb_check(found, $sformatf("stimulus: no boundary window found for %s", j.describe()));
+        j.max_iter = iters;
+        edge_jobs.push_back(j);
+        caps.push_back(iters);
+      end
+
+      foreach (jobs[i]) submit_and_send(jobs[i]);
+      foreach (edge_jobs[i]) submit_and_send(edge_jobs[i]);
+      wait_records();
+      foreach (jobs[i]) begin
+        int s = record_status(jobs[i]);
+        expect_stop(jobs[i], jobs[i].max_iter, sk_model_job_rows(jobs[i].handle) - 1, 0);
+        tb_check(s[4+FL_NOT_CONFIRMED],
+                 $sformatf("%s status %h, expected NOT_CONFIRMED", jobs[i].describe(), s));
+      end
+      foreach (edge_jobs[i]) begin
+        int s = record_status(edge_jobs[i]);
+        expect_stop(edge_jobs[i], caps[i], sk_model_job_rows(edge_jobs[i].handle) - 1, 0);
+        tb_check(!s[4+FL_NOT_CONFIRMED],
+                 $sformatf("%s status %h, counter at R at the cap but NOT_CONFIRMED",
+                           edge_jobs[i].describe(), s));
+      end
+    endtask
+
+    // a copy with the same geometry and LLRs
+    function tb_job layer_copy(tb_job from);
+      tb_job j = new(next_id++, from.bg, from.zc);
+      j.qm = from.qm;
+      j.rv = from.rv;
+      j.e = from.e;
+      j.ncb = from.ncb;
+      j.filler = from.filler;
+      j.crc_type = from.crc_type;
+      j.llr_scale = from.llr_scale;
+      j.min_iter = from.min_iter;
+      j.max_iter = from.max_iter;
+      j.ofs_bank = from.ofs_bank;
+      j.llr = from.llr;
+      j.name = {from.name, " copy"};
+      j.sb_addr = new_buffer();
+      return j;
+    endfunction
+
+    task t_et_layer_without_enable();
+      tb_job first[$];
+      tb_job second[$];
+      layer_setup();
+      pair_disable(1);
+      for (int i = 0; i < 6; i++) begin
+        tb_job a = layer_job(1 + i % 2, i < 4 ? 16 : 4, i >= 4);
+        tb_job b;
+        a.ofs_bank = i % 2;
+        if (i < 4) void'(layer_find(a, i));
+        a.et_enable = 0;
+        a.et_layer = 1;
+        b = layer_copy(a);
+        b.et_enable = 0;
+        b.et_layer = 0;
+        first.push_back(a);
+        second.push_back(b);
+      end
+      sink.ready_pct = 50;
+      foreach (first[i]) begin
+        submit_and_send(first[i]);
+        submit_and_send(second[i]);
+      end
+      wait_records();
+      foreach (first[i]) begin
+        tb_job a = first[i];
+        tb_job b = second[i];
+        int writes = sk_model_job_writes(a.handle);
+        bit same = writes == sk_model_job_writes(b.handle) && a.writes_seen == b.writes_seen;
+        for (int n = 0; n < writes && same; n++)
+          for (int lane = 0; lane < a.zc && same; lane++)
+            same = sk_model_job_write_lane(a.handle, n, lane) ==
+                   sk_model_job_write_lane(b.handle, n, lane);
+        tb_check(same, $sformatf("%s and %s APP writes differ", a.describe(), b.describe()));
+        tb_check(a.record_raw[63:16] == b.record_raw[63:16] &&
+                 a.record_raw[127:80] == b.record_raw[127:80] &&
+                 a.record_raw[191:128] - a.record_raw[255:192] ==
+                 b.record_raw[191:128] - b.record_raw[255:192],
+                 $sformatf("%s and %s records differ: %h and %h", a.describe(), b.describe(),
+                           a.record_raw, b.record_raw));
+        tb_check(a.out_packet != null && b.out_packet != null &&
+                 a.out_packet.data == b.out_packet.data,
+                 $sformatf("%s and %s output packets differ", a.describe(), b.describe()));
+        expect_stop(a, sk_model_job_iters(a.handle), sk_model_job_rows(a.handle) - 1,
+                    record_status(a) >> (4 + FL_EARLY_TERM) & 1);
+      end
+    endtask
+
+    task t_et_layer_random();
+      int count = 20;
+      int stops = 0;
+      int status, iters, stop, rows;
+      tb_job jobs[$];
+      void'($value$plusargs("jobs=%d", count));
+      host.dring_size = 32;
+      host.init();
+      load_table(0, "random");
+      load_table(1, "uniform", rng.range(0, 3), 1, 1);
+      for (int i = 0; i < count; i++) begin
+        tb_job j;
+        sink.ready_pct = rng.range(20, 100);
+        source.gap_pct = rng.range(0, 30);
+        if (rng.chance(30)) begin
+          tb_job b;
+          j = half_job(rng.range(1, 2), rng.chance(50) ? 4 : 8, rng.range(0, 1));
+          b = partner(j);
+          j.et_enable = rng.chance(70);
+          j.et_layer = rng.chance(70);
+          b.et_enable = rng.chance(70);
+          b.et_layer = rng.chance(70);
+          j.max_iter = rng.range(2, 8);
+          b.max_iter = rng.range(2, 8);
+          j.min_iter = rng.range(1, 3);
+          b.min_iter = rng.range(1, 3);
+          layer_noise(j, rng.range(1, 10), rng.range(1, 6), rng.range(10, 40));
+          layer_noise(b, rng.range(1, 10), rng.range(1, 6), rng.range(10, 40));
+          pair_submit(j);
+          pair_submit(b);
+          jobs.push_back(j);
+          jobs.push_back(b);
+          i++;
+          continue;
+        end
+        // A share of rv-0 jobs whose noise is redrawn a few times on the
+        // model until one stops inside an iteration, because random noise
+        // alone leaves some seeds with too few such stops.
+        if (rng.chance(40)) begin
+          j = layer_job(rng.range(1, 2), pick_zc(), rng.chance(50));
+          j.ofs_bank = rng.range(0, 1);
+          j.min_iter = rng.range(1, 3);
+          j.max_iter = rng.range(j.min_iter + 1, 8);
+          for (int t = 0; t < 40; t++) begin
+            layer_noise(j, rng.range(1, 10), rng.range(1, 6), rng.range(10, 40));
+            layer_probe(j, status, iters, stop, rows);
+            if (early_stop(status) && stop < rows - 1) break;
+          end
+          submit_and_send(j);
+          jobs.push_back(j);
+          continue;
+        end
+        j = random_job();
+        j.et_enable = rng.chance(70);
+        j.et_layer = rng.chance(70);
+        j.max_iter = rng.range(1, 8);
+        j.min_iter = rng.range(1, j.max_iter < 3 ? j.max_iter : 3);
+        layer_noise(j, rng.range(1, 10), rng.range(1, 6), rng.range(10, 40));
+        submit_and_send(j);
+        jobs.push_back(j);
+      end
+      wait_records(400000);
+      foreach (jobs[i])
+        if (jobs[i].recorded && jobs[i].et_layer && early_stop(record_status(jobs[i])) &&
+            record_stop(jobs[i]) != sk_model_job_rows(jobs[i].handle) - 1)
+          stops++;
+      tb_note($sformatf("%0d decodes stopped inside an iteration", stops));
+      tb_check(stops >= 2, $sformatf("stimulus: %0d stops inside an iteration, expected 2", stops));
+    endtask
+
+    // pairs whose halves stop at different positions, in both orders
+    task t_et_layer_pairs();
+      tb_job firsts[$];
+      tb_job seconds[$];
+      int status, iters, stop, rows;
+      layer_setup();
+      for (int p = 0; p < 4; p++) begin
+        tb_job lead = leader_job();
+        tb_job a = half_job(1 + p % 2, 8);
+        tb_job b = partner(a);
+        int a_iters, a_stop;
+        bit found = 0;
+        pair_submit(lead);
+        expect_alone(lead);
+        a.et_enable = 1;
+        a.et_layer = 1;
+        a.max_iter = 8;
+        b.et_enable = 1;
+        b.et_layer = p < 3;
+        b.max_iter = 8;
+        for (int t = 0; t < 3000; t++) begin
+          layer_noise(a, rng.range(1, 12), rng.range(1, 6), rng.range(10, 40));
+          layer_probe(a, status, a_iters, a_stop, rows);
+          if (early_stop(status) && a_iters > 1 && a_stop > 0 && a_stop < rows - 1) break;
+        end
+        tb_check(early_stop(status) && a_stop < rows - 1,
+                 $sformatf("stimulus: %s found no stop inside an iteration", a.describe()));
+        for (int t = 0; t < 3000 && !found; t++) begin
+          layer_noise(b, rng.range(1, 12), rng.range(1, 6), rng.range(10, 40));
+          layer_probe(b, status, iters, stop, rows);
+          if (p == 3) found = (status & 15) == ST_DECODED;
+          else if (!early_stop(status) || stop == a_stop) continue;
+          else found = p == 0 ? (iters > a_iters || (iters == a_iters && stop > a_stop)) :
+                                (iters < a_iters || (iters == a_iters && stop < a_stop));
+        end
+        tb_check(found, $sformatf("stimulus: no partner for %s stopping apart", a.describe()));
+        pair_submit(a);
+        pair_submit(b);
+        expect_pair(a, b);
+        firsts.push_back(a);
+        seconds.push_back(b);
+      end
+      wait_records(400000);
+      foreach (firsts[i]) begin
+        tb_check(firsts[i].paired && seconds[i].paired,
+                 $sformatf("%s and %s did not pair", firsts[i].describe(), seconds[i].describe()));
+        if (i < 3)
+          tb_check(record_stop(firsts[i]) != record_stop(seconds[i]),
+                   $sformatf("%s and %s stopped at the same position %0d", firsts[i].describe(),
+                             seconds[i].describe(), record_stop(firsts[i])));
+      end
+    endtask
+
+    // =========================================================================
+    // Layer-level stops in pairs beside caps and skips
+    // =========================================================================
+    // two matching halves, both with layer termination
+    function void mix_pair(int bg, bit short_rows, output tb_job a, output tb_job b);
+      a = half_job(bg, 8);
+      if (short_rows) a.e = (bg == 1 ? 24 : 12) * a.zc;
+      b = partner(a);
+      b.qm = a.qm;
+      b.llr_scale = a.llr_scale;
+      a.min_iter = 1;
+      b.min_iter = 1;
+      a.max_iter = 8;
+      b.max_iter = 8;
+      a.et_enable = 1;
+      b.et_enable = 1;
+      a.et_layer = 1;
+      b.et_layer = 1;
+      a.name = short_rows ? "mix R 4" : "mix";
+      b.name = short_rows ? "mix partner R 4" : "mix partner";
+    endfunction
+
+    // noise drawn until the model stops the job on the test before position
+    // R - 1 of an iteration from low to high
+    function bit mix_inside(tb_job j, int low, int high, output int iters, output int stop);
+      int status, rows;
+      for (int t = 0; t < 3000; t++) begin
+        layer_noise(j, rng.range(1, 12), rng.range(1, 6), rng.range(10, 40));
+        layer_probe(j, status, iters, stop, rows);
+        if (early_stop(status) && stop < rows - 1 && iters >= low && iters <= high) return 1;
+      end
+      return 0;
+    endfunction
+
+    // Magnitudes of the first job's LLRs moved at random, signs kept, until
+    // the model stops the second job at the same iteration and position.
+    function bit mix_twin(tb_job from, tb_job j, int iters, int stop);
+      int status, j_iters, j_stop, rows;
+      for (int t = 0; t < 3000; t++) begin
+        int moved = 0;
+        j.llr = from.llr;
+        foreach (j.llr[i]) begin
+          int v = j.llr[i];
+          int m = (v < 0 ? -v : v) + rng.range(-4, 4);
+          if (!rng.chance(40)) continue;
+          if (m < 1) m = 1;
+          if (m > 60) m = 60;
+          if ((v < 0 ? -m : m) != v) moved++;
+          j.llr[i] = byte'(v < 0 ? -m : m);
+        end
+        if (moved == 0) continue;
+        layer_probe(j, status, j_iters, j_stop, rows);
+        if (early_stop(status) && j_iters == iters && j_stop == stop) return 1;
+      end
+      return 0;
+    endfunction
+
+    // heavy noise, no clean window before the boundary of the cap
+    function bit mix_unconfirmed(tb_job j);
+      int status, iters, stop, rows;
+      for (int t = 0; t < 300; t++) begin
+        layer_noise(j, rng.range(15, 30), 1, rng.range(10, 40));
+        layer_probe(j, status, iters, stop, rows);
+        if ((status & 15) == ST_DECODED && status[4+FL_NOT_CONFIRMED] &&
+            !status[4+FL_EARLY_TERM] && iters == j.max_iter && stop == rows - 1)
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    // Counter first at R after position R - 1 of an iteration later than
+    // after, and the cap then set to that iteration.
+    function bit mix_clean_cap(tb_job j, int after);
+      int status, iters, stop, rows;
+      for (int t = 0; t < 3000; t++) begin
+        j.max_iter = 8;
+        layer_noise(j, rng.range(1, 12), rng.range(1, 6), rng.range(10, 40));
+        layer_probe(j, status, iters, stop, rows);
+        if (!early_stop(status) || stop != rows - 1 || iters <= after) continue;
+        j.max_iter = iters;
+        layer_probe(j, status, iters, stop, rows);
+        if ((status & 15) == ST_DECODED && !status[4+FL_NOT_CONFIRMED] &&
+            !status[4+FL_EARLY_TERM] && iters == j.max_iter && stop == rows - 1)
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    // a deadline past at any start, so the minimum iterations never fit
+    function bit mix_skip(tb_job j);
+      int status, iters, stop, rows;
+      j.deadline = 100;
+      layer_probe(j, status, iters, stop, rows);
+      return (status & 15) == ST_DEADLINE && iters == 0 && stop == 0;
+    endfunction
+
+    function void mix_expect(tb_job j, int code, int iters, int stop, bit early,
+                             bit unconfirmed);
+      int status = record_status(j);
+      tb_check(j.recorded && (status & 15) == code && int'(j.record_raw[37:32]) == iters &&
+               record_stop(j) == stop && status[4+FL_EARLY_TERM] == early &&
+               status[4+FL_NOT_CONFIRMED] == unconfirmed && !status[4+FL_CAPPED],
+               $sformatf("%s record status %h iterations %0d stop_pos %0d, expected code %0d iterations %0d stop_pos %0d EARLY_TERM %0b NOT_CONFIRMED %0b CAPPED 0",
+                         j.describe(), status, j.record_raw[37:32], record_stop(j), code, iters,
+                         stop, early, unconfirmed));
+    endfunction
+
+    // finish cycle from the record and the published W table, t_s when skipped
+    function longint mix_finish(tb_job j, longint start);
+      if ((record_status(j) & 15) != ST_DECODED) return start;
+      return start + sb.finish_time(j, int'(j.record_raw[37:32]), record_stop(j));
+    endfunction
+
+    // Hand-on of a pair: A at its own finish, B not before A, and the next
+    // decode start not before the later finish.
+    function void mix_handon(tb_job a, tb_job b, tb_job next, int relation);
+      longint start = timer.cycle_of(a.record_t_start, sys.cycle);
+      longint a_finish = mix_finish(a, start);
+      longint b_finish = mix_finish(b, start);
+      longint later = a_finish > b_finish ? a_finish : b_finish;
+      longint a_response = record_response(a);
+      longint b_response = record_response(b);
+      bit     a_sent = (record_status(a) & 15) == ST_DECODED;
+      bit     b_sent = (record_status(b) & 15) == ST_DECODED;
+      string  names = $sformatf("pair of %s and %s", a.describe(), b.describe());
+      longint slack = 500;
+      tb_note($sformatf("%s: start %0d, iterations %0d and %0d, stop_pos %0d and %0d, finishes %0d and %0d, TLAST %0d and %0d, record responses %0d and %0d, next start %0d",
+                        names, start, a.record_raw[37:32], b.record_raw[37:32], record_stop(a),
+                        record_stop(b), a_finish, b_finish, a.tlast_cycle, b.tlast_cycle,
+                        a_response, b_response, next.decode_cycle));
+      tb_check(a.recorded && b.recorded && a.paired && b.paired && a.partner == b,
+               $sformatf("%s did not pair", names));
+      tb_check(start >= 0 && a.record_t_start == b.record_t_start,
+               $sformatf("%s: t_start %0d and %0d", names, a.record_t_start, b.record_t_start));
+
+      // the finish order each case was built for
+      case (relation)
+        0: tb_check(a_finish == b_finish,
+                    $sformatf("%s: finishes %0d and %0d, expected the same", names, a_finish,
+                              b_finish));
+        1: tb_check(a_finish < b_finish,
+                    $sformatf("%s: finishes %0d and %0d, expected A first", names, a_finish,
+                              b_finish));
+        default: tb_check(b_finish < a_finish,
+                          $sformatf("%s: finishes %0d and %0d, expected B first", names,
+                                    a_finish, b_finish));
+      endcase
+
+      // each job handed on in job order, not before its own finish
+      tb_check(a_response > a_finish && b_response > b_finish && b_response > a_response,
+               $sformatf("%s: record responses %0d and %0d, finishes %0d and %0d", names,
+                         a_response, b_response, a_finish, b_finish));
+      tb_check(a_sent == (a.tlast_cycle >= 0) && b_sent == (b.tlast_cycle >= 0),
+               $sformatf("%s: TLAST %0d and %0d with codes %0d and %0d", names, a.tlast_cycle,
+                         b.tlast_cycle, record_status(a) & 15, record_status(b) & 15));
+      if (a_sent)
+        tb_check(a.tlast_cycle > a_finish,
+                 $sformatf("%s: A TLAST in cycle %0d, finish %0d", names, a.tlast_cycle, a_finish));
+      if (b_sent)
+        tb_check(b.tlast_cycle > b_finish && (!a_sent || b.tlast_cycle > a.tlast_cycle),
+                 $sformatf("%s: B TLAST in cycle %0d, finish %0d, A TLAST %0d", names,
+                           b.tlast_cycle, b_finish, a.tlast_cycle));
+
+      // B finishing first waits for A
+      if (b_finish <= a_finish)
+        tb_check(b_response > a_finish && (!b_sent || b.tlast_cycle > a_finish),
+                 $sformatf("%s: B record response %0d, TLAST %0d, before A's finish %0d", names,
+                           b_response, b.tlast_cycle, a_finish));
+
+      // A finishing well before B leaves while B decodes. With the sink
+      // always ready, a packet of three beats and its record response come
+      // well within the slack.
+      if (b_finish - a_finish >= slack)
+        tb_check(a_response < b_finish && (!a_sent || a.tlast_cycle < b_finish),
+                 $sformatf("%s: A record response %0d, TLAST %0d, not before B's finish %0d",
+                           names, a_response, a.tlast_cycle, b_finish));
+
+      // the decode of the pair ends with the later finish
+      tb_check(next.decode_cycle >= later,
+               $sformatf("%s: next decode start in cycle %0d, before the later finish %0d",
+                         names, next.decode_cycle, later));
+    endfunction
+
+    // Each pair stands behind a leader, and a last leader follows the last
+    // pair. relation: 0 same finish, 1 A first, 2 B first.
+    task t_et_layer_pair_mix();
+      tb_job  firsts[$];
+      tb_job  seconds[$];
+      tb_job  leads[$];
+      int     relations[$];
+      tb_job  jobs[$];
+      int     codes[$];
+      int     want_iters[$];
+      int     want_stops[$];
+      bit     want_early[$];
+      bit     want_unconfirmed[$];
+      layer_setup();
+      sink.ready_pct = 100;
+
+      // both halves stop after the same position of the same iteration
+      for (int p = 0; p < 3; p++) begin
+        tb_job a, b;
+        int iters, stop;
+        mix_pair(1 + p % 2, p == 2, a, b);
+        tb_check(mix_inside(a, 2, 8, iters, stop),
+                 $sformatf("stimulus: %s found no stop inside an iteration", a.describe()));
+        tb_check(mix_twin(a, b, iters, stop),
+                 $sformatf("stimulus: %s found no noise stopping after iteration %0d position %0d",
+                           b.describe(), iters, stop));
+        firsts.push_back(a);
+        seconds.push_back(b);
+        relations.push_back(0);
+        for (int k = 0; k < 2; k++) begin
+          jobs.push_back(k == 0 ? a : b);
+          codes.push_back(ST_DECODED);
+          want_iters.push_back(iters);
+          want_stops.push_back(stop);
+          want_early.push_back(1);
+          want_unconfirmed.push_back(0);
+        end
+      end
+
+      // One half stops inside an iteration, the other runs to its cap, not
+      // confirmed or with its counter at R only at the cap's boundary. Even
+      // cases stop A, odd cases stop B. The counter rarely reaches R first
+      // after the last of 46 rows, so the clean caps run at R = 4.
+      for (int p = 0; p < 4; p++) begin
+        tb_job a, b, early, capped;
+        int iters, stop;
+        bit clean = p >= 2;
+        mix_pair(1 + (p + p / 2) % 2, clean, a, b);
+        early = p % 2 == 0 ? a : b;
+        capped = p % 2 == 0 ? b : a;
+        tb_check(mix_inside(early, 2, 4, iters, stop),
+                 $sformatf("stimulus: %s found no stop inside iterations 2 to 4",
+                           early.describe()));
+        if (clean)
+          tb_check(mix_clean_cap(capped, iters),
+                   $sformatf("stimulus: %s found no cap after iteration %0d with the counter at R",
+                             capped.describe(), iters));
+        else
+          tb_check(mix_unconfirmed(capped),
+                   $sformatf("stimulus: %s always found a clean window", capped.describe()));
+        firsts.push_back(a);
+        seconds.push_back(b);
+        relations.push_back(p % 2 == 0 ? 1 : 2);
+        jobs.push_back(early);
+        codes.push_back(ST_DECODED);
+        want_iters.push_back(iters);
+        want_stops.push_back(stop);
+        want_early.push_back(1);
+        want_unconfirmed.push_back(0);
+        jobs.push_back(capped);
+        codes.push_back(ST_DECODED);
+        want_iters.push_back(capped.max_iter);
+        want_stops.push_back(-1);
+        want_early.push_back(0);
+        want_unconfirmed.push_back(!clean);
+      end
+
+      // one half skipped by the deadline scheduler, the other stopping inside
+      // an iteration; A skipped first, then B
+      for (int p = 0; p < 2; p++) begin
+        tb_job a, b, skipped, decoded;
+        int iters, stop;
+        mix_pair(1 + p, 0, a, b);
+        skipped = p == 0 ? a : b;
+        decoded = p == 0 ? b : a;
+        tb_check(mix_inside(decoded, 2, 8, iters, stop),
+                 $sformatf("stimulus: %s found no stop inside an iteration", decoded.describe()));
+        tb_check(mix_skip(skipped),
+                 $sformatf("stimulus: %s not skipped on the model", skipped.describe()));
+        firsts.push_back(a);
+        seconds.push_back(b);
+        relations.push_back(p == 0 ? 1 : 2);
+        jobs.push_back(skipped);
+        codes.push_back(ST_DEADLINE);
+        want_iters.push_back(0);
+        want_stops.push_back(0);
+        want_early.push_back(0);
+        want_unconfirmed.push_back(0);
+        jobs.push_back(decoded);
+        codes.push_back(ST_DECODED);
+        want_iters.push_back(iters);
+        want_stops.push_back(stop);
+        want_early.push_back(1);
+        want_unconfirmed.push_back(0);
+      end
+
+      foreach (firsts[p]) begin
+        tb_job lead = leader_job();
+        pair_submit(lead);
+        expect_alone(lead);
+        leads.push_back(lead);
+        pair_submit(firsts[p]);
+        pair_submit(seconds[p]);
+        expect_pair(firsts[p], seconds[p]);
+      end
+      leads.push_back(leader_job());
+      pair_submit(leads[$]);
+      expect_alone(leads[$]);
+      wait_records(400000);
+
+      foreach (jobs[i])
+        mix_expect(jobs[i], codes[i], want_iters[i],
+                   want_stops[i] < 0 ? sk_model_job_rows(jobs[i].handle) - 1 : want_stops[i],
+                   want_early[i], want_unconfirmed[i]);
+      foreach (firsts[p]) mix_handon(firsts[p], seconds[p], leads[p+1], relations[p]);
+    endtask
+
+    // =========================================================================
+    // Layer-level termination: window, time load, deadline
+    // =========================================================================
+    // decode times from the published terms, T_START + I * P + T_TAIL, and
+    // T_START + (k - 1) * P + W(b) + 1 for an end after position b
+    function int layer_time(int bg, int rows, int iters);
+      return sk_model_t_start() + iters * sk_model_period(bg - 1, rows) +
+             sk_model_tail(bg - 1, rows);
+    endfunction
+
+    function int layer_stop_time(int bg, int rows, int iters, int position);
+      return sb.stop_time(bg - 1, rows, iters, position);
+    endfunction
+
+    // every record field that depends on how far the job went
+    function void expect_layer_record(tb_job j, int status, int iters, int cap, int position,
+                                      longint unsigned finish);
+      tb_check(j.recorded && record_status(j) == status && int'(j.record_raw[37:32]) == iters &&
+               int'(j.record_raw[45:40]) == cap && record_stop(j) == position &&
+               j.record_raw[255:192] == finish,
+               $sformatf("%s record status %h iterations %0d cap %0d stop_pos %0d t_finish %0d, expected %h %0d %0d %0d %0d",
+                         j.describe(), record_status(j), j.record_raw[37:32], j.record_raw[45:40],
+                         record_stop(j), j.record_raw[255:192], status, iters, cap, position,
+                         finish));
+    endfunction
+
+    // Noise drawn until the model stops the job after a position from low to
+    // high, below R - 1, of an iteration after max(1, min_iter). The counter
+    // then reached R first at that row, so the window began at position b + 1
+    // of the iteration before, whose row b was not clean. The probe with
+    // et_layer 0 must therefore run past that earlier iteration.
+    function bit window_find(tb_job j, int low, int high, output int iters, output int position);
+      int status, rows, level_status, level_iters, level_stop;
+      for (int t = 0; t < 3000; t++) begin
+        layer_noise(j, rng.range(1, 12), rng.range(1, 6), rng.range(10, 40));
+        layer_probe(j, status, iters, position, rows);
+        if (!early_stop(status) || iters < 2 || iters <= j.min_iter) continue;
+        if (position < low || position > high || position >= rows - 1) continue;
+        j.et_layer = 0;
+        layer_probe(j, level_status, level_iters, level_stop, rows);
+        j.et_layer = 1;
+        if ((level_status & 15) != ST_DECODED || level_iters < iters) continue;
+        tb_note($sformatf("%s window from position %0d of iteration %0d to position %0d of iteration %0d, R %0d, iteration-level end %0d",
+                          j.describe(), position + 1, iters - 1, position, iters, rows,
+                          level_iters));
+        return 1;
+      end
+      tb_error($sformatf("stimulus: no window found for %s ending at a position from %0d to %0d",
+                         j.describe(), low, high));
+      return 0;
+    endfunction
+
+    task t_et_layer_window();
+      tb_job jobs[$];
+      int want_iters[$];
+      int want_stop[$];
+      int low[4] = '{0, 2, 1, 1};
+      int high[4] = '{0, 2, 99, 99};
+      layer_setup();
+      for (int bg = 1; bg <= 2; bg++) begin
+        for (int n = 0; n < 4; n++) begin
+          tb_job j = layer_job(bg, n < 2 ? 16 : 4, n >= 2);
+          int iters, position;
+          j.min_iter = n == 3 ? 2 : 1;
+          if (!window_find(j, low[n], high[n], iters, position)) continue;
+          jobs.push_back(j);
+          want_iters.push_back(iters);
+          want_stop.push_back(position);
+        end
+      end
+      foreach (jobs[i]) begin
+        sink.ready_pct = rng.range(40, 100);
+        submit_and_send(jobs[i]);
+      end
+      wait_records();
+      foreach (jobs[i]) begin
+        tb_job j = jobs[i];
+        int rows = sk_model_job_rows(j.handle);
+        longint unsigned start = j.record_raw[191:128];
+        int stop_time = layer_stop_time(j.bg, rows, want_iters[i], want_stop[i]);
+        expect_layer_record(j, ST_DECODED | 1 << (4 + FL_EARLY_TERM), want_iters[i], j.max_iter,
+                            want_stop[i], start + stop_time);
+        tb_check(stop_time < layer_time(j.bg, rows, want_iters[i]),
+                 $sformatf("%s T(bg, R, %0d, %0d) = %0d not before the boundary", j.describe(),
+                           want_iters[i], want_stop[i], stop_time));
+      end
+    endtask
+
+    // Noise drawn until the model stops the job on the layer test in an
+    // iteration from first to 6, before its position R - 1 if before_last is set
+    function bit layer_late_find(tb_job j, int first, bit before_last, output int iters,
+                                 output int position, output int rows);
+      int status;
+      for (int t = 0; t < 3000; t++) begin
+        layer_noise(j, rng.range(1, 12), rng.range(1, 6), rng.range(10, 40));
+        layer_probe(j, status, iters, position, rows);
+        if (early_stop(status) && iters >= first && iters <= 6 && (!before_last || position < rows - 1))
+          return 1;
+      end
+      tb_error($sformatf("stimulus: no noise found that stops %s in iteration %0d or later",
+                         j.describe(), first));
+      return 0;
+    endfunction
+
+    // Starts a layer job with a far deadline and, in the middle of iteration
+    // check_iter, loads the time so that the boundary check after check_iter
+    // sees time + 2 + P at the deadline plus margin, or, with past set, at
+    // 1,000 past the deadline plus 2 + P. A margin of -10 lets the decode run
+    // on, one of 10 ends it at that boundary.
+    task time_load_run(tb_job j, int rows, int check_iter, longint margin, bit past,
+                       output longint start, output longint load_cycle,
+                       output longint unsigned loaded);
+      int period = sk_model_period(j.bg - 1, rows);
+      longint boundary;
+      j.deadline = timer.time_at(sys.cycle) + 500000;
+      submit_and_send(j);
+      wait_decoding(j, start);
+      load_cycle = start + sk_model_t_start() + (check_iter - 1) * period + period / 2;
+      boundary = start + layer_time(j.bg, rows, check_iter) - 2;
+      loaded = past ? j.deadline + 1000 :
+               j.deadline + margin - 2 - period - longint'(boundary - load_cycle - 1);
+      tb_check(load_cycle > sys.cycle + 2,
+               $sformatf("stimulus: time load for %s in cycle %0d, already cycle %0d",
+                         j.describe(), load_cycle, sys.cycle));
+      timer.request_load(load_cycle, loaded);
+      while (sys.cycle <= load_cycle + 1) @(posedge sys.clk);
+      check_time_load(load_cycle, start, start + layer_time(j.bg, rows, j.max_iter));
+      wait_records();
+    endtask
+
+    // A job that passes the check after iteration k - 1 and stops inside k,
+    // and jobs that the check after k - 1 ends before their layer stop in
+    // iteration k, late after a load past the deadline and in time without
+    task t_et_layer_time_load();
+      string kinds[5] = '{"pass", "end", "end late", "pass", "end late"};
+      layer_setup();
+      for (int bg = 1; bg <= 2; bg++) begin
+        for (int n = 0; n < 5; n++) begin
+          tb_job j = layer_job(bg, n >= 3 ? 16 : 4, n < 3);
+          int iters, position, rows, check_iter, status;
+          longint start, load_cycle;
+          longint unsigned loaded, finish;
+          bit late = kinds[n] == "end late";
+          if (kinds[n] == "pass") begin
+            if (!layer_late_find(j, n >= 3 ? 3 : 2, 1, iters, position, rows)) continue;
+            check_iter = iters - 1;
+            time_load_run(j, rows, check_iter, -10, 0, start, load_cycle, loaded);
+            finish = loaded + longint'(start + layer_stop_time(bg, rows, iters, position) -
+                                       load_cycle - 1);
+            tb_check(finish <= j.deadline,
+                     $sformatf("stimulus: %s finish time %0d past its deadline %0d", j.describe(),
+                               finish, j.deadline));
+            status = ST_DECODED | 1 << (4 + FL_EARLY_TERM);
+            expect_layer_record(j, status, iters, j.max_iter, position, finish);
+            continue;
+          end
+
+          if (!layer_late_find(j, 3, 0, iters, position, rows)) continue;
+          check_iter = iters - 1;
+          time_load_run(j, rows, check_iter, 10, late, start, load_cycle, loaded);
+          finish = loaded + longint'(start + layer_time(bg, rows, check_iter) - load_cycle - 1);
+          tb_check((finish > j.deadline) == late,
+                   $sformatf("stimulus: %s finish time %0d, deadline %0d, meant LATE %0b",
+                             j.describe(), finish, j.deadline, late));
+          status = ST_DECODED | 1 << (4 + FL_NOT_CONFIRMED) | (late ? 1 << (4 + FL_LATE) : 0);
+          expect_layer_record(j, status, check_iter, j.max_iter, rows - 1, finish);
+        end
+      end
+    endtask
+
+    // Submits the job with a deadline that fits the given iteration count
+    // when the decode starts as many cycles after this call as the decode of
+    // the job before did, waits for its record and takes its start delay.
+    // Every memory latency is fixed, so the delay repeats.
+    task deadline_run(tb_job j, int rows, int fits, inout longint delay);
+      longint here = sys.cycle;
+      int period = sk_model_period(j.bg - 1, rows);
+      if (fits > 0)
+        j.deadline = timer.time_at(here) + delay + layer_time(j.bg, rows, fits) + period / 2;
+      submit_and_send(j);
+      wait_records();
+      if (j.recorded && j.record_raw[191:128] != 0)
+        delay = timer.cycle_of(j.record_raw[191:128], sys.cycle) - here;
+    endtask
+
+    // cap of the Interface Specification, section 11, from the record's t_start
+    function int spec_cap(tb_job j, int rows);
+      longint unsigned tau = j.record_raw[191:128];
+      for (int i = j.max_iter; i >= 1; i--)
+        if (tau + layer_time(j.bg, rows, i) <= j.deadline) return i;
+      return 0;
+    endfunction
+
+    // Delays are kept per shape, index 0 for all rows at Zc 4 and 1 for
+    // R = 4 at Zc 16, because the packet length sets the decode start.
+    task t_et_layer_deadline_skip();
+      int status, iters, position, rows;
+      layer_setup();
+      dram.lat_min = 80;
+      dram.lat_max = 80;
+      dram.ready_pct = 100;
+      dram.gap_pct = 0;
+      source.gap_pct = 0;
+      sink.ready_pct = 100;
+      for (int bg = 1; bg <= 2; bg++) begin
+        longint delay[2] = '{0, 0};
+        tb_job skipped[$];
+        int skip_rows[$];
+
+        // start delay of each shape, no deadline
+        for (int shape = 0; shape < 2; shape++) begin
+          tb_job j = layer_job(bg, shape == 0 ? 4 : 16, shape == 0);
+          layer_probe(j, status, iters, position, rows);
+          deadline_run(j, rows, 0, delay[shape]);
+          tb_note($sformatf("%s decode start %0d cycles after its submission", j.describe(),
+                            delay[shape]));
+          tb_check(j.recorded && (record_status(j) & 15) == ST_DECODED && delay[shape] > 0,
+                   $sformatf("stimulus: %s not decoded", j.describe()));
+        end
+
+        // min_iter 3 with two iterations in the deadline, on a clean codeword
+        // that the layer test would end at the boundary of iteration 3
+        begin
+          tb_job j = layer_job(bg, 4, 1);
+          clean_codeword(j);
+          j.min_iter = 3;
+          layer_probe(j, status, iters, position, rows);
+          tb_check(early_stop(status) && iters == 3 && position == rows - 1,
+                   $sformatf("stimulus: %s without a deadline ended in iteration %0d position %0d",
+                             j.describe(), iters, position));
+          deadline_run(j, rows, 2, delay[0]);
+          skipped.push_back(j);
+          skip_rows.push_back(rows);
+        end
+
+        // a deadline before the start, min_iter 1, R = 4
+        begin
+          tb_job j = layer_job(bg, 16, 0);
+          j.deadline = 100;
+          layer_probe(j, status, iters, position, rows);
+          deadline_run(j, rows, 0, delay[1]);
+          skipped.push_back(j);
+          skip_rows.push_back(rows);
+        end
+
+        foreach (skipped[i]) begin
+          tb_job j = skipped[i];
+          int cap = spec_cap(j, skip_rows[i]);
+          tb_check(cap < j.min_iter && (j.deadline == 100 || cap >= 1) &&
+                   sk_model_job_cap(j.handle) == cap,
+                   $sformatf("stimulus: %s cap %0d (model %0d), min_iter %0d", j.describe(), cap,
+                             sk_model_job_cap(j.handle), j.min_iter));
+          expect_layer_record(j, ST_DEADLINE, 0, cap, 0, j.record_raw[191:128]);
+          tb_check(int'(j.record_raw[53:48]) == skip_rows[i],
+                   $sformatf("%s record rows %0d, expected %0d", j.describe(), j.record_raw[53:48],
+                             skip_rows[i]));
+          tb_check(j.writes_seen == 0 && j.out_packet == null,
+                   $sformatf("%s skipped, but %0d APP writes and %s output packet", j.describe(),
+                             j.writes_seen, j.out_packet == null ? "no" : "an"));
+        end
+
+        // capped at the iteration of a stop inside it, on both shapes
+        for (int shape = 0; shape < 2; shape++) begin
+          tb_job j = layer_job(bg, shape == 0 ? 4 : 16, shape == 0);
+          bit hit = 0;
+          if (!layer_late_find(j, 2, 1, iters, position, rows)) continue;
+          for (int attempt = 0; attempt < 3 && !hit; attempt++) begin
+            tb_job run = attempt == 0 ? j : layer_copy(j);
+            run.et_enable = 1;
+            run.et_layer = 1;
+            deadline_run(run, rows, iters, delay[shape]);
+            if (!run.recorded || sk_model_job_cap(run.handle) != iters) begin
+              tb_note($sformatf("%s cap %0d, wanted %0d", run.describe(),
+                                sk_model_job_cap(run.handle), iters));
+              continue;
+            end
+            hit = 1;
+            expect_layer_record(run, ST_DECODED | 1 << (4 + FL_CAPPED) | 1 << (4 + FL_EARLY_TERM),
+                                iters, iters, position,
+                                run.record_raw[191:128] +
+                                layer_stop_time(bg, rows, iters, position));
+          end
+          tb_check(hit, $sformatf("stimulus: %s never capped at iteration %0d", j.describe(),
+                                  iters));
+        end
+      end
+    endtask
+
+    // =========================================================================
+    // Layer-level stops on every lifting size
+    // =========================================================================
+    // set by all_zc_layer, so the all_zc transmissions draw the same numbers
+    // and then take et_enable 1 and et_layer 1
+    bit all_zc_layer = 0;
+
+    // Most all_zc transmissions never converge, so a new-data codeword job
+    // is drawn again, up to 20 times, until the model stops it inside an
+    // iteration.
+    function void all_zc_layer_redraw(tb_job j);
+      int status, iters, stop, rows;
+      for (int t = 0; t < 20; t++) begin
+        layer_probe(j, status, iters, stop, rows);
+        if (early_stop(status) && stop < rows - 1) return;
+        all_zc_transmission(j, 1);
+      end
+    endfunction
+
+    task t_all_zc_layer();
+      int stops_inside = 0;
+      int stops_at_boundary = 0;
+      all_zc_layer = 1;
+      t_all_zc();
+      foreach (sb.finished[i]) begin
+        tb_job j = sb.finished[i];
+        tb_check(j.et_enable && j.et_layer,
+                 $sformatf("stimulus: %s without et_enable and et_layer", j.describe()));
+        if (!early_stop(record_status(j))) continue;
+        if (record_stop(j) < sk_model_job_rows(j.handle) - 1) stops_inside++;
+        else stops_at_boundary++;
+      end
+      tb_note($sformatf("ALL_ZC_LAYER %0d stops inside an iteration, %0d at a boundary", stops_inside,
+                        stops_at_boundary));
+      tb_check(stops_inside > 0, "stimulus: no decode stopped inside an iteration");
+    endtask
+
+    // =========================================================================
+    // Termination test at the boundary a time load ends
+    // =========================================================================
+    // Noise drawn until the model, without a time load, stops the job on the
+    // test after position R - 1 of an iteration from first to 6
+    function bit boundary_stop_find(tb_job j, int first, output int iters, output int rows);
+      int status, position;
+      for (int t = 0; t < 3000; t++) begin
+        layer_noise(j, rng.range(1, 12), rng.range(1, 6), rng.range(10, 40));
+        layer_probe(j, status, iters, position, rows);
+        if (early_stop(status) && iters >= first && iters <= 6 && position == rows - 1) return 1;
+      end
+      tb_error($sformatf("stimulus: no noise found that stops %s at the boundary of iteration %0d or later",
+                         j.describe(), first));
+      return 0;
+    endfunction
+
+    // The boundary check after iteration k ends the decode where the test
+    // passes as well, so EARLY_TERM is set as for a stop on the test alone.
+    // The contrast job passes the test one iteration after the check ends it.
+    task t_et_time_load_test_pass();
+      string kinds[4] = '{"pass", "pass late", "deferred", "one later"};
+      layer_setup();
+      for (int layer = 0; layer <= 1; layer++) begin
+        for (int bg = 1; bg <= 2; bg++) begin
+          for (int n = 0; n < 4; n++) begin
+            bit all_rows = kinds[n] == "pass" || kinds[n] == "one later";
+            tb_job j = layer_job(bg, all_rows ? 4 : 16, all_rows);
+            int iters, position, rows, status, check_iter, limit;
+            longint start, load_cycle;
+            longint unsigned loaded, finish;
+            bit late = kinds[n] == "pass late";
+            bit later = kinds[n] == "one later";
+            j.et_layer = layer;
+            j.name = {j.name, " ", kinds[n], layer ? " et_layer 1" : " et_layer 0"};
+
+            // end on the test without a time load
+            if (kinds[n] == "deferred") begin
+              clean_codeword(j);
+              j.min_iter = 3;
+              layer_probe(j, status, iters, position, rows);
+              if (!early_stop(status) || iters != 3 || position != rows - 1) begin
+                tb_error($sformatf("stimulus: %s without a time load ended in iteration %0d position %0d, status %h",
+                                   j.describe(), iters, position, status));
+                continue;
+              end
+            end else if (!boundary_stop_find(j, later ? 3 : 2, iters, rows)) begin
+              continue;
+            end
+            check_iter = later ? iters - 1 : iters;
+            tb_note($sformatf("%s stops on the test after iteration %0d, R %0d, check ends it after %0d",
+                              j.describe(), iters, rows, check_iter));
+
+            // end on the boundary check after check_iter
+            time_load_run(j, rows, check_iter, 10, late, start, load_cycle, loaded);
+            finish = loaded + longint'(start + layer_time(bg, rows, check_iter) - load_cycle - 1);
+            limit = sb.iteration_limit(j, j.record_raw[191:128]);
+            tb_check(limit == check_iter && check_iter < j.max_iter &&
+                     (finish > j.deadline) == late,
+                     $sformatf("stimulus: %s iteration limit %0d, meant %0d below cap %0d, finish time %0d, deadline %0d, meant LATE %0b",
+                               j.describe(), limit, check_iter, j.max_iter, finish, j.deadline,
+                               late));
+            status = ST_DECODED | (late ? 1 << (4 + FL_LATE) : 0) |
+                     (later ? 1 << (4 + FL_NOT_CONFIRMED) : 1 << (4 + FL_EARLY_TERM));
+            expect_layer_record(j, status, check_iter, j.max_iter, rows - 1, finish);
+          end
+        end
+      end
     endtask
 
   endclass

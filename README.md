@@ -8,7 +8,8 @@ hard decisions. A soft buffer is kept at one byte a position or, at half the
 size and DRAM traffic, at 4 bits a position as codes of a level table that the
 descriptor carries. Codeblocks marked as parts of a transport block stream only
 their share of its payload, and the transport-block CRC is checked across
-them. Every decode ends on a cycle given in advance by a published formula.
+them. Every decode ends on a cycle given in advance by a published formula,
+also when a descriptor lets it stop after any row of its schedule.
 
 ## Block diagram
 
@@ -76,6 +77,25 @@ them. Every decode ends on a cycle given in advance by a published formula.
 - Exact decode time T(bg, R, I) = T_START + I x P(bg, R) + T_TAIL(bg, R),
   with an iteration cap from the job's deadline and early termination at
   iteration boundaries.
+- Layer-level early termination: with the descriptor bits et_enable and
+  et_layer set, a decode stops after any row once its last R rows in schedule
+  order were all clean (even parity, no sign changed) and min_iter full
+  iterations are done. The job's APP and hard-decision writes end with that
+  row, the record gives its schedule position b in stop_pos, and the job
+  finishes exactly at t_s + T(bg, R, k, b) = t_s + T_START + (k - 1) P(bg, R)
+  + W(bg, R, b) + 1, with W published per graph, R and position (Decode
+  timing, sections 4.1 and 9). The two modes guarantee the following:
+
+  | et_layer | termination acts | finish cycle | guarantee |
+  | --- | --- | --- | --- |
+  | 0 | at iteration boundaries only | t_s + T(bg, R, k) | everything exactly as without the option, cycle for cycle |
+  | 1 | after any row | t_s + T(bg, R, k, b), which equals T(bg, R, k) at a boundary | never later than with et_layer 0 on the same job, so no deadline is missed that et_layer 0 meets |
+
+  The test is sufficient, not necessary: a decode that reaches a codeword
+  through a row that is not clean goes on to the next clean window or its
+  cap. The cap, the deadline scheduler and the boundary check after a time
+  load act at iteration boundaries in both modes. In a pair, each job keeps
+  its own counter and stop.
 - Codeblock CRC check (24A, 24B, 16) and a 64-bit hard-decision stream.
 - Pair decoding: two adjacent codeblocks with Zc up to half the lanes (192 in
   the product build) and the same graph, Zc, row count and offset bank decode
@@ -114,10 +134,10 @@ listed in tools/README.rst.
 | elab | synthesis lint: no latch, loop, undriven or multiply driven net |
 | model | Murphi models of the soft-buffer protocol and the layer pipeline |
 | coverage | line and branch coverage of the Verilator builds of every test, gate 90% |
-| formal | proofs of the APP half banks and offset banks, soft-buffer order, deinterleave stores, column scoreboard, AXI arbiter, output stage and C2V store write buffer |
-| mutants | 60 one-line faults on copies of the RTL, each against the test that should catch it |
+| formal | proofs of the APP half banks and offset banks, soft-buffer order, deinterleave stores, column scoreboard, AXI arbiter, output stage, C2V store write buffer and the decode slot's stop rules |
+| mutants | 68 one-line faults on copies of the RTL, each against the test that should catch it |
 | checker-faults | one planted fault per output-stage checker assertion, which must fire |
-| accuracy | gap of the bit-true model to the floating-point model at 10% BLER |
+| accuracy | gap of the bit-true model to the floating-point model at 10% BLER, and the mean decode cycles of both termination modes |
 | synth | synthesis and timing of the 384-lane product build |
 | pnr | synthesis, layout and equivalence of the whole 32-lane layout build |
 | gatesim | smoke test on the synthesized layout-build netlist, from unknown state |
@@ -134,12 +154,19 @@ desegmentation, the third, followed: the Interface Specification, section
 18, gives its rules. Non-uniform 4-bit soft-buffer storage, the fourth, came
 next: the Interface Specification, section 10, and the Numerics
 Specification, sections 3.8 and 3.9, give its layout, code and quantizer.
-Each figure below was measured on this tree, with all four features in.
+Layer-level early termination, the fifth and last, followed: the Numerics
+Specification, section 5.3, gives the stop rule, the Interface Specification,
+section 11.1, the modes and the record field, and the Decode timing document,
+sections 4.1 and 9, the W table. With it, the specification also states that
+EARLY_TERM is set when the termination test passes at the boundary at which
+a time-load check ends the decode, as the RTL has done since release 1.0; the
+bit-true model had left the flag clear there, and no test had reached the
+case. Each figure below was measured on this tree, with all five features in.
 
 ## Measured results
 
 Each figure names the make target that measured it. The layout runs the whole
-32-lane build in one piece (376,235 cells after synthesis) from the same
+32-lane build in one piece (377,114 cells after synthesis) from the same
 config.mk and SDC, and make synth times the full 384-lane build.
 
 | quantity | target | measured | measured by |
@@ -154,16 +181,18 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | pair completion spacing at Zc 192 with the jobs marked as one transport block | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_tb, 384-lane build) |
 | pair completion spacing at Zc 192 with 4-bit soft buffers | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_sb4, 384-lane build) |
 | decode finish cycle against the formula | zero deviation | zero deviation on every job of the regression, paired or not, every lifting size on the 384-lane build | make test (top-level and dec_core tests, all_zc) |
+| finish cycle with layer-level termination against t_s + T(bg, R, k, b) and the published W table | zero deviation | zero deviation on every job of the et_layer tests, stops after every position of R = 4 and after positions 0 and R - 1 of R = 46 (BG1) and 42 (BG2), in pairs, and on every lifting size of the 384-lane build | make test (et_layer and dec_core tests, all_zc_layer) |
+| mean decode cycles at 10% BLER with early termination, min_iter 1, cap 8, T = 908 without termination | a measurement, no target | 671.2 with iteration-level termination (et_layer 0), 619.4 with layer-level termination (et_layer 1), BG2, Zc 16, R 9, Es/N0 3.21 dB, 2,000 codeblocks a point | make accuracy |
 | gap to the floating-point model at 10% BLER, uniform offset table | at most 0.3 dB | 0.05 dB (BG2, Zc 16, QPSK, 8 iterations, 2,000 codeblocks a point) | make accuracy |
 | gap to the floating-point weighted model at 10% BLER, uniform weight 0.75 and offset 0 | at most 0.3 dB | 0.09 dB (same conditions) | make accuracy |
 | gap to the floating-point model with unquantized combining at 10% BLER of the second decode (rv 0, then rv 2 with new noise), 4-bit buffers with the recommended table | at most 0.3 dB | 0.10 dB (byte-format buffers 0.07 dB at the same point) | make accuracy |
 | one check-node lane of the product build at 2,500 ps, slow corner | no negative setup slack | +935.8 ps worst setup slack with the SDC's port delays, 660 cells | make synth TOP=sk_cnu_lane |
-| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +252.0 ps worst setup slack, 0 total negative slack, 563,725 cells (102,024 registers) | make synth |
-| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 437,455 of 437,455 nets routed, 0 DRC violations, setup +72.8 ps (WC) and +836.8 ps (BC), hold +22.7 ps (WC) and +9.6 ps (BC) | make pnr |
+| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +230.9 ps worst setup slack, 0 total negative slack, 563,284 cells (102,094 registers) | make synth |
+| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 435,679 of 435,679 nets routed, 0 DRC violations, setup +28.4 ps (WC) and +805.3 ps (BC), hold +15.9 ps (WC) and +12.0 ps (BC) | make pnr |
 | routed netlist against the RTL | equivalent | equivalent | make pnr |
-| synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 340 checks, every control output known | make gatesim |
+| synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 348 checks, every control output known | make gatesim |
 | line and branch coverage of rtl/ | at least 90% | 98.9% of lines, 99.1% of branches (layout-build runs) | make coverage |
-| mutants killed | 60 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 8 over the 4-bit storage lines, 4 gone with their lines), at most 2 waived | 58 killed, 2 waived as proved equivalent (m16 by eqy, m58 by a SymbiYosys miter) | make mutants |
+| mutants killed | 68 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 8 over the 4-bit storage lines, 8 over the layer-termination lines, 4 gone with their lines), at most 2 waived | 66 killed, 2 waived as proved equivalent (m16 by eqy, m58 by a SymbiYosys miter) | make mutants |
 | output-stage checker assertions seen to fire | every one | 22 of 22 fired | make checker-faults |
 
 ## Verification
@@ -209,8 +238,6 @@ takes each job's storage format and level table as free inputs.
   levels did not decide its second level within 8 minutes.
 - The offset bank proof assumes the decode start rule of the decode control,
   which its checker asserts in every test but no proof covers.
-- Not built (later work of the requirements): layer-level early
-  termination.
 - A planted fault that frees a 4-bit read-buffer slot after the first of its
   two walk beats passes every test: the HARQ unit test, whose walks never
   fill the 128-beat read buffer, and, tried by hand, sb4_harq_product and
@@ -261,5 +288,23 @@ takes each job's storage format and level table as free inputs.
   recorded time loads, which is ambiguous after a load that moves the time
   backward during a decode. No test does that, and pair_stop_time_load fails
   itself if one of its loads would.
+- The decode slot proof assumes that the decision falls on the last write
+  of position R - 1 and that row_pos counts the positions of an iteration.
+  Both rest on the datapath's write timing, which the decode-control checker
+  asserts in every simulation (a_last_position_offset, a_offset_repeats) but
+  no proof covers. Of the layer-stop assertions, a_stop_on_row and
+  a_last_position_offset were not tried against a planted fault.
+- A hard-decision write of a job after its layer-level stop carries the
+  signs already written, so no compare of hard decisions can see it. Tried
+  by hand on a copy of the RTL in the decoder-core unit test, such a fault
+  was caught only by the checker assertion a_layer_no_hd_after_stop.
+- EARLY_TERM where a time-load check ends a decode exactly at its cap while
+  the termination test passes there (the flag stays clear) is checked by the
+  model check only. Every top-level time-load end is below the cap.
+- The layer-level tests draw their noise on the bit-true model until the
+  wanted stop appears, and the accuracy target reads T(bg, R, k, b) from the
+  model's own tables. A fault that the model shared with the RTL would go
+  unseen there. The W table itself is checked against a simulation of the
+  schedule by the schedule check.
 - The formatter does not align the values of package constants in columns,
   so rtl/sk_pkg.sv follows the formatter rather than the aligned style.
