@@ -122,7 +122,7 @@ The test command is
 make lint test elab coverage formal mutants checker-faults
 ```
 
-`.ci/run` installs what the checks use and runs that command, in about 25
+`.ci/run` installs what the checks use and runs that command, in about 22
 minutes on eight cores that other runs shared. `make model`, `make synth`, `make pnr`, `make gatesim`
 and `make accuracy` run outside CI. The targets and the tools behind them are
 listed in tools/README.rst.
