@@ -493,6 +493,19 @@ package sk_tb_pkg;
       return old_header_known ? header_verdict(old_header) : HDR_USABLE;
     endfunction
 
+    // fields of the completion record the job received
+    function int record_status();
+      return int'(record_raw[31:16]);
+    endfunction
+
+    function int record_iters();
+      return int'(record_raw[37:32]);
+    endfunction
+
+    function int record_stop();
+      return int'(record_raw[85:80]);
+    endfunction
+
     // soft-buffer beats, the header included, Interface Specification 10.1
     function int sb_span();
       return 32 * (1 + (nibbles() ? (ncb + 63) / 64 : (ncb + 31) / 32));
@@ -2134,7 +2147,7 @@ package sk_tb_pkg;
       if (a.record_code == ST_DEADLINE || b.record_code == ST_DEADLINE)
         cover_hit("pair_one_skipped");
       if (a.record_code == ST_DECODED && b.record_code == ST_DECODED &&
-          a.record_raw[85:80] != b.record_raw[85:80])
+          a.record_stop() != b.record_stop())
         cover_hit("et_layer_pair_split");
       tb_note($sformatf("%s, t_start %0d", names, a.record_t_start));
 
@@ -2335,8 +2348,8 @@ package sk_tb_pkg;
     // A decode that the layer test ended carries EARLY_TERM in its record,
     // and its stop_pos names the position.
     function void cover_layer_stop(tb_job j);
-      logic [15:0] status = j.record_raw[31:16];
-      int          stop = int'(j.record_raw[85:80]);
+      logic [15:0] status = j.record_status();
+      int          stop = j.record_stop();
       int          rows = int'(j.record_raw[53:48]);
       string       graph = j.bg == 1 ? "bg1" : "bg2";
       if (!j.et_enable || !j.et_layer) return;
@@ -2345,9 +2358,9 @@ package sk_tb_pkg;
       else if (stop == rows - 1) cover_hit({"et_layer_stop_last_", graph});
       else cover_hit({"et_layer_stop_between_", graph});
       if (!sk_model_job_layer_deferred(j.handle)) return;
-      tb_check(int'(j.record_raw[37:32]) == j.min_iter && stop == rows - 1,
+      tb_check(j.record_iters() == j.min_iter && stop == rows - 1,
                $sformatf("%s deferred stop after iteration %0d position %0d, expected %0d and %0d",
-                         j.describe(), j.record_raw[37:32], stop, j.min_iter, rows - 1));
+                         j.describe(), j.record_iters(), stop, j.min_iter, rows - 1));
       cover_hit("et_layer_stop_deferred");
     endfunction
 

@@ -5331,20 +5331,12 @@ package sk_tb_tests;
       return 0;
     endfunction
 
-    function int record_stop(tb_job j);
-      return int'(j.record_raw[85:80]);
-    endfunction
-
-    function int record_status(tb_job j);
-      return int'(j.record_raw[31:16]);
-    endfunction
-
     function void expect_stop(tb_job j, int iters, int position, bit early);
-      int status = record_status(j);
-      tb_check(j.recorded && (status & 15) == ST_DECODED && record_stop(j) == position &&
-               int'(j.record_raw[37:32]) == iters && status[4+FL_EARLY_TERM] == early,
+      int status = j.record_status();
+      tb_check(j.recorded && (status & 15) == ST_DECODED && j.record_stop() == position &&
+               j.record_iters() == iters && status[4+FL_EARLY_TERM] == early,
                $sformatf("%s record status %h iterations %0d stop_pos %0d, expected iterations %0d stop_pos %0d EARLY_TERM %0b",
-                         j.describe(), status, j.record_raw[37:32], record_stop(j), iters,
+                         j.describe(), status, j.record_iters(), j.record_stop(), iters,
                          position, early));
     endfunction
 
@@ -5473,13 +5465,13 @@ package sk_tb_tests;
       foreach (edge_jobs[i]) submit_and_send(edge_jobs[i]);
       wait_records();
       foreach (jobs[i]) begin
-        int s = record_status(jobs[i]);
+        int s = jobs[i].record_status();
         expect_stop(jobs[i], jobs[i].max_iter, sk_model_job_rows(jobs[i].handle) - 1, 0);
         tb_check(s[4+FL_NOT_CONFIRMED],
                  $sformatf("%s status %h, expected NOT_CONFIRMED", jobs[i].describe(), s));
       end
       foreach (edge_jobs[i]) begin
-        int s = record_status(edge_jobs[i]);
+        int s = edge_jobs[i].record_status();
         expect_stop(edge_jobs[i], caps[i], sk_model_job_rows(edge_jobs[i].handle) - 1, 0);
         tb_check(!s[4+FL_NOT_CONFIRMED],
                  $sformatf("%s status %h, counter at R at the cap but NOT_CONFIRMED",
@@ -5550,7 +5542,7 @@ package sk_tb_tests;
                  a.out_packet.data == b.out_packet.data,
                  $sformatf("%s and %s output packets differ", a.describe(), b.describe()));
         expect_stop(a, sk_model_job_iters(a.handle), sk_model_job_rows(a.handle) - 1,
-                    record_status(a) >> (4 + FL_EARLY_TERM) & 1);
+                    a.record_status() >> (4 + FL_EARLY_TERM) & 1);
       end
     endtask
 
@@ -5617,8 +5609,8 @@ package sk_tb_tests;
       end
       wait_records(400000);
       foreach (jobs[i])
-        if (jobs[i].recorded && jobs[i].et_layer && early_stop(record_status(jobs[i])) &&
-            record_stop(jobs[i]) != sk_model_job_rows(jobs[i].handle) - 1)
+        if (jobs[i].recorded && jobs[i].et_layer && early_stop(jobs[i].record_status()) &&
+            jobs[i].record_stop() != sk_model_job_rows(jobs[i].handle) - 1)
           stops++;
       tb_note($sformatf("%0d decodes stopped inside an iteration", stops));
       tb_check(stops >= 2, $sformatf("stimulus: %0d stops inside an iteration, expected 2", stops));
@@ -5671,9 +5663,9 @@ package sk_tb_tests;
         tb_check(firsts[i].paired && seconds[i].paired,
                  $sformatf("%s and %s did not pair", firsts[i].describe(), seconds[i].describe()));
         if (i < 3)
-          tb_check(record_stop(firsts[i]) != record_stop(seconds[i]),
+          tb_check(firsts[i].record_stop() != seconds[i].record_stop(),
                    $sformatf("%s and %s stopped at the same position %0d", firsts[i].describe(),
-                             seconds[i].describe(), record_stop(firsts[i])));
+                             seconds[i].describe(), firsts[i].record_stop()));
       end
     endtask
 
@@ -5775,19 +5767,19 @@ package sk_tb_tests;
 
     function void mix_expect(tb_job j, int code, int iters, int stop, bit early,
                              bit unconfirmed);
-      int status = record_status(j);
-      tb_check(j.recorded && (status & 15) == code && int'(j.record_raw[37:32]) == iters &&
-               record_stop(j) == stop && status[4+FL_EARLY_TERM] == early &&
+      int status = j.record_status();
+      tb_check(j.recorded && (status & 15) == code && j.record_iters() == iters &&
+               j.record_stop() == stop && status[4+FL_EARLY_TERM] == early &&
                status[4+FL_NOT_CONFIRMED] == unconfirmed && !status[4+FL_CAPPED],
                $sformatf("%s record status %h iterations %0d stop_pos %0d, expected code %0d iterations %0d stop_pos %0d EARLY_TERM %0b NOT_CONFIRMED %0b CAPPED 0",
-                         j.describe(), status, j.record_raw[37:32], record_stop(j), code, iters,
+                         j.describe(), status, j.record_iters(), j.record_stop(), code, iters,
                          stop, early, unconfirmed));
     endfunction
 
     // finish cycle from the record and the published W table, t_s when skipped
     function longint mix_finish(tb_job j, longint start);
-      if ((record_status(j) & 15) != ST_DECODED) return start;
-      return start + sb.finish_time(j, int'(j.record_raw[37:32]), record_stop(j));
+      if ((j.record_status() & 15) != ST_DECODED) return start;
+      return start + sb.finish_time(j, j.record_iters(), j.record_stop());
     endfunction
 
     // Hand-on of a pair: A at its own finish, B not before A, and the next
@@ -5799,13 +5791,13 @@ package sk_tb_tests;
       longint later = a_finish > b_finish ? a_finish : b_finish;
       longint a_response = record_response(a);
       longint b_response = record_response(b);
-      bit     a_sent = (record_status(a) & 15) == ST_DECODED;
-      bit     b_sent = (record_status(b) & 15) == ST_DECODED;
+      bit     a_sent = (a.record_status() & 15) == ST_DECODED;
+      bit     b_sent = (b.record_status() & 15) == ST_DECODED;
       string  names = $sformatf("pair of %s and %s", a.describe(), b.describe());
       longint slack = 500;
       tb_note($sformatf("%s: start %0d, iterations %0d and %0d, stop_pos %0d and %0d, finishes %0d and %0d, TLAST %0d and %0d, record responses %0d and %0d, next start %0d",
-                        names, start, a.record_raw[37:32], b.record_raw[37:32], record_stop(a),
-                        record_stop(b), a_finish, b_finish, a.tlast_cycle, b.tlast_cycle,
+                        names, start, a.record_iters(), b.record_iters(), a.record_stop(),
+                        b.record_stop(), a_finish, b_finish, a.tlast_cycle, b.tlast_cycle,
                         a_response, b_response, next.decode_cycle));
       tb_check(a.recorded && b.recorded && a.paired && b.paired && a.partner == b,
                $sformatf("%s did not pair", names));
@@ -5831,7 +5823,7 @@ package sk_tb_tests;
                          a_response, b_response, a_finish, b_finish));
       tb_check(a_sent == (a.tlast_cycle >= 0) && b_sent == (b.tlast_cycle >= 0),
                $sformatf("%s: TLAST %0d and %0d with codes %0d and %0d", names, a.tlast_cycle,
-                         b.tlast_cycle, record_status(a) & 15, record_status(b) & 15));
+                         b.tlast_cycle, a.record_status() & 15, b.record_status() & 15));
       if (a_sent)
         tb_check(a.tlast_cycle > a_finish,
                  $sformatf("%s: A TLAST in cycle %0d, finish %0d", names, a.tlast_cycle, a_finish));
@@ -6004,12 +5996,12 @@ package sk_tb_tests;
     // every record field that depends on how far the job went
     function void expect_layer_record(tb_job j, int status, int iters, int cap, int position,
                                       longint unsigned finish);
-      tb_check(j.recorded && record_status(j) == status && int'(j.record_raw[37:32]) == iters &&
-               int'(j.record_raw[45:40]) == cap && record_stop(j) == position &&
+      tb_check(j.recorded && j.record_status() == status && j.record_iters() == iters &&
+               int'(j.record_raw[45:40]) == cap && j.record_stop() == position &&
                j.record_raw[255:192] == finish,
                $sformatf("%s record status %h iterations %0d cap %0d stop_pos %0d t_finish %0d, expected %h %0d %0d %0d %0d",
-                         j.describe(), record_status(j), j.record_raw[37:32], j.record_raw[45:40],
-                         record_stop(j), j.record_raw[255:192], status, iters, cap, position,
+                         j.describe(), j.record_status(), j.record_iters(), j.record_raw[45:40],
+                         j.record_stop(), j.record_raw[255:192], status, iters, cap, position,
                          finish));
     endfunction
 
@@ -6203,7 +6195,7 @@ package sk_tb_tests;
           deadline_run(j, rows, 0, delay[shape]);
           tb_note($sformatf("%s decode start %0d cycles after its submission", j.describe(),
                             delay[shape]));
-          tb_check(j.recorded && (record_status(j) & 15) == ST_DECODED && delay[shape] > 0,
+          tb_check(j.recorded && (j.record_status() & 15) == ST_DECODED && delay[shape] > 0,
                    $sformatf("stimulus: %s not decoded", j.describe()));
         end
 
@@ -6303,8 +6295,8 @@ package sk_tb_tests;
         tb_job j = sb.finished[i];
         tb_check(j.et_enable && j.et_layer,
                  $sformatf("stimulus: %s without et_enable and et_layer", j.describe()));
-        if (!early_stop(record_status(j))) continue;
-        if (record_stop(j) < sk_model_job_rows(j.handle) - 1) stops_inside++;
+        if (!early_stop(j.record_status())) continue;
+        if (j.record_stop() < sk_model_job_rows(j.handle) - 1) stops_inside++;
         else stops_at_boundary++;
       end
       tb_note($sformatf("ALL_ZC_LAYER %0d stops inside an iteration, %0d at a boundary", stops_inside,
