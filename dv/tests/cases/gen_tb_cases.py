@@ -7,10 +7,12 @@
 # nrCodeBlockSegmentLDPC), encodes and rate-matches every codeblock as
 # gen_cases.py does, and writes them to tb_cases.hex for the top-level
 # testbench: per TB a header of 16 words, the TB bit sequence (payload and TB
-# CRC, 32 bits a word, first bit in bit 0) and the LLRs of each codeblock (4
-# a word, first in bits 7:0). Every codeblock is decoded with the model to
-# confirm that it gives its block. With --check the file is only compared
-# with the generator.
+# CRC, 32 bits a word, first bit in bit 0), the LLRs of each codeblock (4
+# a word, first in bits 7:0) and, for the product group, the payload as a
+# host holds it (bytes of 8 bits, first bit the most significant, 4 bytes a
+# word, first in bits 7:0). Every codeblock is decoded with the model to
+# confirm that it gives its block, or fails where the case means it to. With
+# --check the file is only compared with the generator.
 
 import argparse
 import contextlib
@@ -20,7 +22,7 @@ import sys
 import numpy as np
 from py3gpp.nrCodeBlockSegmentLDPC import nrCodeBlockSegmentLDPC
 from py3gpp.nrCRCEncode import nrCRCEncode
-from py3gpp.nrDLSCHInfo import getCBSInfo, getZlist
+from py3gpp.nrDLSCHInfo import getCBSInfo, getZlist, nrDLSCHInfo
 from py3gpp.nrTBS import nrTBS
 
 # py3gpp's package namespace shadows the module with its function
@@ -51,7 +53,10 @@ GROUPS = {
     "pair": 7,
     "long": 8,
     "smallest": 9,
+    "product": 10,
 }
+
+MODULATION_QM = {"QPSK": 2, "16QAM": 4, "64QAM": 6, "256QAM": 8}
 
 # -----------------------------------------------------------------------------
 # Case list
@@ -120,7 +125,25 @@ LONG = [scaled("long", 2, 12, 8, 0)]
 # the most codeblocks a descriptor can name, at the smallest valid part
 SMALLEST = [scaled("smallest", 2, 255, 6, 4, factor=2.2, snr=7.0)]
 
-CASES = SINGLE + MULTI + LENGTHS + POSITIONS + FAIL + GENERAL + PAIR + LONG + SMALLEST
+# 384-lane build. The first two TBs take A, the graph, C, Zc and F from
+# py3gpp (nrTBS, nrDLSCHInfo) and E from their allocation, whose symbols
+# divide evenly among the codeblocks. Each codeblock gets its own Es/N0, so
+# that every codeblock of a TB stops at another iteration, and the lost
+# codeblocks are drowned. The third holds half jobs for pairs, which 3GPP
+# segmentation never gives for C > 1, so it is segmented like the layout
+# build's TBs at Zc 192.
+#   group, bg, C, zc, F, nrTBS arguments, TB CRC, qm, E, Es/N0 dB of each
+#   codeblock, altered payload, lost codeblocks
+PRODUCT = [
+    ("product", 1, 4, None, None, ("16QAM", 1, 110, 144, 0.5), CRC24A, 4, "allocation",
+     (5.5, 3.0, 7.0, 2.5), False, ()),
+    ("product", 2, 3, None, None, ("16QAM", 1, 74, 144, 0.18), CRC24A, 4, "allocation",
+     (3.0, -6.0, -1.5), False, (1,)),
+    ("product", 1, 4, 192, 0, None, CRC24A, 6, 6336, (4.5, 7.0, 5.5, 4.5), False, ()),
+]
+
+CASES = (SINGLE + MULTI + LENGTHS + POSITIONS + FAIL + GENERAL + PAIR + LONG + SMALLEST
+         + PRODUCT)
 
 
 # -----------------------------------------------------------------------------
@@ -148,7 +171,8 @@ def fixed_segmentation(count, bg, zc, filler):
 
 
 def build_tb(rng, spec):
-    group, bg, count, zc, filler, tbs_args, tb_crc, qm, factor, snr, altered = spec
+    group, bg, count, zc, filler, tbs_args, tb_crc, qm, factor, snr, altered = spec[:11]
+    lost = spec[11] if len(spec) > 11 else ()
     if tbs_args is not None:
         size = int(nrTBS(*tbs_args))
         payload = rng.integers(0, 2, size)
@@ -156,6 +180,12 @@ def build_tb(rng, spec):
         info = getCBSInfo(len(b), bg)
         if info["C"] != count:
             raise ValueError(f"nrTBS size {size} gives {info['C']} codeblocks")
+        if group == "product":
+            # graph, count and lifting size as the shared-channel rules choose them
+            chosen = nrDLSCHInfo(size, tbs_args[4])
+            if (chosen["BGN"], chosen["C"], chosen["Zc"]) != (bg, count, info["Zc"]):
+                raise ValueError(f"nrTBS size {size} gives BG{chosen['BGN']} C {chosen['C']}")
+            factor = allocation_e(tbs_args, count)
         zc, filler = int(info["Zc"]), int(info["F"])
         blocks = nrCodeBlockSegmentLDPC(b, bg)
     else:
@@ -170,7 +200,18 @@ def build_tb(rng, spec):
             b = np.concatenate([payload, b[size:]])
         with fixed_segmentation(count, bg, zc, filler):
             blocks = nrCodeBlockSegmentLDPC(b, bg)
-    return group, bg, count, zc, filler, tb_crc, qm, factor, snr, altered, payload, b, blocks
+    return (group, bg, count, zc, filler, tb_crc, qm, factor, snr, altered, payload, b, blocks,
+            lost)
+
+
+def allocation_e(tbs_args, count):
+    """E of every codeblock of the allocation, which must divide evenly."""
+    modulation, layers, prbs, res, rate = tbs_args
+    qm = MODULATION_QM[modulation]
+    symbols = prbs * res * layers
+    if symbols % count:
+        raise ValueError(f"{symbols} symbols do not divide among {count} codeblocks")
+    return qm * layers * (symbols // count)
 
 
 # -----------------------------------------------------------------------------
@@ -181,7 +222,7 @@ def crc_remainder(bits, name):
 
 
 def check_tb(tb):
-    group, bg, count, zc, filler, tb_crc, qm, factor, snr, altered, payload, b, blocks = tb
+    group, bg, count, zc, filler, tb_crc, qm, factor, snr, altered, payload, b, blocks, lost = tb
     k = KB[bg] * zc
     kprime = k - filler
     cb_crc = 24 if count > 1 else 0
@@ -213,6 +254,10 @@ def check_tb(tb):
 # -----------------------------------------------------------------------------
 def length_e(factor, bg, zc, qm):
     n = NCOL[bg] * zc
+    if isinstance(factor, int):
+        if factor % qm or factor > 32768:
+            raise ValueError(f"E of {factor} at Qm {qm}")
+        return factor
     if factor == "full":
         target = n + n // 8
         e = 24 * ((target + 23) // 24)
@@ -222,7 +267,7 @@ def length_e(factor, bg, zc, qm):
 
 
 def codeblock_llrs(tb, seed):
-    group, bg, count, zc, filler, tb_crc, qm, factor, snr, altered, payload, b, blocks = tb
+    group, bg, count, zc, filler, tb_crc, qm, factor, snr, altered, payload, b, blocks, lost = tb
     n = NCOL[bg] * zc
     e = length_e(factor, bg, zc, qm)
     noise = np.random.default_rng(seed)
@@ -231,26 +276,43 @@ def codeblock_llrs(tb, seed):
         block = blocks[:, r].astype(int)
         codeword = encode(bg, zc, block)
         f = rate_match(codeword, bg, zc, e, 0, qm, n, block)
-        llrs.append(quantize(awgn_llr(noise, f, snr), 0.5))
+        llrs.append(quantize(awgn_llr(noise, f, snr[r] if isinstance(snr, tuple) else snr), 0.5))
     return e, llrs
 
 
 def decode_check(model, tb, e, llrs):
-    """Every codeblock decodes to its block with the model, CRC passing."""
-    group, bg, count, zc, filler, tb_crc, qm, factor, snr, altered, payload, b, blocks = tb
+    """Every codeblock decodes to its block with the model, CRC passing, but
+    the lost ones, whose CRC fails. Returns the problems found."""
+    group, bg, count, zc, filler, tb_crc, qm, factor, snr, altered, payload, b, blocks, lost = tb
     kprime = KB[bg] * zc - filler
     crc_type = CRC24B if count > 1 else tb_crc
-    failures = 0
+    problems = []
+    iterations = []
+    parts = []
     for r in range(count):
         h = model.open_job(bg=bg, zc=zc, qm=qm, e=e, filler=filler, crc_type=crc_type,
                            llr_scale=16, max_iter=8, et_enable=1)
         model.set_llr(h, llrs[r])
         model.job_prepare(h)
         status = model.job_finish(h, 0, 0)
-        if (status & 0x1F) != 0 or not np.array_equal(model.out_bits(h), blocks[:kprime, r]):
-            failures += 1
+        bits = model.out_bits(h)
+        decoded = (status & 0x1F) == 0 and np.array_equal(bits, blocks[:kprime, r])
+        if r in lost:
+            if (status & 0x1F) != 0x10:
+                problems.append(f"codeblock {r} meant to fail has status {status:04x}")
+        elif not decoded:
+            problems.append(f"codeblock {r} not decoded")
+        iterations.append(model.job_iters(h))
+        parts.append(bits[:kprime - (24 if count > 1 else 0)])
         model.job_close(h)
-    return failures
+    if group == "product":
+        # every codeblock that decodes stops at an iteration of its own
+        kept = [iterations[r] for r in range(count) if r not in lost]
+        if len(set(kept)) != len(kept):
+            problems.append(f"iterations {iterations} repeat")
+        if lost and not crc_remainder(np.concatenate(parts), "24A"):
+            problems.append("TB CRC over the decoded parts passes")
+    return problems, iterations
 
 
 # -----------------------------------------------------------------------------
@@ -277,16 +339,17 @@ def pack_bytes(values):
 
 
 def tb_words(tb, e, llrs):
-    group, bg, count, zc, filler, tb_crc, qm, factor, snr, altered, payload, b, blocks = tb
+    group, bg, count, zc, filler, tb_crc, qm, factor, snr, altered, payload, b, blocks, lost = tb
     payload_words = pack_bits(b)
     llr_words = [pack_bytes(v) for v in llrs]
+    host_words = pack_bytes(np.packbits(payload)) if group == "product" else []
     header = [GROUPS[group], bg, zc, filler, CRC24B if count > 1 else tb_crc, count,
               KB[bg] * zc - filler, len(payload), qm, e, 16, int(altered), len(payload_words),
-              len(llr_words[0]), 24 if count > 1 else CRC_LEN[tb_crc], 0]
+              len(llr_words[0]), 24 if count > 1 else CRC_LEN[tb_crc], len(host_words)]
     words = header + payload_words
     for block in llr_words:
         words += block
-    return words
+    return words + host_words
 
 
 def generate(model):
@@ -301,15 +364,21 @@ def generate(model):
             print(f"FAIL case {index}: {text}")
         problems += len(found)
         e, llrs = codeblock_llrs(tb, 1000 + index)
+        iterations = []
         if model is not None:
-            failures = decode_check(model, tb, e, llrs)
-            if failures:
-                print(f"FAIL case {index}: {failures} codeblocks not decoded by the model")
-                problems += 1
+            found, iterations = decode_check(model, tb, e, llrs)
+            for text in found:
+                print(f"FAIL case {index}: {text}")
+            problems += len(found)
         bodies.append(tb_words(tb, e, llrs))
         group, bg, count, zc, filler = tb[:5]
-        notes.append(f"// {index:3d} {group:9s} BG{bg} Zc {zc:3d} F {filler:3d} C {count:3d} "
-                     f"A {len(tb[10]):5d}{' altered' if tb[9] else ''}")
+        note = (f"// {index:3d} {group:9s} BG{bg} Zc {zc:3d} F {filler:3d} C {count:3d} "
+                f"A {len(tb[10]):5d}{' altered' if tb[9] else ''}")
+        if group == "product":
+            note += f" E {e}" + "".join(f" lost {r}" for r in tb[13])
+            if iterations:
+                print(f"case {index}: iterations {' '.join(str(i) for i in iterations)}")
+        notes.append(note)
     offsets = []
     position = 2 + len(bodies)
     for body in bodies:
