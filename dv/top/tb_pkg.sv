@@ -249,6 +249,9 @@ package sk_tb_pkg;
     bit    bits[$];
     byte   llr[$];
 
+    // payload as a host holds it, first bit of each byte in bit 7
+    byte   host_bytes[$];
+
     function int cb_crc_bits();
       return count > 1 ? TB_CRC24B_BITS : 0;
     endfunction

@@ -24,7 +24,7 @@ package sk_tb_tests;
   localparam int V_BG1_ZC32 = 9;
 
   // transport blocks of dv/tests/cases/tb_cases.hex, by generator group
-  localparam int TB_CASE_WORDS = 65536;
+  localparam int TB_CASE_WORDS = 131072;
   localparam int TB_FILE_MAGIC = 32'h534B_5442;
   localparam int TB_HEADER_WORDS = 16;
   localparam int TBG_SINGLE = 1;
@@ -36,6 +36,7 @@ package sk_tb_tests;
   localparam int TBG_PAIR = 7;
   localparam int TBG_LONG = 8;
   localparam int TBG_SMALLEST = 9;
+  localparam int TBG_PRODUCT = 10;
 
   // watchdog in cycles, longer for the 255-codeblock TB
   function automatic longint cycle_limit(string test);
@@ -484,6 +485,7 @@ package sk_tb_tests;
         "tb_reset_mid":       t_tb_reset_mid();
         "tb_long":            t_tb_long();
         "tb_invalid_marks":   t_tb_invalid_marks();
+        "tb_3gpp":            t_tb_3gpp();
         "throughput_tb":      t_throughput(1);
         "pair_throughput_tb": t_pair_throughput(1);
         "sb4_harq_process":   t_sb4_harq_process();
@@ -3882,7 +3884,7 @@ package sk_tb_tests;
       for (int n = 0; n < int'(w[1]); n++) begin
         tb_transport t = new();
         int          at = w[2+n];
-        int          bit_words, llr_words;
+        int          bit_words, llr_words, host_words;
         t.group = w[at];
         t.bg = w[at+1];
         t.zc = w[at+2];
@@ -3898,12 +3900,16 @@ package sk_tb_tests;
         bit_words = w[at+12];
         llr_words = w[at+13];
         t.tb_crc_bits = w[at+14];
+        host_words = w[at+15];
         t.name = $sformatf("TB %0d", n);
         at += TB_HEADER_WORDS;
         for (int i = 0; i < t.size + t.tb_crc_bits; i++) t.bits.push_back(w[at+i/32][i%32]);
         at += bit_words;
         for (int r = 0; r < t.count; r++)
           for (int i = 0; i < t.e; i++) t.llr.push_back(byte'(w[at+r*llr_words+i/4] >> (8 * (i % 4))));
+        at += t.count * llr_words;
+        if (host_words > 0)
+          for (int i = 0; i < t.size / 8; i++) t.host_bytes.push_back(byte'(w[at+i/4] >> (8 * (i % 4))));
         transports.push_back(t);
       end
     endfunction
@@ -4558,6 +4564,153 @@ package sk_tb_tests;
       check_tb_flags(ys[0], 0);
       check_tb_flags(ys[2], TBF_CLOSED);
     endtask
+
+    // -------------------------------------------------------------------------
+    // 3GPP sizes on the product build
+    // -------------------------------------------------------------------------
+    // TB 0 (C = 4) stops at another iteration in every codeblock, TB 1
+    // (C = 3) loses codeblock 1 in the channel, and TB 2 holds half jobs at
+    // Zc 192 that decode as two pairs. A full-lane leader decodes ahead of
+    // each pair while both of its halves load.
+    task t_tb_3gpp();
+      tb_transport x = transport(TBG_PRODUCT, 0);
+      tb_transport y = transport(TBG_PRODUCT, 1);
+      tb_transport z = transport(TBG_PRODUCT, 2);
+      tb_job       xs[$], ys[$], zs[$], leaders[$];
+      if (ZC_MAX < 384) begin
+        tb_error("tb_3gpp runs on the product build");
+        return;
+      end
+      host.dring_size = 32;
+      host.init();
+      load_table(0, "zero");
+
+      tb_whole(x, 0, xs);
+      tb_whole(y, 1, ys);
+      ys[y.count-1].want_tb_flags = TBF_CLOSED | TBF_CRC_FAIL;
+      tb_whole(z, 2, zs);
+      foreach (xs[r]) pair_submit(xs[r]);
+      foreach (ys[r]) pair_submit(ys[r]);
+      for (int r = 0; r + 1 < z.count; r += 2) begin
+        tb_job lead = leader_job();
+        leaders.push_back(lead);
+        pair_submit(lead);
+        pair_submit(zs[r]);
+        pair_submit(zs[r+1]);
+        expect_pair(zs[r], zs[r+1]);
+      end
+      foreach (leaders[i]) expect_alone(leaders[i]);
+      wait_records(300000);
+
+      check_own_stops(x, xs);
+      check_lost_part(y, ys, 1);
+      check_own_stops(z, zs);
+      tb_check(zs[1].finish_cycle >= 0 && zs[1].finish_cycle < zs[0].finish_cycle,
+               $sformatf("stimulus: %s finished at %0d, not before its partner at %0d",
+                         zs[1].describe(), zs[1].finish_cycle, zs[0].finish_cycle));
+      check_host_payload(x, xs);
+      check_host_payload(y, ys);
+      check_host_payload(z, zs);
+    endtask
+
+    // every codeblock DECODED on the termination test, each at an iteration
+    // of its own, and the TB closed without TB_CRC_FAIL or TB_INCOMPLETE
+    function void check_own_stops(tb_transport t, tb_job jobs[$]);
+      bit    taken[int];
+      string text = "";
+      foreach (jobs[r]) begin
+        tb_job j = jobs[r];
+        expect_tb(j, ST_DECODED, r == t.count - 1 ? TBF_CLOSED : 0);
+        if (!j.recorded) continue;
+        tb_check(!j.final_status[4+FL_CRC_FAIL] && j.final_status[4+FL_EARLY_TERM],
+                 $sformatf("%s: status %h, expected EARLY_TERM without CRC_FAIL", j.describe(),
+                           j.final_status));
+        tb_check(!taken.exists(j.record_iters()),
+                 $sformatf("stimulus: %s stopped after %0d iterations like an earlier codeblock",
+                           j.describe(), j.record_iters()));
+        taken[j.record_iters()] = 1;
+        text = {text, $sformatf(" %0d", j.record_iters())};
+      end
+      tb_note($sformatf("%s (BG%0d Zc %0d C %0d A %0d): iterations%s", t.name, t.bg, t.zc, t.count,
+                        t.size, text));
+    endfunction
+
+    // The lost codeblock runs to its cap and fails its CRC, but is DECODED,
+    // so the TB closes complete with TB_CRC_FAIL. The TB CRC is formed here
+    // over the parts, the lost one as its packet carries it.
+    function void check_lost_part(tb_transport t, tb_job jobs[$], int lost);
+      tb_job j = jobs[lost];
+      int    crc = 0;
+      foreach (jobs[r]) begin
+        expect_tb(jobs[r], ST_DECODED, r == t.count - 1 ? TBF_CLOSED | TBF_CRC_FAIL : 0);
+        tb_check(jobs[r].final_status[4+FL_CRC_FAIL] == (r == lost),
+                 $sformatf("%s: status %h, CRC_FAIL expected %0b", jobs[r].describe(),
+                           jobs[r].final_status, r == lost));
+      end
+      if (!j.recorded || j.out_packet == null || lost >= t.count - 1) begin
+        tb_error($sformatf("%s: no packet holding the whole lost part", j.describe()));
+        return;
+      end
+      tb_check(j.record_iters() == j.max_iter && !j.final_status[4+FL_EARLY_TERM],
+               $sformatf("%s: %0d iterations, status %h, expected the cap of %0d", j.describe(),
+                         j.record_iters(), j.final_status, j.max_iter));
+      for (int r = 0; r < t.count; r++)
+        for (int i = 0; i < t.part_bits(); i++)
+          crc = crc_advance(crc, r == lost ? j.out_packet.data[i/64][i%64] : t.part_bit(r, i),
+                            TB_CRC24B_BITS, POLY_CRC24A);
+      tb_check(crc != 0, $sformatf("stimulus: %s TB CRC passes over the lost part", t.name));
+      tb_note($sformatf("%s (BG%0d Zc %0d C %0d A %0d): codeblock %0d lost after %0d iterations, TB CRC register %h",
+                        t.name, t.bg, t.zc, t.count, t.size, lost, j.record_iters(), crc));
+    endfunction
+
+    // The shares, each placed at payload byte r (K' - L) / 8 with the bits of
+    // every byte reversed, must give the bytes that the generator packed from
+    // py3gpp's payload. Shares of codeblocks failing their CRC are left out.
+    // A whole TB must then pass CRC24A over these bytes and the TB CRC that
+    // py3gpp attached.
+    function void check_host_payload(tb_transport t, tb_job jobs[$]);
+      byte assembled[];
+      bit  whole = 1;
+      int  compared = 0;
+      int  crc = 0;
+      if (t.host_bytes.size() != t.size / 8) begin
+        tb_error($sformatf("%s: %0d host payload bytes for A = %0d", t.name, t.host_bytes.size(),
+                           t.size));
+        return;
+      end
+      assembled = new[t.size / 8];
+      foreach (jobs[r]) begin
+        tb_job j = jobs[r];
+        int    start = r * t.part_bits() / 8;
+        int    bytes = t.share_bits(r, t.count) / 8;
+        if (!j.recorded || j.out_packet == null || j.final_status[4+FL_CRC_FAIL]) begin
+          whole = 0;
+          continue;
+        end
+        for (int n = 0; n < bytes; n++) begin
+          byte value;
+          for (int k = 0; k < 8; k++) value[7-k] = j.out_packet.data[(8*n+k)/64][(8*n+k)%64];
+          if (value !== t.host_bytes[start+n]) begin
+            tb_error($sformatf("%s: payload byte %0d from %s is %h, py3gpp gives %h", t.name,
+                               start + n, j.describe(), value, t.host_bytes[start+n]));
+            return;
+          end
+          assembled[start+n] = value;
+          compared++;
+        end
+      end
+      if (whole) begin
+        foreach (assembled[n])
+          for (int k = 7; k >= 0; k--)
+            crc = crc_advance(crc, assembled[n][k], TB_CRC24B_BITS, POLY_CRC24A);
+        for (int i = 0; i < t.tb_crc_bits; i++)
+          crc = crc_advance(crc, t.bits[t.size+i], TB_CRC24B_BITS, POLY_CRC24A);
+        tb_check(crc == 0, $sformatf("%s: CRC24A over the received payload and the TB CRC leaves %h",
+                                     t.name, crc));
+      end
+      tb_note($sformatf("%s: %0d of %0d payload bytes compared with py3gpp's%s", t.name, compared,
+                        t.size / 8, whole ? ", TB CRC checked over them" : ""));
+    endfunction
 
     // =========================================================================
     // 4-bit soft buffers
