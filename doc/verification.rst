@@ -898,8 +898,7 @@ tb_single             C = 1 with crc_type CRC24A and with CRC16 on both        s
                       graphs, with passing and failing CRCs                    TB_CRC_FAIL equal to
                                                                                CRC_FAIL
 tb_multi              C = 2 to 9 on both graphs and one TB of C = 255, the     shares, payload,
-                      largest count that cb_count holds; a product run with    TB_CLOSED
-                      C = 2, 3 and 6 on 3GPP sizes
+                      largest count that cb_count holds                        TB_CLOSED
 tb_share_lengths      shares of every length modulo 8 bytes, for r < C - 1     beat count, bits past
                       and for r = C - 1 with each L_TB                         S zero
 tb_crc_positions      the TB CRC ending at every byte position of a beat,      TLAST, TB CRC result
@@ -950,6 +949,12 @@ tb_long               C = 20, above the descriptor queue depth of 8, with      r
 tb_invalid_marks      marked descriptors breaking each rule of the             INVALID, dw3 copy
                       Interface Specification, section 6.3, and unmarked
                       descriptors with any value in the other dw5 fields
+tb_3gpp               product build: a TB of C = 4 (BG1, Zc = 384, A =         iterations, TB_CRC_FAIL
+                      31,752) whose codeblocks stop after 4, 5, 3 and 6        after CRC_FAIL,
+                      iterations, a TB of C = 3 (BG2, Zc = 288, A = 7,680)     payload bytes against
+                      whose codeblock 1 is lost in the channel, and a TB of    py3gpp's, pairs
+                      C = 4 at Zc = 192 decoding as two pairs, each pair
+                      behind a full-lane job
 throughput_tb         product build: the jobs of throughput marked as one      throughput
                       TB of C = 6 (A = 50,520, K' = 8,448)
 pair_throughput_tb    pair_throughput with every job marked, a product run     pair throughput
@@ -960,6 +965,25 @@ Each test checks its premise on the model. In tb_crc_positions every byte
 position of the TB CRC's end must be reached for each TB CRC, and in
 tb_crc_fail the TB CRC must fail while no codeblock CRC does. In tb_long the
 completion ring must be full at least once while the TB is open.
+
+tb_3gpp takes its first two TBs whole from py3gpp. A comes from the TB size
+function, the graph, C, Zc and F from its shared-channel information, and E
+from an allocation of 110 and 74 resource blocks at 16QAM, whose symbols
+divide evenly among the codeblocks. The third TB is segmented at Zc = 192 as
+section 15.1 describes, because 3GPP segmentation gives no C > 1 at a half-lane
+size. Every codeblock has an Es/N0 of its own, and with early termination on
+the generator checks on the model that the codeblocks of a TB stop at
+different iterations, that the lost codeblock fails its CRC and that the TB
+CRC over the decoded parts fails. The testbench checks the same on the
+records. The lost codeblock is DECODED after its 8 iterations with CRC_FAIL,
+so its TB closes complete, and the last codeblock must carry TB_CLOSED and
+TB_CRC_FAIL without TB_INCOMPLETE (Interface Specification, section 18.4).
+The testbench also forms that TB CRC itself over the parts, taking the lost
+one as its packet carries it, and requires it to fail. For every share of a
+codeblock whose CRC passes, it places the share at payload byte r (K' - L) / 8,
+reverses the bits of each byte and compares the bytes with those that the
+generator packed from py3gpp's payload. Over a whole TB it then checks CRC24A
+across these bytes and the TB CRC that py3gpp attached.
 
 throughput_tb and pair_throughput_tb keep the limits of throughput and
 pair_throughput. Finish cycles, and completions of consecutive pairs, must
