@@ -518,6 +518,7 @@ package sk_tb_tests;
         "et_layer_deadline_skip": t_et_layer_deadline_skip();
         "all_zc_layer":       t_all_zc_layer();
         "et_time_load_test_pass": t_et_time_load_test_pass();
+        "et_time_load_at_cap": t_et_time_load_at_cap();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
       finish_test();
@@ -6369,6 +6370,135 @@ package sk_tb_tests;
             status = ST_DECODED | (late ? 1 << (4 + FL_LATE) : 0) |
                      (later ? 1 << (4 + FL_NOT_CONFIRMED) : 1 << (4 + FL_EARLY_TERM));
             expect_layer_record(j, status, check_iter, j.max_iter, rows - 1, finish);
+          end
+        end
+      end
+    endtask
+
+    // =========================================================================
+    // Time load with the test passing at the boundary of the cap
+    // =========================================================================
+    // Submits the job with a deadline that fits cap iterations when the decode
+    // starts delay cycles after this call, and, unless check_iter is 0, loads
+    // the time in the middle of iteration check_iter as time_load_run does.
+    // Returns 0 without a load when the cap at the actual start is another.
+    task cap_load_run(tb_job j, int rows, int cap, longint delay, int check_iter,
+                      longint margin, bit past, output longint start,
+                      output longint load_cycle, output longint unsigned loaded,
+                      output bit hit);
+      int period = sk_model_period(j.bg - 1, rows);
+      longint here = sys.cycle;
+      longint boundary;
+      longint unsigned tau;
+      int cap_seen = 0;
+      j.deadline = timer.time_at(here) + delay + layer_time(j.bg, rows, cap) + period / 2;
+      submit_and_send(j);
+      wait_decoding(j, start);
+      load_cycle = -1;
+      loaded = 0;
+      tau = timer.time_at(start);
+      for (int i = j.max_iter; i >= 1 && cap_seen == 0; i--)
+        if (tau + layer_time(j.bg, rows, i) <= j.deadline) cap_seen = i;
+      hit = cap_seen == cap;
+      if (!hit) begin
+        tb_note($sformatf("%s cap %0d at its start %0d cycles after submission, wanted %0d",
+                          j.describe(), cap_seen, start - here, cap));
+        wait_records();
+        return;
+      end
+      if (check_iter > 0) begin
+        load_cycle = start + sk_model_t_start() + (check_iter - 1) * period + period / 2;
+        boundary = start + layer_time(j.bg, rows, check_iter) - 2;
+        loaded = past ? j.deadline + 1000 :
+                 j.deadline + margin - 2 - period - longint'(boundary - load_cycle - 1);
+        tb_check(load_cycle > sys.cycle + 2,
+                 $sformatf("stimulus: time load for %s in cycle %0d, already cycle %0d",
+                           j.describe(), load_cycle, sys.cycle));
+        timer.request_load(load_cycle, loaded);
+        while (sys.cycle <= load_cycle + 1) @(posedge sys.clk);
+        check_time_load(load_cycle, start, start + layer_time(j.bg, rows, j.max_iter));
+      end
+      wait_records();
+    endtask
+
+    // A job that passes the test first at the boundary of its cap I, with a
+    // time load before the check after I - 1 that this check passes, and with
+    // a load inside iteration I that makes the finish late. Either way the
+    // check after I, were it made, would end the decode, but the cap ends it
+    // there first, so EARLY_TERM stays clear. The contrasts are the job
+    // without a load, and the job with cap I + 1 that the check after I ends.
+    task t_et_time_load_at_cap();
+      string kinds[4] = '{"no load", "load", "load late", "cap above"};
+      layer_setup();
+      dram.lat_min = 80;
+      dram.lat_max = 80;
+      dram.ready_pct = 100;
+      dram.gap_pct = 0;
+      source.gap_pct = 0;
+      sink.ready_pct = 100;
+      for (int layer = 0; layer <= 1; layer++) begin
+        for (int bg = 1; bg <= 2; bg++) begin
+          tb_job j = layer_job(bg, 4, 1);
+          int iters, rows, period, status;
+          longint delay = 0;
+          j.et_layer = layer;
+          if (!boundary_stop_find(j, 2, iters, rows)) continue;
+          period = sk_model_period(bg - 1, rows);
+          tb_note($sformatf("%s et_layer %0d stops on the test after iteration %0d, R %0d",
+                            j.describe(), layer, iters, rows));
+
+          // start delay, no deadline
+          begin
+            tb_job probe = layer_copy(j);
+            probe.et_enable = 1;
+            probe.et_layer = layer;
+            deadline_run(probe, rows, 0, delay);
+            tb_check(probe.recorded && (probe.record_status() & 15) == ST_DECODED && delay > 0,
+                     $sformatf("stimulus: %s not decoded", probe.describe()));
+          end
+
+          foreach (kinds[n]) begin
+            bit above = kinds[n] == "cap above";
+            bit late = kinds[n] == "load late";
+            int cap = above ? iters + 1 : iters;
+            int check_iter = kinds[n] == "load" ? iters - 1 : (n == 0 ? 0 : iters);
+            bit hit = 0;
+            tb_job run;
+            longint start, load_cycle;
+            longint unsigned loaded, finish;
+            for (int attempt = 0; attempt < 3 && !hit; attempt++) begin
+              run = layer_copy(j);
+              run.et_enable = 1;
+              run.et_layer = layer;
+              run.name = {j.name, " ", kinds[n], layer ? " et_layer 1" : " et_layer 0"};
+              cap_load_run(run, rows, cap, delay, check_iter, above ? 10 : -10, late, start,
+                           load_cycle, loaded, hit);
+            end
+            if (!hit) begin
+              tb_error($sformatf("stimulus: %s never capped at iteration %0d", run.describe(),
+                                 cap));
+              continue;
+            end
+
+            // the check after iteration I fails, after I - 1 it passes
+            finish = check_iter == 0 ? timer.time_at(start) + layer_time(bg, rows, iters) :
+                     loaded + longint'(start + layer_time(bg, rows, iters) - load_cycle - 1);
+            if (check_iter > 0) begin
+              longint unsigned at_end = timer.time_at(start + layer_time(bg, rows, iters) - 2);
+              longint unsigned earlier = timer.time_at(start + layer_time(bg, rows, iters - 1) - 2);
+              tb_check(at_end + 2 + period > run.deadline &&
+                       (check_iter < iters || earlier + 2 + period <= run.deadline) &&
+                       (finish > run.deadline) == late,
+                       $sformatf("stimulus: %s checks after iterations %0d and %0d see %0d and %0d, deadline %0d, finish time %0d, meant LATE %0b",
+                                 run.describe(), iters - 1, iters, earlier + 2 + period,
+                                 at_end + 2 + period, run.deadline, finish, late));
+            end
+            status = ST_DECODED | 1 << (4 + FL_CAPPED) | (late ? 1 << (4 + FL_LATE) : 0) |
+                     (above ? 1 << (4 + FL_EARLY_TERM) : 0);
+            expect_layer_record(run, status, iters, cap, rows - 1, finish);
+            tb_check(run.writes_seen == sk_model_job_writes(run.handle),
+                     $sformatf("%s %0d APP writes, model %0d", run.describe(), run.writes_seen,
+                               sk_model_job_writes(run.handle)));
           end
         end
       end
