@@ -294,8 +294,9 @@ mutants:
 
 # Each row of dv/checker_faults.tsv plants a one-line fault in its own copy of
 # the tree and runs its test there, which must fail and name the row's
-# assertion. A row that does not, or a checker assertion that no row targets,
-# fails the target.
+# assertion. A row that does not, a row whose assertion belongs to no checker
+# listed in scripts/checker_faults.py, or an assertion that no row targets
+# in a checker listed there as fully covered, fails the target.
 CHECKER_FAULT_IDS ?=
 
 checker-faults:

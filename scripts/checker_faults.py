@@ -8,7 +8,9 @@
 # The row is applied to a copy of the tree in build/checker_faults/ID/ by the
 # copy and apply steps of scripts/mutants.py, and passes only when the run
 # fails and its log names the assertion by its instance path. An assertion of
-# a listed checker that no row targets fails the run as well.
+# a checker in CHECKERS that no row targets fails the run as well. Checkers in
+# OPTIONAL_CHECKERS may have rows without one for each assertion, and a row
+# that names an assertion of neither map fails before any copy is made.
 
 import argparse
 import concurrent.futures
@@ -29,6 +31,14 @@ CHECKERS = {
     "rtl/out/sk_out_stage_chk.sv": "u_out_stage.u_chk",
 }
 
+# Checkers whose rows are optional, by the end of their instance path that the
+# unit testbench and the top level share. A generate index in a row's path,
+# such as g_slot[1], is left out when the row is matched to its checker.
+OPTIONAL_CHECKERS = {
+    "rtl/dec/sk_dec_ctrl_chk.sv": "u_ctrl.u_chk",
+    "rtl/dec/sk_dec_slot_chk.sv": "u_ctrl.g_slot.u_slot.u_chk",
+}
+
 HEADER = """\
 # =============================================================================
 # checker_faults.tsv : deliberate test bugs that checker assertions must catch
@@ -45,15 +55,27 @@ HEADER = """\
 # -----------------------------------------------------------------------------
 # Checkers
 # -----------------------------------------------------------------------------
+def labels(path):
+    with open(os.path.join(REPO, path), encoding="utf-8") as handle:
+        return re.findall(r"^\s*(\w+)\s*:\s*\n?\s*assert\s+property", handle.read(), re.M)
+
+
 def untargeted(rows):
-    """Assertions of the listed checkers that no row targets."""
+    """Assertions of the checkers in CHECKERS that no row targets."""
     targeted = {row["assertion"] for row in rows}
     missing = []
     for path, scope in CHECKERS.items():
-        with open(os.path.join(REPO, path), encoding="utf-8") as handle:
-            labels = re.findall(r"^\s*(\w+)\s*:\s*\n?\s*assert\s+property", handle.read(), re.M)
-        missing += [f"{scope}.{label}" for label in labels if f"{scope}.{label}" not in targeted]
+        missing += [f"{scope}.{label}" for label in labels(path)
+                    if f"{scope}.{label}" not in targeted]
     return missing
+
+
+def foreign(rows):
+    """Rows whose assertion belongs to no checker of either map."""
+    known = {f"{scope}.{label}"
+             for path, scope in {**CHECKERS, **OPTIONAL_CHECKERS}.items()
+             for label in labels(path)}
+    return [row for row in rows if re.sub(r"\[\d+\]", "", row["assertion"]) not in known]
 
 
 # -----------------------------------------------------------------------------
@@ -97,6 +119,12 @@ def run(args):
     unknown = sorted(set(args.ids) - {row["id"] for row in rows})
     if unknown or not chosen:
         print(f"checker-faults: no row {' '.join(unknown)} in {TABLE}")
+        return 1
+    strays = foreign(chosen)
+    for row in strays:
+        print(f"checker-faults: row {row['id']} names {row['assertion']}, "
+              f"an assertion of no listed checker")
+    if strays:
         return 1
     started = time.time()
     failed = 0
