@@ -1313,6 +1313,16 @@ et_layer_random          random jobs of both graphs with random et_enable and   
                          output backpressure, seeds 1 and 2
 all_zc_layer             product build: the jobs of all_zc with et_enable 1 and   model compare,
                          et_layer 1, seeds 1 and 2                                exact timing
+et_time_load_test_pass   with et_layer 0 and 1, time loads whose boundary check   EARLY_TERM, LATE,
+                         ends a decode at the boundary where the test passes,     NOT_CONFIRMED,
+                         also late and after a min_iter deferral, and one check   finish times
+                         that ends a decode an iteration before the test passes
+et_time_load_at_cap      with et_layer 0 and 1 on both graphs, a job that passes  CAPPED without
+                         the test first at the boundary of its deadline-derived   EARLY_TERM at the
+                         cap I, without a time load, with a load before the       cap, LATE, CAPPED
+                         check after I - 1 that this check passes, and with a     with EARLY_TERM
+                         load in iteration I for a late finish, and the same      below it, finish
+                         job with cap I + 1 ended by the check after I            times, model
 =======================  =======================================================  ======================
 
 Each test checks its premise on the model. In et_layer_positions each
@@ -1338,6 +1348,18 @@ an iteration, and at least two decodes must stop inside an iteration. In
 all_zc_layer each new-data codeword job is drawn again on the model, up to 20
 times, until it stops inside an iteration, and at least one decode must stop
 inside an iteration.
+
+In et_time_load_at_cap the noise is drawn on the model until the job, without
+a deadline, stops on the test after position R - 1 of an iteration I from 2 to
+6. The start delay of each graph's job is measured first without a deadline
+and with fixed memory latencies. Each run then takes a deadline of
+T(bg, R, cap) + P / 2 past its expected start, and a run whose cap at its
+actual start is another is repeated, up to three times. In every run with a
+load, the check after I, were it made, must fail, the check after I - 1 must
+pass, and the finish must be late only in the late run. The check is made only
+below the cap (Skerryn-LDPC Interface Specification, section 11), so these
+decodes end at I on their cap, without EARLY_TERM. The job with cap I + 1 is
+ended by the check after I, where the test passes, and gets EARLY_TERM.
 
 17.3 Cover points
 -----------------
@@ -1403,12 +1425,19 @@ a_offset_repeats              P + T_TAIL - 1 from its iteration start, and each
                               control)
 ============================  ===========================================================
 
-Every assertion of this table apart from a_stop_on_row and
-a_last_position_offset was seen to fire, on a fault planted by hand in a copy
-of the RTL or on a row of m65 to m72. Those two were not tried. No assertion checks EARLY_TERM itself, which the top-level
-scoreboard and the decoder-core case et_not_confirmed compare with their
-references. A hard-decision write after a stop carries the signs already
-written, so only a_layer_no_hd_after_stop sees it.
+Every assertion of this table was seen to fire, on a fault planted by hand in
+a copy of the RTL, on a row of m65 to m72, or, for a_stop_on_row and
+a_last_position_offset, on rows c23 and c24 of the checker fault table
+(section 15.5), which ``make checker-faults`` runs in the decoder-core unit
+test. In c23 the unused slot of a decode stops at every decision, and
+a_stop_on_row is the first assertion to fire, at the end of the first
+iteration. In c24 the decode control counts its cycles one behind the
+datapath, so the decision falls a cycle after the last write of position
+R - 1. a_last_position_offset fires there, in the same cycle as the decoder
+core's a_last_write_decided. No assertion checks EARLY_TERM itself, which the
+top-level scoreboard and the decoder-core case et_not_confirmed compare with
+their references. A hard-decision write after a stop carries the signs
+already written, so only a_layer_no_hd_after_stop sees it.
 
 The decoder-core case layer_rows places each stop with channels of the
 all-zero codeword in which one column is weak and of the wrong sign. It stops
