@@ -1,4 +1,4 @@
-rtl/cfg/sk_cfg_layout.sv
+rtl/cfg/sk_cfg_product.sv
 rtl/sk_pkg.sv
 rtl/if/sk_job_if.sv
 rtl/if/sk_cbuf_if.sv

@@ -19,6 +19,7 @@ module tb_harq_dma;
     int   wr_error_burst;
     bit   hold_second_read;
     bit   ties;
+    int   stall_bursts[$];
     int   pos_sum[];
     bit   pos_hit[];
   } case_t;
@@ -75,8 +76,9 @@ module tb_harq_dma;
   // ---------------------------------------------------------------------------
   // DRAM model: one ID, in-order responses, writes land at their response
   // ---------------------------------------------------------------------------
-  logic  [255:0] mem              [longint];
+  logic  [255:0] mem                 [longint];
   int            ar_of_job = 0;
+  int            ar_beats_of_job = 0;
   int            aw_of_job = 0;
   case_t         current;
   bit            have_current = 0;
@@ -145,6 +147,7 @@ module tb_harq_dma;
         end
       end
       ar_of_job++;
+      ar_beats_of_job += burst.len;
       reads_open++;
       if (reads_open > max_reads_open) max_reads_open = reads_open;
       rd_queue.push_back(burst);
@@ -253,6 +256,26 @@ module tb_harq_dma;
   int rsp_tags[$];
   bit released = 0;
 
+  // A stall case holds the new sums of the lower and then the upper half of the
+  // last stored beat of each listed read burst, for twice the longest read
+  // latency each. The first hold lets the reads fill the read buffer. The second
+  // keeps the walk between the two halves while the next burst could land.
+  localparam int READ_BUFFER_BEATS = 8 * BURST_MAX;
+  bit stall_start;
+  int stall_until = 0;
+  int stall_held = -1;
+  int stall_lower_cycle = 0;
+  int stall_lower_reads = 0;
+  int stalls_seen = 0;
+
+  function automatic int stall_burst(input int beat);
+    if (!current.job.desc.sb_format || (beat % (2 * BURST_MAX)) / 2 != BURST_MAX - 2) return -1;
+    foreach (current.stall_bursts[i]) begin
+      if (current.stall_bursts[i] == beat / (2 * BURST_MAX)) return current.stall_bursts[i];
+    end
+    return -1;
+  endfunction
+
   always @(posedge clk) begin
     cbuf.req_ready <= throughput || ($urandom_range(4) != 0);
   end
@@ -272,8 +295,14 @@ module tb_harq_dma;
     cbuf.rsp_valid = 1'b0;
     forever begin
       @(posedge clk);
-      if (cbuf.rsp_valid && cbuf.rsp_ready) void'(rsp_tags.pop_front());
-      if (rsp_tags.size() != 0 && (throughput || $urandom_range(
+      if (cbuf.rsp_valid && cbuf.rsp_ready) note_stall(rsp_tags.pop_front());
+      stall_start = rsp_tags.size() != 0 && rsp_tags[0] > stall_held
+                 && !(cbuf.rsp_valid && !cbuf.rsp_ready);
+      if (stall_start && stall_burst(rsp_tags[0]) >= 0) begin
+        stall_held  = rsp_tags[0];
+        stall_until = cycle + 2 * lat_max;
+      end
+      if (rsp_tags.size() != 0 && cycle >= stall_until && (throughput || $urandom_range(
               3
           ) != 0 || cbuf.rsp_valid && !cbuf.rsp_ready)) begin
         int beat;
@@ -661,14 +690,14 @@ module tb_harq_dma;
   // Each buffer is one HARQ process with its own format and level table. A
   // byte-format process draws new level bits for every job, since they are
   // reserved and ignored there.
-  case_t   cases          [      $];
+  case_t   cases          [          $];
   expect_t expected;
-  int      geometry_zc    [BUFFERS];
-  int      geometry_bg    [BUFFERS];
-  int      geometry_ncb   [BUFFERS];
-  int      geometry_filler[BUFFERS];
-  bit      process_nibble [BUFFERS];
-  levels_t process_levels [BUFFERS];
+  int      geometry_zc    [BUFFERS + 1];
+  int      geometry_bg    [BUFFERS + 1];
+  int      geometry_ncb   [BUFFERS + 1];
+  int      geometry_filler[BUFFERS + 1];
+  bit      process_nibble [BUFFERS + 1];
+  levels_t process_levels [BUFFERS + 1];
   int      fixed_e = 0;
   int      case_id = 0;
 
@@ -812,6 +841,29 @@ module tb_harq_dma;
       if (hits[p] && $urandom_range(1)) sums[p] = targets[$urandom_range(targets.size()-1)];
     end
   endfunction
+
+  // Full-size 4-bit walks on a buffer of their own, beside the four of the
+  // random cases. Each read burst listed ends on a stored beat that the walk
+  // splits with a stall, 15 at most so that the burst 8 later is a full one.
+  localparam int FULL_BUFFER = BUFFERS;
+
+  task automatic add_read_ahead_cases();
+    case_t c;
+    geometry_zc[FULL_BUFFER]     = 384;
+    geometry_bg[FULL_BUFFER]     = 0;
+    geometry_ncb[FULL_BUFFER]    = 66 * 384;
+    geometry_filler[FULL_BUFFER] = 0;
+    fixed_e                      = 66 * 384;
+    set_process(FULL_BUFFER, 1, LEVELS_SPREAD);
+    cases.push_back(make_case(case_id++, FULL_BUFFER, 1, ST_DECODED, -1, 0, -1, 0));
+    c = make_case(case_id++, FULL_BUFFER, 0, ST_DECODED, -1, 0, -1, 0);
+    c.stall_bursts = '{0, 7, 15};
+    cases.push_back(c);
+    c = make_case(case_id++, FULL_BUFFER, 0, ST_DECODED, -1, 0, -1, 0);
+    c.stall_bursts = '{3, 11};
+    cases.push_back(c);
+    fixed_e = 0;
+  endtask
 
   // back-to-back full-size jobs for the load-time budget
   task automatic build_throughput_cases();
@@ -981,6 +1033,9 @@ module tb_harq_dma;
       cases.push_back(make_case(case_id++, $urandom_range(BUFFERS - 1), 0, ST_DECODED, -1, 0, -1, 0
                       ));
     end
+
+    // walks that fill the read buffer, split by stalls
+    if (ZC_MAX >= 384) add_read_ahead_cases();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1016,16 +1071,20 @@ module tb_harq_dma;
       @(posedge clk);
       while (!job_in.ready) @(posedge clk);
       job_in.valid <= 1'b0;
-      current       = cases[index];
-      have_current  = 1;
-      ar_of_job     = 0;
-      aw_of_job     = 0;
-      hold_start    = cycle;
-      released      = 0;
-      claims_of_job = 0;
-      done_of_job   = 0;
-      load_start    = cycle;
-      expected      = reference(cases[index]);
+      current         = cases[index];
+      have_current    = 1;
+      ar_of_job       = 0;
+      ar_beats_of_job = 0;
+      aw_of_job       = 0;
+      stall_held      = -1;
+      stall_until     = 0;
+      stalls_seen     = 0;
+      hold_start      = cycle;
+      released        = 0;
+      claims_of_job   = 0;
+      done_of_job     = 0;
+      load_start      = cycle;
+      expected        = reference(cases[index]);
       note_case(cases[index], expected);
       while (!(job_out.valid && job_out.ready) && cycle < WATCHDOG) @(posedge clk);
       if (cycle >= WATCHDOG) break;
@@ -1059,6 +1118,14 @@ module tb_harq_dma;
     if (got.status != expected.status) begin
       fail($sformatf(
            "job %0d status %h, expected %h", c.job.desc.job_id, got.status, expected.status));
+    end
+    if (stalls_seen != c.stall_bursts.size()) begin
+      fail($sformatf(
+           "job %0d split %0d stored beats by a stall, expected %0d",
+           c.job.desc.job_id,
+           stalls_seen,
+           c.stall_bursts.size()
+           ));
     end
     if (c.job.status.code == ST_DECODED) begin
       load_cycles.push_back(cycle - load_start);
@@ -1149,6 +1216,7 @@ module tb_harq_dma;
     KIND_REJECT_TO_BYTE,
     KIND_REJECT_LEVELS,
     KIND_BYTE_LEVELS_COMBINED,
+    KIND_READ_AHEAD_STALL,
     KINDS
   } kind_e;
 
@@ -1182,6 +1250,39 @@ module tb_harq_dma;
     if (!nibble && nonzero_levels && !c.job.desc.new_data && !x.status.flags[FL_ZERO_OLD])
       kind_count[KIND_BYTE_LEVELS_COMBINED]++;
   endfunction
+
+  // Each split must last longer than a read's latency plus a burst, and begin
+  // with the read buffer full, so that only the slot of the split beat keeps
+  // the next burst out.
+  task automatic note_stall(input int beat);
+    int burst;
+    burst = stall_burst(beat);
+    if (burst < 0) return;
+    if (beat % 2 == 0) begin
+      stall_lower_cycle = cycle;
+      stall_lower_reads = ar_beats_of_job;
+      return;
+    end
+    if (cycle - stall_lower_cycle <= lat_max + 2 * BURST_MAX) begin
+      fail($sformatf(
+           "job %0d split of walk beat %0d lasts only %0d cycles",
+           current.job.desc.job_id,
+           beat,
+           cycle - stall_lower_cycle
+           ));
+    end
+    if (stall_lower_reads != BURST_MAX * burst + READ_BUFFER_BEATS) begin
+      fail($sformatf(
+           "job %0d split of walk beat %0d began with %0d beats read, expected %0d",
+           current.job.desc.job_id,
+           beat,
+           stall_lower_reads,
+           BURST_MAX * burst + READ_BUFFER_BEATS
+           ));
+    end
+    stalls_seen++;
+    kind_count[KIND_READ_AHEAD_STALL]++;
+  endtask
 
   task automatic check_case_kinds();
     if (throughput) return;
