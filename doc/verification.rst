@@ -107,7 +107,7 @@ dec_core        decoder core against a layered reference model
 dec_mem         APP banks, C2V store and offset side store
 deadline        time base, iteration cap and boundary checks against a reference
 front_end       job front end with the AXI arbiter and a memory model
-harq_dma        HARQ combiner and soft-buffer DMA
+harq_dma        HARQ combiner and soft-buffer DMA, on the 384-lane build
 out_stage       output stage: packets, CRC check, shares and TB CRC, split
                 buffers, release and hand-off against a reference of the
                 interface
@@ -401,8 +401,10 @@ section 16.6.
 ``make coverage`` builds every unit test and every top-level run of the
 layout build with Verilator line and branch coverage, merges the results and
 gates lines and branches of ``rtl/`` at 90%. Exclusions, each with its reason,
-are listed in ``dv/coverage_exclusions.txt``. Runs of the 384-lane build are
-left out, because their coverage build takes over half an hour to compile.
+are listed in ``dv/coverage_exclusions.txt``. Top-level runs of the 384-lane
+build are left out, because their coverage build takes over half an hour to
+compile. The HARQ unit test is built for the 384-lane build and is included,
+because its coverage build, of the DMA alone, takes about three minutes.
 The last run gave 96.5% of lines and 97.2% of branches.
 
 10. Formal Proofs
@@ -570,6 +572,10 @@ whose walk steps one beat a fire and keeps its format during a walk. eqy
 could not prove it, because it cuts both designs at the matched registers and
 so loses the walk order. The DMA checker asserts that order in every
 simulation (a_walk_steps, a_walk_format_held). The target runs both proofs.
+
+The HARQ unit test moved to the 384-lane build with its read ahead case
+(section 16.3). The thirteen rows that name it were run again there with the
+same outcome: twelve are killed and m58 survives.
 
 12. Gate-Level Simulation
 =========================
@@ -1150,7 +1156,28 @@ write error              error responses on a 4-bit data beat and on the pending
                          header
 back to back             4-bit and byte-format walks back to back at one walk beat a
                          cycle
+read ahead               full-size 4-bit retransmissions (BG1, Zc = 384, 397 stored
+                         beats) whose reads fill the 128-beat read buffer, with the
+                         new sums of the last stored beat of a read burst held twice
+                         the longest read latency before its lower half and again
+                         between its halves: the APP columns and every stored code
+                         against the reference
 =======================  =============================================================
+
+The unit test runs on the 384-lane build, because a walk of the layout build
+spans at most 34 stored beats and never reuses a read-buffer slot. In the read
+ahead case each split falls on the last stored beat of read bursts 0, 3, 7, 11
+and 15, so that the burst eight later, which would take over its slot, is a
+full one. The test checks its premise at each split. When the lower half is
+issued, the reads asked for must reach exactly 128 beats past the start of the
+split beat's burst, and the gap to the upper half must exceed the longest read
+latency by more than 32 cycles. A slot freed after the first of its two walk
+beats lets that burst land in the split beat's slot, so the upper half
+combines a beat 128 later. The planted fault of row c23 of the checker fault
+table does exactly that and fires ``a_walk_slot_intact``. With the DMA checker
+left out of the build it also fails every seed through the data compare alone,
+on the APP columns and the stored codes of the upper halves of the split
+beats.
 
 The soft-buffer order proof of section 10 (sk_harq_dma) takes the format of
 each job as a free input, with Ncb up to 992 as before, so a 4-bit walk spans
@@ -1206,7 +1233,8 @@ a_stored_past_ncb_zero        every byte or nibble past Ncb in a written data be
                               odd 4-bit walk
 a_walk_slot_intact            the stored beat of the walk beat being issued is still
                               in its read-buffer slot, so no slot is freed before both
-                              of its halves are used
+                              of its halves are used (row c23 of the checker fault
+                              table, in the HARQ unit test's read ahead case)
 a_header_format               every header written carries the job's format, and the
                               job's levels in the 4-bit format or 0 in the byte format
 a_walk_steps,                 the walk steps one beat a fire or returns to 0, and the
