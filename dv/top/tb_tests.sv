@@ -518,6 +518,7 @@ package sk_tb_tests;
         "et_layer_deadline_skip": t_et_layer_deadline_skip();
         "all_zc_layer":       t_all_zc_layer();
         "et_time_load_test_pass": t_et_time_load_test_pass();
+        "bank_invalid_hd_wait": t_bank_invalid_hd_wait();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
       finish_test();
@@ -6372,6 +6373,44 @@ package sk_tb_tests;
           end
         end
       end
+    endtask
+
+
+    // -------------------------------------------------------------------------
+    // Probes where features meet
+    // -------------------------------------------------------------------------
+    // Both hard-decision buffers stay claimed behind a held output sink, so a
+    // decode start cannot happen until the first packet has left. A job on an
+    // invalid bank ends at that start, so its t_start lies after the release.
+    task t_bank_invalid_hd_wait();
+      tb_job a, b, c;
+      longint release_cycle, taken;
+      host.init();
+      load_table(0, "uniform", 1);
+      sink.ready_pct = 100;
+      sink.hold_until = sys.cycle + 30000;
+      release_cycle = sink.hold_until;
+      a = from_vector(V_SMOKE_BG2);
+      b = from_vector(V_SMOKE_BG1);
+      c = from_vector(V_BG2_ZC32);
+      c.ofs_bank = 1;
+      c.name = "invalid bank";
+      submit_and_send(a);
+      submit_and_send(b);
+      submit_and_send(c);
+      wait_records();
+      tb_check((c.final_status & 15) == ST_BANK_INVALID,
+               $sformatf("stimulus: %s status %h, meant BANK_INVALID", c.describe(),
+                         c.final_status));
+      tb_check(a.decode_cycle >= 0 && b.decode_cycle >= 0 && b.finish_cycle < release_cycle,
+               $sformatf("stimulus: decodes in cycles %0d and %0d, second finishes in %0d, sink held until %0d",
+                         a.decode_cycle, b.decode_cycle, b.finish_cycle, release_cycle));
+      taken = timer.cycle_of(c.record_raw[191:128], sys.cycle);
+      tb_note($sformatf("%s taken in cycle %0d, first TLAST in cycle %0d, sink held until %0d",
+                        c.describe(), taken, a.tlast_cycle, release_cycle));
+      tb_check(taken > a.tlast_cycle,
+               $sformatf("%s ended BANK_INVALID in cycle %0d with both hard-decision buffers claimed, before the first TLAST in cycle %0d",
+                         c.describe(), taken, a.tlast_cycle));
     endtask
 
   endclass
