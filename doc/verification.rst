@@ -1461,3 +1461,23 @@ before any of them was run (section 11). Each names the decoder-core unit
 test, which kills all eight. Seven are caught by the checker assertions of
 section 17.4 and m72, which lets EARLY_TERM be set at the cap, by the flag
 compare of the case et_not_confirmed.
+
+18. Features Combined
+=====================
+
+The features above were each verified on their own. The top-level tests
+below combine them in one run, on the layout build. A test that fails on the
+current RTL is listed in ``dv/known_failures.txt`` with its reason.
+
+====================  =======================================================  ======================
+Test                  Stimulus                                                 Checks
+====================  =======================================================  ======================
+bank_invalid_hd_wait  two decoded jobs hold both hard-decision buffers behind  t_start of the
+                      a held output sink, then a job on an invalid offset      BANK_INVALID job after
+                      bank                                                     the first TLAST
+feature_mix           marked half jobs of the pair group in pairs behind       every check of the
+                      leaders, random et_enable, et_layer, min_iter and caps,  scoreboard
+                      deadline skips, 4-bit buffers on half the jobs, a
+                      format-1 table on bank 0, time loads while they run,
+                      random stream and output backpressure, two runs
+====================  =======================================================  ======================

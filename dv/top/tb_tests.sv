@@ -519,6 +519,7 @@ package sk_tb_tests;
         "all_zc_layer":       t_all_zc_layer();
         "et_time_load_test_pass": t_et_time_load_test_pass();
         "bank_invalid_hd_wait": t_bank_invalid_hd_wait();
+        "feature_mix":        t_feature_mix();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
       finish_test();
@@ -6377,7 +6378,7 @@ package sk_tb_tests;
 
 
     // -------------------------------------------------------------------------
-    // Probes where features meet
+    // Features combined
     // -------------------------------------------------------------------------
     // Both hard-decision buffers stay claimed behind a held output sink, so a
     // decode start cannot happen until the first packet has left. A job on an
@@ -6411,6 +6412,50 @@ package sk_tb_tests;
       tb_check(taken > a.tlast_cycle,
                $sformatf("%s ended BANK_INVALID in cycle %0d with both hard-decision buffers claimed, before the first TLAST in cycle %0d",
                          c.describe(), taken, a.tlast_cycle));
+    endtask
+
+
+    // Marked half jobs of the pair group decode in pairs behind leaders, with
+    // layer-level and iteration-level stops, deadline skips, 4-bit buffers, a
+    // weighted table and time loads while they run. The scoreboard judges
+    // every record, packet, TB step and buffer.
+    task t_feature_mix();
+      int rounds = 8;
+      int pairs = group_size(TBG_PAIR);
+      void'($value$plusargs("jobs=%d", rounds));
+      host.dring_size = 32;
+      host.init();
+      load_weighted(0, "mild", 0, 0, 1, 0);
+      load_table(1, "random");
+      sb4_percent = 50;
+      sb4_shape = "recommended";
+      for (int k = 0; k < rounds; k++) begin
+        tb_job jobs[$];
+        int bank = rng.range(0, 1);
+        sink.ready_pct = rng.range(20, 100);
+        source.gap_pct = rng.range(0, 20);
+        pair_submit(leader_job(rng.range(2, 10)));
+        tb_whole(transport(TBG_PAIR, k % pairs), k % TB_CONTEXTS, jobs);
+        foreach (jobs[r]) begin
+          tb_job j = jobs[r];
+          j.want_tb_flags = -1;
+          j.ofs_bank = bank;
+          j.max_iter = rng.range(2, 12);
+          j.min_iter = rng.range(1, 2);
+          j.et_enable = rng.chance(70);
+          j.et_layer = rng.chance(60);
+          if (rng.chance(15)) j.deadline = 100;
+          else if (rng.chance(30))
+            j.deadline = timer.time_at(sys.cycle) + longint'(rng.range(5000, 40000));
+          pair_submit(j);
+        end
+        if (rng.chance(40)) pair_submit(random_job(pick_half_zc()));
+        if (rng.chance(50))
+          timer.request_load(sys.cycle + rng.range(200, 3000),
+                             timer.time_at(sys.cycle) + longint'(rng.range(0, 20000)));
+      end
+      wait_records(600000);
+      tb_note($sformatf("FEATURE_MIX %0d rounds, %0d paired records", rounds, sb.paired_count()));
     endtask
 
   endclass
