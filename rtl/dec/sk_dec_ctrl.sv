@@ -142,9 +142,12 @@ module sk_dec_ctrl
 
   assign start = (state == S_CHECK) && !pass && !bank_wait && !bank_bad && hd_any;
 
-  // a job that is not decoded gives its loaded halves back without a decode
+  // A job that is not decoded gives its loaded halves back without a decode.
+  // One on an invalid bank still waits for a free hard-decision buffer,
+  // because its record takes the time of the decode start it would have had.
   assign drop = (state == S_CHECK)
-                && ((pass && (head.sides != SIDES_NONE)) || (!pass && !bank_wait && bank_bad));
+                && ((pass && (head.sides != SIDES_NONE))
+                    || (!pass && !bank_wait && bank_bad && hd_any));
   assign take = (state == S_CHECK) && (pass || drop || start);
 
   // B pairs only if it is already queued, so A never waits for it
