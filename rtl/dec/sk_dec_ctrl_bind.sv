@@ -34,5 +34,7 @@ bind sk_dec_ctrl sk_dec_ctrl_chk u_chk (
     .rel          (rel),
     .dec_acquire  (dec_acquire),
     .dec_release  (dec_release),
-    .hd_claim     (hd.claim)
+    .hd_claim     (hd.claim),
+    .drop         (drop),
+    .hd_free      (hd.free)
 );

@@ -38,7 +38,9 @@ module sk_dec_ctrl_chk
     input logic [         15:0]             rel,
     input logic                             dec_acquire,
     input logic                             dec_release,
-    input logic                             hd_claim
+    input logic                             hd_claim,
+    input logic                             drop,
+    input logic [          1:0]             hd_free
 );
   import sk_sched_pkg::*;
 
@@ -86,6 +88,21 @@ module sk_dec_ctrl_chk
   a_one_claim :
   assert property (@(posedge clk) disable iff (!rst_n) hd_claim |=> !hd_claim)
   else $error("decode control: two hard-decision claims for one decode start");
+
+  // ---------------------------------------------------------------------------
+  // Jobs ended without a decode
+  // ---------------------------------------------------------------------------
+  // A job dropped while its status still reads DECODED has found its offset
+  // bank invalid. That end stands for its decode start, so it needs a free
+  // buffer as a start does.
+  a_bank_invalid_hd_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop && (head.status.code == ST_DECODED) |-> hd_free != '0)
+  else
+    $error(
+        "decode control: job %0d ended BANK_INVALID with both hard-decision buffers claimed",
+        head.desc.job_id
+    );
 
   // ---------------------------------------------------------------------------
   // Exact timing
