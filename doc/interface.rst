@@ -1010,13 +1010,16 @@ combines with the old buffer as if the INVALID job had not been posted.
 
 The decode of a job starts when its APP data is loaded, the previous decode
 has ended, a hard-decision buffer is free, and its offset bank is not loading.
-A half job can take the next job along in the same start (section 17.3), and
-each job of such a pair gets its own cap by the rules below. If the offset
-bank is then invalid, the job ends with BANK_INVALID. Otherwise, with
-tau = time(t_s), the cap is the largest I <= max_iter for which
-tau + T(bg, R, I) <= deadline, or 0 if none fits. If cap < min_iter the job
-ends with DEADLINE_SKIP and is not decoded. Its soft buffer is still combined
-and written back. The CAPPED flag is set on a decoded job when cap < max_iter.
+A job that has already ended INVALID, NO_DATA or LENGTH_ERROR takes no decode
+start. A half job can take the next job along in the same start (section
+17.3), and each job of such a pair gets its own cap by the rules below. If the
+offset bank is then invalid, the job ends with BANK_INVALID. It has waited for
+a free hard-decision buffer like any other start, but claims none, and its
+t_start is the time of that start. Otherwise, with tau = time(t_s), the cap
+is the largest I <= max_iter for which tau + T(bg, R, I) <= deadline, or 0 if
+none fits. If cap < min_iter the job ends with DEADLINE_SKIP and is not
+decoded. Its soft buffer is still combined and written back. The CAPPED flag
+is set on a decoded job when cap < max_iter.
 
 If the time counter is loaded after t_s, the decode continues past the
 boundary after iteration k < cap only if time(t_s + T(bg, R, k) - 2) + 2 +
