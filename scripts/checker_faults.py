@@ -37,6 +37,7 @@ CHECKERS = {
 OPTIONAL_CHECKERS = {
     "rtl/dec/sk_dec_ctrl_chk.sv": "u_ctrl.u_chk",
     "rtl/dec/sk_dec_slot_chk.sv": "u_ctrl.g_slot.u_slot.u_chk",
+    "rtl/input/sk_harq_dma_chk.sv": "u_chk",
 }
 
 HEADER = """\
@@ -71,11 +72,20 @@ def untargeted(rows):
 
 
 def foreign(rows):
-    """Rows whose assertion belongs to no checker of either map."""
-    known = {f"{scope}.{label}"
+    """Rows whose assertion belongs to no checker of either map.
+
+    A scope may sit below the instance that the run reports, as in a unit
+    testbench (dut.u_chk) or the top level (u_dec_core.u_ctrl.u_chk).
+    """
+    known = [f"{scope}.{label}"
              for path, scope in {**CHECKERS, **OPTIONAL_CHECKERS}.items()
-             for label in labels(path)}
-    return [row for row in rows if re.sub(r"\[\d+\]", "", row["assertion"]) not in known]
+             for label in labels(path)]
+
+    def listed(assertion):
+        path = re.sub(r"\[\d+\]", "", assertion)
+        return any(path == name or path.endswith("." + name) for name in known)
+
+    return [row for row in rows if not listed(row["assertion"])]
 
 
 # -----------------------------------------------------------------------------
