@@ -1359,7 +1359,9 @@ static void combine(job_t *j)
 }
 
 /* A job that ends without usable data and carries the new-data flag leaves a
- * pending header, so the next reader takes its buffer as zero. */
+ * pending header, so the next reader takes its buffer as zero. A flush header
+ * with an error response sets WRITE_ERROR and leaves the old buffer as it was,
+ * since the flush writes nothing else. */
 static void flush_buffer(job_t *j)
 {
     sbuf_t *b = sb_find(j->sb_addr, 1);
@@ -1369,6 +1371,10 @@ static void flush_buffer(job_t *j)
     j->sb_image = (uint8_t *)calloc(32, 1);
     write_header(j->sb_image, j, 1, 0, 0, none);
     j->sb_mode = SK_SB_FLUSHED;
+    if (j->write_error) {
+        j->flags |= 1 << SK_FL_WRITE_ERROR;
+        return;
+    }
     if (b)
         memcpy(b->bytes, j->sb_image, 32);
 }

@@ -1762,11 +1762,23 @@ package sk_tb_pkg;
           mode = sk_model_job_sb_mode(j.handle);
           if (mode == SB_UNTOUCHED) continue;
           if (j.sb_addr < ev.addr || j.sb_addr > ev.addr + 32 * ev.len) continue;
+          if (ev.err && mode == SB_FLUSHED) flush_failed(j);
           if (ev.err) break;
           check_buffer(j, mode);
           break;
         end
       end
+    endfunction
+
+    // A flush header with an error response is the job's only write, so the
+    // old buffer stays in memory and the next job's walk counts from here.
+    function void flush_failed(tb_job j);
+      int last = dram.log.size() - 1;
+      while (last >= 0 && !(dram.log[last].kind == LOG_B && dram.log[last].addr == j.sb_addr)) last--;
+      j.sb_checked = 1;
+      log_mark[j.sb_addr] = last;
+      tb_check(j.write_error != WERR_NONE,
+               $sformatf("%s flush header failed without an injected write error", j.describe()));
     endfunction
 
     function void check_buffer(tb_job j, int mode);
