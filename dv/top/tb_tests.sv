@@ -37,9 +37,10 @@ package sk_tb_tests;
   localparam int TBG_LONG = 8;
   localparam int TBG_SMALLEST = 9;
 
-  // watchdog in cycles, longer for the 255-codeblock TB
+  // watchdog in cycles, longer for the 255-codeblock TB and the cross-feature
+  // regression, whose soak runs set +max_cycles for their job count
   function automatic longint cycle_limit(string test);
-    return test == "tb_multi" ? 64'd4_000_000 : 64'd600_000;
+    return test inside {"tb_multi", "xfeat_random"} ? 64'd4_000_000 : 64'd600_000;
   endfunction
 
   localparam longint unsigned OFS_IMAGE_ADDR = 40'h00_0003_0000;

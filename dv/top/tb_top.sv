@@ -7,6 +7,7 @@ module tb_top;
   import sk_model_dpi::*;
   import sk_tb_pkg::*;
   import sk_tb_tests::*;
+  import sk_tb_xfeat::*;
 
   // ===========================================================================
   // Clock, reset and cycle count
@@ -223,6 +224,7 @@ module tb_top;
     string           root;
     longint unsigned seed;
     longint          max_cycles;
+    tb_xfeat         xfeat;
 
     if (!$value$plusargs("test=%s", test)) test = "smoke_bg2";
     if (!$value$plusargs("root=%s", root)) root = ".";
@@ -260,7 +262,12 @@ module tb_top;
       begin
         env.start();
         env.apply_reset(10);
-        env.run_test(test);
+        if (test == "xfeat_random") begin
+          xfeat = new(env);
+          xfeat.run();
+        end else begin
+          env.run_test(test);
+        end
       end
       begin
         wait (sys.cycle >= max_cycles);

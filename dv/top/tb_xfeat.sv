@@ -1,0 +1,863 @@
+// =============================================================================
+// tb_xfeat.sv : cross-feature random regression
+// =============================================================================
+package sk_tb_xfeat;
+
+  import sk_pkg::*;
+  import sk_model_dpi::*;
+  import sk_tb_pkg::*;
+  import sk_tb_tests::*;
+
+  // ===========================================================================
+  // Cover bins
+  // Counted by hand and printed as COVER lines, so that both simulators count
+  // them alike and the regression can sum them over its seeds.
+  // ===========================================================================
+  localparam int TERM_OFF = 0;
+  localparam int TERM_ITERATION = 1;
+  localparam int TERM_LAYER = 2;
+  localparam int CODES = 6;
+
+  // events, as bits of a job's event mask
+  localparam int EV_READ_ERROR = 0;
+  localparam int EV_WRITE_DATA = 1;
+  localparam int EV_WRITE_HEADER = 2;
+  localparam int EV_TIMEOUT = 3;
+  localparam int EV_TIME_FORWARD = 4;
+  localparam int EV_TIME_BACKWARD = 5;
+  localparam int EV_RELOAD_IDLE = 6;
+  localparam int EV_RELOAD_BUSY = 7;
+  localparam int EV_STRAY = 8;
+  localparam int EVENTS = 9;
+
+  localparam string EVENT_NAMES[EVENTS] = '{
+      "read_error", "write_error_data", "write_error_header", "nodata_timeout", "time_forward",
+      "time_backward", "reload_idle_bank", "reload_busy_bank", "stray"
+  };
+  localparam string CODE_NAMES[CODES] = '{
+      "decoded", "invalid", "no_data", "length_error", "deadline_skip", "bank_invalid"
+  };
+  localparam string TERM_NAMES[3] = '{"off", "iter", "layer"};
+
+  // Interface Specification, section 17: a paired record is DECODED or
+  // DEADLINE_SKIP, since a pair needs a valid bank and two loaded jobs
+  function automatic bit job_bin_allowed(int paired, int code);
+    return !paired || code == ST_DECODED || code == ST_DEADLINE;
+  endfunction
+
+  // Interface Specification, sections 9.3, 10.3 and 10.5
+  function automatic bit event_bin_allowed(int event_id, int code);
+    case (event_id)
+      EV_READ_ERROR, EV_WRITE_DATA: return code inside {ST_DECODED, ST_DEADLINE, ST_BANK_INVALID};
+      EV_WRITE_HEADER: return code != ST_INVALID;
+      EV_TIMEOUT: return code inside {ST_INVALID, ST_NO_DATA};
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic string job_bin_name(int format, int term, int paired, int marked, int image,
+                                         int code);
+    return $sformatf("xf_%s_%s_%s_%s_ofs%0d_%s", format ? "sb4" : "byte", TERM_NAMES[term],
+                     paired ? "pair" : "alone", marked ? "tb" : "untb", image, CODE_NAMES[code]);
+  endfunction
+
+  function automatic string event_bin_name(int event_id, int code);
+    return $sformatf("xfe_%s_%s", EVENT_NAMES[event_id], CODE_NAMES[code]);
+  endfunction
+
+  // one bin of the job cross, which a job is built to reach
+  typedef struct {
+    int format;
+    int term;
+    int paired;
+    int marked;
+    int image;
+    int code;
+  } xf_target_t;
+
+  // ===========================================================================
+  // Test
+  // ===========================================================================
+  class tb_xfeat;
+    tb_env           env;
+    tb_rng           rng;
+    xf_target_t      targets[$];
+    int              job_count = 100;
+
+    // soft-buffer pool and the job that last set each buffer's geometry
+    longint unsigned pool[$];
+    tb_job           pool_last[int];
+
+    // offset banks as the test loaded them: image format and CRC result
+    int              bank_format[2];
+    bit              bank_valid[2];
+    int              image_slot = 0;
+
+    // per job ID: image format of the named bank, planned code, events
+    int              job_image[int];
+    int              job_code[int];
+    int              job_events[int];
+
+    // bins each job was built for, and bins drawn again after a miss
+    xf_target_t      job_target[int];
+    tb_job           planned[$];
+    int              planned_seen = 0;
+    xf_target_t      retry[$];
+    int              retried[string];
+
+    // open transport blocks by context
+    tb_transport     context_tb[TB_CONTEXTS];
+    int              context_next[TB_CONTEXTS];
+    int              context_turn = 0;
+
+    // jobs without a packet since the last job with one
+    tb_job           trailing[$];
+    int              nodata_timeout;
+    int              strays_since_reset = 0;
+    int              reset_at = -1;
+
+    // counts of the run
+    int              counts[string];
+    int unsigned     job_hits[string];
+    int unsigned     event_hits[string];
+
+    function new(tb_env env);
+      this.env = env;
+      this.rng = env.rng;
+    endfunction
+
+    function void count(string name);
+      if (!counts.exists(name)) counts[name] = 0;
+      counts[name]++;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Targets
+    // -------------------------------------------------------------------------
+    // Paired bins sit next to each other with the image format outside the
+    // marking, so the two jobs of a pair can take two neighbouring bins.
+    function void build_targets();
+      for (int code = 0; code < CODES; code++)
+        for (int paired = 0; paired < 2; paired++)
+          for (int image = 0; image < 2; image++)
+            for (int marked = 0; marked < 2; marked++)
+              for (int term = 0; term < 3; term++)
+                for (int format = 0; format < 2; format++) begin
+                  xf_target_t t;
+                  if (!job_bin_allowed(paired, code)) continue;
+                  t.format = format;
+                  t.term = term;
+                  t.paired = paired;
+                  t.marked = marked;
+                  t.image = image;
+                  t.code = code;
+                  targets.push_back(t);
+                end
+    endfunction
+
+    // Step n of the walk. A fixed stride coprime to the bin count spreads the
+    // codes and features over every stretch of the walk.
+    function xf_target_t walk_target(int n);
+      int stride = targets.size() / 2 + 1;
+      while (gcd(stride, targets.size()) != 1) stride++;
+      return targets[int'((longint'(n) * stride) % targets.size())];
+    endfunction
+
+    function int gcd(int a, int b);
+      while (b != 0) begin
+        int r = a % b;
+        a = b;
+        b = r;
+      end
+      return a;
+    endfunction
+
+    function string target_name(xf_target_t t);
+      return job_bin_name(t.format, t.term, t.paired, t.marked, t.image, t.code);
+    endfunction
+
+    function string recorded_name(tb_job j);
+      int term = !j.et_enable ? TERM_OFF : j.et_layer ? TERM_LAYER : TERM_ITERATION;
+      int code = int'(j.record_raw[19:16]);
+      int image = job_image.exists(j.job_id) ? job_image[j.job_id] : 0;
+      if (code >= CODES) return "";
+      return job_bin_name(j.sb_format, term, j.paired, j.tb_mark, image, code);
+    endfunction
+
+    // a bin missed by its job, or lost with it in a reset, is drawn again,
+    // twice at most
+    function void miss(xf_target_t t);
+      string name = target_name(t);
+      if (!retried.exists(name)) retried[name] = 0;
+      count("bin_missed");
+      if (retried[name] >= 2) return;
+      retried[name]++;
+      retry.push_back(t);
+    endfunction
+
+    function void find_misses();
+      while (planned_seen < planned.size()) begin
+        tb_job j = planned[planned_seen];
+        if (!j.recorded && !j.dropped) break;
+        planned_seen++;
+        if (j.dropped || recorded_name(j) != target_name(job_target[j.job_id])) begin
+          tb_note($sformatf("XFEAT %s built for %s, ended %s", j.describe(),
+                            target_name(job_target[j.job_id]),
+                            j.dropped ? "dropped by a reset" : recorded_name(j)));
+          miss(job_target[j.job_id]);
+        end
+      end
+    endfunction
+
+    function void plan(tb_job j, xf_target_t t);
+      job_target[j.job_id] = t;
+      planned.push_back(j);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Main loop
+    // -------------------------------------------------------------------------
+    task run();
+      longint unsigned seed = 1;
+      int              made = 0;
+      int              walked = 0;
+      int              next_target;
+      void'($value$plusargs("jobs=%d", job_count));
+      void'($value$plusargs("seed=%d", seed));
+      env.test_name = "xfeat_random";
+      build_targets();
+
+      // Each seed starts its walk over the bins where the seed before it
+      // stopped, so the seeds of the regression share the bins out.
+      next_target = int'(((seed - 1) * longint'(job_count)) % longint'(targets.size()));
+      if (rng.chance(70)) reset_at = rng.range(job_count / 3, 2 * job_count / 3);
+      tb_note($sformatf("XFEAT %0d bins walked from bin %0d", job_count, next_target));
+      env.sb.release_models = 1;
+      env.host.dring_size = 32;
+      nodata_timeout = rng.range(1500, 3000);
+      env.host.init(nodata_timeout);
+      env.load_transports();
+      for (int p = 0; p < 6; p++) pool.push_back(env.new_buffer());
+      start_banks();
+
+      while (walked < job_count) begin
+        xf_target_t t;
+        bit          again = retry.size() > 0 && rng.chance(50);
+        find_misses();
+        if (again) begin
+          t = retry.pop_front();
+        end else begin
+          t = walk_target(next_target++);
+          walked++;
+        end
+        draw_traffic();
+        draw_events();
+        if (t.paired) begin
+          xf_target_t second = walk_target(next_target);
+          if (!again && walked < job_count && second.paired && second.image == t.image &&
+              second.marked == t.marked) begin
+            next_target++;
+            walked++;
+          end else begin
+            second = t;
+          end
+          make_pair(t, second);
+          made += 3;
+        end else begin
+          make_single(t);
+          made++;
+        end
+        if (reset_at >= 0 && walked >= reset_at) begin
+          reset_at = -1;
+          mid_reset();
+        end
+      end
+      env.wait_records(400000);
+      final_checks();
+      env.finish_test();
+      report();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Traffic knobs
+    // -------------------------------------------------------------------------
+    task draw_traffic();
+      env.sink.ready_pct = rng.range(20, 100);
+      env.source.gap_pct = rng.range(0, 30);
+      if (rng.chance(10)) begin
+        env.dram.ready_pct = rng.range(30, 100);
+        env.dram.gap_pct = rng.range(0, 40);
+        env.dram.lat_min = rng.range(60, 120);
+        env.dram.lat_max = rng.range(env.dram.lat_min, 200);
+      end
+      if (rng.chance(5)) begin
+        env.sink.hold_until = env.sys.cycle + rng.range(3000, 15000);
+        count("output_hold");
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Events between jobs
+    // -------------------------------------------------------------------------
+    task draw_events();
+      if (rng.chance(6)) time_forward();
+      if (rng.chance(15)) time_backward();
+      if (rng.chance(25)) busy_reload();
+      if (rng.chance(5)) begin
+        env.host.set_pair_disable(!env.host.pair_disable);
+        count("pair_disable_toggle");
+      end
+    endtask
+
+    function void tag_pending(int event_id);
+      foreach (env.sb.pending[i]) begin
+        int id = env.sb.pending[i].job_id;
+        if (!job_events.exists(id)) job_events[id] = 0;
+        job_events[id] |= 1 << event_id;
+      end
+    endfunction
+
+    function void tag_job(tb_job j, int event_id);
+      if (!job_events.exists(j.job_id)) job_events[j.job_id] = 0;
+      job_events[j.job_id] |= 1 << event_id;
+    endfunction
+
+    task time_forward();
+      longint unsigned now = env.timer.time_at(env.sys.cycle);
+      env.timer.request_load(env.sys.cycle + 2, now + 2 + rng.range(1, 40000));
+      tag_pending(EV_TIME_FORWARD);
+      count("time_forward");
+    endtask
+
+    // A backward load lands only while a decode runs with writes to come, so
+    // no decode starts before it lands, and only to a time above the start
+    // time of every job that has started and has no record yet. Every record
+    // then maps back to exactly one cycle.
+    task time_backward();
+      longint unsigned now = env.timer.time_at(env.sys.cycle);
+      longint unsigned latest = 0;
+      bit              running = 0;
+      foreach (env.sb.pending[i]) begin
+        tb_job j = env.sb.pending[i];
+        longint start;
+        if (j.writes_seen == 0 || j.handle < 0) continue;
+        start = j.write_cycle[0] - sk_model_job_write_cycle(j.handle, 0);
+        if (env.timer.time_at(start) > latest) latest = env.timer.time_at(start);
+        if (sk_model_job_writes(j.handle) - j.writes_seen > 40) running = 1;
+      end
+      if (!running || latest + 4 >= now) return;
+      env.timer.request_load(env.sys.cycle + 1, latest + 1 + longint'(rng.range(0, int'(now - latest - 3))));
+      tag_pending(EV_TIME_BACKWARD);
+      count("time_backward");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Offset banks
+    // -------------------------------------------------------------------------
+    task start_banks();
+      load_bank(0, OFS_FORMAT_0, 1);
+      load_bank(1, OFS_FORMAT_1, 1);
+    endtask
+
+    // A job has passed the point where its bank matters once it writes the
+    // APP, and never reaches it when it is invalid or has no usable packet.
+    function bit past_bank(tb_job j);
+      int code = job_code.exists(j.job_id) ? job_code[j.job_id] : ST_DECODED;
+      return j.writes_seen > 0 || j.dropped || code inside {ST_INVALID, ST_NO_DATA, ST_LENGTH_ERROR};
+    endfunction
+
+    function bit bank_quiet(int bank);
+      foreach (env.sb.pending[i])
+        if (env.sb.pending[i].ofs_bank == bank && !past_bank(env.sb.pending[i])) return 0;
+      return 1;
+    endfunction
+
+    // A bank is loaded only when no queued job that names it can still start,
+    // so every job is prepared on the model with the table it decodes with.
+    task load_bank(int bank, int format, bit valid);
+      byte    image[];
+      int     waited = 0;
+      bit     busy = 0;
+      string  kinds0[3] = '{"zero", "uniform", "random"};
+      string  kinds1[4] = '{"zero", "uniform", "random", "mild"};
+      while (!bank_quiet(bank) && waited < 400000) begin
+        env.cycles(20);
+        waited += 20;
+      end
+      if (!bank_quiet(bank)) begin
+        tb_error($sformatf("stimulus: bank %0d still named by a queued job after %0d cycles", bank,
+                           waited));
+        return;
+      end
+      if (format == OFS_FORMAT_0) env.table_image(kinds0[rng.range(0, 2)], rng.range(0, 3), image);
+      else env.weighted_image(kinds1[rng.range(0, 3)], rng.range(0, 15), rng.range(0, 3), image);
+      image_slot = (image_slot + 1) % 4;
+      env.host.load_offsets(bank, image, format == OFS_FORMAT_0 ?
+                            OFS_IMAGE_ADDR + 64'h2000 * image_slot : env.weighted_addr(image_slot),
+                            !valid, 0, format);
+
+      // in use when a decode on the bank still has writes to come
+      foreach (env.sb.pending[i]) begin
+        tb_job j = env.sb.pending[i];
+        if (j.ofs_bank == bank && j.writes_seen > 0 && j.handle >= 0 &&
+            j.writes_seen < sk_model_job_writes(j.handle))
+          busy = 1;
+      end
+      tb_note($sformatf("XFEAT load of bank %0d, format %0d, %s, %s, %0d jobs outstanding", bank,
+                        format, valid ? "valid" : "corrupt", busy ? "in use" : "not in use",
+                        env.sb.pending.size()));
+      tag_pending(busy ? EV_RELOAD_BUSY : EV_RELOAD_IDLE);
+      count(busy ? "reload_busy_bank" : "reload_idle_bank");
+      env.host.wait_offsets();
+      env.host.commit_offsets();
+      bank_format[bank] = format;
+      bank_valid[bank] = valid;
+    endtask
+
+    // a new image of the same format and CRC result into the bank of the
+    // running decode
+    task busy_reload();
+      tb_job j = env.sb.decode_job;
+      if (j == null || j.dropped || j.recorded || j.handle < 0 || j.writes_seen == 0) return;
+      if (j.writes_seen + 40 > sk_model_job_writes(j.handle) || !bank_quiet(j.ofs_bank)) return;
+      load_bank(j.ofs_bank, bank_format[j.ofs_bank], bank_valid[j.ofs_bank]);
+    endtask
+
+    // a bank holding an image of the format, valid as asked (-1 either way),
+    // loaded first when neither does
+    task choose_bank(int format, int valid, output int bank);
+      int found[$];
+      for (int b = 0; b < 2; b++)
+        if (bank_format[b] == format && (valid < 0 || bank_valid[b] == valid)) found.push_back(b);
+      if (found.size() > 0) begin
+        bank = found[rng.range(0, found.size() - 1)];
+        return;
+      end
+      bank = rng.range(0, 1);
+      if (!bank_quiet(bank) && bank_quiet(1 - bank)) bank = 1 - bank;
+      load_bank(bank, format, valid != 0);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Jobs
+    // -------------------------------------------------------------------------
+    function void noise(tb_job j);
+      if (rng.chance(50)) begin
+        env.layer_noise(j, rng.range(0, 12), rng.range(1, 8), rng.range(10, 60));
+      end else begin
+        j.llr.delete();
+        for (int i = 0; i < j.e; i++) j.llr.push_back(byte'(rng.range(-128, 127)));
+      end
+    endfunction
+
+    // E with repetition, with heavy puncture or in between
+    function void draw_length(tb_job j);
+      int length = j.ncb - j.filler;
+      int most = (3 * length < E_MAX ? 3 * length : E_MAX) / j.qm;
+      case (rng.range(0, 2))
+        0: j.e = j.qm * rng.range(1, (length / 8 / j.qm > 1 ? length / 8 / j.qm : 1));
+        1: j.e = j.qm * rng.range((length + j.qm) / j.qm < most ? (length + j.qm) / j.qm : most, most);
+        default: j.e = j.qm * rng.range(1, most);
+      endcase
+    endfunction
+
+    function void draw_termination(tb_job j, int term);
+      j.et_enable = term != TERM_OFF;
+      j.et_layer = term == TERM_LAYER || (term == TERM_OFF && rng.chance(50));
+      j.max_iter = rng.chance(5) ? rng.range(9, 32) : rng.range(1, 8);
+      j.min_iter = rng.chance(15) ? j.max_iter : rng.range(1, j.max_iter < 4 ? j.max_iter : 4);
+    endfunction
+
+    function void draw_format(tb_job j, int format);
+      string shapes[5] = '{"low", "high", "recommended", "wide", "any"};
+      j.sb_format = format;
+      j.sb_levels = '{default: 0};
+      if (format == SB_FORMAT_NIBBLE) env.level_table(shapes[rng.range(0, 4)], j.sb_levels);
+      else if (rng.chance(20))
+        for (int i = 1; i < SB_LEVELS; i++) j.sb_levels[i] = rng.range(0, MAG_MAX);
+    endfunction
+
+    function void draw_deadline(tb_job j, int code);
+      longint unsigned now = env.timer.time_at(env.sys.cycle);
+      if (code == ST_DEADLINE) j.deadline = now + rng.range(0, 60);
+      else if (code == ST_BANK_INVALID || rng.chance(60)) j.deadline = 64'hFFFF_FFFF_FFFF_FFFF;
+      else if (rng.chance(70)) j.deadline = now + rng.range(30000, 200000);
+      else j.deadline = now + rng.range(3000, 30000);
+    endfunction
+
+    // the descriptor change or missing packet that gives the code
+    function void realize(tb_job j, int code);
+      case (code)
+        ST_INVALID: begin
+          int rule = rng.range(0, j.tb_mark ? 6 : 5);
+          if (rule == 5 && j.sb_format != SB_FORMAT_NIBBLE) rule = 4;
+          case (rule)
+            0: j.zc = 17;
+            1: begin
+              j.qm = 4;
+              j.e = 4 * (j.e / 4 > 0 ? j.e / 4 : 1) + 2;
+            end
+            2: begin
+              if (j.max_iter > 30) j.max_iter = 30;
+              j.min_iter = j.max_iter + 1;
+            end
+            3: j.max_iter = 33 + rng.range(0, 30);
+            4: j.sb_addr = j.sb_addr + 64 * rng.range(1, 7);
+            5: j.sb_levels[3] = j.sb_levels[2];
+            default: j.cb_index = j.cb_count + rng.range(0, 3);
+          endcase
+          if (rng.chance(30)) begin
+            j.send_packet = 0;
+            j.packet_outcome = PKT_NONE;
+          end
+          j.name = {j.name, " invalid"};
+        end
+        ST_NO_DATA: begin
+          j.send_packet = 0;
+          j.packet_outcome = PKT_NONE;
+          j.name = {j.name, " no packet"};
+        end
+        ST_LENGTH_ERROR: begin
+          j.beat_delta = j.beats() >= 2 && rng.chance(50) ? -1 : 1;
+          j.packet_outcome = PKT_LENGTH;
+          j.name = {j.name, " wrong length"};
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // an unmarked job on a pool buffer: a new HARQ process or the next
+    // transmission of the process on it
+    function tb_job pool_job(int format, output int slot);
+      tb_job j, last;
+      int    qms[5] = '{1, 2, 4, 6, 8};
+      slot = rng.range(0, pool.size() - 1);
+      last = pool_last.exists(slot) ? pool_last[slot] : null;
+      if (last != null && rng.chance(65)) begin
+        j = new(env.next_id++, last.bg, last.zc);
+        j.ncb = last.ncb;
+        j.filler = last.filler;
+        j.new_data = 0;
+        j.qm = qms[rng.range(0, 4)];
+        j.rv = rng.range(0, 3);
+        j.crc_type = last.crc_type;
+        j.llr_scale = rng.chance(50) ? 16 : rng.range(1, 255);
+        if (format == last.sb_format && rng.chance(90)) env.same_table(j, last);
+        else draw_format(j, format);
+        draw_length(j);
+        j.name = "retx";
+      end else begin
+        j = env.random_job();
+        draw_length(j);
+        draw_format(j, format);
+        j.name = "pool";
+      end
+      j.sb_addr = pool[slot];
+      noise(j);
+      return j;
+    endfunction
+
+    // a codeblock of the transport block open on the next context, a new
+    // one when none is open, sometimes leaving one out or starting afresh
+    function tb_job marked_job();
+      int          c = context_turn;
+      int          groups[5] = '{TBG_GENERAL, TBG_SINGLE, TBG_LENGTHS, TBG_POSITIONS, TBG_FAIL};
+      tb_transport t;
+      tb_job       j;
+      context_turn = (context_turn + 1) % TB_CONTEXTS;
+      if (context_tb[c] == null || context_next[c] >= context_tb[c].count || rng.chance(6)) begin
+        int group = groups[rng.range(0, 4)];
+        context_tb[c] = env.transport(group, rng.range(0, env.group_size(group) - 1));
+        context_next[c] = 0;
+      end
+      if (context_next[c] + 1 < context_tb[c].count && rng.chance(5)) context_next[c]++;
+      t = context_tb[c];
+      j = env.tb_codeblock(t, context_next[c], c);
+      context_next[c]++;
+      j.want_tb_flags = -1;
+      return j;
+    endfunction
+
+    // an error response for the job's own soft-buffer traffic, after every
+    // earlier job on its buffer has its record
+    task draw_buffer_error(tb_job j, int code);
+      int  data = j.nibbles() ? (j.ncb + 63) / 64 : (j.ncb + 31) / 32;
+      int  kind = rng.range(0, 2);
+      bit  flush = code inside {ST_NO_DATA, ST_LENGTH_ERROR} && j.new_data;
+      if (code == ST_INVALID || (!flush && !(code inside {ST_DECODED, ST_DEADLINE, ST_BANK_INVALID})))
+        return;
+      if (code inside {ST_NO_DATA, ST_LENGTH_ERROR} && !j.new_data) return;
+      if (flush) kind = 2;
+      if (!j.new_data && rng.chance(70)) kind = 0;
+      if (kind == 0 && j.new_data) kind = 1;
+      wait_buffer(j.sb_addr);
+      if (kind == 0 && j.header_verdict(env.dram.read_beat(j.sb_addr)) != HDR_USABLE) kind = 1;
+      case (kind)
+        0: begin
+          longint unsigned a = j.sb_addr + 32 * rng.range(1, data);
+          env.dram.error_at(a, a + 31, 0, 1);
+          j.read_error = 1;
+          tag_job(j, EV_READ_ERROR);
+          count("read_error");
+        end
+        1: begin
+          longint unsigned a = j.sb_addr + 32 * rng.range(1, data);
+          env.dram.error_at(a, a + 31, 1, 1);
+          j.write_error = WERR_DATA;
+          tag_job(j, EV_WRITE_DATA);
+          count("write_error_data");
+        end
+        default: begin
+          env.dram.error_at(j.sb_addr, j.sb_addr + 31, 1, 1);
+          j.write_error = WERR_HEADER;
+          tag_job(j, EV_WRITE_HEADER);
+          count("write_error_header");
+        end
+      endcase
+    endtask
+
+    task wait_buffer(longint unsigned addr);
+      int waited = 0;
+      bit busy;
+      do begin
+        busy = 0;
+        foreach (env.sb.pending[i])
+          if (env.sb.pending[i].sb_addr == addr && env.sb.pending[i].expect_record) busy = 1;
+        if (busy) begin
+          env.cycles(20);
+          waited += 20;
+        end
+      end while (busy && waited < 400000);
+      if (busy) tb_error($sformatf("stimulus: buffer %h still in use after %0d cycles", addr, waited));
+    endtask
+
+    task make_single(xf_target_t t);
+      tb_job j;
+      int    slot = -1;
+      int    bank;
+      if (t.marked) begin
+        j = marked_job();
+        draw_format(j, t.format);
+      end else begin
+        j = pool_job(t.format, slot);
+      end
+      draw_termination(j, t.term);
+      choose_bank(t.image, t.code == ST_BANK_INVALID ? 0 : t.code == ST_DECODED ||
+                  t.code == ST_DEADLINE ? 1 : -1, bank);
+      j.ofs_bank = bank;
+      draw_deadline(j, t.code);
+      realize(j, t.code);
+      if (!t.marked && rng.chance(t.code == ST_DECODED && j.new_data ? 20 : 50))
+        draw_buffer_error(j, t.code);
+      plan(j, t);
+      submit(j, t.code);
+      if (slot >= 0 && t.code != ST_INVALID) pool_last[slot] = j;
+    endtask
+
+    // A leader, then two half jobs meant to pair: a planted pair of two
+    // codeblocks of one transport block, or two unmarked half jobs. With a
+    // DEADLINE_SKIP target the first is skipped and the second decodes.
+    task make_pair(xf_target_t t, xf_target_t second);
+      tb_job lead, a, b;
+      int    bank, lead_bank;
+      int    c = context_turn;
+      choose_bank(t.image, 1, bank);
+      choose_bank(rng.range(0, 1), 1, lead_bank);
+      lead = env.leader_job(rng.range(8, 12));
+      draw_format(lead, rng.range(0, 1));
+      lead.ofs_bank = lead_bank;
+      if (t.marked) begin
+        tb_transport x = env.transport(TBG_PAIR, rng.range(0, env.group_size(TBG_PAIR) - 1));
+        int          r = rng.range(0, x.count - 2);
+        context_turn = (context_turn + 1) % TB_CONTEXTS;
+        a = env.tb_codeblock(x, r, c);
+        b = env.tb_codeblock(x, r + 1, c);
+        a.want_tb_flags = -1;
+        b.want_tb_flags = -1;
+        context_tb[c] = x;
+        context_next[c] = r + 2;
+      end else begin
+        int zc;
+        do zc = env.pick_zc(); while (zc > HALF_LANES);
+        a = env.half_job(rng.range(1, 2), zc, bank);
+        b = env.partner(a);
+      end
+      draw_format(a, t.format);
+      draw_format(b, second.format);
+      draw_termination(a, t.term);
+      draw_termination(b, second.term);
+      a.ofs_bank = bank;
+      b.ofs_bank = bank;
+      a.deadline = 64'hFFFF_FFFF_FFFF_FFFF;
+      b.deadline = 64'hFFFF_FFFF_FFFF_FFFF;
+      if (t.code == ST_DEADLINE) a.deadline = env.timer.time_at(env.sys.cycle) + rng.range(0, 60);
+      else if (second.code == ST_DEADLINE) b.deadline = env.timer.time_at(env.sys.cycle) + rng.range(0, 60);
+      if (env.host.pair_disable) env.host.set_pair_disable(0);
+      submit(lead, ST_DECODED);
+      plan(a, t);
+      submit(a, t.code);
+      if (t.code == ST_DEADLINE) second.code = ST_DECODED;
+      plan(b, second);
+      submit(b, second.code);
+      count("planted_pair");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Submission, strays and the no-data timeout
+    // -------------------------------------------------------------------------
+    task submit(tb_job j, int code);
+      bit stray = j.send_packet && rng.chance(5);
+      job_code[j.job_id] = code;
+      job_image[j.job_id] = bank_format[j.ofs_bank];
+      if (!job_events.exists(j.job_id)) job_events[j.job_id] = 0;
+      if (stray) begin
+        submit_after_stray(j);
+      end else begin
+        env.submit_and_send(j);
+      end
+      if (j.send_packet) trailing.delete();
+      else trailing.push_back(j);
+      if (trailing.size() > 0 && rng.chance(35)) wait_timeout();
+    endtask
+
+    // A stray packet is drained only while a job awaits data and every
+    // descriptor is fetched, so the job is submitted, its descriptor read,
+    // and then the stray is sent ahead of the job's own packet.
+    task submit_after_stray(tb_job j);
+      tb_packet    stray = new();
+      logic [31:0] head;
+      int          waited = 0;
+      bit          queued;
+      int          beats = rng.range(1, 4);
+      env.host.submit(j);
+      do begin
+        env.cycles(40);
+        waited += 40;
+        env.host.read(REG_DRING_HEAD, head);
+      end while (head != env.host.tail && waited < 200000);
+      stray.tid = 16'hF000 + rng.range(0, 4095);
+      for (int b = 0; b < beats; b++) begin
+        stray.data.push_back({8{32'(rng.range(0, 32'h7FFF_FFFF))}});
+        stray.last.push_back(1'b0);
+      end
+      stray.last[stray.last.size()-1] = 1'b1;
+      env.source.send_raw(stray);
+      env.source.send(j);
+      tag_pending(EV_STRAY);
+      count("stray");
+      strays_since_reset++;
+      waited = 0;
+      do begin
+        queued = 0;
+        foreach (env.source.queue[i]) if (env.source.queue[i] == stray) queued = 1;
+        if (queued) begin
+          env.cycles(20);
+          waited += 20;
+        end
+      end while (queued && waited < 200000);
+      tb_check(!queued, "stray packet never left the source");
+    endtask
+
+    // No packet follows, so the jobs without one end by the timeout.
+    task wait_timeout();
+      tb_job ended[$] = trailing;
+      int    waited = 0;
+      bit    open;
+      do begin
+        open = 0;
+        foreach (ended[i]) if (!ended[i].recorded && !ended[i].dropped) open = 1;
+        if (open) begin
+          env.cycles(50);
+          waited += 50;
+        end
+      end while (open && waited < 300000);
+      tb_check(!open, $sformatf("jobs without a packet not ended %0d cycles into a pause", waited));
+      foreach (ended[i]) if (ended[i].recorded) tag_job(ended[i], EV_TIMEOUT);
+      count("nodata_timeout_pause");
+      trailing.delete();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Reset in mid-traffic
+    // -------------------------------------------------------------------------
+    task mid_reset();
+      int span = 32 * (1 + (66 * ZC_MAX + 31) / 32);
+      env.cycles(rng.range(0, 3000));
+      tb_note($sformatf("XFEAT reset with %0d jobs outstanding", env.sb.outstanding()));
+      env.reset_first_access(rng.range(2, 12));
+      count("reset");
+
+      // the model dropped every job, and buffers are taken as memory holds them
+      foreach (env.sb.finished[i]) env.sb.finished[i].handle = -1;
+      env.dram.rules.delete();
+      trailing.delete();
+      strays_since_reset = 0;
+      for (int c = 0; c < TB_CONTEXTS; c++) context_tb[c] = null;
+      foreach (pool[p]) begin
+        for (int i = 0; i < span; i++) sk_model_sb_set(pool[p], i, env.dram.read_byte(pool[p] + i));
+        env.sb.adopt_buffer(pool[p], span);
+      end
+      env.host.init(nodata_timeout);
+      load_bank(0, rng.range(0, 1), 1);
+      load_bank(1, rng.range(0, 1), 1);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // End of run
+    // -------------------------------------------------------------------------
+    task final_checks();
+      logic [31:0] value;
+      env.host.read(REG_STRAY_COUNT, value);
+      tb_check(value == strays_since_reset,
+               $sformatf("STRAY_COUNT %0d, expected %0d", value, strays_since_reset));
+      foreach (env.dram.rules[i])
+        tb_check(env.dram.rules[i].count == 0,
+                 $sformatf("error response at %h to %h never given", env.dram.rules[i].lo,
+                           env.dram.rules[i].hi));
+    endtask
+
+    function void report();
+      int job_bins = 0, job_seen = 0, event_bins = 0, event_seen = 0;
+      foreach (env.sb.finished[i]) begin
+        tb_job j = env.sb.finished[i];
+        int    code = int'(j.record_raw[19:16]);
+        int    term = !j.et_enable ? TERM_OFF : j.et_layer ? TERM_LAYER : TERM_ITERATION;
+        int    events = job_events.exists(j.job_id) ? job_events[j.job_id] : 0;
+        int    image = job_image.exists(j.job_id) ? job_image[j.job_id] : 0;
+        string name;
+        if (code >= CODES) continue;
+        name = job_bin_name(j.sb_format, term, j.paired, j.tb_mark, image, code);
+        job_hits[name] = job_hits.exists(name) ? job_hits[name] + 1 : 1;
+        for (int e = 0; e < EVENTS; e++) begin
+          if (!events[e]) continue;
+          name = event_bin_name(e, code);
+          event_hits[name] = event_hits.exists(name) ? event_hits[name] + 1 : 1;
+        end
+      end
+      foreach (targets[i]) begin
+        string name = job_bin_name(targets[i].format, targets[i].term, targets[i].paired,
+                                   targets[i].marked, targets[i].image, targets[i].code);
+        int unsigned n = job_hits.exists(name) ? job_hits[name] : 0;
+        $display("COVER %s %0d", name, n);
+        job_bins++;
+        if (n > 0) job_seen++;
+      end
+      for (int e = 0; e < EVENTS; e++)
+        for (int code = 0; code < CODES; code++) begin
+          string name;
+          int unsigned n;
+          if (!event_bin_allowed(e, code)) continue;
+          name = event_bin_name(e, code);
+          n = event_hits.exists(name) ? event_hits[name] : 0;
+          $display("COVER %s %0d", name, n);
+          event_bins++;
+          if (n > 0) event_seen++;
+        end
+      foreach (counts[name]) tb_note($sformatf("XFEAT %s %0d", name, counts[name]));
+      tb_note($sformatf("XFEAT %0d records, job bins %0d of %0d hit, event bins %0d of %0d hit, %0d cycles",
+                        env.sb.finished.size(), job_seen, job_bins, event_seen, event_bins,
+                        env.sys.cycle));
+    endfunction
+  endclass
+
+endpackage
