@@ -40,6 +40,38 @@ REQUIRED = (
     "et_layer_pair_split",
 )
 
+# Bins of the cross-feature regression: the job cross and the status code with
+# each event, less the bins that the specification rules out (Verification
+# Plan, section 18)
+XFEAT_CODES = ("decoded", "invalid", "no_data", "length_error", "deadline_skip", "bank_invalid")
+XFEAT_EVENT_CODES = {
+    "read_error": ("decoded", "deadline_skip", "bank_invalid"),
+    "write_error_data": ("decoded", "deadline_skip", "bank_invalid"),
+    "write_error_header": ("decoded", "no_data", "length_error", "deadline_skip", "bank_invalid"),
+    "nodata_timeout": ("invalid", "no_data"),
+    "time_forward": XFEAT_CODES,
+    "time_backward": XFEAT_CODES,
+    "reload_idle_bank": XFEAT_CODES,
+    "reload_busy_bank": XFEAT_CODES,
+    "stray": XFEAT_CODES,
+}
+
+
+def xfeat_bins():
+    bins = []
+    for code in XFEAT_CODES:
+        for paired in ("alone", "pair"):
+            if paired == "pair" and code not in ("decoded", "deadline_skip"):
+                continue
+            for image in (0, 1):
+                for marked in ("untb", "tb"):
+                    for term in ("off", "iter", "layer"):
+                        for storage in ("byte", "sb4"):
+                            bins.append(f"xf_{storage}_{term}_{paired}_{marked}_ofs{image}_{code}")
+    for event, codes in XFEAT_EVENT_CODES.items():
+        bins.extend(f"xfe_{event}_{code}" for code in codes)
+    return bins
+
 
 def main(logs):
     totals = {}
@@ -59,7 +91,7 @@ def main(logs):
             print(f"{log}: no cover report")
             failed = True
 
-    for name in REQUIRED:
+    for name in REQUIRED + tuple(xfeat_bins()):
         totals.setdefault(name, 0)
 
     width = max((len(name) for name in totals), default=10)

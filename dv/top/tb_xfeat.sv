@@ -91,6 +91,7 @@ package sk_tb_xfeat;
     // offset banks as the test loaded them: image format and CRC result
     int              bank_format[2];
     bit              bank_valid[2];
+    byte             bank_image[2][];
     int              image_slot = 0;
 
     // per job ID: image format of the named bank, planned code, events
@@ -372,25 +373,29 @@ package sk_tb_xfeat;
       return 1;
     endfunction
 
-    // A bank is loaded only when no queued job that names it can still start,
-    // so every job is prepared on the model with the table it decodes with.
-    task load_bank(int bank, int format, bit valid);
+    // A new image is loaded only when no queued job that names the bank can
+    // still start, so every job is prepared on the model with the table it
+    // decodes with. With again set the bank's own image is loaded once more,
+    // which changes no table, so queued jobs may name the bank.
+    task load_bank(int bank, int format, bit valid, bit again = 0);
       byte    image[];
       int     waited = 0;
       bit     busy = 0;
       string  kinds0[3] = '{"zero", "uniform", "random"};
       string  kinds1[4] = '{"zero", "uniform", "random", "mild"};
-      while (!bank_quiet(bank) && waited < 400000) begin
+      while (!again && !bank_quiet(bank) && waited < 400000) begin
         env.cycles(20);
         waited += 20;
       end
-      if (!bank_quiet(bank)) begin
+      if (!again && !bank_quiet(bank)) begin
         tb_error($sformatf("stimulus: bank %0d still named by a queued job after %0d cycles", bank,
                            waited));
         return;
       end
-      if (format == OFS_FORMAT_0) env.table_image(kinds0[rng.range(0, 2)], rng.range(0, 3), image);
+      if (again) image = bank_image[bank];
+      else if (format == OFS_FORMAT_0) env.table_image(kinds0[rng.range(0, 2)], rng.range(0, 3), image);
       else env.weighted_image(kinds1[rng.range(0, 3)], rng.range(0, 15), rng.range(0, 3), image);
+      bank_image[bank] = image;
       image_slot = (image_slot + 1) % 4;
       env.host.load_offsets(bank, image, format == OFS_FORMAT_0 ?
                             OFS_IMAGE_ADDR + 64'h2000 * image_slot : env.weighted_addr(image_slot),
@@ -403,9 +408,9 @@ package sk_tb_xfeat;
             j.writes_seen < sk_model_job_writes(j.handle))
           busy = 1;
       end
-      tb_note($sformatf("XFEAT load of bank %0d, format %0d, %s, %s, %0d jobs outstanding", bank,
-                        format, valid ? "valid" : "corrupt", busy ? "in use" : "not in use",
-                        env.sb.pending.size()));
+      tb_note($sformatf("XFEAT load of bank %0d, format %0d, %s%s, %s, %0d jobs outstanding", bank,
+                        format, valid ? "valid" : "corrupt", again ? ", same image" : "",
+                        busy ? "in use" : "not in use", env.sb.pending.size()));
       tag_pending(busy ? EV_RELOAD_BUSY : EV_RELOAD_IDLE);
       count(busy ? "reload_busy_bank" : "reload_idle_bank");
       env.host.wait_offsets();
@@ -414,13 +419,16 @@ package sk_tb_xfeat;
       bank_valid[bank] = valid;
     endtask
 
-    // a new image of the same format and CRC result into the bank of the
-    // running decode
+    // Into the bank of the running decode, or into the other bank: a new
+    // image of the same format and CRC result when no queued job names the
+    // bank, or the bank's own image again.
     task busy_reload();
       tb_job j = env.sb.decode_job;
+      int    bank;
       if (j == null || j.dropped || j.recorded || j.handle < 0 || j.writes_seen == 0) return;
-      if (j.writes_seen + 40 > sk_model_job_writes(j.handle) || !bank_quiet(j.ofs_bank)) return;
-      load_bank(j.ofs_bank, bank_format[j.ofs_bank], bank_valid[j.ofs_bank]);
+      if (j.writes_seen + 40 > sk_model_job_writes(j.handle)) return;
+      bank = rng.chance(70) ? j.ofs_bank : 1 - j.ofs_bank;
+      load_bank(bank, bank_format[bank], bank_valid[bank], !bank_quiet(bank) || rng.chance(30));
     endtask
 
     // a bank holding an image of the format, valid as asked (-1 either way),
@@ -532,8 +540,12 @@ package sk_tb_xfeat;
       tb_job j, last;
       int    qms[5] = '{1, 2, 4, 6, 8};
       slot = rng.range(0, pool.size() - 1);
+      for (int tries = 0; tries < 4; tries++) begin
+        if (pool_last.exists(slot) && pool_last[slot].sb_format == format) break;
+        slot = rng.range(0, pool.size() - 1);
+      end
       last = pool_last.exists(slot) ? pool_last[slot] : null;
-      if (last != null && rng.chance(65)) begin
+      if (last != null && rng.chance(75)) begin
         j = new(env.next_id++, last.bg, last.zc);
         j.ncb = last.ncb;
         j.filler = last.filler;
@@ -588,7 +600,7 @@ package sk_tb_xfeat;
         return;
       if (code inside {ST_NO_DATA, ST_LENGTH_ERROR} && !j.new_data) return;
       if (flush) kind = 2;
-      if (!j.new_data && rng.chance(70)) kind = 0;
+      if (!j.new_data && rng.chance(85)) kind = 0;
       if (kind == 0 && j.new_data) kind = 1;
       wait_buffer(j.sb_addr);
       if (kind == 0 && j.header_verdict(env.dram.read_beat(j.sb_addr)) != HDR_USABLE) kind = 1;
@@ -647,7 +659,7 @@ package sk_tb_xfeat;
       j.ofs_bank = bank;
       draw_deadline(j, t.code);
       realize(j, t.code);
-      if (!t.marked && rng.chance(t.code == ST_DECODED && j.new_data ? 20 : 50))
+      if (!t.marked && rng.chance(!j.new_data ? 90 : t.code == ST_DECODED ? 20 : 50))
         draw_buffer_error(j, t.code);
       plan(j, t);
       submit(j, t.code);
