@@ -331,6 +331,36 @@ accuracy:
 	  echo "accuracy: gap $$gap dB, at most $(ACCURACY_GAP_MAX) dB"
 
 # -----------------------------------------------------------------------------
+# Soak (outside CI)
+# -----------------------------------------------------------------------------
+# The cross-feature regression on seeds of its own with longer runs, each
+# seed a run of its own. Every seed is reported, then one line of passed and
+# failed seeds. SOAK_SEEDS and SOAK_JOBS may be given on the command line.
+SOAK_FIRST_SEED ?= 1001
+SOAK_SEED_COUNT ?= 50
+SOAK_SEEDS      ?= $(shell seq $(SOAK_FIRST_SEED) $$(( $(SOAK_FIRST_SEED) + $(SOAK_SEED_COUNT) - 1 )))
+SOAK_JOBS       ?= 300
+SOAK_CYCLES     := $(shell echo $$(( $(SOAK_JOBS) * 6000 + 1000000 )))
+SOAK_DIR        := $(BUILD_DIR)/soak
+SOAK_RESULTS     = $(foreach seed,$(SOAK_SEEDS),$(SOAK_DIR)/xfeat_random-$(seed)/result)
+
+$(SOAK_DIR)/xfeat_random-%/result: FORCE
+	@mkdir -p $(@D)
+	@$(call sim_run,tb_top,$*,-f dv/top/files.f dv/model/sk_model.c +test=xfeat_random \
+	  +jobs=$(SOAK_JOBS) +max_cycles=$(SOAK_CYCLES),sk_ldpc_top) > $(@D)/sim.log 2>&1; echo $$? > $(@D)/exit
+	@$(call verdict,$(@D)/sim.log,$(@D)/exit,$(LOG_FAIL_PATTERN)) > $@
+	@echo "soak: seed $* $$(cat $@)"
+
+.PHONY: soak
+soak: $(SOAK_RESULTS)
+	@passed=0; failed=0; for result in $(SOAK_RESULTS); do \
+	  if [[ $$(cat $$result) == pass ]]; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); echo "soak: failed, see $${result%/result}/"; fi; \
+	done; \
+	echo "soak: $$passed passed, $$failed failed of $(words $(SOAK_SEEDS)) seeds, $(SOAK_JOBS) jobs each"; \
+	[[ $$failed == 0 ]]
+
+# -----------------------------------------------------------------------------
 # Coverage
 # -----------------------------------------------------------------------------
 # Line and branch coverage of Verilator builds: every unit test on each of its
