@@ -82,7 +82,7 @@ package sk_tb_xfeat;
     tb_env           env;
     tb_rng           rng;
     xf_target_t      targets[$];
-    int              job_count = 100;
+    int              job_count = 80;
 
     // soft-buffer pool and the job that last set each buffer's geometry
     longint unsigned pool[$];
@@ -159,9 +159,26 @@ package sk_tb_xfeat;
     // Step n of the walk. A fixed stride coprime to the bin count spreads the
     // codes and features over every stretch of the walk.
     function xf_target_t walk_target(int n);
-      int stride = targets.size() / 2 + 1;
-      while (gcd(stride, targets.size()) != 1) stride++;
-      return targets[int'((longint'(n) * stride) % targets.size())];
+      int     size = targets.size();
+      int     stride = size / 2 + 1;
+      longint step;
+      int     index;
+      while (gcd(stride, size) != 1) stride++;
+      step = longint'(n) * longint'(stride);
+      index = int'(step % longint'(size));
+      return targets[index];
+    endfunction
+
+    // every feature drawn on its own, a pair only with a code it can end with
+    function xf_target_t random_target();
+      xf_target_t t;
+      t.format = rng.range(0, 1);
+      t.term = rng.range(0, 2);
+      t.marked = rng.range(0, 1);
+      t.image = rng.range(0, 1);
+      t.code = rng.range(0, CODES - 1);
+      t.paired = rng.chance(20) && job_bin_allowed(1, t.code);
+      return t;
     endfunction
 
     function int gcd(int a, int b);
@@ -244,9 +261,12 @@ package sk_tb_xfeat;
       while (walked < job_count) begin
         xf_target_t t;
         bit          again = retry.size() > 0 && rng.chance(50);
+        bit          free = !again && rng.chance(25);
         find_misses();
         if (again) begin
           t = retry.pop_front();
+        end else if (free) begin
+          t = random_target();
         end else begin
           t = walk_target(next_target++);
           walked++;
@@ -255,7 +275,7 @@ package sk_tb_xfeat;
         draw_events();
         if (t.paired) begin
           xf_target_t second = walk_target(next_target);
-          if (!again && walked < job_count && second.paired && second.image == t.image &&
+          if (!again && !free && walked < job_count && second.paired && second.image == t.image &&
               second.marked == t.marked) begin
             next_target++;
             walked++;
@@ -577,7 +597,7 @@ package sk_tb_xfeat;
       tb_transport t;
       tb_job       j;
       context_turn = (context_turn + 1) % TB_CONTEXTS;
-      if (context_tb[c] == null || context_next[c] >= context_tb[c].count || rng.chance(6)) begin
+      if (context_tb[c] == null || context_next[c] >= context_tb[c].count || rng.chance(5)) begin
         int group = groups[rng.range(0, 4)];
         context_tb[c] = env.transport(group, rng.range(0, env.group_size(group) - 1));
         context_next[c] = 0;
