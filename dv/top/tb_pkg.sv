@@ -1517,10 +1517,13 @@ package sk_tb_pkg;
         return stepped;
       end
       expected = tb_shadow_step(j, status);
+
+      // A TB closed complete but with a codeblock whose CRC failed can give
+      // either CRC result, and an r = 0 job still reports the TB it abandoned.
       if (expected & 8)
-        tb_check(stepped[13] && stepped[15] == 0,
-                 $sformatf("%s TB flags %b from the model, expected closed and complete",
-                           j.describe(), stepped[15:13]));
+        tb_check(stepped[13] && stepped[15] == expected[2],
+                 $sformatf("%s TB flags %b from the model, expected closed, complete and TB_INCOMPLETE %0b for an abandoned TB",
+                           j.describe(), stepped[15:13], expected[2]));
       else
         tb_check(stepped[15:13] == expected[2:0],
                  $sformatf("%s TB flags %b from the model, %b by the TB rules", j.describe(),

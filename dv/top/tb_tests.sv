@@ -485,6 +485,7 @@ package sk_tb_tests;
         "tb_reset_mid":       t_tb_reset_mid();
         "tb_long":            t_tb_long();
         "tb_invalid_marks":   t_tb_invalid_marks();
+        "tb_abandon_crc_fail": t_tb_abandon_crc_fail();
         "throughput_tb":      t_throughput(1);
         "pair_throughput_tb": t_pair_throughput(1);
         "sb4_harq_process":   t_sb4_harq_process();
@@ -4452,6 +4453,29 @@ package sk_tb_tests;
       post_tb(y, 1, fresh);
       post_tb(transport(TBG_GENERAL, 0), 0, fresh);
       wait_records();
+    endtask
+
+    // A single-codeblock TB whose codeblock CRC fails abandons the TB open on
+    // its context. Its step reports TB_CLOSED and TB_INCOMPLETE, and
+    // TB_CRC_FAIL as the CRC over the wrong bits comes out.
+    task t_tb_abandon_crc_fail();
+      tb_job first, single;
+      tb_setup();
+      first = tb_codeblock(transport(TBG_GENERAL, 3), 0, 2);
+      first.want_tb_flags = 0;
+      submit_and_send(first);
+      single = tb_codeblock(transport(TBG_SINGLE, 0), 0, 2);
+      single.llr.delete();
+      for (int i = 0; i < single.e; i++) single.llr.push_back(byte'(rng.range(-128, 127)));
+      single.name = {single.name, " noise"};
+      submit_and_send(single);
+      wait_records();
+      tb_check(single.recorded && single.final_status[4+FL_CRC_FAIL],
+               $sformatf("stimulus: %s passed its codeblock CRC", single.describe()));
+      tb_check(single.recorded && (single.record_tb_flags & (TBF_CLOSED | TBF_INCOMPLETE)) ==
+               (TBF_CLOSED | TBF_INCOMPLETE),
+               $sformatf("%s TB flags %b in the record, expected closed and incomplete",
+                         single.describe(), single.record_tb_flags[2:0]));
     endtask
 
     // more codeblocks than queue entries and free ring entries: records of
