@@ -237,7 +237,6 @@ package sk_tb_xfeat;
     // -------------------------------------------------------------------------
     task run();
       longint unsigned seed = 1;
-      int              made = 0;
       int              walked = 0;
       int              next_target;
       void'($value$plusargs("jobs=%d", job_count));
@@ -249,7 +248,7 @@ package sk_tb_xfeat;
       // stopped, so the seeds of the regression share the bins out.
       next_target = int'(((seed - 1) * longint'(job_count)) % longint'(targets.size()));
       if (rng.chance(70)) reset_at = rng.range(job_count / 3, 2 * job_count / 3);
-      tb_note($sformatf("XFEAT %0d bins walked from bin %0d", job_count, next_target));
+      tb_note($sformatf("XFEAT %0d walk steps from step %0d", job_count, next_target));
       env.sb.release_models = 1;
       env.host.dring_size = 32;
       nodata_timeout = rng.range(1500, 3000);
@@ -283,10 +282,8 @@ package sk_tb_xfeat;
             second = t;
           end
           make_pair(t, second);
-          made += 3;
         end else begin
           make_single(t);
-          made++;
         end
         if (reset_at >= 0 && walked >= reset_at) begin
           reset_at = -1;
@@ -322,7 +319,7 @@ package sk_tb_xfeat;
     // -------------------------------------------------------------------------
     task draw_events();
       if (rng.chance(6)) time_forward();
-      if (rng.chance(15)) time_backward();
+      if (rng.chance(35)) time_backward();
       if (rng.chance(25)) busy_reload();
       if (rng.chance(5)) begin
         env.host.set_pair_disable(!env.host.pair_disable);
@@ -346,28 +343,49 @@ package sk_tb_xfeat;
     task time_forward();
       longint unsigned now = env.timer.time_at(env.sys.cycle);
       env.timer.request_load(env.sys.cycle + 2, now + 2 + rng.range(1, 40000));
+      tb_note($sformatf("XFEAT time load forward requested in cycle %0d", env.sys.cycle));
       tag_pending(EV_TIME_FORWARD);
       count("time_forward");
     endtask
 
-    // A backward load lands only while a decode runs with writes to come, so
-    // no decode starts before it lands, and only to a time above the start
-    // time of every job that has started and has no record yet. Every record
-    // then maps back to exactly one cycle.
+    // decode start of a job that has written the APP
+    function longint start_cycle(tb_job j);
+      return j.write_cycle[0] - sk_model_job_write_cycle(j.handle, 0);
+    endfunction
+
+    // A decode runs at least min_iter iterations: early termination acts only
+    // after them, and a boundary check can end it earlier only after a time
+    // load during the decode. The model's write count is that of max_iter, so
+    // it says nothing of an earlier end.
+    function bit surely_running(tb_job j, int margin);
+      if (j.writes_seen == 0 || j.recorded || j.dropped || j.handle < 0) return 0;
+      if (env.timer.loaded_between(start_cycle(j), env.sys.cycle + 2)) return 0;
+      return sk_model_job_writes_upto(j.handle, j.min_iter) - j.writes_seen > margin;
+    endfunction
+
+    function bit maybe_running(tb_job j);
+      return j.writes_seen > 0 && !j.recorded && !j.dropped && j.handle >= 0 &&
+             j.writes_seen < sk_model_job_writes(j.handle);
+    endfunction
+
+    // A backward load lands only while a decode surely runs on, so no decode
+    // starts before it lands, and only to a time above the start time of
+    // every job that has started and has no record yet. Every record then
+    // maps back to exactly one cycle.
     task time_backward();
       longint unsigned now = env.timer.time_at(env.sys.cycle);
       longint unsigned latest = 0;
       bit              running = 0;
       foreach (env.sb.pending[i]) begin
         tb_job j = env.sb.pending[i];
-        longint start;
         if (j.writes_seen == 0 || j.handle < 0) continue;
-        start = j.write_cycle[0] - sk_model_job_write_cycle(j.handle, 0);
-        if (env.timer.time_at(start) > latest) latest = env.timer.time_at(start);
-        if (sk_model_job_writes(j.handle) - j.writes_seen > 40) running = 1;
+        if (env.timer.time_at(start_cycle(j)) > latest) latest = env.timer.time_at(start_cycle(j));
+        if (surely_running(j, 40)) running = 1;
       end
       if (!running || latest + 4 >= now) return;
       env.timer.request_load(env.sys.cycle + 1, latest + 1 + longint'(rng.range(0, int'(now - latest - 3))));
+      tb_note($sformatf("XFEAT time load backward requested in cycle %0d, latest start time %0d",
+                        env.sys.cycle, latest));
       tag_pending(EV_TIME_BACKWARD);
       count("time_backward");
     endtask
@@ -401,6 +419,7 @@ package sk_tb_xfeat;
       byte    image[];
       int     waited = 0;
       bit     busy = 0;
+      bit     unsure = 0;
       string  kinds0[3] = '{"zero", "uniform", "random"};
       string  kinds1[4] = '{"zero", "uniform", "random", "mild"};
       while (!again && !bank_quiet(bank) && waited < 400000) begin
@@ -421,18 +440,21 @@ package sk_tb_xfeat;
                             OFS_IMAGE_ADDR + 64'h2000 * image_slot : env.weighted_addr(image_slot),
                             !valid, 0, format);
 
-      // in use when a decode on the bank still has writes to come
+      // In use when a decode on the bank surely runs on, not in use when no
+      // decode on it can, and neither counted when the decode may have ended
       foreach (env.sb.pending[i]) begin
         tb_job j = env.sb.pending[i];
-        if (j.ofs_bank == bank && j.writes_seen > 0 && j.handle >= 0 &&
-            j.writes_seen < sk_model_job_writes(j.handle))
-          busy = 1;
+        if (j.ofs_bank != bank) continue;
+        if (surely_running(j, 4)) busy = 1;
+        else if (maybe_running(j)) unsure = 1;
       end
+      if (busy) unsure = 0;
       tb_note($sformatf("XFEAT load of bank %0d, format %0d, %s%s, %s, %0d jobs outstanding", bank,
                         format, valid ? "valid" : "corrupt", again ? ", same image" : "",
-                        busy ? "in use" : "not in use", env.sb.pending.size()));
-      tag_pending(busy ? EV_RELOAD_BUSY : EV_RELOAD_IDLE);
-      count(busy ? "reload_busy_bank" : "reload_idle_bank");
+                        busy ? "in use" : unsure ? "perhaps in use" : "not in use",
+                        env.sb.pending.size()));
+      if (!unsure) tag_pending(busy ? EV_RELOAD_BUSY : EV_RELOAD_IDLE);
+      count(busy ? "reload_busy_bank" : unsure ? "reload_bank_perhaps_busy" : "reload_idle_bank");
       env.host.wait_offsets();
       env.host.commit_offsets();
       bank_format[bank] = format;
@@ -445,8 +467,7 @@ package sk_tb_xfeat;
     task busy_reload();
       tb_job j = env.sb.decode_job;
       int    bank;
-      if (j == null || j.dropped || j.recorded || j.handle < 0 || j.writes_seen == 0) return;
-      if (j.writes_seen + 40 > sk_model_job_writes(j.handle)) return;
+      if (j == null || !surely_running(j, 40)) return;
       bank = rng.chance(70) ? j.ofs_bank : 1 - j.ofs_bank;
       load_bank(bank, bank_format[bank], bank_valid[bank], !bank_quiet(bank) || rng.chance(30));
     endtask
