@@ -1461,3 +1461,267 @@ before any of them was run (section 11). Each names the decoder-core unit
 test, which kills all eight. Seven are caught by the checker assertions of
 section 17.4 and m72, which lets EARLY_TERM be set at the cap, by the flag
 compare of the case et_not_confirmed.
+
+18. Cross-Feature Regression
+============================
+
+The test xfeat_random runs release 1.0 and the five later features together.
+Three jobs in four take the six features of the job cross of section 18.4
+from a walk over its bins, and one in four draws each of the six on its own.
+Every other descriptor choice is drawn on its own, and the events of section
+18.3 are drawn between jobs.
+The checks of the earlier sections apply unchanged: every APP write of every
+iteration, every output bit, every soft-buffer byte and header and every
+record field is compared with the bit-true model, the transport-block flags
+with the rules of the scoreboard, the 4-bit codes with the second reference,
+and the finish cycle of every decoded job with the published formula. A
+mismatch, a checker assertion or the cycle watchdog (4,000,000 cycles) fails
+the run.
+
+18.1 Runs
+---------
+
+The runs of the test are listed below. ``+jobs`` gives the number of walk
+steps of a run. The jobs drawn feature by feature come on top, a planted
+pair adds a leader in front of its two jobs, and a bin missed by its job (a
+different code, no pair, or the job lost in a reset) is drawn again, twice at
+most, so a run posts about two jobs a step.
+
+==============  ================================  ===========  ===================================
+Target          Seeds                             Walk steps   Pass rule
+==============  ================================  ===========  ===================================
+make test       1 to 8 on the layout build, 9     80           every run passes, and every bin of
+                and 10 on the product build                    section 18.4 is hit over the ten
+                (dv/top/tests.txt)                             runs (cover_summary)
+make soak       1001 to 1050, layout build        300          every run passes, one line gives
+                                                               the passed and failed seeds
+==============  ================================  ===========  ===================================
+
+Seed k starts its walk at step 80 (k - 1), so the ten seeds of ``make test``
+walk 800 steps in a row. Step n takes bin (97 n) modulo 192 of the list of
+section 18.4, so every stretch of the walk spreads over all codes and
+features. A target drawn feature by feature is paired in one job of five
+when its code allows it.
+
+18.2 Descriptor stimulus
+------------------------
+
+The choices of each job are drawn as listed below.
+
+========================  ===================================================================
+Choice                    Drawn as
+========================  ===================================================================
+storage format,           from the bin walk (section 18.4), or each on its own
+termination mode,
+paired, marked, image
+format, status code
+base graph, Zc            either graph and any lifting size of the build for a new HARQ
+                          process, the geometry of the process for a retransmission, the
+                          transport block's own for a marked job, a half size for a pair
+Qm, rv, crc_type,         Qm 1, 2, 4, 6 or 8, rv 0 to 3, crc_type 0 to 3, llr_scale 16 or
+llr_scale                 1 to 255, each on its own
+E                         one in three each: heavy puncture (at most (Ncb - F) / 8),
+                          repetition (above Ncb - F, up to 3 (Ncb - F) or E_MAX), or any
+                          length up to that limit
+Ncb, fillers              limited Ncb in two jobs of five, fillers in half the jobs
+new_data                  a pool of six soft buffers: three unmarked jobs in four
+                          continue the process on their buffer with new_data 0, nine in
+                          ten of them with its format and table when the format matches,
+                          the rest with another format or table (header rejected)
+level table               low (1 to 7), high (25 to 31), recommended, wide or random;
+                          one byte-format job in five carries random level bits
+et_enable, et_layer       from the termination mode, with et_layer drawn at random
+                          when et_enable is 0
+min_iter, max_iter        max_iter 1 to 8, one job in twenty 9 to 32; min_iter 1 to 4,
+                          or equal to max_iter in one job of seven
+offset bank               a bank whose last image has the bin's format and the CRC
+                          result the code needs, loaded first when neither has
+deadline                  no deadline (all ones) in three jobs of five, else the time
+                          at submission plus 30,000 to 200,000 or plus 3,000 to 30,000
+                          cycles; plus 0 to 60 for a DEADLINE_SKIP bin
+marking                   the four contexts in turn, each with a transport block of the
+                          general, single, lengths, positions or fail groups; one
+                          codeblock in twenty starts a new block on an open context, and
+                          one in twenty leaves out the next codeblock
+pairs                     a leader of 8 to 12 iterations, then two half jobs with the
+                          same graph, Zc, E, rv and bank, or two adjacent codeblocks of
+                          a pair transport block; CTRL.pair_disable is cleared before
+INVALID                   one of: Zc 17, E not a multiple of Qm, min_iter above
+                          max_iter, max_iter above 32, sb_addr not 512-byte aligned,
+                          4-bit levels not increasing, cb_index at or above cb_count;
+                          three in ten without a packet
+NO_DATA, LENGTH_ERROR     no packet; a packet one beat longer or, from two beats on,
+                          one beat shorter
+========================  ===================================================================
+
+18.3 Events
+-----------
+
+The events below are drawn between jobs of the same runs. The rule column
+gives the condition under which the testbench's expectations stay exact.
+
+========================  ===================================================  ==========================
+Event                     Drawn                                                Rule
+========================  ===================================================  ==========================
+time load forward         6% of steps, 1 to 40,000 ahead                       none
+time load backward        tried in 35% of steps                                only while a decode
+                                                                               surely runs on (below),
+                                                                               and to a time above the
+                                                                               start time of every
+                                                                               started job without a
+                                                                               record (README, known
+                                                                               issues)
+soft-buffer read error    on a data beat of any burst: nine retransmissions    the old header usable and
+                          in ten get an error, 85% of them a read error        every earlier job on the
+                                                                               buffer recorded
+soft-buffer write error   on a data beat of any burst or on the pending        every earlier job on the
+                          header, the flush header included; one new-data      buffer recorded
+                          job in five, one in two for other codes than
+                          DECODED
+new image into a bank     when a bin needs a bank of another format or CRC     no queued job that names
+                          result                                               the bank can still start
+the bank's own image      tried in 25% of steps while a decode surely runs     none, since no table
+again                     on, into the bank of that decode                     changes
+                          (seven in ten) or the other bank; a new image of
+                          the same format and CRC result instead when no
+                          queued job names the bank
+CTRL.pair_disable         toggled in 5% of steps, with jobs queued             none
+stray packet              before 5% of jobs with a packet, 1 to 4 beats        sent once the job's
+                                                                               descriptor is read and
+                                                                               DRING_HEAD equals
+                                                                               DRING_TAIL
+no-data timeout           NODATA_TIMEOUT of 1,500 to 3,000 cycles; after a     no packet sent until those
+                          job without a packet, 35% of the time a pause until  jobs have their records
+                          every job since the last packet has its record
+stream gaps and           gaps 0 to 30%; AXI ready 30 to 100%, read and        none
+backpressure              response gaps 0 to 40%, latency within 60 to 200;
+                          output ready 20 to 100%, and output held for 3,000
+                          to 15,000 cycles in 5% of steps
+reset                     in seven seeds of ten, once, between a third and     the pool buffers are then
+                          two thirds of the walk, 0 to 3,000 cycles after a    taken as memory holds
+                          submission, with a STATUS read whose access phase    them, and both banks are
+                          is the first cycle after reset                       loaded again
+========================  ===================================================  ==========================
+
+A decode surely runs on when it has more than 40 APP writes to come within
+its first min_iter iterations and no time load landed since its start,
+because neither termination mode nor the cap ends a decode earlier. A load is
+counted as into the bank in use when a decode on that bank surely runs on at
+the request, and as into a bank not in use when no decode on that bank can
+still run. A load between the two is counted as neither. At the end of a run
+STRAY_COUNT must equal the strays sent since the last reset, and every error
+response planted must have been given.
+
+18.4 Cover bins
+---------------
+
+The bins are counted by the testbench on the records of the run, printed as
+``COVER`` lines and summed by ``cover_summary`` over the eight seeds like the
+cover points of section 5. Every bin listed as required must have a hit, or
+``make test`` fails. The job cross takes one bin per record from the features
+below.
+
+=====================  =============================================================
+Feature                Values
+=====================  =============================================================
+storage format         byte, 4-bit (sb_format)
+termination mode       off (et_enable 0), iteration (et_enable 1, et_layer 0), layer
+                       (et_enable 1, et_layer 1)
+paired                 alone, paired (record bit paired)
+marked                 unmarked, marked (tb_mark)
+image format           format 0, format 1 (the format of the last image loaded into
+                       the job's bank when the job was posted, whatever its CRC)
+status code            DECODED, INVALID, NO_DATA, LENGTH_ERROR, DEADLINE_SKIP,
+                       BANK_INVALID
+=====================  =============================================================
+
+The job cross has 288 combinations. The required bins and the bins that the
+specification rules out are listed below.
+
+==============================================  =======  ========================================
+Bins                                            Count    Status
+==============================================  =======  ========================================
+alone, every code, every value of the other     144      required
+four features
+paired, DECODED or DEADLINE_SKIP, every value   48       required
+of the other four features
+paired, INVALID, NO_DATA or LENGTH_ERROR        72       ruled out: only two loaded jobs pair,
+                                                         and such a job is never loaded
+                                                         (Interface Specification, sections 17.3,
+                                                         rule 3, and 17.6)
+paired, BANK_INVALID                            24       ruled out: a pair starts only on a valid
+                                                         bank (Interface Specification, section
+                                                         17.3, rule 4)
+==============================================  =======  ========================================
+
+The second cross counts a record once for each event that the job met: the
+errors planted on its own soft buffer, the timeout that ended it, and every
+time load, bank load and stray packet while it was between its submission
+and its record. Its bins are listed below.
+
+=======================  =======================================  ===============================================
+Event                    Required codes                           Ruled out
+=======================  =======================================  ===============================================
+read error               DECODED, DEADLINE_SKIP, BANK_INVALID     INVALID, NO_DATA, LENGTH_ERROR: only a job
+                                                                  without new_data reads, and such a job touches
+                                                                  no buffer without data (Interface
+                                                                  Specification, sections 10.3 and 10.5)
+write error on a data    DECODED, DEADLINE_SKIP, BANK_INVALID     INVALID, NO_DATA, LENGTH_ERROR: a flush writes
+beat                                                              one header and an INVALID job nothing (section
+                                                                  10.5)
+write error on the       DECODED, NO_DATA, LENGTH_ERROR,          INVALID: an INVALID job never touches its
+pending header           DEADLINE_SKIP, BANK_INVALID              buffer (section 10.5)
+no-data timeout          INVALID, NO_DATA                         DECODED, LENGTH_ERROR, DEADLINE_SKIP,
+                                                                  BANK_INVALID: the timeout ends a job with
+                                                                  NO_DATA, or INVALID for an invalid job
+                                                                  (section 9.3)
+time load forward,       every code                               none
+time load backward,
+load into a bank not in
+use, load into the bank
+in use, stray packet
+reset                    none                                     every code: a reset drops the jobs in flight,
+                                                                  which write no record (section 3.1)
+=======================  =======================================  ===============================================
+
+The event cross has 43 required bins, so ``cover_summary`` requires 235 bins
+of this test in all. Each job is built for its target: the code by the
+descriptor, packet and deadline, the image format by the bank, and paired by
+a planted pair. A job that misses its target is listed in the log with the
+bin it was built for.
+
+18.5 Results
+------------
+
+The ten runs of ``make test`` pass and hit every one of the 235 bins, each at
+least three times. They are listed below as measured on this tree, two runs
+at a time in the simulator on a machine that other runs shared. The bin
+columns count the bins that each run hit on its own.
+
+=====  =======  =======  =========  ========  ==========  ==========
+Seed   Build    Records  Cycles     Job bins  Event bins  Wall time
+=====  =======  =======  =========  ========  ==========  ==========
+1      layout   161      223,625    107       33          18 s
+2      layout   164      203,213    110       37          19 s
+3      layout   150      208,536    102       37          20 s
+4      layout   149      188,503    102       32          19 s
+5      layout   163      199,332    110       32          16 s
+6      layout   169      260,756    108       28          17 s
+7      layout   168      226,623    108       29          16 s
+8      layout   179      255,993    110       28          19 s
+9      product  151      244,790    98        34          54 s
+10     product  167      258,801    106       31          53 s
+=====  =======  =======  =========  ========  ==========  ==========
+
+The soak (``make soak -j6``) passed on all 50 seeds, 300 walk steps each:
+30,886 records in all, 618 and 830,000 cycles a seed on average, in 13
+minutes on six of eight cores that other runs shared. The regression found
+no fault of the block. It found two faults of the testbench, which are fixed:
+the scoreboard took a transport block closed complete with a codeblock whose
+CRC failed as free of TB_INCOMPLETE, which an r = 0 job still carries for the
+block it abandoned (tb_abandon_crc_fail shows the case), and the rule of a
+backward time load read the model's write count, which is that of max_iter,
+as the writes still to come. The bit-true model was also changed: a flush
+header with an error response now sets WRITE_ERROR and leaves the old buffer
+in memory, as the error table of the Interface Specification, section 13.2,
+allows.
