@@ -1694,7 +1694,8 @@ bin it was built for.
 ------------
 
 The ten runs of ``make test`` pass and hit every one of the 235 bins, each at
-least three times. They are listed below as measured on this tree, two runs
+least three times. Seed 1 also passes in the Verilator build of the coverage
+target, with the same records, cycles and bins. They are listed below as measured on this tree, two runs
 at a time in the simulator on a machine that other runs shared. The bin
 columns count the bins that each run hit on its own.
 
@@ -1714,7 +1715,7 @@ Seed   Build    Records  Cycles     Job bins  Event bins  Wall time
 =====  =======  =======  =========  ========  ==========  ==========
 
 The soak (``make soak -j6``) passed on all 50 seeds, 300 walk steps each:
-30,886 records in all, 618 and 830,000 cycles a seed on average, in 13
+30,886 records in all, 618 records and 830,000 cycles a seed on average, in 13
 minutes on six of eight cores that other runs shared. The regression found
 no fault of the block. It found two faults of the testbench, which are fixed:
 the scoreboard took a transport block closed complete with a codeblock whose
