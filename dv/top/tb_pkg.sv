@@ -1520,10 +1520,13 @@ package sk_tb_pkg;
         return stepped;
       end
       expected = tb_shadow_step(j, status);
+
+      // A TB closed complete but with a codeblock whose CRC failed can give
+      // either CRC result, and an r = 0 job still reports the TB it abandoned.
       if (expected & 8)
-        tb_check(stepped[13] && stepped[15] == 0,
-                 $sformatf("%s TB flags %b from the model, expected closed and complete",
-                           j.describe(), stepped[15:13]));
+        tb_check(stepped[13] && stepped[15] == expected[2],
+                 $sformatf("%s TB flags %b from the model, expected closed, complete and TB_INCOMPLETE %0b for an abandoned TB",
+                           j.describe(), stepped[15:13], expected[2]));
       else
         tb_check(stepped[15:13] == expected[2:0],
                  $sformatf("%s TB flags %b from the model, %b by the TB rules", j.describe(),
@@ -1765,11 +1768,23 @@ package sk_tb_pkg;
           mode = sk_model_job_sb_mode(j.handle);
           if (mode == SB_UNTOUCHED) continue;
           if (j.sb_addr < ev.addr || j.sb_addr > ev.addr + 32 * ev.len) continue;
+          if (ev.err && mode == SB_FLUSHED) flush_failed(j);
           if (ev.err) break;
           check_buffer(j, mode);
           break;
         end
       end
+    endfunction
+
+    // A flush header with an error response is the job's only write, so the
+    // old buffer stays in memory and the next job's walk counts from here.
+    function void flush_failed(tb_job j);
+      int last = dram.log.size() - 1;
+      while (last >= 0 && !(dram.log[last].kind == LOG_B && dram.log[last].addr == j.sb_addr)) last--;
+      j.sb_checked = 1;
+      log_mark[j.sb_addr] = last;
+      tb_check(j.write_error != WERR_NONE,
+               $sformatf("%s flush header failed without an injected write error", j.describe()));
     endfunction
 
     function void check_buffer(tb_job j, int mode);
