@@ -1286,8 +1286,13 @@ static void combine(job_t *j)
         memcpy(old_hdr, old->bytes, 32);
     if (!j->new_data) {
         usable = header_usable(j, old_hdr);
-        /* a rejected header ends the read, so a later read error cannot occur */
-        if (!usable) {
+        /* A header beat with an error response is never checked. A rejected
+         * header ends the read, so a later read error cannot occur. */
+        if (j->read_error == SK_RERR_HEADER) {
+            j->flags |= 1 << SK_FL_READ_ERROR;
+            j->flags |= 1 << SK_FL_ZERO_OLD;
+            usable = 0;
+        } else if (!usable) {
             j->flags |= 1 << SK_FL_HDR_REJECT;
             j->flags |= 1 << SK_FL_ZERO_OLD;
         } else if (j->read_error) {
@@ -1327,12 +1332,19 @@ static void combine(job_t *j)
 
     j->sb_bytes = sb_span_bytes(j);
     j->sb_image = (uint8_t *)calloc(j->sb_bytes, 1);
-    write_header(j->sb_image, j, 0, j->write_error ? 1 : 0, zero_old, j->coverage);
+    write_header(j->sb_image, j, 0,
+                 j->write_error == SK_WERR_DATA || j->write_error == SK_WERR_HEADER, zero_old,
+                 j->coverage);
     for (int p = 0; p < j->ncb; p++)
         sb_put(j, j->sb_image, p, sb_encode(j, j->combined[p]));
     j->sb_mode = SK_SB_WRITTEN;
     if (j->write_error)
         j->flags |= 1 << SK_FL_WRITE_ERROR;
+
+    /* A final header with an error response leaves the pending header over
+     * the new data, so the next job rejects it. */
+    if (j->write_error == SK_WERR_FINAL)
+        write_header(j->sb_image, j, 1, 0, 0, j->coverage);
 
     /* An error on the pending header stops the data writes, so the old data
      * stays under a final header flagged with write_error. */

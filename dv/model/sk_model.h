@@ -41,10 +41,16 @@ extern "C" {
 #define SK_PKT_NONE         1
 #define SK_PKT_LENGTH       2
 
+/* injected soft-buffer read errors */
+#define SK_RERR_NONE        0
+#define SK_RERR_DATA        1
+#define SK_RERR_HEADER      2
+
 /* injected soft-buffer write errors */
 #define SK_WERR_NONE        0
 #define SK_WERR_DATA        1
 #define SK_WERR_HEADER      2
+#define SK_WERR_FINAL       3
 
 /* what a job leaves in its soft buffer */
 #define SK_SB_UNTOUCHED     0

@@ -38,8 +38,9 @@ SB_FORMAT_BYTE = 0
 SB_FORMAT_NIBBLE = 1
 SB_UNTOUCHED, SB_WRITTEN, SB_FLUSHED = range(3)
 
-# Injected soft-buffer write errors and packet outcomes
-WERR_NONE, WERR_DATA, WERR_HEADER = range(3)
+# Injected soft-buffer errors and packet outcomes
+RERR_NONE, RERR_DATA, RERR_HEADER = range(3)
+WERR_NONE, WERR_DATA, WERR_HEADER, WERR_FINAL = range(4)
 PKT_OK, PKT_NONE, PKT_LENGTH = range(3)
 
 _INT = ctypes.c_int

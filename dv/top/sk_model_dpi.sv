@@ -108,9 +108,14 @@ package sk_model_dpi;
   localparam int PKT_NONE = 1;
   localparam int PKT_LENGTH = 2;
 
+  localparam int RERR_NONE = 0;
+  localparam int RERR_DATA = 1;
+  localparam int RERR_HEADER = 2;
+
   localparam int WERR_NONE = 0;
   localparam int WERR_DATA = 1;
   localparam int WERR_HEADER = 2;
+  localparam int WERR_FINAL = 3;
 
   localparam int SB_UNTOUCHED = 0;
   localparam int SB_WRITTEN = 1;
