@@ -707,6 +707,7 @@ package sk_tb_pkg;
     int              len;
     int              id;
     bit              err;
+    bit              pending;
   } tb_wr_event_t;
 
   class tb_dram;
@@ -1099,6 +1100,7 @@ package sk_tb_pkg;
         ev.len = b_q[b_sel].len;
         ev.id = b_q[b_sel].id;
         ev.err = b_q[b_sel].err;
+        ev.pending = b_q[b_sel].word0[17];
         events.push_back(ev);
         log_event(LOG_B, ev.id, ev.addr, ev.len, ev.err, b_q[b_sel].word0);
         if (ev.id == AXI_ID_SOFT) begin
@@ -1769,6 +1771,8 @@ package sk_tb_pkg;
           if (mode == SB_UNTOUCHED) continue;
           if (j.sb_addr < ev.addr || j.sb_addr > ev.addr + 32 * ev.len) continue;
           if (ev.err && mode == SB_FLUSHED) flush_failed(j);
+          if (ev.err && mode == SB_WRITTEN && ev.addr == j.sb_addr && ev.len == 0 && !ev.pending)
+            final_failed(j);
           if (ev.err) break;
           check_buffer(j, mode);
           break;
@@ -1787,12 +1791,20 @@ package sk_tb_pkg;
                $sformatf("%s flush header failed without an injected write error", j.describe()));
     endfunction
 
-    function void check_buffer(tb_job j, int mode);
+    // A final header with an error response is the job's last write, so the
+    // buffer is judged with the pending header left over the new data.
+    function void final_failed(tb_job j);
+      tb_check(j.write_error == WERR_FINAL,
+               $sformatf("%s final header failed without an injected write error", j.describe()));
+      check_buffer(j, SB_WRITTEN, 1);
+    endfunction
+
+    function void check_buffer(tb_job j, int mode, bit final_lost = 0);
       logic [255:0] hdr = dram.read_beat(j.sb_addr);
       bit pending_bit = hdr[17];
       int bytes = sk_model_job_sb_bytes(j.handle);
       if (hdr[15:0] != HDR_MAGIC) return;
-      if (mode == SB_WRITTEN && pending_bit) return;
+      if (mode == SB_WRITTEN && pending_bit && !final_lost) return;
       j.sb_checked = 1;
       check_walk(j, mode);
       j.old_header_known = last_header.exists(j.sb_addr);
@@ -1809,7 +1821,7 @@ package sk_tb_pkg;
         end
       end
       check_count++;
-      if (mode != SB_WRITTEN || j.write_error != WERR_NONE) begin
+      if (mode != SB_WRITTEN || j.write_error inside {WERR_DATA, WERR_HEADER}) begin
         shadow.delete(j.sb_addr);
         return;
       end
@@ -2087,7 +2099,8 @@ package sk_tb_pkg;
         end
       endcase
 
-      if (sk_model_job_sb_mode(j.handle) != SB_UNTOUCHED && j.write_error == WERR_NONE)
+      if (sk_model_job_sb_mode(j.handle) != SB_UNTOUCHED &&
+          j.write_error inside {WERR_NONE, WERR_FINAL})
         tb_check(j.sb_checked, $sformatf("%s soft buffer not seen written back before its record",
                                          j.describe()));
       cover_record(j, status, t_start, limit);
