@@ -22,6 +22,7 @@ module sk_harq_dma_chk
     input logic                           rvalid,
     input logic                           rready,
     input logic                           rlast,
+    input logic        [             1:0] rresp,
     input logic                           bvalid,
     input logic                           bready,
     input logic        [             1:0] bresp,
@@ -412,6 +413,42 @@ module sk_harq_dma_chk
   assert property (out_valid |-> done_seen == (out_job.status.code == ST_DECODED));
 
   // ---------------------------------------------------------------------------
+  // Buffer flags against the responses
+  // ---------------------------------------------------------------------------
+  // The reads of a job end before the next job is taken, so the first read
+  // beat after it is taken is its header beat.
+  logic header_seen;
+  logic header_failed;
+  logic write_failed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      header_seen   <= 1'b0;
+      header_failed <= 1'b0;
+      write_failed  <= 1'b0;
+    end else if (in_fire) begin
+      header_seen   <= 1'b0;
+      header_failed <= 1'b0;
+      write_failed  <= 1'b0;
+    end else begin
+      if (rvalid && rready && !header_seen) begin
+        header_seen   <= 1'b1;
+        header_failed <= (rresp != AXI_RESP_OKAY);
+      end
+      if (b_fire && bresp != AXI_RESP_OKAY) begin
+        write_failed <= 1'b1;
+      end
+    end
+  end
+
+  a_header_error_flags :
+  assert property (out_valid && header_failed |-> out_job.status.flags[FL_READ_ERROR]
+                   && out_job.status.flags[FL_ZERO_OLD] && !out_job.status.flags[FL_HDR_REJECT]);
+
+  a_write_error_flag :
+  assert property (out_valid |-> out_job.status.flags[FL_WRITE_ERROR] == write_failed);
+
+  // ---------------------------------------------------------------------------
   // Job phases against the queues
   // ---------------------------------------------------------------------------
   // These restate the invariants that close the induction of the soft-buffer
@@ -650,6 +687,7 @@ bind sk_harq_dma sk_harq_dma_chk u_chk (
     .rvalid           (axi.rvalid),
     .rready           (axi.rready),
     .rlast            (axi.rlast),
+    .rresp            (axi.rresp),
     .bvalid           (axi.bvalid),
     .bready           (axi.bready),
     .bresp            (axi.bresp),
