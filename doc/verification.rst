@@ -222,6 +222,12 @@ err_length            short and long packets                                    
 err_sb_read           read error inside a soft-buffer walk                      zero-old walk
 err_sb_read_late      read error on a last burst held for 1,500 cycles, after   zero-old walk
                       the data writes of the earlier bursts
+hdr_read_error        read error on the header beat, then a retransmission on   zero-old walk in one
+                      the same buffer                                           pass
+final_header_error    write error on the final header, then two                 pending header left,
+                      retransmissions on the same buffer                        HDR_REJECT
+flush_header_error    write error on a flush header between a write-back and    old buffer kept
+                      a retransmission on the same buffer
 err_sb_write          write errors on a data beat and on a header               header flags
 err_bank_invalid      job naming a bank with a bad CRC                          status
 err_ofs_read          read error in an offset image, then a job on that bank    bank valid, ofs_done
@@ -1110,6 +1116,11 @@ sb4_read_error           a read error on the second read burst of a 4-bit walk  
                                                                                   buffer their codes
 sb4_write_error          write error responses on a 4-bit walk, then the next     header flags,
                          job on the buffer                                        HDR_REJECT
+sb4_hdr_read_error       the same as hdr_read_error on 4-bit buffers               zero-old walk in one
+                                                                                   pass
+sb4_final_header_error   the same as final_header_error on 4-bit buffers           pending header left,
+                                                                                   HDR_REJECT
+sb4_flush_header_error   the same as flush_header_error on 4-bit buffers           old buffer kept
 sb4_reject_format        a retransmission after a format change, byte to 4-bit    HDR_REJECT, ZERO_OLD
                          and 4-bit to byte
 sb4_reject_levels        a 4-bit retransmission with a changed level table        HDR_REJECT, ZERO_OLD

@@ -419,6 +419,12 @@ package sk_tb_tests;
         "pending_header_order": t_pending_header_order();
         "reset_writeback":    t_reset_writeback();
         "err_sb_read_late":   t_err_sb_read_late();
+        "hdr_read_error":     t_hdr_read_error();
+        "sb4_hdr_read_error": t_hdr_read_error("spread");
+        "final_header_error": t_final_header_error();
+        "sb4_final_header_error": t_final_header_error("spread");
+        "flush_header_error": t_flush_header_error();
+        "sb4_flush_header_error": t_flush_header_error("spread");
         "err_ofs_read":       t_err_ofs_read();
         "err_cpl_write":      t_err_cpl_write();
         "deadline_cap_late":  t_deadline_cap_late();
@@ -1385,6 +1391,193 @@ package sk_tb_tests;
       submit_and_send(a);
       submit_and_send(b);
       wait_records();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Error responses on soft-buffer headers
+    // -------------------------------------------------------------------------
+    // stored value of every position as the next job reads it
+    function void buffer_values(tb_job j, output int values[]);
+      values = new[j.ncb];
+      for (int p = 0; p < j.ncb; p++)
+        values[p] = j.nibbles() ? sb_level_of(sb.nibble_at(j.sb_addr, p), j.sb_levels) :
+                    int'(byte'(dram.read_byte(j.sb_addr + 32 + p)));
+    endfunction
+
+    // Every position holds old plus the job's new sum, in the job's format.
+    // An empty old stands for an old buffer taken as zero.
+    function void expect_buffer_sum(tb_job j, int old[]);
+      int sums[], values[];
+      bit covered[];
+      int wrong = 0;
+      j.new_sums(sums, covered);
+      buffer_values(j, values);
+      for (int p = 0; p < j.ncb; p++) begin
+        int expected = j.filler_at(p) ? MAG_MAX : sat31((old.size() > 0 ? old[p] : 0) + sums[p]);
+        if (j.nibbles()) expected = sb_level_of(sb_code_of(expected, j.sb_levels), j.sb_levels);
+        if (values[p] != expected) begin
+          wrong++;
+          if (wrong <= 3)
+            tb_error($sformatf("%s position %0d holds %0d, expected %0d (old %0d, new sum %0d)",
+                               j.describe(), p, values[p], expected,
+                               old.size() > 0 ? old[p] : 0, sums[p]));
+        end
+      end
+      tb_check(wrong == 0, $sformatf("%s %0d positions differ from %s plus the new sums",
+                                     j.describe(), wrong,
+                                     old.size() > 0 ? "the old buffer" : "zero"));
+    endfunction
+
+    // header beat of the buffer against the bits a test expects
+    function void expect_header(tb_job j, tb_job writer, bit pending, bit write_error,
+                                bit zero_old);
+      logic [255:0] header = dram.read_beat(j.sb_addr);
+      tb_check(header[15:0] == HDR_MAGIC && header[17] == pending && header[18] == write_error &&
+               header[19] == zero_old && header[111:96] == writer.job_id[15:0],
+               $sformatf("header at %h is %h, expected writer %0d with pending %0b, write_error %0b, zero_old %0b",
+                         j.sb_addr, header[127:0], writer.job_id, pending, write_error, zero_old));
+    endfunction
+
+    // beats written to the buffer over the whole test
+    function int beats_written(tb_job j);
+      tb_axi_event_t writes[$];
+      int n = 0;
+      log_at(LOG_AW, j.sb_addr, j.sb_addr + buffer_span(j) - 1, writes);
+      foreach (writes[i]) n += writes[i].len + 1;
+      return n;
+    endfunction
+
+    // An error response on the header beat takes the old buffer as zero
+    // before the walk starts, so no second pass is needed. The retransmission
+    // after it combines with what the failed read left.
+    task t_hdr_read_error(string shape = "");
+      tb_job a, b, c;
+      tb_axi_event_t errors[$];
+      int none[], old[];
+      int data;
+      longint unsigned x;
+      host.init();
+      load_table(0, "zero");
+      a = from_vector(V_HARQ_RV0);
+      if (shape != "") set_sb4(a, shape);
+      x = a.sb_addr;
+      b = retransmission(a, V_HARQ_RV2);
+      b.read_error = RERR_HEADER;
+      c = retransmission(a, V_HARQ_RV2);
+      c.rv = 3;
+      data = a.nibbles() ? (a.walk_beats() + 1) / 2 : a.walk_beats();
+      // a has new data, so the first read of the header beat is b's
+      dram.error_at(x, x + 31, 0, 1);
+      submit_and_send(a);
+      wait_records();
+      submit_and_send(b);
+      wait_records();
+
+      expect_flags(b, (1 << FL_READ_ERROR) | (1 << FL_ZERO_OLD),
+                   (1 << FL_HDR_REJECT) | (1 << FL_WRITE_ERROR));
+      log_at(LOG_R_ERROR, x, x + buffer_span(b) - 1, errors);
+      tb_check(errors.size() == 1 && errors[0].addr == x,
+               $sformatf("stimulus: %0d read errors in the buffer, the first at %h",
+                         errors.size(), errors.size() > 0 ? errors[0].addr : 0));
+      expect_header(b, b, 0, 0, 1);
+      expect_buffer_sum(b, none);
+      tb_check(beats_written(b) == 2 * (data + 2),
+               $sformatf("%0d beats written by two walks of %0d data beats, expected %0d",
+                         beats_written(b), data, 2 * (data + 2)));
+
+      buffer_values(b, old);
+      submit_and_send(c);
+      wait_records();
+      expect_combined(c);
+      expect_flags(c, 0, (1 << FL_READ_ERROR) | (1 << FL_WRITE_ERROR));
+      expect_header(c, c, 0, 0, 0);
+      expect_buffer_sum(c, old);
+    endtask
+
+    // An error response on the final header leaves the pending header over
+    // the new data. The next job rejects it and writes a usable buffer again.
+    task t_final_header_error(string shape = "");
+      tb_job a, b, c;
+      int none[], old[];
+      longint unsigned x;
+      host.init();
+      load_table(0, "zero");
+      a = from_vector(V_HARQ_RV0);
+      if (shape != "") set_sb4(a, shape);
+      x = a.sb_addr;
+      a.write_error = WERR_FINAL;
+      b = retransmission(a, V_HARQ_RV2);
+      c = retransmission(a, V_HARQ_RV2);
+      c.rv = 3;
+      // the second header write is the final header of a
+      dram.error_at(x, x + 31, 1, 1, 1);
+      submit_and_send(a);
+      wait_records();
+
+      expect_flags(a, 1 << FL_WRITE_ERROR,
+                   (1 << FL_READ_ERROR) | (1 << FL_ZERO_OLD) | (1 << FL_HDR_REJECT));
+      expect_header(a, a, 1, 0, 0);
+      expect_buffer_sum(a, none);
+      tb_check(b.header_verdict(dram.read_beat(x)) == HDR_BASE,
+               "header left by the failed final header is usable");
+
+      submit_and_send(b);
+      wait_records();
+      expect_rejected(b);
+      expect_flags(b, 0, (1 << FL_READ_ERROR) | (1 << FL_WRITE_ERROR));
+      expect_header(b, b, 0, 0, 1);
+      expect_buffer_sum(b, none);
+
+      buffer_values(b, old);
+      submit_and_send(c);
+      wait_records();
+      expect_combined(c);
+      expect_header(c, c, 0, 0, 0);
+      expect_buffer_sum(c, old);
+    endtask
+
+    // A flush header with an error response is the flush's only write, so
+    // the buffer keeps the earlier job's header and data, and the
+    // retransmission after it combines with them.
+    task t_flush_header_error(string shape = "");
+      tb_job p, a, r;
+      tb_axi_event_t responses[$];
+      int old[];
+      longint unsigned x;
+      host.init();
+      load_table(0, "zero");
+      p = from_vector(V_HARQ_RV0);
+      if (shape != "") set_sb4(p, shape);
+      x = p.sb_addr;
+      a = from_vector(V_HARQ_RV0);
+      same_table(a, p);
+      a.sb_addr = x;
+      a.send_packet = 0;
+      a.packet_outcome = PKT_NONE;
+      a.write_error = WERR_HEADER;
+      a.name = "new data, no packet";
+      r = retransmission(p, V_HARQ_RV2);
+      // the third header write is the flush header of a
+      dram.error_at(x, x + 31, 1, 1, 2);
+      submit_and_send(p);
+      wait_records();
+      buffer_values(p, old);
+
+      submit_and_send(a);
+      submit_and_send(r);
+      wait_records();
+      expect_code(a, ST_NO_DATA);
+      expect_flags(a, 1 << FL_WRITE_ERROR,
+                   (1 << FL_READ_ERROR) | (1 << FL_ZERO_OLD) | (1 << FL_HDR_REJECT));
+      log_at(LOG_B, x, x, responses);
+      tb_check(responses.size() == 5 && responses[2].err && responses[2].word0[17],
+               $sformatf("stimulus: %0d header responses, the third with error %0b and word 0 %h",
+                         responses.size(), responses.size() > 2 ? responses[2].err : 0,
+                         responses.size() > 2 ? responses[2].word0 : 0));
+      expect_combined(r);
+      expect_flags(r, 0, (1 << FL_READ_ERROR) | (1 << FL_WRITE_ERROR));
+      expect_header(r, r, 0, 0, 0);
+      expect_buffer_sum(r, old);
     endtask
 
     // -------------------------------------------------------------------------
