@@ -941,6 +941,11 @@ status flag WRITE_ERROR is set and the final header is written at once with
 write_error 1. The old data then stays intact under a header that the next job
 rejects.
 
+If the final header's write response is an error, status flag WRITE_ERROR is
+set and nothing is written again. The new data then lies under the pending
+header, which the next job rejects, or under the final header if the write
+took effect.
+
 A read error response on any beat whose data is still in use restarts the walk
 from the first position with the old buffer taken as zero, without a re-read.
 Status flags READ_ERROR and ZERO_OLD are set. The data beats are written
@@ -953,6 +958,12 @@ are overwritten by the second pass at the same addresses, in order. A restart
 never splits a 4-bit data beat between the passes, so no data beat written
 mixes walk beats of the two. Read data still arriving for the first pass
 is discarded, and error responses on discarded beats are ignored.
+
+A read error response on the header beat leaves the header unchecked. The old
+buffer is taken as zero from the first position, so the walk runs once, and
+the remaining beats of the first burst are discarded. Status flags READ_ERROR
+and ZERO_OLD are set and HDR_REJECT is not. The final header carries zero_old
+1, and the next job combines with it as with any usable header.
 
 The final coverage gives the active row count R (Skerryn-LDPC Numerics
 Specification, section 3.7).
@@ -981,6 +992,12 @@ levels (every level bit 0 in the byte format), writer ID, an empty coverage,
 write_error 0 and zero_old 0, so the next job on that buffer takes the old
 buffer as zero. Without new_data the buffer is not touched. An INVALID job
 never touches its buffer.
+
+If the flush header's write response is an error, status flag WRITE_ERROR is
+set and nothing is written again. The buffer can then keep its earlier header
+and data, with which a next job without new_data combines when that header is
+usable. A host that sees WRITE_ERROR on a flush therefore posts the next job on
+the buffer with new_data.
 
 10.6 Storage format and host use
 --------------------------------
@@ -1189,15 +1206,20 @@ marked job closes an incomplete     any but        TB_CLOSED,             as cod
 transport block                     INVALID        TB_INCOMPLETE
 marked job with r = 0 finds its     any but        TB_INCOMPLETE          as code                      as code
 context open                        INVALID
-soft-buffer read error              any of above   READ_ERROR, ZERO_OLD   yes, from a zero old buffer  as code
-soft-buffer write error             any of above   WRITE_ERROR            yes, final header flagged    as code
+soft-buffer read error, header      any of above   READ_ERROR, ZERO_OLD   yes, from a zero old buffer  as code
+beat included
+soft-buffer write error on data     any of above   WRITE_ERROR            yes, final header flagged    as code
+or on the pending header
+soft-buffer write error on the      any of above   WRITE_ERROR            yes, pending header left     as code
+final header
 descriptor read error               no record      none                   no                           no
 completion write error              record lost    none                   yes                          as code
 stray packet                        no job         none                   no                           no
 ==================================  =============  =====================  ===========================  ======
 
 A descriptor read error sets INT_STATUS.fatal, a completion write error sets
-INT_STATUS.fatal, and a stray packet sets INT_STATUS.stray.
+INT_STATUS.fatal, and a stray packet sets INT_STATUS.stray. A flush header with
+an error response can leave the buffer as it was (section 10.5).
 
 14. Interrupt
 =============
