@@ -232,7 +232,8 @@ package sk_pkg;
     ST_NO_DATA      = 4'd2,
     ST_LENGTH_ERROR = 4'd3,
     ST_DEADLINE     = 4'd4,
-    ST_BANK_INVALID = 4'd5
+    ST_BANK_INVALID = 4'd5,
+    ST_NO_BUFFER    = 4'd6
   } status_code_e;
 
   localparam int FLAGS_W = 12;
@@ -266,6 +267,7 @@ package sk_pkg;
     logic [JOB_ID_W-1:0] job_id;
     logic                bg;
     logic                new_data;
+    logic                stored;
     logic                et_enable;
     logic                et_layer;
     logic [1:0]          crc_type;
@@ -319,6 +321,7 @@ package sk_pkg;
     d.job_id     = raw[15:0];
     d.bg         = raw[16];
     d.new_data   = raw[17];
+    d.stored     = raw[22];
     d.et_enable  = raw[18];
     d.et_layer   = raw[19];
     d.crc_type   = raw[21:20];

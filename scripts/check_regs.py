@@ -55,6 +55,17 @@ for name in sorted(set(flags) | set(sw_flags)):
         print(f"flag {name}: rtl status bit {rtl_bit} header {sw_flags.get(name)}")
         errors += 1
 
+# Status codes: the enum of the package against the header's code values
+codes = {}
+found = re.search(r"typedef enum logic \[\d+:0\] \{(.*?)\} status_code_e;", package, re.S)
+if found:
+    codes = {name: int(value) for name, value in re.findall(r"ST_(\w+)\s*=\s*\d+'d(\d+)", found.group(1))}
+sw_codes = {name: int(value) for name, value in re.findall(r"#define SK_CODE_(\w+)\s+(\d+)u", header)}
+for name in sorted(set(codes) | set(sw_codes)):
+    if codes.get(name) is None or codes.get(name) != sw_codes.get(name):
+        print(f"code {name}: rtl {codes.get(name)} header {sw_codes.get(name)}")
+        errors += 1
+
 # Transport-block fields: descriptor dw5 and record dw3 share one layout
 tb_fields = {"tb_mark": "MARK", "tb_context": "CONTEXT", "cb_index": "CB_INDEX", "cb_count": "CB_COUNT"}
 for field, macro in tb_fields.items():
@@ -116,6 +127,7 @@ int main(void)
     }
     printf("desc_et_word %u\\ndesc_et_layer %u\\n",
            (unsigned)(offsetof(sk_desc_t, word0) / 4u), SK_DESC_ET_LAYER);
+    printf("desc_stored %u\\n", SK_DESC_STORED);
     sk_cpl_t record = {0};
     unsigned stop_mask = 0, index_mask = 0;
     for (unsigned bit = 0; bit < 32; bit++) {
@@ -191,6 +203,9 @@ def field_width(text):
 found = re.search(r"d\.et_layer\s*=\s*raw\[(\d+)\];", package)
 compare("field desc et_layer (word, mask)", rtl_field(int(found.group(1)) if found else None, 1),
         (sw_value("desc_et_word"), sw_value("desc_et_layer")))
+found = re.search(r"d\.stored\s*=\s*raw\[(\d+)\];", package)
+compare("field desc stored (word, mask)", rtl_field(int(found.group(1)) if found else None, 1),
+        (sw_value("desc_et_word"), sw_value("desc_stored")))
 record_fields = {"stop_pos": "cpl_stop_pos", "ring_index": "cpl_ring_index"}
 for field, probe_name in record_fields.items():
     found = re.search(rf"raw\[(\d+)\+:(\w+)\]\s*=\s*job\.{field};", package)
@@ -204,6 +219,6 @@ for ncb in ncb_values:
     compare(f"soft-buffer bytes at Ncb {ncb}", expected, sw_soft.get(f"size{ncb}"))
 
 print(f"register header: {len(rtl)} registers, {len(bits)} bits, {len(flags)} flags, "
-      f"{len(tb_fields)} TB fields, {soft_fields} soft-buffer fields, "
-      f"{1 + len(record_fields)} termination and record fields, {errors} errors")
-sys.exit(1 if errors or not rtl or not bits or not flags else 0)
+      f"{len(codes)} codes, {len(tb_fields)} TB fields, {soft_fields} soft-buffer fields, "
+      f"{2 + len(record_fields)} descriptor and record fields, {errors} errors")
+sys.exit(1 if errors or not rtl or not bits or not flags or not codes else 0)

@@ -74,8 +74,8 @@
 
 typedef struct {
     uint32_t word0;     /* job_id 15:0, bg 16, new_data 17, et_enable 18,
-                           et_layer 19, crc_type 21:20, qm 27:24, rv 29:28,
-                           ofs_bank 31 */
+                           et_layer 19, crc_type 21:20, stored 22, qm 27:24,
+                           rv 29:28, ofs_bank 31 */
     uint32_t word1;     /* zc 8:0, filler 31:16 */
     uint32_t e;         /* E 15:0 */
     uint32_t ncb;       /* Ncb 15:0 */
@@ -99,6 +99,10 @@ typedef struct {
 
 /* layer-level termination, ORed into word0, needs et_enable */
 #define SK_DESC_ET_LAYER         (1u << 19)
+
+/* decode of the stored soft buffer, ORed into word0, needs new_data 0 */
+#define SK_DESC_STORED           (1u << 22)
+
 #define SK_DESC_WORD1(zc, filler)                                                  \
     (((uint32_t)(zc) & 0x1FFu) | (((uint32_t)(filler) & 0xFFFFu) << 16))
 #define SK_DESC_ITER(min_iter, max_iter, scale)                                    \
@@ -182,6 +186,7 @@ typedef struct {
 #define SK_CODE_LENGTH_ERROR     3u
 #define SK_CODE_DEADLINE         4u
 #define SK_CODE_BANK_INVALID     5u
+#define SK_CODE_NO_BUFFER        6u
 
 #define SK_FLAG_CRC_FAIL         (1u << 4)
 #define SK_FLAG_NOT_CONFIRMED    (1u << 5)

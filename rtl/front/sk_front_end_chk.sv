@@ -375,8 +375,9 @@ module sk_front_end_chk
 
   // descriptor fields that no validity rule reads
   logic unused_desc;
-  assign unused_desc = ^{check_desc.job_id, check_desc.new_data, check_desc.et_enable,
-      check_desc.et_layer, check_desc.rv, check_desc.ofs_bank, check_desc.llr_scale, check_desc.sb_addr[ADDR_W-1:9],
-      check_desc.deadline, check_desc.tb_context};
+  assign unused_desc = ^{check_desc.job_id, check_desc.new_data, check_desc.stored,
+      check_desc.et_enable, check_desc.et_layer, check_desc.rv, check_desc.ofs_bank,
+      check_desc.llr_scale, check_desc.sb_addr[ADDR_W-1:9], check_desc.deadline,
+      check_desc.tb_context};
 
 endmodule
