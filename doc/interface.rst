@@ -25,7 +25,9 @@ of a transport block, and its packet then carries only its share of the
 transport block's payload, while the block checks the transport-block CRC
 across the codeblocks (section 18). A job keeps its soft buffer at 8 bits a
 position or, to halve the buffer and its DRAM traffic, at 4 bits a position as
-a code into a table of levels that its descriptor carries (section 10).
+a code into a table of levels that its descriptor carries (section 10). A
+stored job takes no packet and decodes the soft buffer as DRAM holds it, with
+its own offset bank, iteration limits and termination settings (section 19).
 
 Both base graphs and every lifting size up to the build's largest are
 supported. The two builds differ only in the parameters below.
@@ -167,7 +169,9 @@ has finished.
 
 After a reset that was not preceded by a clean stop, a soft buffer whose job
 had no completion record holds either its previous contents or a pending
-header, which the next job rejects (section 10.4).
+header, which the next job rejects (section 10.4). A stored job writes nothing,
+so its buffer holds its previous contents after a reset in any part of the
+job (section 19.2).
 
 3.2 Time base
 -------------
@@ -452,6 +456,8 @@ dw0    18      et_enable    1 = early termination enabled
 dw0    19      et_layer     1 = termination after any row, with et_enable 1
                             (section 11.1)
 dw0    21:20   crc_type     0 none, 1 CRC24A, 2 CRC24B, 3 CRC16
+dw0    22      stored       1 = decode the stored soft buffer, no packet
+                            (section 19)
 dw0    27:24   qm           bits per symbol Qm
 dw0    29:28   rv           redundancy version 0 to 3
 dw0    31      ofs_bank     offset bank 0 or 1
@@ -504,11 +510,19 @@ max_iter       max_iter <= 32
 sb_addr        bits 8:0 are 0 (512-byte aligned)
 L1 to L7       with sb_format 1, 0 < L1 < L2 < ... < L7 (L7 <= 31 holds by
                width)
+stored         with stored 1, new_data is 0
 =============  ==============================================================
 
-Every value of bg, new_data, et_enable, et_layer, crc_type, rv, ofs_bank,
-llr_scale, deadline, tb_mark, tb_context and sb_format is valid. With
-et_enable 0 the value of et_layer has no effect. Job IDs need not be unique.
+Every value of bg, et_enable, et_layer, crc_type, rv, ofs_bank, llr_scale,
+deadline, tb_mark, tb_context and sb_format is valid, and so is every
+combination of new_data and stored other than both 1. With et_enable 0 the
+value of et_layer has no effect. Job IDs need not be unique.
+
+A job with stored 1 is a stored job (section 19), and a job with stored 0 is
+a stream job. The rules of qm and e are not applied to a stored job, and its
+e, qm, rv and llr_scale have no effect. Every other rule applies to it as to
+a stream job, including those of the level table and of a marked job. A stored
+job with new_data 1 ends INVALID like any other invalid job.
 Soft buffers of different jobs must either have the same address or not
 overlap, where a buffer extends over the beats of its job's format (section
 10.1).
@@ -597,13 +611,15 @@ BANK_INVALID    0      0         R     0         time(t_s)   time(t_s)
 other           0      0         0     0         0           0
 ==============  =====  ========  ====  ========  ==========  =========================
 
-Here t_s is the cycle in which the decode control takes the job, cap the
-iteration cap of section 11, and k and b the iteration and the schedule
-position after which the decode ended (section 11.1). A decode that ends at an
-iteration boundary has b = R - 1, so stop_pos reads R - 1 for every decode
-with et_layer 0 or et_enable 0, and T(bg, R, k, R - 1) is the decode time after
-k iterations. The paired bit can be 1 only with DECODED and DEADLINE_SKIP, and
-the two records of a pair are consecutive and carry the same t_start.
+The other codes are INVALID, NO_DATA, LENGTH_ERROR and NO_BUFFER, none of which
+has a decode start. Here t_s is the cycle in which the decode control takes the
+job, cap the iteration cap of section 11, and k and b the iteration and the
+schedule position after which the decode ended (section 11.1). A decode that
+ends at an iteration boundary has b = R - 1, so stop_pos reads R - 1 for every
+decode with et_layer 0 or et_enable 0, and T(bg, R, k, R - 1) is the decode
+time after k iterations. The paired bit can be 1 only with DECODED and
+DEADLINE_SKIP, and the two records of a pair are consecutive and carry the same
+t_start.
 
 If a record write returns an error response, STATUS.fatal_cpl and
 INT_STATUS.fatal are set and CRING_TAIL stays. Later jobs run to the end and
@@ -750,20 +766,22 @@ LLR favours bit 0.
 9.2 Packet matching
 -------------------
 
-A queued job awaits data from its fetch until it accepts the first beat of its
-packet or ends. The oldest queued job that awaits data is the ingest head. A
-packet at the port is handled by the first matching row below, evaluated in
-every cycle in which ``s_llr_tvalid`` is high and no packet is being accepted
-or drained.
+A queued stream job awaits data from its fetch until it accepts the first beat
+of its packet or ends. A stored job never awaits data, also when it is invalid
+(section 19.2). The oldest queued job that awaits data is the ingest head, so a
+stored job is never the ingest head. A packet at the port is handled by the
+first matching row below, evaluated in every cycle in which ``s_llr_tvalid`` is
+high and no packet is being accepted or drained.
 
 =====================================  =================================================
 Packet TID                             Result
 =====================================  =================================================
 equals the ingest head's job ID        accepted when a deinterleave store is free,
                                        ``s_llr_tready`` low until then
-equals the ID of a later job that      the ingest head and every job between end with
-awaits data                            NO_DATA (INVALID for invalid jobs), the packet
-                                       is kept for its job
+equals the ID of a later job that      the ingest head and every job between that
+awaits data                            awaits data end with NO_DATA (INVALID for
+                                       invalid jobs), stored jobs between are passed
+                                       over, the packet is kept for its job
 matches no job awaiting data, some     drained as a stray packet: ``s_llr_tready``
 job awaits data and DRING_HEAD         high, beats discarded up to TLAST, STRAY_COUNT
 equals DRING_TAIL                      and INT_STATUS.stray set
@@ -772,6 +790,17 @@ any other case                         held, ``s_llr_tready`` low
 
 A packet of an invalid job is matched like any other and drained up to its
 TLAST without a length check. The job ends INVALID.
+
+A packet is never matched to a stored job, whatever its ID. A packet whose TID
+equals the ID of a stored job is handled by the rows above among the jobs that
+await data. It is accepted by the ingest head or kept for a later job with that
+ID if either has it, and is otherwise drained as a stray packet or held. For
+example, with stored job S (ID 5) queued ahead of stream job X (ID 7) and
+DRING_HEAD equal to DRING_TAIL, a packet with TID 5 is drained as a stray
+packet, S is decoded and X goes on awaiting its own packet. A stored job that
+lies between the ingest head and a matched later job is passed over, keeps its
+place in job order and is decoded. A stored job therefore never ends NO_DATA
+or LENGTH_ERROR.
 
 9.3 No-data timeout
 -------------------
@@ -783,6 +812,12 @@ either ``s_llr_tvalid`` is low or the packet at the port is held by the last
 row of the table in section 9.2. When it reaches a nonzero NODATA_TIMEOUT, the
 ingest head ends with NO_DATA, or with INVALID for an invalid job. The count
 then starts again for the next job.
+
+The count runs only for the ingest head, so it never ends a stored job, and a
+stored job ahead of the ingest head neither clears nor holds it. While a
+stored job is the oldest queued job and the stream job behind it awaits a
+packet that never comes, the count runs for the stream job, which ends
+NO_DATA, and the stored job is decoded.
 
 The count during a held packet prevents a hang. When eight jobs await data,
 the queue is full, so the descriptor of the packet at the port cannot be read.
@@ -899,6 +934,7 @@ data beats D                       W                     ceil(W / 2)
 beats read, header usable          1 + D                 1 + D
 beats read, new_data               0                     0
 beats written                      D + 2                 D + 2
+beats written, stored job          0                     0
 =================================  ====================  ====================
 
 For example, a BG1 job at Zc = 16 with Ncb = 1,056 has 33 walk beats. In the
@@ -924,7 +960,17 @@ burst are discarded without a further read. A job with new_data reads
 nothing, takes the old buffer as zero and starts with empty coverage, with no
 flag.
 
-The writes then follow in this order:
+A stored job reads the header and checks it by the same rule. When the header
+is usable, the walk reads every data beat, and every position takes a new
+value of 0, so its combined value is its stored value, with fillers at +31
+(Skerryn-LDPC Numerics Specification, section 3.10). The APP bank is loaded
+with these values, and R follows from the header's coverage. A stored job
+writes nothing to its buffer: no pending header, no data and no final header.
+When the header is not usable, or a read of the stored job has an error
+response, the job ends NO_BUFFER and its old buffer is never taken as zero
+(section 19.3).
+
+The writes of a stream job then follow in this order:
 
 1. The pending header: pending 1, write_error 0, zero_old 0, the job's format
    and levels, and the coverage known at that point (old coverage, if usable,
@@ -941,18 +987,19 @@ status flag WRITE_ERROR is set and the final header is written at once with
 write_error 1. The old data then stays intact under a header that the next job
 rejects.
 
-A read error response on any beat whose data is still in use restarts the walk
-from the first position with the old buffer taken as zero, without a re-read.
-Status flags READ_ERROR and ZERO_OLD are set. The data beats are written
-again, so the loaded APP bank holds exactly the new values, and the written
-buffer holds them in the byte format and their codes in the 4-bit format. For
-example, with the levels 2, 4, 7, 11, 16, 22 and 31, a position whose new
-value is +5 is loaded into the APP bank as +5 and written as the code of +5,
-which stands for +4. Data writes of the first pass that were already issued
-are overwritten by the second pass at the same addresses, in order. A restart
-never splits a 4-bit data beat between the passes, so no data beat written
-mixes walk beats of the two. Read data still arriving for the first pass
-is discarded, and error responses on discarded beats are ignored.
+In a stream job, a read error response on any beat whose data is still in use
+restarts the walk from the first position with the old buffer taken as zero,
+without a re-read. Status flags READ_ERROR and ZERO_OLD are set. The data beats
+are written again, so the loaded APP bank holds exactly the new values, and the
+written buffer holds them in the byte format and their codes in the 4-bit
+format. For example, with the levels 2, 4, 7, 11, 16, 22 and 31, a position
+whose new value is +5 is loaded into the APP bank as +5 and written as the code
+of +5, which stands for +4. Data writes of the first pass that were already
+issued are overwritten by the second pass at the same addresses, in order. A
+restart never splits a 4-bit data beat between the passes, so no data beat
+written mixes walk beats of the two. Read data still arriving for the first
+pass is discarded, and error responses on discarded beats are ignored. A stored
+job never restarts its walk (section 19.3).
 
 The final coverage gives the active row count R (Skerryn-LDPC Numerics
 Specification, section 3.7).
@@ -972,6 +1019,19 @@ the data responses (section 16.1). These rules do not depend on the format,
 and a job of either format waits for the write-back of an earlier job of
 either format at the same address.
 
+A stored job writes nothing, but its reads are ordered against the writes of
+later jobs. The reads of a stored job are outstanding from its header read
+until the last data beat of its last read burst, including the bursts that it
+drains after a rejected header or a read error (section 19.3). The first write
+of a later job to a buffer at the same address (its pending header, or the
+pending header of a flush) waits until no read of an earlier stored job at
+that address is outstanding. With the rule above, a read never overtakes an
+outstanding write to the same buffer, and a write never overtakes an earlier
+job's read of it. The reads of a later job do not wait for the reads of an
+earlier stored job, and a stored job's header read waits for earlier
+write-backs like any other access. With the stored bit 0 in every job no
+access waits for a read.
+
 10.5 Jobs without usable data
 -----------------------------
 
@@ -980,7 +1040,8 @@ one pending header to its buffer (flush) with its own geometry, format and
 levels (every level bit 0 in the byte format), writer ID, an empty coverage,
 write_error 0 and zero_old 0, so the next job on that buffer takes the old
 buffer as zero. Without new_data the buffer is not touched. An INVALID job
-never touches its buffer.
+never touches its buffer, and a stored job never writes it, whatever its
+status (section 19).
 
 10.6 Storage format and host use
 --------------------------------
@@ -992,7 +1053,9 @@ format for a HARQ process therefore starts the process with new_data. A
 retransmission with another format or table is not an error. Its header is
 rejected with HDR_REJECT and ZERO_OLD, the old buffer is taken as zero, and
 the job writes a buffer of its own format and table, with which later
-retransmissions of that format and table combine.
+retransmissions of that format and table combine. A stored job never writes a
+buffer, so a stored job of another format or table leaves the buffer as it
+was and ends NO_BUFFER (section 19.3).
 
 A buffer extends over the beats of its job's format. A host that uses both
 formats on one address allocates the byte-format size, 32 (1 + ceil(Ncb / 32))
@@ -1008,17 +1071,19 @@ combines with the old buffer as if the INVALID job had not been posted.
 11. Deadline and Iteration Cap
 ==============================
 
-The decode of a job starts when its APP data is loaded, the previous decode
-has ended, a hard-decision buffer is free, and its offset bank is not loading.
-A job that has already ended INVALID, NO_DATA or LENGTH_ERROR takes no decode
-start. A half job can take the next job along in the same start (section
-17.3), and each job of such a pair gets its own cap by the rules below. If the
-offset bank is then invalid, the job ends with BANK_INVALID. It has waited for
-a free hard-decision buffer like any other start, but claims none, and its
-t_start is the time of that start. Otherwise, with tau = time(t_s), the cap
-is the largest I <= max_iter for which tau + T(bg, R, I) <= deadline, or 0 if
-none fits. If cap < min_iter the job ends with DEADLINE_SKIP and is not
-decoded. Its soft buffer is still combined and written back. The CAPPED flag
+The decode of a job starts when its APP data is loaded, the previous decode has
+ended, a hard-decision buffer is free, and its offset bank is not loading. A
+job that has already ended INVALID, NO_DATA, LENGTH_ERROR or NO_BUFFER takes no
+decode start, and the decode stage ends a NO_BUFFER job in job order without
+one (section 19.3). A half job can take the next job along in the same start
+(section 17.3), and each job of such a pair gets its own cap by the rules
+below. If the offset bank is then invalid, the job ends with BANK_INVALID. It
+has waited for a free hard-decision buffer like any other start, but claims
+none, and its t_start is the time of that start. Otherwise, with tau =
+time(t_s), the cap is the largest I <= max_iter for which tau + T(bg, R, I) <=
+deadline, or 0 if none fits. If cap < min_iter the job ends with DEADLINE_SKIP
+and is not decoded. Its soft buffer is still combined and written back, which
+for a stored job means that nothing is written (section 19.4). The CAPPED flag
 is set on a decoded job when cap < max_iter.
 
 If the time counter is loaded after t_s, the decode continues past the
@@ -1129,6 +1194,8 @@ Code  Name             Meaning
 3     LENGTH_ERROR     packet length did not match E
 4     DEADLINE_SKIP    minimum iterations did not fit before the deadline
 5     BANK_INVALID     the named offset bank was invalid at decode start
+6     NO_BUFFER        stored job whose header was not usable or whose read had
+                       an error response (section 19.3)
 ====  ===============  ==========================================================
 
 =====  ===============  ========================================================
@@ -1158,9 +1225,13 @@ Bit    Flag             Set when
 =====  ===============  ========================================================
 
 CRC_FAIL, NOT_CONFIRMED, EARLY_TERM, CAPPED and LATE are set only with
-DECODED. ZERO_OLD, READ_ERROR and HDR_REJECT can be set with DECODED,
-DEADLINE_SKIP and BANK_INVALID. WRITE_ERROR can be set with any code that
-writes the buffer.
+DECODED. On a stream job, ZERO_OLD, READ_ERROR and HDR_REJECT can be set with
+DECODED, DEADLINE_SKIP and BANK_INVALID. WRITE_ERROR can be set with any code
+that writes the buffer.
+
+A stored job never carries ZERO_OLD or WRITE_ERROR. A NO_BUFFER job carries
+exactly one of HDR_REJECT and READ_ERROR, and a stored job with any other code
+carries neither.
 
 TB_CLOSED, TB_CRC_FAIL and TB_INCOMPLETE are set only by the transport-block
 step of section 18.4, and are always 0 on unmarked and INVALID jobs.
@@ -1199,6 +1270,23 @@ stray packet                        no job         none                   no    
 A descriptor read error sets INT_STATUS.fatal, a completion write error sets
 INT_STATUS.fatal, and a stray packet sets INT_STATUS.stray.
 
+The table above holds for stream jobs. A stored job never ends NO_DATA or
+LENGTH_ERROR and never writes its buffer, and the header and read-error rows
+are replaced for it by the NO_BUFFER rows. Its outcomes are listed below.
+
+==================================  =============  =====================  ===========================  ======
+Case of a stored job                Code           Flags                  Soft buffer written          Output
+==================================  =============  =====================  ===========================  ======
+normal decode                       DECODED        decode flags           no                           yes
+stored with new_data 1              INVALID        none                   no                           no
+minimum iterations do not fit       DEADLINE_SKIP  none                   no                           no
+offset bank invalid                 BANK_INVALID   none                   no                           no
+header not usable                   NO_BUFFER      HDR_REJECT             no                           no
+soft-buffer read error              NO_BUFFER      READ_ERROR             no                           no
+marked job, transport-block cases   as above       as for a stream job    no                           as code
+completion write error              record lost    none                   no                           as code
+==================================  =============  =====================  ===========================  ======
+
 14. Interrupt
 =============
 
@@ -1222,6 +1310,14 @@ write-back is outstanding                write response, then combines with the 
 new-data job or flush on a buffer with   the first write waits for the earlier job's write
 an outstanding write-back                responses, so the earlier final header never lands
                                          after the flush
+stored job and a later job's write on    the later job's first write (pending header or
+one soft buffer                          flush) waits until every read of the stored job
+                                         has its last data beat (section 10.4)
+stored job behind a write-back on one    the header read waits for the earlier job's
+soft buffer                              write responses, then decodes the buffer that
+                                         the write-back left
+two stored jobs on one soft buffer       free order of their reads. Both read the same
+                                         buffer, which neither writes
 jobs of different formats or level       ordered as above. The later job, unless it has
 tables on one soft buffer                new_data, rejects the earlier job's header
                                          (HDR_REJECT, ZERO_OLD) and combines with a zero old
@@ -1274,6 +1370,11 @@ but not yet checked
 packet for an unread descriptor while    held, and the no-data timeout ends the queued
 eight queued jobs await data             jobs (section 9.3)
 two queued jobs with the same job ID     the older one is matched first
+packet whose TID is a stored job's ID    never matched to the stored job. Matched by the
+                                         rows of section 9.2 among the jobs that await
+                                         data
+stored job between the ingest head and   passed over and decoded, while the head and the
+a job whose packet arrives               stream jobs between end NO_DATA (section 9.2)
 two marked jobs of a pair                each takes its transport-block step when it is handed
                                          on, in job order, also when the second job finishes
                                          first. Both get the flags they would get decoded
@@ -1413,7 +1514,9 @@ on after reset and is turned off with CTRL.pair_disable.
 
 A full job always decodes alone, as does a half job that finds no partner.
 Two half jobs are adjacent only when no other job lies between them in job
-order, including a job that ended before its load.
+order, including a job that ended before its load. A stored job pairs under
+the same conditions as a stream job, with a stored or a stream partner. A
+NO_BUFFER job never pairs (section 19.3).
 
 17.2 APP half banks
 -------------------
@@ -1446,8 +1549,13 @@ side always has a free half bank. A job that ended before its load is still
 the previous job in job order, so the half job after it takes the third rule.
 
 A job that cannot claim what it needs waits in the load stage. Half banks are
-freed only when the decode that holds them ends (section 17.4), and decodes
-follow job order, so a waiting claim always ends.
+freed when the decode that holds them ends (section 17.4), and decodes follow
+job order, so a waiting claim always ends. A NO_BUFFER job claims its half
+banks like any other job. Once every read of the job has its last data beat,
+the load stage passes it on as a loaded job, and the decode stage frees its
+half banks when it ends the job in job order without a decode (section 19.3),
+as it frees those of a BANK_INVALID job at its decode start. The claims of
+the jobs around it follow the rules above unchanged.
 
 17.3 Decode start
 -----------------
@@ -1459,7 +1567,7 @@ when every condition below holds in that cycle:
 1. CTRL.pair_disable is 0.
 2. A and B are half jobs, adjacent in job order, with the same bg, zc, R and
    ofs_bank.
-3. B is loaded in the half opposite A.
+3. B is loaded in the half opposite A and has not ended NO_BUFFER.
 4. The offset bank of A is valid.
 
 Otherwise A starts alone. The decode stage never waits for B, so pairing
@@ -1506,7 +1614,8 @@ from the output stage to the record writer after its TLAST (section 7). Both
 halves are freed together, so the half of a job whose packet has left is not
 reused until the other job's packet has left as well. When no job of the
 start is decoded, the buffer is returned at once and the start sends no
-packet.
+packet. A NO_BUFFER job takes no decode start, so it neither waits for nor
+claims a buffer (section 19.3).
 
 17.6 Jobs that are not paired
 -----------------------------
@@ -1521,8 +1630,8 @@ next job is a full job                         A alone, then the full job
 next job differs in bg, zc, R or ofs_bank      A alone
 next job not yet loaded when A can start       A alone, the next job is not
                                                waited for
-next job ended INVALID, NO_DATA or             A alone, because the job after
-LENGTH_ERROR                                   it is not adjacent to A
+next job ended INVALID, NO_DATA,               A alone, because the job after
+LENGTH_ERROR or NO_BUFFER                      it is not adjacent to A
 offset bank of A invalid at decode start       A ends BANK_INVALID alone
 CTRL.pair_disable is 1                         every job alone
 =============================================  ================================
@@ -1719,7 +1828,8 @@ C and K' of the job, the step is as follows:
    differs from next_r or C or K' differs from the context's, incomplete
    becomes 1. In both cases the context takes C and K' from the job.
 3. If the job is DECODED, crc advances over the job's part. Otherwise (NO_DATA,
-   LENGTH_ERROR, DEADLINE_SKIP or BANK_INVALID) incomplete becomes 1.
+   LENGTH_ERROR, DEADLINE_SKIP, BANK_INVALID or NO_BUFFER) incomplete becomes
+   1.
 4. next_r becomes r + 1.
 5. If r = C - 1, the TB closes. The job's status gets TB_CLOSED, TB_INCOMPLETE
    if incomplete is 1, and TB_CRC_FAIL if incomplete is 0 and crc is not 0.
@@ -1851,3 +1961,201 @@ Z0, abandons W, carries 0x8000 and opens the context afresh for Z, whose
 check goes on as usual. If Z has C = 1 and passes, Z0 carries 0xA000 with
 status DECODED. Its TB_INCOMPLETE refers to W, because a DECODED job with
 C = 1 cannot be incomplete itself.
+
+19. Decode of a Stored Soft Buffer
+==================================
+
+19.1 Stored jobs
+----------------
+
+A stored job, one with the descriptor bit stored at 1, decodes the soft buffer
+at its sb_addr as the last write-back to that buffer left it. It takes no
+packet and writes nothing to the buffer. It is decoded with its own offset
+bank, iteration limits, termination settings and deadline, and it sends its
+packet and writes its record like any other job. A job with stored 0 is a
+stream job and behaves exactly as sections 1 to 18 describe.
+
+The descriptor fields act on a stored job as listed below.
+
+==========================  ====================================================
+Field                       Use in a stored job
+==========================  ====================================================
+new_data                    must be 0, otherwise the job ends INVALID
+e, qm, rv, llr_scale        no effect, and their validity rules are not applied
+bg, zc, ncb, filler         the geometry that the header must record
+sb_format, L1 to L7         the format and levels that the header must record
+sb_addr                     the buffer that is read
+crc_type, min_iter,         as for a stream job
+max_iter, et_enable,
+et_layer, ofs_bank,
+deadline
+tb_mark, tb_context,        as for a stream job (section 18)
+cb_index, cb_count
+job_id                      carried to the packet and the record, never matched
+                            against a packet
+==========================  ====================================================
+
+19.2 Flow
+---------
+
+Jobs keep descriptor order through every stage, stored and stream jobs alike.
+A stored job passes the ingest stage without a beat and claims no
+deinterleave store. It never awaits data and is never the ingest head, so
+packet matching and the no-data timeout act on the stream jobs around it
+(sections 9.2 and 9.3). This also holds for an invalid stored job, which ends
+INVALID without awaiting data and never touches its buffer.
+
+In the load stage a stored job claims its half banks by the rules of section
+17.2. Its header read waits for every earlier write-back to the same address
+(section 10.4). With a usable header the walk reads the header and every data
+beat, loads the APP bank with the stored values (fillers +31, positions past
+Ncb 0) and takes R from the header's coverage (section 10.3). No beat is
+written. The loaded bank then decodes exactly as that of a stream job: the
+decode start, the cap, pairing, termination, the finish cycle
+t_s + T(bg, R, k, b), the packet and the record follow sections 11, 12 and 17
+unchanged.
+
+A later job's first write to the same address waits until every read of the
+stored job has its last data beat (section 10.4). A reset in the middle of a
+stored job's walk abandons its reads like any other outstanding transaction
+(section 3.1). The job leaves no record, and its buffer holds what it held
+before the job, because the job writes nothing.
+
+19.3 Unusable buffer
+--------------------
+
+A stored job is not decoded when its buffer cannot be used. It then ends with
+status NO_BUFFER and one flag, as listed below.
+
+====================================================  ==========
+Event, in the order the beats arrive                  Flag
+====================================================  ==========
+the header beat has an error response                 READ_ERROR
+the header beat arrives OKAY and is not usable by     HDR_REJECT
+the rule of section 10.3 (bad magic, pending,
+write_error, another bg, zc, ncb, filler, format or,
+for a 4-bit job, other levels)
+a data beat has an error response                     READ_ERROR
+====================================================  ==========
+
+The first event of the walk decides, so exactly one of the two flags is set.
+An error response on the header beat gives READ_ERROR, because the header is
+then not checked. After a rejected header or a read error, error responses on
+the beats still arriving are ignored. ZERO_OLD is never set, because a stored
+job never takes the old buffer as zero. A buffer that was never written is
+rejected by its magic, and a buffer whose last job was a flush by its pending
+bit.
+
+After the event the load stage issues no further read burst. Every burst
+already issued is received up to its last beat, and its data is discarded.
+When every read of the job has its last data beat, the job is passed to the
+decode stage. The decode stage takes it as the oldest loaded job once the
+previous decode has ended and ends it in that cycle, in job order, as it ends
+a BANK_INVALID job, and frees its half banks. A NO_BUFFER job takes no decode
+start. It does not wait for a free hard-decision buffer, claims none and does
+not wait for its offset bank, because it has no decode start and its t_start
+is 0 (a BANK_INVALID job waits for a buffer, because its t_start is the time
+of the decode start it takes). A NO_BUFFER job never pairs, and the half jobs
+before and after it are not adjacent.
+
+A NO_BUFFER job sends no packet and writes nothing to its buffer. Its record
+has iters, iter_cap, rows, stop_pos, t_start and t_finish at 0, like the
+other codes without a decode start (section 7). A marked NO_BUFFER job takes
+the transport-block step of a job that was not decoded, so its transport
+block is incomplete (section 18.4).
+
+For example, a byte-format stored job on a buffer whose header records the
+4-bit format ends NO_BUFFER with HDR_REJECT. The buffer is left as it was, so
+the next 4-bit retransmission of that HARQ process combines with it.
+
+19.4 Stored jobs that are not decoded
+-------------------------------------
+
+A stored job whose minimum iterations do not fit before its deadline ends
+DEADLINE_SKIP, and one whose offset bank is invalid at decode start ends
+BANK_INVALID, by the rules of section 11. Both have read the whole buffer,
+both write nothing, and their records are those of section 7. The
+requirement that a skipped job's buffer is still combined and written back
+is met, because combining with no new values and storing the result gives
+back the stored buffer (Skerryn-LDPC Numerics Specification, section 3.10).
+The buffer is left exactly as it was, and its header keeps the writer ID of
+the job that wrote it.
+
+19.5 Throughput
+---------------
+
+The load of a stored job reads 1 + ceil(Ncb / 32) beats in the byte format
+and 1 + ceil(Ncb / 64) beats in the 4-bit format, and writes none. At BG1
+with Zc = 384 and Ncb = 25,344 that is 793 or 397 beats. Back-to-back stored
+jobs at Zc = 384, BG1 and 8 iterations therefore load well inside a decode
+of T(BG1, 46, 8) = 2,908 cycles, and their completions come no further apart
+than T + 64 = 2,972 cycles, as those of stream jobs do.
+
+19.6 Host use
+-------------
+
+A stored job lets a host compare offset tables, iteration limits or
+termination modes on the same received data at real timing. A HARQ process
+combines with stream jobs as usual, and stored jobs then decode its buffer
+again, each with another offset bank, other limits or another termination
+mode. A stored job leaves the buffer unchanged, so any number of them can
+follow, and the next retransmission of the process combines with the buffer
+as the last stream job left it. A host can also decode a buffer whose own
+job ended DEADLINE_SKIP or BANK_INVALID, since those jobs still write back.
+
+Only the byte format gives a stored job exactly the inputs of the job that
+wrote the buffer. There the stored byte is the combined value that the writer
+loaded into its APP bank. A stored job with the writer's offset bank,
+iteration limits and termination settings, and a deadline that gives the same
+cap, therefore reproduces the writer's APP writes, iteration count, packet
+and record fields, apart from the times and the buffer flags of the writer.
+In the 4-bit format the writer decodes the combined 6-bit values but stores
+only their codes, so a stored job decodes the levels and can end at another
+iteration or with another CRC result. For example, with the recommended
+levels 1, 2, 3, 6, 10, 17 and 31, a position that combines to +12 is loaded
+as +12 by the writer and stored as the code of +10, which a stored job loads.
+A comparison on a 4-bit buffer therefore takes a stored job, not the writer,
+as its baseline. Two stored jobs with the same settings on the same buffer
+agree exactly.
+
+A host posts the stored jobs of a buffer after the job that writes it. The
+order of section 10.4 makes each of them read that job's final header, and a
+later retransmission on the buffer writes only after their reads. For
+example, job X writes buffer A, and stored jobs S1 (bank 0) and S2 (bank 1)
+and then retransmission Y follow on A. The header reads of S1 and S2 wait for
+the write response of X's final header, and their reads may interleave. Y's
+header read need not wait for them, but Y's pending header waits until every
+read of S1 and S2 has its last data beat.
+
+A transport block can be decoded again with stored jobs, one per codeblock,
+posted marked in order on one context like the stream jobs that wrote the
+buffers. The transport-block CRC is then checked across the stored decodes,
+and a codeblock that ends NO_BUFFER leaves the transport block incomplete.
+
+19.7 Amended rules
+------------------
+
+The rules that stored jobs change are written into the sections where they
+live, and they are listed below. With stored 0 in every job none of them
+changes.
+
+==============  ==============================================================
+Section         Rule for stored jobs
+==============  ==============================================================
+6.2, 6.3        the stored bit, INVALID with new_data, e, qm, rv and llr_scale
+                without effect
+7               record of a NO_BUFFER job
+9.2, 9.3        never awaits data, never the ingest head, passed over when
+                the jobs around it end NO_DATA, never matched to a packet
+10.3            load of the stored values, nothing written, NO_BUFFER instead
+                of an old buffer taken as zero
+10.4            a later job's first write waits for the reads of an earlier
+                stored job
+10.5, 10.6      the buffer is never written
+11              no decode start for NO_BUFFER, a skip writes nothing
+13.1, 13.2      the code NO_BUFFER, its flags, the outcomes of a stored job
+15              concurrent requests with stored jobs
+17.1 to 17.6    pairing of stored jobs, a NO_BUFFER job's half banks and
+                hard-decision buffer
+18.4            NO_BUFFER takes the step of a job that was not decoded
+==============  ==============================================================
