@@ -156,7 +156,8 @@ any other p < Ncb                          sat31(old(p) + new(p))
 =========================================  ==========================================
 
 An uncovered position has new(p) = 0 and keeps its old value, which in the
-4-bit format is its old code (section 3.8).
+4-bit format is its old code (section 3.8). A stored job takes new(p) = 0 at
+every position (section 3.10).
 
 3.7 APP bank load and active rows
 ---------------------------------
@@ -174,7 +175,9 @@ otherwise                                  combined value of position p
 =========================================  ==========================================
 
 The coverage bitmap has bit c set when column c holds a covered position in
-this transmission, or in the old coverage when the old header is usable. With
+this transmission, or in the old coverage when the old header is usable. A
+stored job covers nothing itself, so its bitmap is the coverage of the header
+it reads. With
 c_max the highest covered column and Kb = 22 for BG1 and 10 for BG2, the
 active row count is R = max(4, c_max - Kb + 1), and R = 4 when nothing is
 covered. R is at most 46 for BG1 and 42 for BG2.
@@ -212,7 +215,8 @@ back its own code.
 A position that a transmission does not cover therefore keeps its code
 exactly, and the combine of section 3.6 holds with old(p) taken as the stored
 value. The APP bank is loaded with the combined value v, never with its stored
-value, so only the next transmission sees what the storage loses. A filler is
+value, so only the next transmission, or a stored job (section 3.10), sees what
+the storage loses. A filler is
 loaded as +31 and stored as code (0, 7), which reads as +L7, and every later
 transmission forces it to +31 again. The nibbles past Ncb are written as 0.
 
@@ -259,6 +263,44 @@ dense near zero, each run at 500 codeblocks a point and the best three again at
 transmission are small at this SNR. The three finalists lay within 0.02 dB of
 one another, which is about the resolution of 2,000 codeblocks, and the
 uniform table 4, 9, 13, 18, 22, 27, 31 missed the 0.3 dB target at 0.34 dB.
+
+3.10 Stored jobs
+----------------
+
+A stored job decodes the buffer that DRAM holds without a transmission
+(Skerryn-LDPC Interface Specification, section 19). It is loaded only when its
+header is usable, and every position then has new(p) = 0, so the combined
+value of section 3.6 is the stored value itself. With b(p) the stored byte of
+position p in the byte format, and (s, q) its stored code in the 4-bit format,
+the combined value is as listed below.
+
+=========================================  ======================  ======================
+Position                                   Byte format             4-bit format
+=========================================  ======================  ======================
+filler                                     +31                     +31
+any other p < Ncb                          sat31(b(p))             value(s, q)
+=========================================  ======================  ======================
+
+Every byte that the block writes lies within -31 to +31, so sat31(b(p)) is
+the stored byte. The APP bank is loaded with these values by the table of
+section 3.7, with columns 0 and 1, lanes at or above Zc and positions at or
+above Ncb at 0, and R follows from the header's coverage.
+
+In the byte format the stored byte is the combined value that the writing job
+loaded into its APP bank, so a stored job loads exactly the writer's APP bank.
+In the 4-bit format the writer loaded the combined value v and stored its code,
+so a stored job loads the level that stands for v. For example, with the
+recommended levels 1, 2, 3, 6, 10, 17 and 31 (thresholds 1, 2, 3, 5, 8, 14
+and 24), a position that combines to +12 is loaded as +12 by the writer and
+stored as code (0, 5), which a stored job loads as +10. A filler is loaded as
++31 in both formats, as by the writer, although its 4-bit code reads as +L7.
+
+Combining a stored buffer with no new values and storing the result gives
+back the stored buffer. A stored byte within -31 to +31 is its own combined
+value, a level is stored as its own code (section 3.8), and a filler is
+stored as +31 or as code (0, 7) as before. A stored job that is skipped
+therefore meets the rule that a skipped job's buffer is combined and written
+back, although it writes nothing.
 
 4. Decoder Update
 =================

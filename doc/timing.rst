@@ -102,6 +102,13 @@ does not fit, the job is skipped with status DEADLINE_SKIP. It is not decoded,
 but its soft buffer is still combined and written back, and it sends no output
 packet. The CAPPED flag is set when the cap is below max_iter.
 
+A stored job (Skerryn-LDPC Interface Specification, section 19) decodes on the
+same timeline as a stream job, because its loaded APP bank is all that its
+decode needs. When it is skipped it writes nothing, since its buffer combined
+with no new values is the buffer it read. A stored job that ends NO_BUFFER
+takes no decode start and does not delay the next one beyond the end of the
+previous decode.
+
 4 Early termination
 ===================
 
