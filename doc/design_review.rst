@@ -29,7 +29,10 @@ termination (Skerryn-LDPC Numerics Specification, section 5, and Interface
 Specification, section 11.1). That review recomputed the schedule through the
 pipeline rules and found the published P and T_TAIL for every R of both
 graphs, and the last write of every schedule position at the same offset in
-every iteration.
+every iteration. Findings S1 and S2 come from the review of the decode of
+a stored soft buffer (Skerryn-LDPC Interface Specification, section 19),
+which worked cases through the feature against the specification and found
+no serious fault.
 
 .. list-table::
    :header-rows: 1
@@ -371,3 +374,40 @@ every iteration.
      - top-level tests et_layer_cap (a decode that reaches its cap without a
        clean window, NOT_CONFIRMED) and et_layer_random (seeds 1 and 2, every
        stop and flag against the model)
+   * - S1
+     - Recommended levels 1, 2, 3, 6, 10, 17 and 31. A position combines to
+       +12, the writer loads +12 into its APP bank, and the 4-bit buffer
+       stores the code of +10. A stored job with the writer's own settings
+       loads +10 and can end at another iteration or CRC result, although
+       the feature promised the writer's exact inputs.
+     - low
+     - The inputs are exact only in the byte format. On a 4-bit buffer the
+       baseline of a comparison is itself a stored job, as the host use of
+       the Interface Specification, section 19.6, and the Numerics
+       Specification, section 3.10, state.
+     - top-level tests stored_writer_repeat (byte format, a stored job with
+       the writer's bank, limits and termination settings reproduces its APP
+       writes, iteration count, packet and record fields) and
+       stored_sb4_repeat (4-bit, two stored jobs with the same settings agree
+       exactly)
+   * - S2
+     - A byte-format stored job on a 4-bit buffer. Under the header rule of
+       stream jobs the rejected header makes it decode zeros and write a
+       zero byte-format buffer, and the next 4-bit retransmission rejects
+       that header and loses the combining history. By the matching rule of
+       stream jobs, a stored job between the ingest head and the job whose
+       packet arrives would end NO_DATA.
+     - low (data loss if built to the letter)
+     - The rules that stored jobs change are amended for them in place and
+       listed in the Interface Specification, section 19.7: packet matching
+       and the no-data timeout, the header and read-error rules with the code
+       NO_BUFFER (HDR_REJECT or READ_ERROR, never ZERO_OLD), the
+       write-after-read order, the release of a NO_BUFFER job's half banks
+       and the transport-block step. With the stored bit 0 none of them
+       changes.
+     - top-level tests stored_reject_format (a byte-format stored job on a
+       4-bit buffer and a 4-bit one on a byte buffer, each NO_BUFFER with
+       HDR_REJECT and the buffer unchanged), stored_matching (a stored job
+       between the ingest head and a later job whose packet arrives) and
+       stored_timeout (a stored job at the head of the queue while the no-data
+       timeout runs), each stored job decoded
