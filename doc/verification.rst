@@ -1828,3 +1828,234 @@ feature_mix           marked half jobs of the pair group in pairs behind       e
                       format-1 table on bank 0, time loads while they run,
                       random stream and output backpressure, two runs
 ====================  =======================================================  ======================
+
+20. Decode of a Stored Soft Buffer
+==================================
+
+The checks and tests of this section cover stored jobs (Skerryn-LDPC
+Interface Specification, section 19, with the sections it amends, and
+Numerics Specification, section 3.10). They are planned ahead of the RTL and
+will run in ``make test`` like those above. Their results are added here once
+they have been run.
+
+20.1 Checks
+-----------
+
+The bit-true model takes the stored bit with the rest of the descriptor. For
+a stored job it checks the header by the rule of the Interface Specification,
+section 10.3, loads the APP bank with the stored values by the Numerics
+Specification, section 3.10, takes R from the header's coverage and decodes
+as for any job. It gives the NO_BUFFER record, with HDR_REJECT or READ_ERROR
+and the fields of the Interface Specification, section 7, when the header is
+not usable or a planted read error falls on a beat of the stored job. The
+compare of section 2 then covers a stored job's APP writes, packet and record
+like those of a stream job, and the scoreboard adds the checks below.
+
+=============================  ==================================================
+Item                           Check
+=============================  ==================================================
+buffer untouched               every byte of a stored job's buffer, header
+                               included, equals its value before the job, at
+                               the job's record and after any reset
+no write                       no AW of ID 2 addresses a stored job's buffer
+                               during the job
+reads                          a stored job with a usable header reads exactly
+                               1 + ceil(Ncb / 32) beats (byte format) or
+                               1 + ceil(Ncb / 64) beats (4-bit format)
+drain                          a NO_BUFFER job's record follows the last data
+                               beat of every read burst it issued, and no burst
+                               of the job is issued after the beat that ended it
+write after read               no write to an address is issued while a read of
+                               an earlier stored job at that address lacks its
+                               last data beat, the flush header included
+flags                          a stored job never carries ZERO_OLD or
+                               WRITE_ERROR, and a NO_BUFFER job carries exactly
+                               one of HDR_REJECT and READ_ERROR
+matching                       no packet beat is accepted for a stored job, and
+                               every packet is expected by the rows of the
+                               Interface Specification, section 9.2, among the
+                               stream jobs that await data
+no hard-decision buffer        a NO_BUFFER job's record carries t_start and
+                               t_finish 0, and no decode start is counted for it
+=============================  ==================================================
+
+The write-after-read check joins the soft-buffer order checks of the DRAM
+model (section 2.1), so every run makes it. With no stored job in a run none
+of these checks can fire, and the existing tests keep their expected results.
+
+20.2 Top-level tests
+--------------------
+
+The planned top-level tests of stored jobs are listed below. They run on the
+layout build unless marked as product runs.
+
+=======================  =======================================================  ========================
+Test                     Stimulus                                                 Checks
+=======================  =======================================================  ========================
+stored_writer_repeat     byte-format HARQ processes of two transmissions, each    APP writes, iterations,
+                         followed by a stored job with the writer's bank,         stop_pos, packet and
+                         limits, termination settings and a deadline that gives   record fields equal to
+                         the same cap, in each termination mode, seeds 1 and 2    the writer's (S1)
+stored_sb4_repeat        a 4-bit process with the recommended levels in which     the two stored jobs
+                         a combined value differs from the value of its code,     agree exactly, model
+                         then two stored jobs with the same settings
+stored_compare           a HARQ process in each format, then stored jobs with     model, buffer untouched
+                         the other offset bank (format-0 and format-1 images,
+                         random per-edge offsets and weights), other iteration
+                         limits and each termination mode
+stored_behind_writeback  a stored job directly behind the job that writes its     header read after the
+                         buffer, with slow write responses                        final header response,
+                                                                                  model
+stored_then_retx         a stored job followed at once by a retransmission on     pending header after the
+                         the same buffer, read latency 200 and write latency 60   stored job's last read
+                         cycles                                                   beat, model
+stored_then_flush        a stored job followed at once by a new-data job on the   flush header after the
+                         same buffer that ends NO_DATA, read latency 200 and      stored job's last read
+                         write latency 60 cycles                                  beat
+stored_skipped_writers   stored jobs on buffers written by DEADLINE_SKIP and      model
+                         BANK_INVALID stream jobs, both formats
+stored_skip              stored jobs that end DEADLINE_SKIP (deadline past) and   no write, record fields,
+                         BANK_INVALID, both formats                               buffer untouched
+stored_reject_header     stored jobs on a pending header (a flush, and a reset    NO_BUFFER with
+                         in mid write-back), a write-error header, another bg,    HDR_REJECT, no packet,
+                         zc, ncb and filler, and a never-written buffer (zero     record fields, buffer
+                         bytes and random bytes)                                  untouched
+stored_reject_format     a byte-format stored job on a 4-bit buffer and a 4-bit   NO_BUFFER with
+                         one on a byte buffer, each followed by a retransmission  HDR_REJECT, buffer
+                         in the buffer's own format                               untouched, the
+                                                                                  retransmission combines
+                                                                                  (S2)
+stored_reject_levels     a 4-bit stored job whose levels differ from the          NO_BUFFER with
+                         header's, one case by a single level by one              HDR_REJECT
+stored_read_error        read errors on the header beat, on a data beat of the    NO_BUFFER with
+                         first burst and on a later burst, both formats, with     READ_ERROR, drain, half
+                         a job following on the same buffer                       banks free, buffer
+                                                                                  untouched
+stored_new_data          stored jobs with new_data 1, with and without a packet   INVALID, buffer
+                         carrying their ID                                        untouched, packet
+                                                                                  matching
+stored_matching          a stored job between the ingest head, whose packet is    head NO_DATA, stored
+                         dropped, and a later job whose packet arrives            job decoded (S2)
+stored_timeout           a stored job at the head of the queue while the no-data  stream job NO_DATA,
+                         timeout runs for the stream job behind it                stored job decoded (S2)
+stored_packet_id         packets carrying a stored job's ID, with a later         packet matching, stray
+                         stream job of that ID queued and with none               count
+stored_pairs             half stored jobs with stored and with stream partners,   pairing, model
+                         in both orders
+stored_no_buffer_pair    a NO_BUFFER half job between two matching half jobs,     no pair across it,
+                         with both hard-decision buffers held by an output sink   record fields, model
+                         that is not ready
+stored_tb                a marked transport block decoded by stream jobs, then    shares, TB flags,
+                         again by stored jobs with another table, and once with   TB_INCOMPLETE, model
+                         one codeblock ending NO_BUFFER
+stored_reset_mid         a reset in the middle of a stored job's walk in each     buffer untouched,
+                         format, an APB access in the first cycle after reset,    reset, first-cycle
+                         then the stored job posted again                         access, model
+throughput_stored        product build: back-to-back stored jobs at BG1,          throughput
+                         Zc = 384, 8 iterations, byte format
+throughput_stored_sb4    product build: the same with 4-bit buffers               throughput
+=======================  =======================================================  ========================
+
+Each test checks its premise on the model. In stored_sb4_repeat at least one
+loaded value must differ from the writer's combined value, so that finding S1
+is visible. In stored_then_retx and stored_then_flush the later job's first
+write must be ready to issue before the stored job's last read beat, so that
+a write overtaking a read would be seen. In stored_read_error the error on a
+later burst must come after at least one earlier burst has delivered its
+data, and reads must still be outstanding at the error. In stored_matching
+and stored_timeout the stored job must be queued while the head job awaits
+data.
+
+throughput_stored and throughput_stored_sb4 keep the limit of throughput.
+Completions must come no further apart than T + 64 cycles, which is 2,972
+cycles at T(BG1, 46, 8) = 2,908. Both print their figures on lines starting
+with ``THROUGHPUT``.
+
+20.3 Unit tests
+---------------
+
+The HARQ unit test (harq_dma) adds the stored cases below, checked against its
+own reference of the Interface Specification, sections 10 and 19.
+
+=======================  =============================================================
+Case                     Checks
+=======================  =============================================================
+stored walks             usable headers in both formats up to the build's largest
+                         Ncb: the beats read, no beat written, and APP columns
+                         loaded with the stored values, fillers at +31
+stored headers           every reason for a rejected header, alone: NO_BUFFER with
+                         HDR_REJECT, the bursts already issued drained, no further
+                         burst
+stored read errors       an error on the header beat and on data beats of the first
+                         and a later burst: READ_ERROR, the drain, and later error
+                         responses ignored
+write after read         a pending header and a flush header of a later job held
+                         until the stored job's last read beat, with reads held for
+                         up to 600 cycles
+=======================  =============================================================
+
+The soft-buffer order proof of section 10 takes the stored bit of each job as
+a free input and gains the property that no write to an address is issued
+while a read of an earlier stored job at that address is outstanding.
+
+20.4 Cross-feature regression
+-----------------------------
+
+xfeat_random draws stored jobs on the buffers of its pool, one unmarked job in
+five, with the buffer's geometry, format and levels for the DECODED,
+DEADLINE_SKIP and BANK_INVALID targets, and with another format, other levels
+or a planted read error for the NO_BUFFER target. A stored job is posted only
+when the last job on its buffer is a stream job. The job cross of section
+18.4 gains a seventh feature, the job kind (stream or stored), and the status
+code NO_BUFFER, so it has 672 combinations. Its bins are listed below.
+
+==============================================  =======  ========================================
+Bins                                            Count    Status
+==============================================  =======  ========================================
+stream, alone, every code but NO_BUFFER, every  144      required
+value of the other four features
+stream, paired, DECODED or DEADLINE_SKIP        48       required
+stored, alone, DECODED, INVALID,                120      required
+DEADLINE_SKIP, BANK_INVALID or NO_BUFFER
+stored, paired, DECODED or DEADLINE_SKIP        48       required
+stream, NO_BUFFER, alone or paired              48       ruled out: only a stored job ends
+                                                         NO_BUFFER (Interface Specification,
+                                                         section 13.1)
+stored, NO_DATA or LENGTH_ERROR, alone          48       ruled out: a stored job never awaits
+                                                         data (section 9.2)
+paired, INVALID, NO_DATA or LENGTH_ERROR,       144      ruled out as in section 18.4
+either kind
+paired, BANK_INVALID, either kind               48       ruled out as in section 18.4
+stored, paired, NO_BUFFER                       24       ruled out: a NO_BUFFER job never pairs
+                                                         (section 19.3)
+==============================================  =======  ========================================
+
+The event cross gains the code NO_BUFFER. A read error requires it, and it is
+required with the five events that require every code. It is ruled out with a
+write error, because a stored job writes nothing, and with the no-data
+timeout, because a stored job never awaits data. The event cross then has 49
+required bins, so ``cover_summary`` will require 409 bins of this test.
+
+20.5 Cover points
+-----------------
+
+The cover points below join the list of section 5 and gate ``cover_summary``
+like the others.
+
+================================  =================================================
+Cover point                       Counted when
+================================  =================================================
+stored_decoded                    a stored job is decoded
+stored_sb4                        a stored job of the 4-bit format is decoded
+stored_skip                       a stored job ends DEADLINE_SKIP or BANK_INVALID
+stored_reject                     a stored job ends NO_BUFFER with HDR_REJECT
+stored_read_error                 a stored job ends NO_BUFFER with READ_ERROR
+stored_drain                      a NO_BUFFER job has read bursts outstanding at
+                                  the beat that ended it
+stored_write_waits_read           a later job's first write follows the last read
+                                  beat of a stored job on that buffer within 32
+                                  cycles
+stored_passed_over                a stored job lies between the ingest head and a
+                                  job whose packet ends the head NO_DATA
+stored_pair                       a stored job decodes as one job of a pair
+================================  =================================================
