@@ -797,10 +797,11 @@ await data. It is accepted by the ingest head or kept for a later job with that
 ID if either has it, and is otherwise drained as a stray packet or held. For
 example, with stored job S (ID 5) queued ahead of stream job X (ID 7) and
 DRING_HEAD equal to DRING_TAIL, a packet with TID 5 is drained as a stray
-packet, S is decoded and X goes on awaiting its own packet. A stored job that
-lies between the ingest head and a matched later job is passed over, keeps its
-place in job order and is decoded. A stored job therefore never ends NO_DATA
-or LENGTH_ERROR.
+packet, S is decoded and X goes on awaiting its own packet. While only stored
+jobs are queued no job awaits data, so such a packet is held by the last row
+until a stream job is queued. A stored job that lies between the ingest head
+and a matched later job is passed over, keeps its place in job order and is
+decoded. A stored job therefore never ends NO_DATA or LENGTH_ERROR.
 
 9.3 No-data timeout
 -------------------
