@@ -1080,10 +1080,10 @@ one (section 19.3). A half job can take the next job along in the same start
 (section 17.3), and each job of such a pair gets its own cap by the rules
 below. If the offset bank is then invalid, the job ends with BANK_INVALID. It
 has waited for a free hard-decision buffer like any other start, but claims
-none, and its t_start is the time of that start. Otherwise, with tau =
-time(t_s), the cap is the largest I <= max_iter for which tau + T(bg, R, I) <=
-deadline, or 0 if none fits. If cap < min_iter the job ends with DEADLINE_SKIP
-and is not decoded. Its soft buffer is still combined and written back, which
+none, and its t_start is the time of that start. Otherwise, with
+tau = time(t_s), the cap is the largest I <= max_iter for which
+tau + T(bg, R, I) <= deadline, or 0 if none fits. If cap < min_iter the job
+ends with DEADLINE_SKIP and is not decoded. Its soft buffer is still combined and written back, which
 for a stored job means that nothing is written (section 19.4). The CAPPED flag
 is set on a decoded job when cap < max_iter.
 
