@@ -113,8 +113,9 @@ out_stage       output stage: packets, CRC check, shares and TB CRC, split
                 interface
 rate_recovery   rate recovery
 check schedule  cycle re-simulation of the committed schedule tables
-check regs      software register header against the RTL register map and the
-                descriptor and header fields of the package
+check regs      software register header against the RTL register map, the
+                descriptor and header fields and the status codes of the
+                package
 ==============  ================================================================
 
 3.1 Decoder-Core Cases
