@@ -76,6 +76,7 @@ typedef struct {
     int      new_data, et_enable, min_iter, max_iter, ofs_bank;
     uint64_t deadline;
     int      et_layer;
+    int      stored;
     int      sb_format;
     int      sb_levels[SB_LEVELS];
     /* inputs */
@@ -1021,6 +1022,18 @@ void sk_model_job_et_layer(int h, int et_layer)
     j->et_layer = et_layer & 1;
 }
 
+void sk_model_job_stored(int h, int stored)
+{
+    job_t *j = job_get(h);
+    if (!j)
+        return;
+    if (j->prepared) {
+        fail("job %d: stored bit set after prepare", h);
+        return;
+    }
+    j->stored = stored & 1;
+}
+
 void sk_model_job_tb(int h, int tb_mark, int tb_context, int cb_index, int cb_count)
 {
     job_t *j = job_get(h);
@@ -1109,10 +1122,16 @@ static int descriptor_ok(job_t *j)
     int ncol = j->bg == 0 ? 66 : 50;
     if (j->set < 0 || j->zc > cfg_zc_max)
         return 0;
-    if (!(j->qm == 1 || j->qm == 2 || j->qm == 4 || j->qm == 6 || j->qm == 8))
+    if (j->stored && j->new_data)
         return 0;
-    if (j->e < 1 || j->e > cfg_e_max || j->e % j->qm != 0)
-        return 0;
+
+    /* qm and e have no effect on a stored job */
+    if (!j->stored) {
+        if (!(j->qm == 1 || j->qm == 2 || j->qm == 4 || j->qm == 6 || j->qm == 8))
+            return 0;
+        if (j->e < 1 || j->e > cfg_e_max || j->e % j->qm != 0)
+            return 0;
+    }
     if (j->ncb <= kb_full * j->zc - 2 * j->zc || j->ncb > ncol * j->zc)
         return 0;
     if (j->filler < 0 || j->filler >= kb_full * j->zc - 2 * j->zc)
@@ -1271,6 +1290,32 @@ static int header_usable(const job_t *j, const uint8_t *hdr)
     return usable;
 }
 
+/* Active rows from the coverage, Numerics Specification section 3.7 */
+static void set_rows(job_t *j)
+{
+    int c_max = -1;
+    for (int c = 0; c < COL_MAX; c++)
+        if (j->coverage[c])
+            c_max = c;
+    j->rows = c_max - j->kb + 1;
+    if (j->rows < ROWS_MIN)
+        j->rows = ROWS_MIN;
+    if (j->rows > graph[j->bg].rows)
+        j->rows = graph[j->bg].rows;
+}
+
+static void load_app(job_t *j)
+{
+    j->app_load = (int8_t *)calloc(COL_MAX * ZC_LIMIT, 1);
+    for (int c = 2; c < j->ncol; c++) {
+        for (int l = 0; l < j->zc; l++) {
+            int p = (c - 2) * j->zc + l;
+            if (p < j->ncb)
+                j->app_load[c * ZC_LIMIT + l] = j->combined[p];
+        }
+    }
+}
+
 static void combine(job_t *j)
 {
     sbuf_t  *old = j->new_data ? NULL : sb_find(j->sb_addr, 0);
@@ -1278,7 +1323,6 @@ static void combine(job_t *j)
     int      usable = 0;
     int      zero_old;
     uint8_t  old_cov[COL_MAX];
-    int      c_max = -1;
 
     memset(old_hdr, 0, sizeof old_hdr);
     memset(old_cov, 0, sizeof old_cov);
@@ -1321,14 +1365,7 @@ static void combine(job_t *j)
     for (int p = 0; p < j->ncb; p++)
         if (j->covered[p])
             j->coverage[p / j->zc + 2] = 1;
-    for (int c = 0; c < COL_MAX; c++)
-        if (j->coverage[c])
-            c_max = c;
-    j->rows = c_max - j->kb + 1;
-    if (j->rows < ROWS_MIN)
-        j->rows = ROWS_MIN;
-    if (j->rows > graph[j->bg].rows)
-        j->rows = graph[j->bg].rows;
+    set_rows(j);
 
     j->sb_bytes = sb_span_bytes(j);
     j->sb_image = (uint8_t *)calloc(j->sb_bytes, 1);
@@ -1360,14 +1397,55 @@ static void combine(job_t *j)
             memcpy(b->bytes, j->sb_image, j->sb_bytes);
     }
 
-    j->app_load = (int8_t *)calloc(COL_MAX * ZC_LIMIT, 1);
-    for (int c = 2; c < j->ncol; c++) {
-        for (int l = 0; l < j->zc; l++) {
-            int p = (c - 2) * j->zc + l;
-            if (p < j->ncb)
-                j->app_load[c * ZC_LIMIT + l] = j->combined[p];
-        }
+    load_app(j);
+}
+
+/* A stored job loads the buffer as it stands and writes nothing. The first
+ * event of its walk decides the outcome: an error on the header beat, then a
+ * rejected header, then an error on a data beat. */
+static int load_stored(job_t *j)
+{
+    sbuf_t  *old = sb_find(j->sb_addr, 0);
+    uint8_t  hdr[32];
+    int      usable;
+
+    memset(hdr, 0, sizeof hdr);
+    if (old)
+        memcpy(hdr, old->bytes, 32);
+    usable = header_usable(j, hdr);
+    j->sb_mode = SK_SB_UNTOUCHED;
+    j->new_sum = (int32_t *)calloc(j->ncb, sizeof(int32_t));
+    j->covered = (uint8_t *)calloc(j->ncb, 1);
+    if (j->read_error == SK_RERR_HEADER) {
+        j->flags |= 1 << SK_FL_READ_ERROR;
+        return 0;
     }
+    if (!usable) {
+        j->flags |= 1 << SK_FL_HDR_REJECT;
+        return 0;
+    }
+    if (j->read_error) {
+        j->flags |= 1 << SK_FL_READ_ERROR;
+        return 0;
+    }
+
+    for (int c = 0; c < COL_MAX; c++)
+        j->coverage[c] = (get32(hdr + 16 + 4 * (c >> 5)) >> (c & 31)) & 1;
+    set_rows(j);
+
+    /* the stored byte is taken whole, so a byte past 6 bits saturates */
+    j->combined = (int8_t *)calloc(j->ncb, 1);
+    for (int p = 0; p < j->ncb; p++) {
+        int stored = sb_stored(j, old->bytes, p);
+        if (p >= j->pf0 && p < j->pf1)
+            j->combined[p] = CH_MAX;
+        else if (j->sb_format)
+            j->combined[p] = (int8_t)sb_dequantize(stored, j->sb_levels);
+        else
+            j->combined[p] = (int8_t)sat((int8_t)stored, CH_MAX);
+    }
+    load_app(j);
+    return 1;
 }
 
 /* A job that ends without usable data and carries the new-data flag leaves a
@@ -1555,14 +1633,21 @@ int sk_model_job_prepare(int h)
         j->code = SK_ST_INVALID;
         return j->code;
     }
-    if (j->packet != SK_PKT_OK) {
+    if (j->stored) {
+        if (!load_stored(j)) {
+            j->code = SK_ST_NO_BUFFER;
+            j->rows = 0;
+            return j->code | j->flags;
+        }
+    } else if (j->packet != SK_PKT_OK) {
         j->code = j->packet == SK_PKT_NONE ? SK_ST_NO_DATA : SK_ST_LENGTH_ERROR;
         if (j->new_data)
             flush_buffer(j);
         return j->code;
+    } else {
+        rate_recover(j);
+        combine(j);
     }
-    rate_recover(j);
-    combine(j);
     if (!ofs_bank_ok[j->ofs_bank]) {
         j->code = SK_ST_BANK_INVALID;
         return j->code | j->flags;
@@ -1791,6 +1876,7 @@ JOB_FIELD(sk_model_job_et_iter, j->et_iter)
 JOB_FIELD(sk_model_job_stop_pos, j->decoded ? j->stop_pos : 0)
 JOB_FIELD(sk_model_job_layer_deferred, layer_deferred(j))
 JOB_FIELD(sk_model_job_sb_mode, j->sb_mode)
+JOB_FIELD(sk_model_job_is_stored, j->stored)
 JOB_FIELD(sk_model_job_sb_bytes, j->sb_bytes)
 JOB_FIELD(sk_model_job_filler_first, j->pf0)
 JOB_FIELD(sk_model_job_filler_count, j->pf1 - j->pf0)

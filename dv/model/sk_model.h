@@ -19,6 +19,7 @@ extern "C" {
 #define SK_ST_LENGTH_ERROR  3
 #define SK_ST_DEADLINE_SKIP 4
 #define SK_ST_BANK_INVALID  5
+#define SK_ST_NO_BUFFER     6
 
 #define SK_FL_CRC_FAIL      4
 #define SK_FL_NOT_CONFIRMED 5
@@ -124,6 +125,7 @@ void sk_model_job_llr_block(int h, const int8_t *values, int count);
 void sk_model_job_packet(int h, int outcome);
 void sk_model_job_inject(int h, int read_error, int write_error);
 void sk_model_job_et_layer(int h, int et_layer);
+void sk_model_job_stored(int h, int stored);
 void sk_model_job_tb(int h, int tb_mark, int tb_context, int cb_index, int cb_count);
 void sk_model_job_sb_format(int h, int format, int l1, int l2, int l3, int l4, int l5, int l6,
                             int l7);
@@ -143,6 +145,7 @@ int  sk_model_job_decoded(int h);
 int  sk_model_job_et_iter(int h);
 int  sk_model_job_stop_pos(int h);
 int  sk_model_job_layer_deferred(int h);
+int  sk_model_job_is_stored(int h);
 
 int      sk_model_job_out_bits(int h);
 int      sk_model_job_out_beats(int h);

@@ -12,7 +12,7 @@ REPO = os.path.dirname(os.path.dirname(HERE))
 SCHED_PKG = os.path.join(REPO, "rtl", "gen", "sk_sched_pkg.sv")
 
 # Status codes and flag bits
-DECODED, INVALID, NO_DATA, LENGTH_ERROR, DEADLINE_SKIP, BANK_INVALID = range(6)
+DECODED, INVALID, NO_DATA, LENGTH_ERROR, DEADLINE_SKIP, BANK_INVALID, NO_BUFFER = range(7)
 FL_CRC_FAIL = 4
 FL_NOT_CONFIRMED = 5
 FL_EARLY_TERM = 6
@@ -87,6 +87,7 @@ _SIGNATURES = {
     "sk_model_job_inject": (None, [_INT, _INT, _INT]),
     "sk_model_job_tb": (None, [_INT] * 5),
     "sk_model_job_et_layer": (None, [_INT, _INT]),
+    "sk_model_job_stored": (None, [_INT, _INT]),
     "sk_model_job_sb_format": (None, [_INT] * 9),
     "sk_model_job_prepare": (_INT, [_INT]),
     "sk_model_job_finish": (_INT, [_INT, _U64, _INT]),
@@ -99,7 +100,7 @@ _SIGNATURES = {
 
 for _name in ("valid", "status", "iters", "cap", "rows", "k0", "kprime", "cycles", "decoded",
               "et_iter", "stop_pos", "out_bits", "out_beats", "sb_mode", "sb_bytes", "filler_first",
-              "filler_count", "writes", "share_bits"):
+              "filler_count", "writes", "share_bits", "is_stored"):
     _SIGNATURES["sk_model_job_" + _name] = (_INT, [_INT])
 for _name in ("pos", "value", "new_sum", "covered", "combined", "hard_bit", "sb_byte",
               "write_iter", "write_row", "write_col", "write_cycle", "writes_upto"):
@@ -152,7 +153,7 @@ class Model:
     def open_job(self, job_id=0, bg=1, zc=16, qm=2, e=400, rv=0, ncb=None, filler=0, crc_type=0,
                  llr_scale=16, sb_addr=0x10000, new_data=1, et_enable=0, min_iter=1, max_iter=8,
                  ofs_bank=0, deadline=(1 << 64) - 1, sb_format=SB_FORMAT_BYTE, levels=None,
-                 et_layer=0):
+                 et_layer=0, stored=0):
         """Opens a job; levels are L1..L7 of a 4-bit buffer (sb_format 1)."""
         bgi = 0 if bg == 1 else 1
         if ncb is None:
@@ -164,6 +165,8 @@ class Model:
             self.lib.sk_model_job_sb_format(h, sb_format, *_level_args(levels))
         if h >= 0 and et_layer:
             self.lib.sk_model_job_et_layer(h, et_layer)
+        if h >= 0 and stored:
+            self.lib.sk_model_job_stored(h, stored)
         return h
 
     def stop_pos(self, h):

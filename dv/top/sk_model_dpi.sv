@@ -56,6 +56,7 @@ package sk_model_dpi;
   import "DPI-C" function void sk_model_job_inject(input int h, input int read_error,
                                                    input int write_error);
   import "DPI-C" function void sk_model_job_et_layer(input int h, input int et_layer);
+  import "DPI-C" function void sk_model_job_stored(input int h, input int stored);
   import "DPI-C" function void sk_model_job_tb(input int h, input int tb_mark, input int tb_context,
                                                input int cb_index, input int cb_count);
   import "DPI-C" function void sk_model_job_sb_format(input int h, input int format, input int l1,
@@ -77,6 +78,7 @@ package sk_model_dpi;
   import "DPI-C" function int sk_model_job_et_iter(input int h);
   import "DPI-C" function int sk_model_job_stop_pos(input int h);
   import "DPI-C" function int sk_model_job_layer_deferred(input int h);
+  import "DPI-C" function int sk_model_job_is_stored(input int h);
   import "DPI-C" function int sk_model_job_out_bits(input int h);
   import "DPI-C" function int sk_model_job_out_beats(input int h);
   import "DPI-C" function longint unsigned sk_model_job_out_beat(input int h, input int beat);
