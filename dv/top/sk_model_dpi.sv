@@ -92,6 +92,8 @@ package sk_model_dpi;
   import "DPI-C" function int sk_model_job_write_cycle(input int h, input int n);
   import "DPI-C" function int sk_model_job_write_lane(input int h, input int n, input int lane);
 
+  import "DPI-C" function int sk_model_job_combined(input int h, input int p);
+  import "DPI-C" function int sk_model_job_app_load(input int h, input int col, input int lane);
   import "DPI-C" function int sk_model_job_sb_mode(input int h);
   import "DPI-C" function int sk_model_job_sb_bytes(input int h);
   import "DPI-C" function int sk_model_job_sb_byte(input int h, input int index);

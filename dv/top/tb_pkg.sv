@@ -96,12 +96,12 @@ package sk_tb_pkg;
 
   // status code names and flag names by bit, for the status cover
   function automatic void cover_status(int status);
-    string codes[6] = '{"code_decoded", "code_invalid", "code_no_data", "code_length_error",
-                        "code_deadline_skip", "code_bank_invalid"};
+    string codes[7] = '{"code_decoded", "code_invalid", "code_no_data", "code_length_error",
+                        "code_deadline_skip", "code_bank_invalid", "code_no_buffer"};
     string flags[9] = '{"flag_crc_fail", "flag_not_confirmed", "flag_early_term", "flag_capped",
                         "flag_zero_old", "flag_read_error", "flag_write_error", "flag_late",
                         "flag_hdr_reject"};
-    if ((status & 15) < 6) cover_hit(codes[status & 15]);
+    if ((status & 15) < 7) cover_hit(codes[status & 15]);
     for (int b = 0; b < 9; b++) if (status[4+b]) cover_hit(flags[b]);
   endfunction
 
@@ -354,6 +354,7 @@ package sk_tb_pkg;
     int              max_iter;
     int              ofs_bank;
     longint unsigned deadline;
+    bit              stored = 0;
 
     byte             llr[$];
     bit              send_packet = 1;
@@ -417,6 +418,10 @@ package sk_tb_pkg;
     logic [15:0]     alt_table_codes[OFS_ITERS];
     int              first_entries[$];
     int              alt_first_entries[$];
+
+    // buffer bytes of a stored job before it, from the header on
+    logic [7:0]      sb_before[$];
+    bit              sb_before_known = 0;
 
     // what the block returned, for tests that compare two runs
     logic [255:0]    record_raw;
@@ -509,6 +514,18 @@ package sk_tb_pkg;
       return int'(record_raw[85:80]);
     endfunction
 
+    // bytes of the buffer in the byte format, the most that either format spans
+    function int byte_span();
+      return 32 * (1 + (ncb + 31) / 32);
+    endfunction
+
+    // the job reads the buffer header: a valid stored job, or a stream job
+    // without new data whose packet arrives whole
+    function bit reads_header();
+      if (handle < 0 || !sk_model_job_valid(handle) || new_data) return 0;
+      return stored || packet_outcome == PKT_OK;
+    endfunction
+
     // soft-buffer beats, the header included, Interface Specification 10.1
     function int sb_span();
       return 32 * (1 + (nibbles() ? (ncb + 63) / 64 : (ncb + 31) / 32));
@@ -553,6 +570,7 @@ package sk_tb_pkg;
       raw[18]      = et_enable;
       raw[19]      = et_layer;
       raw[21:20]   = crc_type[1:0];
+      raw[22]      = stored;
       raw[27:24]   = qm[3:0];
       raw[29:28]   = rv[1:0];
       raw[31]      = ofs_bank[0];
@@ -589,6 +607,7 @@ package sk_tb_pkg;
       sk_model_job_packet(handle, packet_outcome);
       sk_model_job_inject(handle, read_error, write_error);
       sk_model_job_et_layer(handle, et_layer);
+      if (stored) sk_model_job_stored(handle, 1);
       void'(sk_model_job_prepare(handle));
       note_table();
     endfunction
@@ -636,6 +655,7 @@ package sk_tb_pkg;
       string marking = "";
       if (tb_mark) marking = $sformatf(" TB context %0d r %0d C %0d", tb_context, cb_index, cb_count);
       if (nibbles()) marking = {marking, " 4-bit ", sb_table_text(sb_levels)};
+      if (stored) marking = {marking, " stored"};
       return $sformatf("job %0d (%s BG%0d Zc %0d Qm %0d E %0d rv %0d Ncb %0d F %0d%s)", job_id,
                        name, bg, zc, qm, e, rv, ncb, filler, marking);
     endfunction
@@ -666,6 +686,8 @@ package sk_tb_pkg;
     int              prior_data;
     bit              prior_open;
     bit              flush;
+    bit              stored_read;
+    longint unsigned base;
   } tb_txn_t;
 
   typedef struct {
@@ -756,6 +778,14 @@ package sk_tb_pkg;
     longint              wr_stall_until = 0;
     int                  wr_stalls = 0;
 
+    // Header readers of each buffer in job order, 1 for a stored job. A read
+    // burst belongs to the job whose header read at that buffer came last.
+    bit                  header_readers[longint unsigned][$];
+    bit                  reader_stored[longint unsigned];
+    int                  stored_reads_out[longint unsigned];
+    longint              stored_read_done[longint unsigned];
+    int                  stored_bursts = 0;
+
     function new(virtual sk_tb_axi_if vif, virtual sk_tb_sys_if sys, tb_rng rng);
       this.vif = vif;
       this.sys = sys;
@@ -834,8 +864,15 @@ package sk_tb_pkg;
       return 0;
     endfunction
 
+    function void expect_header_read(longint unsigned base, bit stored);
+      header_readers[base].push_back(stored);
+    endfunction
+
     // in-flight state is dropped, memory contents stay
     function void reset();
+      header_readers.delete();
+      reader_stored.delete();
+      stored_reads_out.delete();
       rd_q.delete();
       aw_q.delete();
       b_q.delete();
@@ -942,6 +979,38 @@ package sk_tb_pkg;
       check_count++;
     endfunction
 
+    // A stored job's reads are ordered ahead of every later write to its
+    // buffer, the flush header included.
+    function void check_write_after_read(longint unsigned addr);
+      longint unsigned base;
+      if (!buffer_of(addr, base) || !stored_reads_out.exists(base)) return;
+      if (stored_reads_out[base] > 0)
+        tb_error($sformatf("soft-buffer write at %h issued while %0d read bursts of a stored job at %h lack their last beat",
+                           addr, stored_reads_out[base], base));
+      else if (stored_read_done.exists(base) && sys.cycle - stored_read_done[base] <= 32)
+        cover_hit("stored_write_waits_read");
+      check_count++;
+    endfunction
+
+    // the burst's job by its buffer's last header read
+    function void claim_read(ref tb_txn_t t);
+      longint unsigned base;
+      t.stored_read = 0;
+      if (!buffer_of(t.addr, base)) return;
+      t.base = base;
+      if (t.addr == base) begin
+        bit stored = 0;
+        if (header_readers.exists(base) && header_readers[base].size() > 0)
+          stored = header_readers[base].pop_front();
+        reader_stored[base] = stored;
+      end
+      if (!reader_stored.exists(base) || !reader_stored[base]) return;
+      t.stored_read = 1;
+      if (!stored_reads_out.exists(base)) stored_reads_out[base] = 0;
+      stored_reads_out[base]++;
+      stored_bursts++;
+    endfunction
+
     function void check_addr(string channel, int id, longint unsigned addr, int len,
                              logic [2:0] size, logic [1:0] burst, logic [3:0] cache,
                              logic [2:0] prot);
@@ -1006,8 +1075,10 @@ package sk_tb_pkg;
         t.beat = 0;
         rd_count[t.id]++;
         t.err = (txn_err_id == t.id && !txn_err_write && txn_err_nth == rd_count[t.id]);
+        t.stored_read = 0;
         if (t.id == AXI_ID_SOFT) begin
           check_read_order(t.addr, t.len);
+          claim_read(t);
           if (buffer_span.exists(t.addr))
             tb_check(headers_out[t.addr] == 0 && data_out[t.addr] == 0 && !data_open[t.addr],
                      $sformatf("header read at %h during a write-back (%0d header and %0d data writes open, data phase %0b)",
@@ -1033,6 +1104,7 @@ package sk_tb_pkg;
         t.err = (txn_err_id == t.id && txn_err_write && txn_err_nth == wr_count[t.id]);
         if (t.id == AXI_ID_SOFT) begin
           longint unsigned base;
+          check_write_after_read(t.addr);
           if (buffer_span.exists(t.addr)) begin
             data_writes_since_header[t.addr] = 0;
             t.prior_headers = headers_out[t.addr];
@@ -1089,6 +1161,11 @@ package sk_tb_pkg;
         if (vif.rlast) begin
           log_event(LOG_R_LAST, rd_q[r_sel].id, rd_q[r_sel].addr, rd_q[r_sel].len, 0, '0);
           if (rd_q[r_sel].id == AXI_ID_DESC) desc_done[rd_q[r_sel].addr] = sys.cycle;
+          if (rd_q[r_sel].stored_read) begin
+            stored_reads_out[rd_q[r_sel].base]--;
+            if (stored_reads_out[rd_q[r_sel].base] == 0)
+              stored_read_done[rd_q[r_sel].base] = sys.cycle;
+          end
         end
         rd_q[r_sel].beat++;
         if (rd_q[r_sel].beat > rd_q[r_sel].len) rd_q.delete(r_sel);
@@ -1237,6 +1314,7 @@ package sk_tb_pkg;
     endfunction
 
     function void send(tb_job j);
+      if (j.stored) return;
       queue.push_back(build(j));
     endfunction
 
@@ -1422,11 +1500,87 @@ package sk_tb_pkg;
     function void add(tb_job j);
       j.order = next_order++;
       pending.push_back(j);
+      if (j.stored) take_snapshots();
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Stored jobs: the buffer before and after
+    // -------------------------------------------------------------------------
+    function bit writes_buffer(tb_job j);
+      return j.handle >= 0 && sk_model_job_sb_mode(j.handle) != SB_UNTOUCHED;
+    endfunction
+
+    function int untouched_span(tb_job j);
+      int span = j.byte_span();
+      if (dram.buffer_span.exists(j.sb_addr) && dram.buffer_span[j.sb_addr] > span)
+        span = dram.buffer_span[j.sb_addr];
+      return span;
+    endfunction
+
+    // Once no earlier job on its buffer lacks its record, a stored job's
+    // buffer is the one it reads.
+    function void take_snapshots();
+      foreach (pending[i]) begin
+        tb_job j = pending[i];
+        bit    earlier = 0;
+        if (!j.stored || j.sb_before_known) continue;
+        for (int k = 0; k < i; k++) if (pending[k].sb_addr == j.sb_addr && writes_buffer(pending[k])) earlier = 1;
+        if (earlier) continue;
+        j.sb_before.delete();
+        for (int b = 0; b < untouched_span(j); b++) j.sb_before.push_back(dram.read_byte(j.sb_addr + b));
+        j.sb_before_known = 1;
+      end
+    endfunction
+
+    // Every byte of the buffer as before the job, unless a later job on the
+    // buffer may already have written it.
+    function void check_untouched(tb_job j, string when);
+      int differ = 0;
+      int first = -1;
+      if (!j.sb_before_known) return;
+      foreach (pending[i])
+        if (pending[i] != j && pending[i].order > j.order && pending[i].sb_addr == j.sb_addr &&
+            writes_buffer(pending[i]))
+          return;
+      foreach (j.sb_before[b]) begin
+        if (dram.read_byte(j.sb_addr + b) === j.sb_before[b]) continue;
+        if (first < 0) first = b;
+        differ++;
+      end
+      tb_check(differ == 0, $sformatf("%s %s: %0d soft-buffer bytes changed, the first at byte %0d (%02h, before %02h)",
+                                      j.describe(), when, differ, first,
+                                      first < 0 ? 8'h00 : dram.read_byte(j.sb_addr + first),
+                                      first < 0 ? 8'h00 : j.sb_before[first]));
+      cover_hit("stored_untouched_checked");
+    endfunction
+
+    // flags and codes a stored job may carry, Interface Specification 13.1
+    function void check_stored_status(tb_job j, logic [15:0] seen);
+      int code = seen[3:0];
+      bit reject = seen[4+FL_HDR_REJECT];
+      bit read = seen[4+FL_READ_ERROR];
+      tb_check(!seen[4+FL_ZERO_OLD] && !seen[4+FL_WRITE_ERROR],
+               $sformatf("%s stored job status %h carries ZERO_OLD or WRITE_ERROR", j.describe(), seen));
+      tb_check(!(code inside {ST_NO_DATA, ST_LENGTH_ERROR}),
+               $sformatf("%s stored job ended with code %0d", j.describe(), code));
+      if (code == ST_NO_BUFFER)
+        tb_check(reject != read, $sformatf("%s NO_BUFFER status %h, expected exactly one of HDR_REJECT and READ_ERROR",
+                                           j.describe(), seen));
+      else
+        tb_check(!reject && !read, $sformatf("%s stored job status %h carries a buffer flag",
+                                             j.describe(), seen));
+      case (code)
+        ST_DECODED: cover_hit(j.nibbles() ? "stored_sb4" : "stored_decoded");
+        ST_DEADLINE, ST_BANK_INVALID: cover_hit("stored_skip");
+        ST_NO_BUFFER: cover_hit(reject ? "stored_reject" : "stored_read_error");
+        default: ;
+      endcase
     endfunction
 
     // A reset drops every job in flight. The first job of a pair may already
     // have its record, and its partner then never gets one.
     function void drop_all();
+      foreach (pending[i]) if (pending[i].stored) check_untouched(pending[i], "after reset");
       foreach (pending[i]) begin
         if (pending[i].handle >= 0) sk_model_job_close(pending[i].handle);
         sk_model_sb_forget(pending[i].sb_addr);
@@ -2003,6 +2157,7 @@ package sk_tb_pkg;
       end
       j = pending.pop_front();
       while (!j.expect_record && pending.size() > 0) j = pending.pop_front();
+      take_snapshots();
       j.recorded = 1;
       j.record_raw = raw;
       finished.push_back(j);
@@ -2037,6 +2192,10 @@ package sk_tb_pkg;
       tb_check(raw[56] == (j.bg == 2), $sformatf("%s record bg bit", j.describe()));
       check_record_marking(j, raw);
       check_record_stop(j, raw);
+      if (j.stored) begin
+        check_stored_status(j, raw[31:16]);
+        check_untouched(j, "at its record");
+      end
 
       // a decode start lies between the submission and the record
       if ((status & 15) inside {ST_DECODED, ST_DEADLINE, ST_BANK_INVALID} &&
@@ -2883,6 +3042,7 @@ package sk_tb_pkg;
       dram.write_bytes(dring_base + 64 * tail, j.pack(), 64);
       if (j.sb_addr % 512 == 0) dram.add_buffer(j.sb_addr, j.sb_span());
       if (j.handle < 0) j.prepare();
+      if (j.reads_header()) dram.expect_header_read(j.sb_addr, j.stored);
       sb.add(j);
       tail = (tail + 1) % dring_size;
       if (ring_doorbell) write(REG_DRING_TAIL, tail);
