@@ -140,7 +140,7 @@ package sk_tb_tests;
       if (sys.cycle - p.held_run - dram.desc_done[desc_addr] < 16) return;
       foreach (sb.pending[i]) begin
         if (sb.pending[i] == j) break;
-        if (!sb.pending[i].send_packet) return;
+        if (!sb.pending[i].send_packet && !sb.pending[i].stored) return;
       end
       p.held_seen = 1;
       cover_hit("stores_full_packet_waits");
@@ -531,6 +531,17 @@ package sk_tb_tests;
         "et_time_load_at_cap": t_et_time_load_at_cap();
         "bank_invalid_hd_wait": t_bank_invalid_hd_wait();
         "feature_mix":        t_feature_mix();
+        "stored_writer_repeat": t_stored_writer_repeat();
+        "stored_sb4_repeat":  t_stored_sb4_repeat();
+        "stored_compare":     t_stored_compare();
+        "stored_new_data":    t_stored_new_data();
+        "stored_reject_header": t_stored_reject_header();
+        "stored_reject_format": t_stored_reject_format();
+        "stored_reject_levels": t_stored_reject_levels();
+        "stored_read_error":  t_stored_read_error();
+        "stored_matching":    t_stored_matching();
+        "stored_timeout":     t_stored_timeout();
+        "stored_packet_id":   t_stored_packet_id();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
       finish_test();
@@ -6956,6 +6967,591 @@ package sk_tb_tests;
       end
       wait_records(600000);
       tb_note($sformatf("FEATURE_MIX %0d rounds, %0d paired records", rounds, sb.paired_count()));
+    endtask
+
+
+    // =========================================================================
+    // Decode of a stored soft buffer
+    // =========================================================================
+    // status flags that only a stream job's buffer access sets
+    localparam int BUFFER_FLAGS = (1 << FL_ZERO_OLD) | (1 << FL_READ_ERROR) |
+                                  (1 << FL_WRITE_ERROR) | (1 << FL_HDR_REJECT);
+
+    // A stored job on the writer's buffer with the writer's geometry, table,
+    // bank, limits, termination settings and deadline. Its qm, e, rv and
+    // llr_scale are copied too, although they have no effect.
+    function tb_job stored_job(tb_job writer);
+      tb_job s = new(next_id++, writer.bg, writer.zc);
+      s.stored = 1;
+      s.new_data = 0;
+      s.send_packet = 0;
+      s.qm = writer.qm;
+      s.e = writer.e;
+      s.rv = writer.rv;
+      s.llr_scale = writer.llr_scale;
+      s.ncb = writer.ncb;
+      s.filler = writer.filler;
+      s.crc_type = writer.crc_type;
+      s.min_iter = writer.min_iter;
+      s.max_iter = writer.max_iter;
+      s.et_enable = writer.et_enable;
+      s.et_layer = writer.et_layer;
+      s.ofs_bank = writer.ofs_bank;
+      s.deadline = writer.deadline;
+      s.sb_addr = writer.sb_addr;
+      same_table(s, writer);
+      s.name = "stored";
+      return s;
+    endfunction
+
+    // a stored job whose stream-only fields break their rules
+    function tb_job stored_odd(tb_job writer);
+      tb_job s = stored_job(writer);
+      s.qm = 3;
+      s.e = 0;
+      s.rv = rng.range(0, 3);
+      s.llr_scale = 0;
+      return s;
+    endfunction
+
+    // first transmission of a HARQ process over all Ncb positions, a noisy
+    // all-zero codeword
+    function tb_job process_first(int bg, int zc, string shape = "");
+      tb_job j = new(next_id++, bg, zc);
+      j.qm = 2;
+      j.filler = rng.chance(50) ? 0 : rng.range(1, zc);
+      j.e = qm_multiple(j.ncb - j.filler);
+      j.crc_type = rng.range(0, 3);
+      j.max_iter = rng.range(3, 8);
+      j.min_iter = rng.range(1, 2);
+      j.sb_addr = new_buffer();
+      noisy_zero_codeword(j);
+      if (shape != "") set_sb4(j, shape);
+      j.name = "process";
+      return j;
+    endfunction
+
+    function tb_job process_retx(tb_job first);
+      tb_job r = retx_of(first);
+      r.e = qm_multiple((first.ncb - first.filler) / 2);
+      noisy_zero_codeword(r);
+      r.et_layer = first.et_layer;
+      r.ofs_bank = first.ofs_bank;
+      return r;
+    endfunction
+
+    function void set_termination(tb_job j, int mode);
+      j.et_enable = mode > 0;
+      j.et_layer = mode > 1;
+    endfunction
+
+    // the code in the record and in the model
+    function void expect_seen_code(tb_job j, int code);
+      tb_check(j.recorded && j.record_raw[19:16] == code && (j.final_status & 15) == code,
+               $sformatf("%s: recorded %0b, status %h, expected code %0d", j.describe(),
+                         j.recorded, j.record_raw[31:16], code));
+    endfunction
+
+    // NO_BUFFER with the one flag, no packet, no decode start
+    function void expect_no_buffer(tb_job j, int flag);
+      logic [11:0] flags = j.record_raw[31:20];
+      expect_seen_code(j, ST_NO_BUFFER);
+      tb_check((flags & 12'h1FF) == (1 << flag),
+               $sformatf("%s: flags %h, expected only flag %0d", j.describe(), flags, flag));
+      tb_check(j.out_packet == null, $sformatf("%s: output packet of a NO_BUFFER job",
+                                                j.describe()));
+      tb_check(sk_model_job_status(j.handle) == (ST_NO_BUFFER | (1 << (4 + flag))),
+               $sformatf("stimulus: the model gives %s status %h", j.describe(),
+                         sk_model_job_status(j.handle)));
+    endfunction
+
+    // The second job repeats the first: the model's APP writes and results,
+    // and the block's write cycles, record fields and packet. With exact 0
+    // the buffer flags and the times of the first are left out.
+    function void compare_repeat(tb_job a, tb_job b, bit exact);
+      int           mask = exact ? 16'hFFFF : 16'hFFFF & ~(BUFFER_FLAGS << 4);
+      logic [255:0] ra = a.record_raw;
+      logic [255:0] rb = b.record_raw;
+      string        names = $sformatf("%s and %s", a.describe(), b.describe());
+      if (!a.recorded || !b.recorded) begin
+        tb_error($sformatf("%s: records %0b and %0b", names, a.recorded, b.recorded));
+        return;
+      end
+      tb_check((sk_model_job_status(a.handle) & mask) == (sk_model_job_status(b.handle) & mask) &&
+               sk_model_job_iters(a.handle) == sk_model_job_iters(b.handle) &&
+               sk_model_job_stop_pos(a.handle) == sk_model_job_stop_pos(b.handle),
+               $sformatf("%s: the model gives status %h and %h, iterations %0d and %0d", names,
+                         sk_model_job_status(a.handle), sk_model_job_status(b.handle),
+                         sk_model_job_iters(a.handle), sk_model_job_iters(b.handle)));
+      if (!same_writes(a, b)) return;
+      tb_check((ra[31:16] & mask) == (rb[31:16] & mask) && ra[53:32] == rb[53:32] &&
+               ra[56] == rb[56] && ra[85:80] == rb[85:80],
+               $sformatf("%s: records %h and %h", names, ra[127:0], rb[127:0]));
+      tb_check(ra[255:192] - ra[191:128] == rb[255:192] - rb[191:128],
+               $sformatf("%s: decode times %0d and %0d", names, ra[255:192] - ra[191:128],
+                         rb[255:192] - rb[191:128]));
+      if ((a.out_packet == null) != (b.out_packet == null)) begin
+        tb_error($sformatf("%s: output packet of one job only", names));
+        return;
+      end
+      if (a.out_packet == null) return;
+      tb_check(a.out_packet.data.size() == b.out_packet.data.size() &&
+               (a.out_packet.status & mask) == (b.out_packet.status & mask),
+               $sformatf("%s: packets of %0d and %0d beats, status %h and %h", names,
+                         a.out_packet.data.size(), b.out_packet.data.size(), a.out_packet.status,
+                         b.out_packet.status));
+      foreach (a.out_packet.data[n]) begin
+        if (n >= b.out_packet.data.size()) break;
+        if (a.out_packet.data[n] !== b.out_packet.data[n]) begin
+          tb_error($sformatf("%s: output beat %0d is %h and %h", names, n, a.out_packet.data[n],
+                             b.out_packet.data[n]));
+          break;
+        end
+      end
+      check_count++;
+    endfunction
+
+    // positions whose stored value differs from the value the writer loaded
+    function int loads_differing(tb_job writer, tb_job s);
+      int n = 0;
+      for (int p = 0; p < writer.ncb; p++)
+        if (sk_model_job_app_load(s.handle, 2 + p / writer.zc, p % writer.zc) !=
+            sk_model_job_combined(writer.handle, p))
+          n++;
+      return n;
+    endfunction
+
+    function tb_job writer_process(int index, ref tb_job first, input string shape = "");
+      tb_job r;
+      if (index == 0) begin
+        first = from_vector(V_HARQ_RV0);
+        if (shape != "") set_sb4(first, shape);
+        r = retransmission(first, V_HARQ_RV2);
+      end else begin
+        int bg = rng.range(1, 2);
+        first = process_first(bg, pick_small_zc(), shape);
+        r = process_retx(first);
+      end
+      return r;
+    endfunction
+
+    function int pick_small_zc();
+      int zc;
+      do zc = pick_zc(); while (zc > 32 || zc < 4);
+      return zc;
+    endfunction
+
+    task stored_packet(int tid, int beats = 3);
+      tb_packet p = new();
+      p.tid = tid;
+      for (int b = 0; b < beats; b++) begin
+        p.data.push_back({8{32'h5A5A_A5A5}});
+        p.last.push_back(b == beats - 1);
+      end
+      source.send_raw(p);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Tests
+    // -------------------------------------------------------------------------
+    task t_stored_writer_repeat();
+      tb_job writers[$], stored[$];
+      host.init();
+      load_table(0, "uniform", 1);
+      for (int mode = 0; mode < 3; mode++) begin
+        for (int p = 0; p < 3; p++) begin
+          tb_job first, r, s;
+          r = writer_process(p, first);
+          set_termination(first, mode);
+          set_termination(r, mode);
+          r.max_iter = rng.range(2, 10);
+          r.min_iter = rng.range(1, r.max_iter);
+          s = stored_job(r);
+          submit_and_send(first);
+          submit_and_send(r);
+          host.submit(s);
+          writers.push_back(r);
+          stored.push_back(s);
+        end
+      end
+      wait_records(400000);
+      foreach (writers[i]) begin
+        tb_check(loads_differing(writers[i], stored[i]) == 0,
+                 $sformatf("stimulus: the model loads %s with other values than its writer",
+                           stored[i].describe()));
+        compare_repeat(writers[i], stored[i], 0);
+      end
+    endtask
+
+    task t_stored_sb4_repeat();
+      tb_job pairs[$];
+      int    differing = 0;
+      host.init();
+      load_table(0, "uniform", 1);
+      for (int p = 0; p < 3; p++) begin
+        tb_job first, r, s1, s2;
+        r = writer_process(p % 2, first, "recommended");
+        set_termination(first, p);
+        set_termination(r, p);
+        s1 = stored_job(r);
+        s2 = stored_job(r);
+        submit_and_send(first);
+        submit_and_send(r);
+        host.submit(s1);
+        host.submit(s2);
+        pairs.push_back(r);
+        pairs.push_back(s1);
+        pairs.push_back(s2);
+      end
+      wait_records(400000);
+      for (int i = 0; i < pairs.size(); i += 3) begin
+        differing += loads_differing(pairs[i], pairs[i+1]);
+        compare_repeat(pairs[i+1], pairs[i+2], 1);
+      end
+      tb_note($sformatf("stored 4-bit loads: %0d positions differ from the writers' values",
+                        differing));
+      tb_check(differing > 0, "stimulus: no stored level differs from its writer's value");
+    endtask
+
+    // bank 0 and 1 in each format in turn, stored jobs on the other bank and
+    // with other limits and termination modes
+    task t_stored_compare();
+      tb_job writers[$];
+      host.init();
+      load_table(0, "uniform", 1);
+      load_weighted(1, "random");
+      for (int p = 0; p < 4; p++) begin
+        tb_job first, r;
+        r = writer_process(p % 2, first, p < 2 ? "" : "recommended");
+        submit_and_send(first);
+        submit_and_send(r);
+        writers.push_back(r);
+      end
+      wait_records(400000);
+      for (int round = 0; round < 2; round++) begin
+        if (round == 1) begin
+          load_weighted(0, "mild");
+          load_table(1, "random");
+        end
+        foreach (writers[i]) begin
+          for (int v = 0; v < 4; v++) begin
+            tb_job s = v == 3 ? stored_odd(writers[i]) : stored_job(writers[i]);
+            s.ofs_bank = v == 2 ? writers[i].ofs_bank : 1 - writers[i].ofs_bank;
+            set_termination(s, v % 3);
+            s.max_iter = rng.range(1, 12);
+            s.min_iter = rng.range(1, s.max_iter);
+            host.submit(s);
+          end
+        end
+        wait_records(400000);
+      end
+    endtask
+
+    task t_stored_new_data();
+      tb_job w, s1, s2, y, r;
+      logic [31:0] value;
+      host.init();
+      load_table(0, "zero");
+      w = from_vector(V_HARQ_RV0);
+      submit_and_send(w);
+      s1 = stored_job(w);
+      s1.new_data = 1;
+      host.submit(s1);
+      s2 = stored_job(w);
+      s2.new_data = 1;
+      y = from_vector(V_SMOKE_BG2);
+      host.submit(s2);
+      host.submit(y);
+      wait_head(host.tail);
+      stored_packet(s2.job_id);
+      source.send(y);
+      r = retransmission(w, V_HARQ_RV2);
+      submit_and_send(r);
+      wait_records();
+      expect_seen_code(s1, ST_INVALID);
+      expect_seen_code(s2, ST_INVALID);
+      expect_seen_code(y, ST_DECODED);
+      expect_combined(r);
+      host.read(REG_STRAY_COUNT, value);
+      tb_check(value == 1, $sformatf("STRAY_COUNT %0d, expected 1", value));
+    endtask
+
+    task t_stored_reject_header();
+      tb_job w, f, e, r, s;
+      tb_job rejected[$];
+      int    sizes[$];
+      longint unsigned random_addr;
+      host.init(3000);
+      load_table(0, "uniform", 1);
+      w = from_vector(V_HARQ_RV0);
+      submit_and_send(w);
+
+      // another bg, zc, ncb and filler
+      s = stored_job(w);
+      s.bg = 3 - w.bg;
+      s.ncb = (s.bg == 1 ? 66 : 50) * s.zc;
+      s.filler = 0;
+      s.name = "other bg";
+      rejected.push_back(s);
+      s = stored_job(w);
+      for (int z = 2; z <= ZC_MAX; z++) if (z != w.zc && sk_model_zc_set(z) >= 0) sizes.push_back(z);
+      s.zc = sizes[rng.range(0, sizes.size() - 1)];
+      s.ncb = (s.bg == 1 ? 66 : 50) * s.zc;
+      s.filler = 0;
+      s.name = "other zc";
+      rejected.push_back(s);
+      s = stored_job(w);
+      s.ncb = w.ncb - 1 > w.k_full() - 2 * w.zc ? w.ncb - 1 : w.ncb + 1;
+      s.name = "other ncb";
+      rejected.push_back(s);
+      s = stored_job(w);
+      s.filler = w.filler + 1;
+      s.name = "other filler";
+      rejected.push_back(s);
+      foreach (rejected[i]) host.submit(rejected[i]);
+
+      // a flush, then a stored job on its pending header
+      f = from_vector(V_SMOKE_BG2);
+      f.send_packet = 0;
+      f.packet_outcome = PKT_NONE;
+      host.submit(f);
+      s = stored_job(f);
+      s.name = "pending header";
+      host.submit(s);
+      rejected.push_back(s);
+
+      // a failed pending header leaves write_error in the final header
+      e = from_vector(V_SMOKE_BG1);
+      e.write_error = WERR_HEADER;
+      dram.error_at(e.sb_addr, e.sb_addr + 31, 1, 1);
+      submit_and_send(e);
+      s = stored_job(e);
+      s.name = "write-error header";
+      host.submit(s);
+      rejected.push_back(s);
+
+      // buffers never written: zero bytes and random bytes
+      s = stored_job(w);
+      s.sb_addr = new_buffer();
+      s.name = "zero buffer";
+      host.submit(s);
+      rejected.push_back(s);
+      random_addr = new_buffer();
+      for (int b = 0; b < w.byte_span(); b++) begin
+        byte value = byte'(rng.range(0, 255));
+        if (b == 0 && value == 8'h42) value = 8'h43;
+        dram.write_byte(random_addr + b, value);
+        sk_model_sb_set(random_addr, b, value);
+      end
+      s = stored_job(w);
+      s.sb_addr = random_addr;
+      s.name = "random buffer";
+      host.submit(s);
+      rejected.push_back(s);
+
+      // the next job on the first buffer combines as if none came between
+      r = retransmission(w, V_HARQ_RV2);
+      submit_and_send(r);
+      wait_records();
+      foreach (rejected[i]) expect_no_buffer(rejected[i], FL_HDR_REJECT);
+      expect_seen_code(f, ST_NO_DATA);
+      expect_combined(r);
+    endtask
+
+    task t_stored_reject_format();
+      tb_job a, b, s4, s8, ra, rb;
+      host.init();
+      load_table(0, "zero");
+      a = from_vector(V_HARQ_RV0);
+      s4 = stored_job(a);
+      set_sb4(s4, "spread");
+      s4.name = "4-bit on byte";
+      ra = retransmission(a, V_HARQ_RV2);
+      b = from_vector(V_HARQ_RV0);
+      set_sb4(b, "wide");
+      s8 = stored_job(b);
+      s8.sb_format = SB_FORMAT_BYTE;
+      s8.name = "byte on 4-bit";
+      rb = retransmission(b, V_HARQ_RV2);
+      submit_and_send(a);
+      host.submit(s4);
+      submit_and_send(ra);
+      submit_and_send(b);
+      host.submit(s8);
+      submit_and_send(rb);
+      wait_records();
+      expect_no_buffer(s4, FL_HDR_REJECT);
+      expect_no_buffer(s8, FL_HDR_REJECT);
+      expect_combined(ra);
+      expect_combined(rb);
+    endtask
+
+    task t_stored_reject_levels();
+      tb_job w, s, same, r;
+      tb_job changed[$];
+      host.init();
+      load_table(0, "zero");
+      w = from_vector(V_HARQ_RV0);
+      set_sb4(w, "spread");
+      submit_and_send(w);
+      for (int i = 1; i < SB_LEVELS; i++) begin
+        int above = i == SB_LEVELS - 1 ? MAG_MAX + 1 : w.sb_levels[i+1];
+        s = stored_job(w);
+        s.sb_levels[i] = s.sb_levels[i] + 1 < above ? s.sb_levels[i] + 1 : s.sb_levels[i] - 1;
+        s.name = $sformatf("stored L%0d changed", i);
+        tb_check(sb_table_valid(s.sb_levels),
+                 $sformatf("stimulus: changed table %s", sb_table_text(s.sb_levels)));
+        changed.push_back(s);
+      end
+      s = stored_job(w);
+      level_table("wide", s.sb_levels);
+      s.name = "stored other table";
+      changed.push_back(s);
+      foreach (changed[i]) host.submit(changed[i]);
+      same = stored_job(w);
+      host.submit(same);
+      r = retransmission(w, V_HARQ_RV2);
+      submit_and_send(r);
+      wait_records();
+      foreach (changed[i]) expect_no_buffer(changed[i], FL_HDR_REJECT);
+      expect_seen_code(same, ST_DECODED);
+      expect_combined(r);
+    endtask
+
+    // errors on the header beat, a data beat of the first burst and one of a
+    // later burst, each with a stored job behind it on the same buffer
+    task t_stored_read_error();
+      string shapes[2] = '{"", "recommended"};
+      host.init();
+      load_table(0, "uniform", 1);
+      foreach (shapes[f]) begin
+        tb_job w, r;
+        int    zc = ZC_MAX >= 32 ? 32 : ZC_MAX;
+        int    data;
+        w = process_first(1, zc, shapes[f]);
+        w.filler = 0;
+        data = w.nibbles() ? (w.ncb + 63) / 64 : (w.ncb + 31) / 32;
+        submit_and_send(w);
+        wait_records();
+        for (int c = 0; c < 3; c++) begin
+          tb_job s = stored_job(w);
+          tb_job after = stored_job(w);
+          longint unsigned beat = c == 0 ? 0 : c == 1 ? rng.range(1, 15) : rng.range(17, data);
+          tb_check(data >= 17, $sformatf("stimulus: %s has %0d data beats, no later burst",
+                                         w.describe(), data));
+          s.read_error = c == 0 ? RERR_HEADER : RERR_DATA;
+          s.name = $sformatf("read error on beat %0d", beat);
+          dram.error_at(w.sb_addr + 32 * beat, w.sb_addr + 32 * beat + 31, 0, 1);
+          host.submit(s);
+          host.submit(after);
+          wait_records();
+          expect_no_buffer(s, FL_READ_ERROR);
+          expect_seen_code(after, ST_DECODED);
+        end
+        r = process_retx(w);
+        submit_and_send(r);
+        wait_records();
+        expect_combined(r);
+      end
+    endtask
+
+    // a stored job between the ingest head, whose packet never comes, and a
+    // later job whose packet arrives
+    task t_stored_matching();
+      tb_job w, h, s, l;
+      host.init();
+      load_table(0, "zero");
+      w = from_vector(V_HARQ_RV0);
+      submit_and_send(w);
+      wait_records();
+      h = from_vector(V_SMOKE_BG2);
+      h.send_packet = 0;
+      h.packet_outcome = PKT_NONE;
+      s = stored_job(w);
+      l = from_vector(V_BG2_ZC32);
+      host.submit(h);
+      host.submit(s);
+      host.submit(l);
+      wait_head(host.tail);
+      source.send(l);
+      wait_records();
+      expect_seen_code(h, ST_NO_DATA);
+      expect_seen_code(s, ST_DECODED);
+      expect_seen_code(l, ST_DECODED);
+      if (s.recorded && h.recorded) cover_hit("stored_passed_over");
+    endtask
+
+    // a stored job at the head while the timeout runs for the job behind it
+    task t_stored_timeout();
+      tb_job w, s, t, u;
+      host.init(3000);
+      load_table(0, "zero");
+      w = from_vector(V_HARQ_RV0);
+      submit_and_send(w);
+      wait_records();
+      s = stored_job(w);
+      t = from_vector(V_SMOKE_BG1);
+      t.send_packet = 0;
+      t.packet_outcome = PKT_NONE;
+      host.submit(s);
+      host.submit(t);
+      cycles(8000);
+      u = from_vector(V_SMOKE_BG2);
+      submit_and_send(u);
+      wait_records();
+      expect_seen_code(s, ST_DECODED);
+      expect_seen_code(t, ST_NO_DATA);
+      expect_seen_code(u, ST_DECODED);
+    endtask
+
+    // packets with a stored job's ID: stray with another job queued, taken
+    // by a later stream job of that ID, and held while only stored jobs wait
+    task t_stored_packet_id();
+      tb_job w, s, x, y, z;
+      logic [31:0] value;
+      host.init();
+      load_table(0, "zero");
+      w = from_vector(V_HARQ_RV0);
+      submit_and_send(w);
+      wait_records();
+
+      s = stored_job(w);
+      x = from_vector(V_SMOKE_BG2);
+      host.submit(s);
+      host.submit(x);
+      wait_head(host.tail);
+      stored_packet(s.job_id);
+      source.send(x);
+      wait_records();
+      expect_seen_code(s, ST_DECODED);
+      expect_seen_code(x, ST_DECODED);
+      host.read(REG_STRAY_COUNT, value);
+      tb_check(value == 1, $sformatf("STRAY_COUNT %0d after the first case, expected 1", value));
+
+      s = stored_job(w);
+      y = from_vector(V_BG2_ZC32);
+      y.job_id = s.job_id;
+      y.tid = s.job_id;
+      host.submit(s);
+      host.submit(y);
+      source.send(y);
+      wait_records();
+      expect_seen_code(s, ST_DECODED);
+      expect_seen_code(y, ST_DECODED);
+
+      s = stored_job(w);
+      host.submit(s);
+      stored_packet(s.job_id);
+      wait_records();
+      tb_check(source.queue.size() == 1, "packet with a stored job's ID not held while only stored jobs were queued");
+      z = from_vector(V_SMOKE_BG1);
+      host.submit(z);
+      source.send(z);
+      wait_records();
+      expect_seen_code(s, ST_DECODED);
+      expect_seen_code(z, ST_DECODED);
+      host.read(REG_STRAY_COUNT, value);
+      tb_check(value == 2, $sformatf("STRAY_COUNT %0d, expected 2", value));
     endtask
 
   endclass
