@@ -1524,10 +1524,12 @@ package sk_tb_pkg;
         tb_job j = pending[i];
         bit    earlier = 0;
         if (!j.stored || j.sb_before_known) continue;
-        for (int k = 0; k < i; k++) if (pending[k].sb_addr == j.sb_addr && writes_buffer(pending[k])) earlier = 1;
+        for (int k = 0; k < i; k++)
+          if (pending[k].sb_addr == j.sb_addr && writes_buffer(pending[k])) earlier = 1;
         if (earlier) continue;
         j.sb_before.delete();
-        for (int b = 0; b < untouched_span(j); b++) j.sb_before.push_back(dram.read_byte(j.sb_addr + b));
+        for (int b = 0; b < untouched_span(j); b++)
+          j.sb_before.push_back(dram.read_byte(j.sb_addr + b));
         j.sb_before_known = 1;
       end
     endfunction
