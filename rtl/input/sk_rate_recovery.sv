@@ -51,11 +51,14 @@ module sk_rate_recovery
   logic          [BEAT_W-1:0] beat_count;
   logic          [BEAT_W-1:0] beat_total;
   logic                       length_error;
-  logic                       out_valid;
-  job_t                       out_job;
 
   logic                       job_accept;
   logic                       job_loaded;
+  logic                       job_stored;
+  logic                       job_ingest;
+  logic                       hand_push;
+  logic                       out_full;
+  logic                       out_room;
   logic                       free_store;
   logic                       beat_fire;
   logic                       beat_final;
@@ -66,12 +69,14 @@ module sk_rate_recovery
   logic                       ingest_done;
 
   assign job_loaded    = (job_in.job.status.code == ST_DECODED);
+  assign job_stored    = job_in.job.desc.stored;
+  assign job_ingest    = job_loaded && !job_stored;
   assign free_store    = store_busy[0] ? 1'b1 : 1'b0;
 
   // Ready does not look at the offered job, because the front end's no-data
   // timer counts on it. A job that is not ingested therefore also waits for a
   // free store.
-  assign job_in.ready  = rst_n && (state == IN_IDLE) && (store_busy != 2'b11) && !out_valid;
+  assign job_in.ready  = rst_n && (state == IN_IDLE) && (store_busy != 2'b11) && out_room;
   assign job_accept    = job_in.valid && job_in.ready;
 
   assign beat_in.ready = rst_n && ((state == IN_DATA) || (state == IN_DRAIN));
@@ -94,7 +99,7 @@ module sk_rate_recovery
             setup_count  <= '0;
             beat_count   <= '0;
             length_error <= 1'b0;
-            state        <= job_loaded ? IN_SETUP : IN_IDLE;
+            state        <= job_ingest ? IN_SETUP : IN_IDLE;
           end
         end
         IN_SETUP: begin
@@ -128,7 +133,7 @@ module sk_rate_recovery
           end
         end
         IN_HAND: begin
-          if (!out_valid) begin
+          if (!out_full) begin
             state <= IN_IDLE;
           end
         end
@@ -148,16 +153,18 @@ module sk_rate_recovery
   assign corner_clear = (state == IN_IDLE) || length_error;
 
   // store ownership
+  logic release_fire;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       store_busy <= '0;
     end else begin
       for (int store = 0; store < 2; store++) begin
-        if (job_accept && job_loaded && free_store == 1'(store)) begin
+        if (job_accept && job_ingest && free_store == 1'(store)) begin
           store_busy[store] <= 1'b1;
-        end else if (state == IN_HAND && !out_valid && length_error && store_q == 1'(store)) begin
+        end else if (hand_push && length_error && store_q == 1'(store)) begin
           store_busy[store] <= 1'b0;
-        end else if (cbuf.release_valid && cbuf.release_store == 1'(store)) begin
+        end else if (release_fire && cbuf.release_store == 1'(store)) begin
           store_busy[store] <= 1'b0;
         end
       end
@@ -165,34 +172,87 @@ module sk_rate_recovery
   end
 
   // ---------------------------------------------------------------------------
-  // Job hand-off
+  // Job hand-off, in job order
   // ---------------------------------------------------------------------------
+  // A stored job skips the ingest and queues its token at once. A stream job
+  // queues its token once its store is written, and the job behind it enters
+  // only when no stream token waits, unless a stored job lies ahead in the
+  // load stage or the queue. Stream jobs alone therefore keep one token in
+  // flight, while a stream job behind a stored job ingests during its load.
+  localparam int OUT_DEPTH = 2;
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  logic                   out_push;
+  job_t                   out_push_job;
+  logic                   out_pop;
+  logic                   out_empty;
+  job_t                   out_head;
+  logic [OUT_COUNT_W-1:0] out_count;
+  logic [OUT_COUNT_W-1:0] out_stored;
+  logic                   stream_waiting;
+  logic                   stored_ahead;
+  logic                   load_stored;
+
+  assign hand_push      = (state == IN_HAND) && !out_full;
+  assign out_push       = (job_accept && !job_ingest) || hand_push;
+  assign out_pop        = job_out.valid && job_out.ready;
+  assign stream_waiting = (out_count != out_stored);
+  assign stored_ahead   = (out_stored != '0) || load_stored;
+  assign out_room       = !out_full && (!stream_waiting || stored_ahead);
+
+  always_comb begin
+    if (hand_push) begin
+      out_push_job       = job_q;
+      out_push_job.store = store_q;
+      if (length_error) begin
+        out_push_job.status.code = ST_LENGTH_ERROR;
+      end
+    end else begin
+      out_push_job = job_in.job;
+    end
+  end
+
+  sk_input_fifo #(
+      .WIDTH($bits(job_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .push     (out_push),
+      .push_data(out_push_job),
+      .pop      (out_pop),
+      .head     (out_head),
+      .empty    (out_empty),
+      .full     (out_full),
+      .count    (out_count)
+  );
+
+  // stored tokens in the queue
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_valid <= 1'b0;
-    end else if (job_accept && !job_loaded) begin
-      out_valid <= 1'b1;
-    end else if (state == IN_HAND && !out_valid) begin
-      out_valid <= 1'b1;
-    end else if (job_out.ready) begin
-      out_valid <= 1'b0;
+      out_stored <= '0;
+    end else begin
+      out_stored <= out_stored + OUT_COUNT_W'(out_push && out_push_job.desc.stored)
+                  - OUT_COUNT_W'(out_pop && out_head.desc.stored);
     end
   end
 
+  // The load stage takes one job at a time, so the requests and the release
+  // between two hand-offs are those of the last job handed on. A stored job
+  // holds no store, so its requests read none and its release is ignored.
   always_ff @(posedge clk) begin
-    if (job_accept && !job_loaded) begin
-      out_job <= job_in.job;
-    end else if (state == IN_HAND && !out_valid) begin
-      out_job       <= job_q;
-      out_job.store <= store_q;
-      if (length_error) begin
-        out_job.status.code <= ST_LENGTH_ERROR;
-      end
+    if (!rst_n) begin
+      load_stored <= 1'b0;
+    end else if (out_pop) begin
+      load_stored <= out_head.desc.stored;
     end
   end
 
-  assign job_out.valid = out_valid;
-  assign job_out.job   = out_job;
+  assign release_fire  = cbuf.release_valid && !load_stored;
+
+  assign job_out.valid = !out_empty;
+  assign job_out.job   = out_head;
 
   // ---------------------------------------------------------------------------
   // Position map of the ingested job
@@ -318,6 +378,7 @@ module sk_rate_recovery
       .req_valid  (cbuf.req_valid),
       .req_ready  (cbuf.req_ready),
       .req_store  (cbuf.req_store),
+      .req_zero   (load_stored),
       .req_beat   (cbuf.req_beat),
       .rsp_valid  (cbuf.rsp_valid),
       .rsp_ready  (cbuf.rsp_ready),

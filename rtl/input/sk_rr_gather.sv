@@ -28,6 +28,7 @@ module sk_rr_gather
     input  logic              req_valid,
     output logic              req_ready,
     input  logic              req_store,
+    input  logic              req_zero,
     input  logic [BEAT_W-1:0] req_beat,
     output logic              rsp_valid,
     input  logic              rsp_ready,
@@ -89,6 +90,7 @@ module sk_rr_gather
   // ---------------------------------------------------------------------------
   logic             d1_valid;
   logic             d1_store;
+  logic             d1_zero;
   lanes_t           d1_mask   [CLASSES];
   kidx_t            d1_offset [CLASSES];
   logic   [E_W-1:0] d1_e;
@@ -118,6 +120,11 @@ module sk_rr_gather
       low      = below(req_beat, map_first[req_store]);
       base     = kidx_t'({req_beat, 5'd0}) - kidx_t'(map_c0[req_store]);
 
+      // a stored job's request gathers no lane
+      if (req_zero) begin
+        in_range = '0;
+      end
+
       d1_mask[0]   <= in_range & region_a & ~low;
       d1_mask[1]   <= in_range & region_a & low;
       d1_mask[2]   <= in_range & region_b & ~low;
@@ -127,6 +134,7 @@ module sk_rr_gather
       d1_offset[2] <= base - kidx_t'(map_filler[req_store]);
       d1_offset[3] <= base - kidx_t'(map_filler[req_store]) + kidx_t'(map_length[req_store]);
       d1_store     <= req_store;
+      d1_zero      <= req_zero;
       d1_e         <= map_e[req_store];
       d1_length    <= kidx_t'(map_length[req_store]);
     end
@@ -137,6 +145,7 @@ module sk_rr_gather
   // ---------------------------------------------------------------------------
   logic                 d2_valid;
   logic                 d2_store;
+  logic                 d2_zero;
   lanes_t               d2_mask   [CLASSES];
   kidx_t                d2_offset [CLASSES];
   kidx_t                d2_limit  [CLASSES];
@@ -183,6 +192,7 @@ module sk_rr_gather
       d2_mask   <= d1_mask;
       d2_offset <= d1_offset;
       d2_store  <= d1_store;
+      d2_zero   <= d1_zero;
       d2_e      <= d1_e;
       d2_length <= d1_length;
     end
@@ -193,6 +203,7 @@ module sk_rr_gather
   // ---------------------------------------------------------------------------
   logic                 seq_valid;
   logic                 seq_store;
+  logic                 seq_zero;
   lanes_t               seq_mask   [CLASSES];
   kidx_t                seq_offset [CLASSES];
   kidx_t                seq_limit  [CLASSES];
@@ -246,6 +257,7 @@ module sk_rr_gather
   always_ff @(posedge clk) begin
     if (seq_load) begin
       seq_store  <= d2_store;
+      seq_zero   <= d2_zero;
       seq_mask   <= d2_mask;
       seq_offset <= d2_offset;
       seq_limit  <= d2_limit;
@@ -262,6 +274,7 @@ module sk_rr_gather
   // ---------------------------------------------------------------------------
   logic op_valid;
   logic op_store;
+  logic op_zero;
   kidx_t op_kbase;
   lanes_t op_mask;
   logic op_first;
@@ -279,6 +292,7 @@ module sk_rr_gather
   always_ff @(posedge clk) begin
     if (seq_valid) begin
       op_store <= seq_store;
+      op_zero  <= seq_zero;
       op_kbase <= seq_kbase;
       op_mask  <= (seq_rem == '0) ? '0 : seq_mask[seq_class];
       op_first <= seq_first;
@@ -287,7 +301,7 @@ module sk_rr_gather
     end
   end
 
-  assign rd_valid = op_valid;
+  assign rd_valid = op_valid && !op_zero;
   assign rd_store = op_store;
 
   always_comb begin
