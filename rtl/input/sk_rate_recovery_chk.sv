@@ -17,11 +17,17 @@ module sk_rate_recovery_chk
     input logic                          rsp_valid,
     input logic                          rsp_ready,
     input logic [LLR_PER_BEAT*SUM_W-1:0] rsp_sum,
+    input logic [       LLR_PER_BEAT-1:0] rsp_hit,
     input logic                          release_valid,
     input logic                          release_store,
     input logic [                   1:0] store_busy,
     input logic                          job_accept,
     input logic                          job_loaded,
+    input logic                          job_stored,
+    input logic                          beat_fire,
+    input logic                          ingest_stored,
+    input logic                          load_stored,
+    input logic                          gather_idle,
     input logic                          free_store,
     input logic                          store_write,
     input logic                          store_written,
@@ -57,10 +63,10 @@ module sk_rate_recovery_chk
   assert property (job_accept && job_loaded |-> !store_busy[free_store]);
 
   a_release_owned :
-  assert property (release_valid |-> store_busy[release_store]);
+  assert property (release_valid && !load_stored |-> store_busy[release_store]);
 
   a_request_owned :
-  assert property (req_valid |-> store_busy[req_store]);
+  assert property (req_valid && !load_stored |-> store_busy[req_store]);
 
   a_write_owned :
   assert property (store_write |-> store_busy[store_q]);
@@ -78,6 +84,7 @@ module sk_rate_recovery_chk
 
   logic [1:0] held;
   logic       tag_queue[TAG_SLOTS];
+  logic       tag_zero [TAG_SLOTS];
   logic [3:0] tag_head;
   logic [3:0] tag_tail;
   logic [4:0] open     [        2];
@@ -93,18 +100,21 @@ module sk_rate_recovery_chk
       tag_head <= '0;
       tag_tail <= '0;
       open     <= '{default: '0};
+      tag_zero <= '{default: 1'b0};
     end else begin
       for (int store = 0; store < 2; store++) begin
-        if (out_valid && out_ready && out_job.status.code == ST_DECODED && out_job.store == 1'(store)) begin
+        if (out_valid && out_ready && out_job.status.code == ST_DECODED && !out_job.desc.stored
+            && out_job.store == 1'(store)) begin
           held[store] <= 1'b1;
-        end else if (release_valid && release_store == 1'(store)) begin
+        end else if (release_valid && !load_stored && release_store == 1'(store)) begin
           held[store] <= 1'b0;
         end
-        open[store] <= open[store] + 5'(req_fire && req_store == 1'(store))
-                     - 5'(rsp_fire && tag_queue[tag_head] == 1'(store));
+        open[store] <= open[store] + 5'(req_fire && !load_stored && req_store == 1'(store))
+                     - 5'(rsp_fire && !tag_zero[tag_head] && tag_queue[tag_head] == 1'(store));
       end
       if (req_fire) begin
         tag_queue[tag_tail] <= req_store;
+        tag_zero[tag_tail]  <= load_stored;
         tag_tail            <= tag_tail + 4'd1;
       end
       if (rsp_fire) begin
@@ -121,6 +131,36 @@ module sk_rate_recovery_chk
 
   a_write_no_open_request :
   assert property (store_written |-> open[store_q] == '0);
+
+  // ---------------------------------------------------------------------------
+  // Stored jobs
+  // ---------------------------------------------------------------------------
+  // A stored job skips the ingest, so the ingest never holds one while a beat
+  // is taken. The load stage takes one job at a time, so every request is
+  // answered before the next job is handed on.
+  a_stored_no_beat :
+  assert property (beat_fire |-> !ingest_stored);
+
+  a_stored_no_store :
+  assert property (job_accept && job_stored |=> (store_busy & ~$past(store_busy)) == '0);
+
+  a_stored_zero :
+  assert property (rsp_fire && tag_zero[tag_head] |-> rsp_sum == '0 && rsp_hit == '0);
+
+  a_stored_no_read :
+  assert property (rd_valid |-> !load_stored);
+
+  a_handoff_gather_idle :
+  assert property (out_valid && out_ready |-> gather_idle);
+
+  c_stored_job :
+  cover property (job_accept && job_stored && job_loaded);
+
+  c_stored_zero_response :
+  cover property (rsp_fire && tag_zero[tag_head]);
+
+  c_stream_behind_stored_ingest :
+  cover property (beat_fire && load_stored);
 
   // ---------------------------------------------------------------------------
   // FIFOs
@@ -147,11 +187,17 @@ bind sk_rate_recovery sk_rate_recovery_chk u_chk (
     .rsp_valid    (cbuf.rsp_valid),
     .rsp_ready    (cbuf.rsp_ready),
     .rsp_sum      (cbuf.rsp_sum),
+    .rsp_hit      (cbuf.rsp_hit),
     .release_valid(cbuf.release_valid),
     .release_store(cbuf.release_store),
     .store_busy   (store_busy),
     .job_accept   (job_accept),
     .job_loaded   (job_loaded),
+    .job_stored   (job_stored),
+    .beat_fire    (beat_fire),
+    .ingest_stored(job_q.desc.stored),
+    .load_stored  (load_stored),
+    .gather_idle  (u_gather.in_flight == '0),
     .free_store   (free_store),
     .store_write  (store_wr_valid),
     .store_written(store_wr_valid && (wr_en != '0)),
