@@ -65,6 +65,11 @@ module tb_rate_recovery;
   int gather_cycles[$];
   int checked_beats = 0;
   int repeat_jobs = 0;
+  int stored_jobs = 0;
+  int stored_runs = 0;
+  int zero_beats = 0;
+  int overlap_beats = 0;
+  int stored_run_left = 0;
   int cycle = 0;
 
   always @(posedge clk) cycle++;
@@ -197,8 +202,20 @@ module tb_rate_recovery;
       default: c.job.status.code = ST_DECODED;
     endcase
     if (throughput) c.job.status.code = ST_DECODED;
+
+    // stored jobs come alone or in runs of up to four
+    if (!throughput && stored_run_left == 0 && $urandom_range(7) == 0) begin
+      stored_run_left = 1 + $urandom_range(3);
+      stored_runs++;
+    end
+    if (stored_run_left != 0) begin
+      stored_run_left--;
+      stored_jobs++;
+      c.job.desc.stored = 1'b1;
+      c.job.status.code = ($urandom_range(7) == 0) ? ST_INVALID : ST_DECODED;
+    end
     c.mode = LEN_OK;
-    if (c.job.status.code == ST_DECODED && !throughput) begin
+    if (c.job.status.code == ST_DECODED && !c.job.desc.stored && !throughput) begin
       case ($urandom_range(
           11
       ))
@@ -276,6 +293,22 @@ module tb_rate_recovery;
     beat.valid = 1'b0;
   endtask
 
+  // A beat offered after a stored job, before the next job, must be refused.
+  task automatic offer_junk();
+    repeat ($urandom_range(3)) begin
+      beat.valid = 1'b1;
+      beat.last  = 1'($urandom);
+      beat.data  = {8{32'($urandom)}};
+      #1;
+      if (beat.ready) begin
+        $error("beat ready after a stored job (cycle %0d)", cycle);
+        errors++;
+      end
+      @(negedge clk);
+    end
+    beat.valid = 1'b0;
+  endtask
+
   initial begin : drive
     job_in.valid = 1'b0;
     beat.valid   = 1'b0;
@@ -290,7 +323,11 @@ module tb_rate_recovery;
       wait_job();
       job_in.valid = 1'b0;
       ingest_start[index] = cycle;
-      if (cases[index].job.status.code == ST_DECODED) send_beats(cases[index]);
+      if (cases[index].job.desc.stored) begin
+        offer_junk();
+      end else if (cases[index].job.status.code == ST_DECODED) begin
+        send_beats(cases[index]);
+      end
     end
   end
 
@@ -300,9 +337,18 @@ module tb_rate_recovery;
   int    jobs_out = 0;
   job_t  load_queue[$];
   int    load_index[$];
+  bit    loading = 0;
+  bit    loading_stored = 0;
+
+  // The load stage takes one job at a time, as the soft-buffer DMA does.
+  initial job_out.ready = 1'b0;
+
+  always @(negedge clk) begin
+    job_out.ready = !loading && load_queue.size() == 0 && (throughput || ($urandom_range(3) != 0));
+  end
 
   always @(posedge clk) begin
-    job_out.ready <= throughput || ($urandom_range(3) != 0);
+    if (rst_n && beat.valid && beat.ready && loading_stored) overlap_beats++;
   end
 
   always @(posedge clk) begin
@@ -341,9 +387,13 @@ module tb_rate_recovery;
       job_t job;
       int   index;
       int   nbeat;
+      loading        = 0;
+      loading_stored = 0;
       while (load_queue.size() == 0) @(negedge clk);
-      job   = load_queue.pop_front();
-      index = load_index.pop_front();
+      job            = load_queue.pop_front();
+      index          = load_index.pop_front();
+      loading        = 1;
+      loading_stored = job.desc.stored;
       if (!throughput) repeat ($urandom_range(40)) @(negedge clk);
       gather_start = cycle;
       nbeat = (cases[index].job.desc.ncb + 31) / 32;
@@ -353,7 +403,7 @@ module tb_rate_recovery;
           repeat ($urandom_range(3)) @(negedge clk);
         end
         cbuf.req_valid = 1'b1;
-        cbuf.req_store = job.store;
+        cbuf.req_store = job.desc.stored ? 1'($urandom) : job.store;
         cbuf.req_beat  = 11'(b);
         rsp_expect.push_back(index * 4096 + b);
         wait_request();
@@ -362,10 +412,13 @@ module tb_rate_recovery;
       while (rsp_expect.size() != 0) @(negedge clk);
       gather_cycles.push_back(cycle - gather_start);
       if (!throughput) repeat ($urandom_range(30)) @(negedge clk);
-      cbuf.release_valid = 1'b1;
-      cbuf.release_store = job.store;
-      @(negedge clk);
-      cbuf.release_valid = 1'b0;
+      // a stored job holds no store, and a release for it must be ignored
+      if (!job.desc.stored || $urandom_range(1)) begin
+        cbuf.release_valid = 1'b1;
+        cbuf.release_store = job.desc.stored ? 1'($urandom) : job.store;
+        @(negedge clk);
+        cbuf.release_valid = 1'b0;
+      end
     end
   end
 
@@ -386,7 +439,7 @@ module tb_rate_recovery;
         p = b * 32 + l;
         want_sum = cases[index].pos_sum[p];
         want_hit = cases[index].pos_hit[p];
-        if (p >= cases[index].job.desc.ncb) begin
+        if (p >= cases[index].job.desc.ncb || cases[index].job.desc.stored) begin
           want_sum = 0;
           want_hit = 0;
         end
@@ -400,6 +453,7 @@ module tb_rate_recovery;
         end
       end
       checked_beats++;
+      if (cases[index].job.desc.stored) zero_beats++;
     end
   end
 
@@ -418,6 +472,12 @@ module tb_rate_recovery;
     repeat (50) @(posedge clk);
     $display("jobs %0d, beats checked %0d, jobs with E > 2L %0d, cycles %0d", jobs_out,
              checked_beats, repeat_jobs, cycle);
+    $display("stored jobs %0d in %0d runs, zero beats %0d, stream beats taken during a stored load %0d",
+             stored_jobs, stored_runs, zero_beats, overlap_beats);
+    if (!throughput && (zero_beats == 0 || overlap_beats == 0)) begin
+      $display("no stored job was loaded, or no stream job ingested during a stored load");
+      errors++;
+    end
     if (throughput) begin
       foreach (ingest_cycles[i])
       if (i < 4) $display("job %0d ingest cycles %0d", i, ingest_cycles[i]);
