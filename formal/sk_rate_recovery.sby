@@ -3,8 +3,9 @@
 # =============================================================================
 # Unbounded proof by k-induction of depth 12. The load stage takes one job at
 # a time and releases its store once every request has its response, as the
-# soft-buffer DMA does. Invariants on the gather pipeline and the store owners
-# close the induction.
+# soft-buffer DMA does. The stored bit of every job is free, and a stored job
+# in the load stage holds no store. Invariants on the gather pipeline, the
+# hand-off queue and the store owners close the induction.
 [options]
 mode prove
 depth 12

@@ -21,7 +21,8 @@ module sk_rate_recovery_fv
     input logic [POS_W-6:0] req_beat,
     input logic             rsp_ready,
     input logic             release_valid,
-    input logic             release_store
+    input logic             release_store,
+    input logic             stored_done
 );
 
   // ===========================================================================
@@ -99,12 +100,15 @@ module sk_rate_recovery_fv
   // ===========================================================================
   // The load stage takes one job at a time. It holds the store of a loaded
   // job, asks only that store, and hands it back once every request has its
-  // response.
+  // response. A stored job, whose bit is free in the job at the port, holds
+  // no store. Its requests and its optional release name any store, and it
+  // ends once every request has its response.
   logic       out_fire;
   logic       req_fire;
   logic       rsp_fire;
   logic       held;
   logic       held_store;
+  logic       held_stored;
   logic [4:0] open;
 
   assign out_fire = job_out.valid && job_out.ready;
@@ -113,28 +117,37 @@ module sk_rate_recovery_fv
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held <= 1'b0;
-      open <= '0;
+      held        <= 1'b0;
+      held_stored <= 1'b0;
+      open        <= '0;
     end else begin
-      if (out_fire && job_out.job.status.code == ST_DECODED) begin
+      if (out_fire && job_out.job.status.code == ST_DECODED && !job_out.job.desc.stored) begin
         held       <= 1'b1;
         held_store <= job_out.job.store;
       end else if (release_valid) begin
         held <= 1'b0;
+      end
+      if (out_fire && job_out.job.status.code == ST_DECODED && job_out.job.desc.stored) begin
+        held_stored <= 1'b1;
+      end else if (stored_done) begin
+        held_stored <= 1'b0;
       end
       open <= open + 5'(req_fire) - 5'(rsp_fire);
     end
   end
 
   always_comb begin
-    if (held) begin
+    if (held || held_stored) begin
       assume (!job_out_ready);
     end
     if (req_valid) begin
-      assume (held && req_store == held_store && !release_valid);
+      assume ((held && req_store == held_store || held_stored) && !release_valid && !stored_done);
     end
     if (release_valid) begin
-      assume (held && release_store == held_store && open == '0);
+      assume ((held && release_store == held_store || held_stored) && open == '0);
+    end
+    if (stored_done) begin
+      assume (held_stored && open == '0);
     end
   end
 
@@ -159,7 +172,7 @@ module sk_rate_recovery_fv
           assert (!read[store]);
           // not while the load stage holds it or has a request open on it
           assert (!(held && held_store == 1'(store)));
-          assert (open == '0 || held_store != 1'(store));
+          assert (open == '0 || held_stored || held_store != 1'(store));
         end
       end
       // reads only of the store that the load stage holds
@@ -176,6 +189,20 @@ module sk_rate_recovery_fv
   // held store, and the ingest never writes the held store.
   logic ingest_active;
   logic gather_busy;
+  job_t queued_job   [2];
+  logic queued_stored[2];
+  logic queued_stream[2];
+
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      logic in_queue;
+      in_queue            = 2'(slot) < u_dut.u_out_fifo.count;
+      queued_job[slot]    = u_dut.u_out_fifo.mem[1'(u_dut.u_out_fifo.rd_ptr + 1'(slot))];
+      queued_stored[slot] = in_queue && queued_job[slot].desc.stored;
+      queued_stream[slot] = in_queue && !queued_job[slot].desc.stored
+                         && queued_job[slot].status.code == ST_DECODED;
+    end
+  end
 
   assign ingest_active = u_dut.scaled_valid || u_dut.corner_busy || u_dut.store_wr_valid
                       || (u_dut.state != 3'd0);
@@ -188,7 +215,7 @@ module sk_rate_recovery_fv
     if (rst_n) begin
       assert (5'(u_dut.u_gather.in_flight) == open);
       if (open != '0) begin
-        assert (held);
+        assert (held || held_stored);
       end
       if (gather_busy) begin
         assert (open != '0);
@@ -210,19 +237,28 @@ module sk_rate_recovery_fv
         assert (u_dut.u_gather.g2_valid);
       end
       if (u_dut.u_gather.d1_valid) begin
-        assert (u_dut.u_gather.d1_store == held_store);
+        assert (u_dut.u_gather.d1_zero == held_stored);
+        assert (held_stored || u_dut.u_gather.d1_store == held_store);
       end
       if (u_dut.u_gather.d2_valid) begin
-        assert (u_dut.u_gather.d2_store == held_store);
+        assert (u_dut.u_gather.d2_zero == held_stored);
+        assert (held_stored || u_dut.u_gather.d2_store == held_store);
       end
       if (u_dut.u_gather.seq_valid) begin
-        assert (u_dut.u_gather.seq_store == held_store);
+        assert (u_dut.u_gather.seq_zero == held_stored);
+        assert (held_stored || u_dut.u_gather.seq_store == held_store);
       end
       if (u_dut.u_gather.op_valid) begin
-        assert (u_dut.u_gather.op_store == held_store);
+        assert (u_dut.u_gather.op_zero == held_stored);
+        assert (held_stored || u_dut.u_gather.op_store == held_store);
       end
       if (held) begin
         assert (u_dut.store_busy[held_store]);
+        assert (!held_stored);
+        assert (!u_dut.load_stored);
+      end
+      if (held_stored) begin
+        assert (u_dut.load_stored);
       end
       if (ingest_active) begin
         assert (u_dut.store_busy[u_dut.store_q]);
@@ -230,11 +266,26 @@ module sk_rate_recovery_fv
           assert (u_dut.store_q != held_store);
         end
       end
-      if (u_dut.out_valid && u_dut.out_job.status.code == ST_DECODED) begin
-        assert (u_dut.out_job.store == u_dut.store_q);
-        assert (u_dut.store_busy[u_dut.store_q]);
-        assert (!held || held_store != u_dut.store_q);
-        assert (u_dut.state == 3'd0);
+      // a stream job is handed on only once its store is written
+      if (u_dut.state == 3'd3) begin
+        assert (u_dut.length_error);
+      end
+      if (u_dut.state == 3'd5 && !u_dut.length_error) begin
+        assert (!u_dut.scaled_valid && !u_dut.corner_busy && !u_dut.store_wr_valid);
+      end
+      // tokens waiting for the load stage
+      assert (u_dut.u_out_fifo.count <= 2'd2);
+      assert (u_dut.u_out_fifo.wr_ptr == (u_dut.u_out_fifo.rd_ptr ^ u_dut.u_out_fifo.count[0]));
+      assert (u_dut.out_stored == 2'(queued_stored[0]) + 2'(queued_stored[1]));
+      if (queued_stream[0] && queued_stream[1]) begin
+        assert (queued_job[0].store != queued_job[1].store);
+      end
+      for (int slot = 0; slot < 2; slot++) begin
+        if (queued_stream[slot]) begin
+          assert (u_dut.store_busy[queued_job[slot].store]);
+          assert (!held || held_store != queued_job[slot].store);
+          assert (!ingest_active || u_dut.store_q != queued_job[slot].store);
+        end
       end
     end
   end
