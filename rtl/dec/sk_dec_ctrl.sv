@@ -192,13 +192,23 @@ module sk_dec_ctrl
   logic                             decode_skip;
   logic                             decode_end;
 
-  // a job found with an invalid offset bank ends here with the current time
+  // A job found with an invalid offset bank ends here with the current time.
+  // A NO_BUFFER job reports no decode fields, whatever R the load stage took
+  // from a header it then rejected.
   always_comb begin
     slot_load_job[SLOT_A] = head;
     if (!pass && bank_bad) begin
       slot_load_job[SLOT_A].status.code = ST_BANK_INVALID;
       slot_load_job[SLOT_A].t_start     = cap_link.t_finish;
       slot_load_job[SLOT_A].t_finish    = cap_link.t_finish;
+    end
+    if (head.status.code == ST_NO_BUFFER) begin
+      slot_load_job[SLOT_A].rows     = '0;
+      slot_load_job[SLOT_A].iters    = '0;
+      slot_load_job[SLOT_A].iter_cap = '0;
+      slot_load_job[SLOT_A].stop_pos = '0;
+      slot_load_job[SLOT_A].t_start  = '0;
+      slot_load_job[SLOT_A].t_finish = '0;
     end
     slot_load_job[SLOT_B] = next;
   end
