@@ -36,5 +36,8 @@ bind sk_dec_ctrl sk_dec_ctrl_chk u_chk (
     .dec_release  (dec_release),
     .hd_claim     (hd.claim),
     .drop         (drop),
-    .hd_free      (hd.free)
+    .hd_free      (hd.free),
+    .checking     (state == S_CHECK),
+    .take         (take),
+    .slot_code    ({slot_job[1].status.code, slot_job[0].status.code})
 );

@@ -40,7 +40,10 @@ module sk_dec_ctrl_chk
     input logic                             dec_release,
     input logic                             hd_claim,
     input logic                             drop,
-    input logic [          1:0]             hd_free
+    input logic [          1:0]             hd_free,
+    input logic                             checking,
+    input logic                             take,
+    input logic [JOB_SLOTS-1:0][       3:0] slot_code
 );
   import sk_sched_pkg::*;
 
@@ -102,6 +105,59 @@ module sk_dec_ctrl_chk
     $error(
         "decode control: job %0d ended BANK_INVALID with both hard-decision buffers claimed",
         head.desc.job_id
+    );
+
+  // A NO_BUFFER job comes only from a stored job, with exactly one of
+  // HDR_REJECT and READ_ERROR, and never with ZERO_OLD.
+  a_no_buffer_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && (in_job.status.code == ST_NO_BUFFER) |-> in_job.desc.stored
+      && (in_job.status.flags[FL_HDR_REJECT] != in_job.status.flags[FL_READ_ERROR])
+      && !in_job.status.flags[FL_ZERO_OLD])
+  else
+    $error(
+        "decode control: job %0d NO_BUFFER with stored %0d and flags %03x",
+        in_job.desc.job_id,
+        in_job.desc.stored,
+        in_job.status.flags
+    );
+
+  // It takes no decode start and joins none as the second job of a pair.
+  a_no_buffer_no_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(start && (head.status.code == ST_NO_BUFFER))
+      && !(pair && (next.status.code == ST_NO_BUFFER)))
+  else $error("decode control: NO_BUFFER job in a decode start");
+
+  // nor is it in a slot of a decode that claims a buffer
+  for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_no_buffer
+    a_no_buffer_no_claim :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(hd_claim && used[s] && (slot_code[s] == ST_NO_BUFFER)))
+    else $error("decode control: slot %0d claims a hard-decision buffer for a NO_BUFFER job", s);
+  end
+
+  // It is ended as soon as it is the oldest job, without waiting for a
+  // hard-decision buffer or its offset bank.
+  a_no_buffer_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      checking && (head.status.code == ST_NO_BUFFER) |-> take)
+  else
+    $error(
+        "decode control: NO_BUFFER job %0d waits with buffers free %b", head.desc.job_id, hd_free
+    );
+
+  // Its token holds no buffer, no pair and no decode fields.
+  a_no_buffer_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && (out_job.status.code == ST_NO_BUFFER) |-> !out_job.hd_valid
+      && !out_job.hd_release && !out_job.paired && (out_job.iters == '0)
+      && (out_job.iter_cap == '0) && (out_job.rows == '0) && (out_job.stop_pos == '0)
+      && (out_job.t_start == '0) && (out_job.t_finish == '0))
+  else
+    $error(
+        "decode control: NO_BUFFER job %0d handed on with a buffer, a pair or decode fields",
+        out_job.desc.job_id
     );
 
   // ---------------------------------------------------------------------------
