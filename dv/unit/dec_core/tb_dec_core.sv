@@ -228,6 +228,8 @@ module tb_dec_core #(
     int                         time_stop;
     logic          [TIME_W-1:0] deadline;
     status_code_e               arrival;
+    int                         in_flags;
+    bit                         stored;
     bit                         with_bank;
     bit                         expect_cw;
     bit                         negate;
@@ -288,6 +290,8 @@ module tb_dec_core #(
       this.time_stop    = 0;
       this.deadline     = NO_DEADLINE;
       this.arrival      = ST_DECODED;
+      this.in_flags     = 0;
+      this.stored       = 1'b0;
       this.with_bank    = 1'b1;
       this.expect_cw    = 1'b0;
       this.negate       = 1'b0;
@@ -957,6 +961,10 @@ module tb_dec_core #(
 
   assign hd_if.free = rst_n ? ~hd_reserved : 2'b00;
 
+  // releases kept back while a case holds both buffers
+  bit   hd_hold;
+  logic hd_held_buf[$];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       hd_reserved <= '0;
@@ -1065,6 +1073,15 @@ module tb_dec_core #(
       end
       if (s.skip != 0 && s.writes_seen != 0) begin
         $error("job %0d: skipped, yet %0d APP writes seen", s.id, s.writes_seen);
+        errors++;
+      end
+      if (s.exp_code == ST_NO_BUFFER && (job.iters != '0 || job.iter_cap != '0 || job.rows != '0
+          || job.stop_pos != '0 || job.t_start != '0 || job.t_finish != '0 || job.paired
+          || job.status.flags != FLAGS_W'(s.in_flags))) begin
+        $error(
+            "job %0d: NO_BUFFER with iters %0d cap %0d R %0d stop %0d times %0h to %0h paired %0d flags %03x",
+            s.id, job.iters, job.iter_cap, job.rows, job.stop_pos, job.t_start, job.t_finish,
+            job.paired, job.status.flags);
         errors++;
       end
       $display("job %0d: %s, status %0d%s", s.id, case_name[s.case_id], job.status.code,
@@ -1203,11 +1220,19 @@ module tb_dec_core #(
           if (s.offer_cycle == 0) s.offer_cycle = cycle;
           check_job(s, job);
           done_list.push_back(s);
-          if (job.hd_release) begin
+          if (job.hd_release && hd_hold) begin
+            hd_held_buf.push_back(job.hd_buf);
+          end else if (job.hd_release) begin
             hd_release     <= 1'b1;
             hd_release_buf <= job.hd_buf;
+          end else if (!hd_hold && hd_held_buf.size() != 0) begin
+            hd_release     <= 1'b1;
+            hd_release_buf <= hd_held_buf.pop_front();
           end
         end
+      end else if (!hd_hold && hd_held_buf.size() != 0) begin
+        hd_release     <= 1'b1;
+        hd_release_buf <= hd_held_buf.pop_front();
       end
     end
   end
@@ -1322,8 +1347,10 @@ module tb_dec_core #(
     job.desc.max_iter  = ITER_W'(s.max_iter);
     job.desc.ofs_bank  = s.ofs_bank[0];
     job.desc.deadline  = s.deadline;
+    job.desc.stored    = s.stored;
     job.zc_set         = SET_W'(lifting_set(s.zc));
     job.status.code    = s.arrival;
+    job.status.flags   = FLAGS_W'(s.in_flags);
     job.bank_index     = s.bank_index;
     job.sides          = s.sides;
     job.rows           = ROW_W'(s.rows);
@@ -1971,6 +1998,98 @@ module tb_dec_core #(
   endtask
 
   // ===========================================================================
+  // Case no_buffer
+  // ===========================================================================
+  // Stored jobs whose buffer was not usable reach the decoder loaded, with
+  // half banks, and end NO_BUFFER in job order without a decode start: among
+  // decoded jobs, between two matching half jobs, on an invalid offset bank
+  // and while both hard-decision buffers are held.
+  function automatic job_spec no_buffer_job(input int case_id, input bit read_error);
+    job_spec s;
+    s          = fixed_job(case_id, (case_bg[case_id] == 0) ? 46 : 42, 2);
+    s.stored   = 1'b1;
+    s.arrival  = ST_NO_BUFFER;
+    s.exp_code = ST_NO_BUFFER;
+    s.in_flags = 1 << (read_error ? FL_READ_ERROR : FL_HDR_REJECT);
+    return s;
+  endfunction
+
+  task automatic case_no_buffer();
+    job_spec a;
+    job_spec b;
+    job_spec x;
+    job_spec y;
+    longint limit;
+    logic [1:0] reserved_at_end;
+
+    // between decoded jobs, full and half, the decoded ones stored or not
+    a = fixed_job(0, 46, 3);
+    send_job(a);
+    x = no_buffer_job(2, 1'b0);
+    send_job(x);
+    b = fixed_job(1, 42, 2);
+    b.stored = 1'b1;
+    send_job(b);
+    y = no_buffer_job(6, 1'b1);
+    send_job(y);
+    x = no_buffer_job(1, 1'b0);
+    send_job(x);
+    a = fixed_job(3, 20, 2);
+    send_job(a);
+    drain();
+
+    // between two matching half jobs, which then are not adjacent
+    a = half_job(1, 42, 2, 1'b0);
+    x = no_buffer_job(1, 1'b1);
+    b = half_job(1, 42, 2, 1'b1);
+    send_group('{a, x, b});
+    require(!a.exp_paired && !b.exp_paired && !x.exp_paired, "no pair across a NO_BUFFER job");
+
+    // a stored half job as the second of a pair, then a NO_BUFFER half job
+    // matching the pair's first job
+    a = half_job(6, 42, 2, 1'b0);
+    b = half_job(6, 42, 2, 1'b1);
+    b.stored = 1'b1;
+    x = no_buffer_job(6, 1'b0);
+    send_group('{a, b, x});
+    require(is_pair(a, b) && !x.exp_paired, "stored job pairs, NO_BUFFER job behind it alone");
+
+    // both hard-decision buffers held: the NO_BUFFER job ends, the decoded
+    // job behind it waits for a release
+    hd_hold = 1'b1;
+    a = fixed_job(2, 30, 2);
+    b = fixed_job(0, 20, 2);
+    send_job(a);
+    send_job(b);
+    while (b.handoff_cycle == 0 && cycle < WATCHDOG) @(posedge clk);
+    x = no_buffer_job(2, 1'b1);
+    y = fixed_job(4, 4, 2);
+    send_job(x);
+    send_job(y);
+    limit = cycle + 2000;
+    while (x.handoff_cycle == 0 && cycle < limit) @(posedge clk);
+    reserved_at_end = hd_reserved;
+    require(x.handoff_cycle != 0 && reserved_at_end == 2'b11 && y.start_cycle == 0,
+            "NO_BUFFER job ends while both hard-decision buffers are held");
+    repeat (200) @(posedge clk);
+    require(y.start_cycle == 0, "decoded job waits for a free hard-decision buffer");
+    hd_hold = 1'b0;
+    drain();
+    require(y.start_cycle != 0, "decoded job starts once a buffer is released");
+
+    // an invalid offset bank: still NO_BUFFER, not BANK_INVALID, and not held
+    while (ofs_load.req || u_dut.u_ofs_banks.bank_loading != 2'b00) @(posedge clk);
+    stage_table(3);
+    load_offsets(1, 1'b0, dummy_grant);
+    x = no_buffer_job(0, 1'b0);
+    x.ofs_bank = 1;
+    send_job(x);
+    a = fixed_job(1, 42, 2);
+    send_job(a);
+    drain();
+  endtask
+
+  // ===========================================================================
   // Case weighted_tables
   // ===========================================================================
   // Random per-edge weights and offsets on both graphs and past iteration 20,
@@ -2413,7 +2532,8 @@ module tb_dec_core #(
       "weighted_tables",
       "layer_stop",
       "layer_positions",
-      "layer_rows"
+      "layer_rows",
+      "no_buffer"
   };
 
   task automatic run_case(input string name);
@@ -2438,6 +2558,7 @@ module tb_dec_core #(
       "layer_stop":           case_layer_stop();
       "layer_positions":      case_layer_positions();
       "layer_rows":           case_layer_rows();
+      "no_buffer":            case_no_buffer();
       default: begin
         $error("no case named %s", name);
         errors++;
@@ -2459,6 +2580,7 @@ module tb_dec_core #(
     job_in.valid         = 1'b0;
     job_in.job           = '0;
     pair_disable         = 1'b0;
+    hd_hold              = 1'b0;
     app_load.claim_valid = 1'b0;
     app_load.claim_need  = NEED_NONE;
     app_load.done        = 1'b0;
