@@ -312,11 +312,12 @@ module tb_out_stage;
     int         next;
   } plan_t;
 
-  plan_t             plans            [TB_CONTEXTS];
-  logic  [K_MAX-1:0] plan_word        [TB_CONTEXTS] [TB_C_MAX];
+  plan_t             plans                  [TB_CONTEXTS];
+  logic  [K_MAX-1:0] plan_word              [TB_CONTEXTS] [TB_C_MAX];
 
   int                cov_out_of_order;
   int                cov_changed;
+  int                cov_no_buffer_unmarked;
 
   function automatic int tb_crc_bits(input int count, input logic [1:0] crc_type);
     return (count > 1 || crc_type == CRC_24A) ? 24 : 16;
@@ -478,19 +479,31 @@ module tb_out_stage;
       token.status.code = ST_DECODED;
       set_code(number, token);
     end else begin
+      // NO_BUFFER never pairs
       case ($urandom_range(
-          0, 4
+          0, (role == ROLE_ALONE) ? 5 : 4
       ))
         0: token.status.code = ST_INVALID;
         1: token.status.code = ST_NO_DATA;
         2: token.status.code = ST_LENGTH_ERROR;
         3: token.status.code = ST_DEADLINE;
-        default: token.status.code = ST_BANK_INVALID;
+        4: token.status.code = ST_BANK_INVALID;
+        default: token.status.code = ST_NO_BUFFER;
       endcase
+    end
+
+    // a stored job whose buffer was not usable, with one of its two flags
+    if (token.status.code == ST_NO_BUFFER) begin
+      token.desc.stored                  = 1'b1;
+      token.status.flags[FL_ZERO_OLD]    = 1'b0;
+      token.status.flags[FL_HDR_REJECT]  = 1'($urandom());
+      token.status.flags[FL_READ_ERROR]  = !token.status.flags[FL_HDR_REJECT];
+      token.status.flags[FL_WRITE_ERROR] = 1'b0;
     end
     if (decoded_count > FORCED && $urandom_range(0, 99) < (decoded ? TB_MARK_PERCENT : 30)) begin
       mark_job(number, token);
     end
+    if (token.status.code == ST_NO_BUFFER && !token.desc.tb_mark) cov_no_buffer_unmarked++;
     job_token[number] = token;
     job_role[number]  = role;
   endtask
@@ -782,20 +795,21 @@ module tb_out_stage;
     bit          cb_failed;
   } tb_context_t;
 
-  tb_context_t model_ctx           [TB_CONTEXTS];
+  tb_context_t model_ctx               [TB_CONTEXTS];
   bit          head_stepped;
 
-  int          cov_tb_good_single  [          4];
+  int          cov_tb_good_single      [          4];
   int          cov_tb_good_multi;
   int          cov_tb_crc_fail;
   int          cov_tb_fail_good_cb;
   int          cov_tb_abandon;
   int          cov_tb_orphan;
   int          cov_tb_mismatch;
-  int          cov_tb_not_decoded  [          8];
+  int          cov_tb_not_decoded      [          8];
   int          cov_tb_invalid;
-  int          cov_tb_share_mod    [          8];
-  int          cov_tb_end_byte     [          8];
+  int          cov_tb_no_buffer_closes;
+  int          cov_tb_share_mod        [          8];
+  int          cov_tb_end_byte         [          8];
   int          cov_tb_all_open;
   int          cov_tb_reset_open;
 
@@ -862,6 +876,7 @@ module tb_out_stage;
     end else begin
       state.incomplete = 1'b1;
       cov_tb_not_decoded[token.status.code]++;
+      if (token.status.code == ST_NO_BUFFER && index == count - 1) cov_tb_no_buffer_closes++;
     end
     state.next = index + 1;
 
@@ -1265,10 +1280,12 @@ module tb_out_stage;
         "tb_out_stage: TB abandoned %0d, orphans %0d, mismatches %0d (out of order %0d, changed %0d)",
         cov_tb_abandon, cov_tb_orphan, cov_tb_mismatch, cov_out_of_order, cov_changed);
     $display(
-        "tb_out_stage: TB not decoded %0d/%0d/%0d/%0d, INVALID in a TB %0d, all open %0d, reset open %0d",
+        "tb_out_stage: TB not decoded %0d/%0d/%0d/%0d/%0d, INVALID in a TB %0d, all open %0d, reset open %0d",
         cov_tb_not_decoded[ST_NO_DATA], cov_tb_not_decoded[ST_LENGTH_ERROR],
-        cov_tb_not_decoded[ST_DEADLINE], cov_tb_not_decoded[ST_BANK_INVALID], cov_tb_invalid,
-        cov_tb_all_open, cov_tb_reset_open);
+        cov_tb_not_decoded[ST_DEADLINE], cov_tb_not_decoded[ST_BANK_INVALID],
+        cov_tb_not_decoded[ST_NO_BUFFER], cov_tb_invalid, cov_tb_all_open, cov_tb_reset_open);
+    $display("tb_out_stage: NO_BUFFER unmarked %0d, closing its TB %0d", cov_no_buffer_unmarked,
+             cov_tb_no_buffer_closes);
     $display("tb_out_stage: TB share bytes mod 8 %p, TB CRC end byte %p", cov_tb_share_mod,
              cov_tb_end_byte);
     foreach (cov_tb_share_mod[i]) begin
@@ -1281,6 +1298,7 @@ module tb_out_stage;
         || cov_tb_orphan == 0 || cov_out_of_order == 0 || cov_changed == 0
         || cov_tb_not_decoded[ST_NO_DATA] == 0 || cov_tb_not_decoded[ST_LENGTH_ERROR] == 0
         || cov_tb_not_decoded[ST_DEADLINE] == 0 || cov_tb_not_decoded[ST_BANK_INVALID] == 0
+        || cov_tb_not_decoded[ST_NO_BUFFER] == 0 || cov_no_buffer_unmarked == 0
         || cov_tb_invalid == 0 || cov_tb_all_open == 0 || cov_tb_reset_open == 0) begin
       fail("testbench: a transport-block case was not reached");
     end
