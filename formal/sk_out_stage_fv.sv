@@ -122,6 +122,11 @@ module sk_out_stage_fv
     return job.status.flags[FL_TB_INCOMPLETE:FL_TB_CLOSED] == '0 && job.desc.zc <= ZC_W'(ZC_MAX);
   endfunction
 
+  // A NO_BUFFER job has no decode start and so no hard decisions.
+  function automatic logic buffer_clean(input job_t job);
+    return job.status.code != ST_NO_BUFFER || !job.hd_valid;
+  endfunction
+
   always_ff @(posedge clk) begin
     held_job   <= rst_n && job_in_valid && !job_in.ready;
     held_token <= job_in_job;
@@ -145,7 +150,7 @@ module sk_out_stage_fv
         assume (job_in_valid && job_in_job == held_token);
       end
       if (job_in_valid) begin
-        assume (tb_valid(job_in_job) && tb_clean(job_in_job));
+        assume (tb_valid(job_in_job) && tb_clean(job_in_job) && buffer_clean(job_in_job));
       end
     end
   end
@@ -191,12 +196,13 @@ module sk_out_stage_fv
   always_comb begin
     if (rst_n && u_dut.u_chk.count != '0) begin
       assert (tb_valid(u_dut.token[0]) && u_dut.token[0].desc.zc <= ZC_W'(ZC_MAX));
+      assert (buffer_clean(u_dut.token[0]));
       if (state != PACK_DRAIN && state != PACK_HANDOFF) begin
         assert (tb_clean(u_dut.token[0]));
       end
     end
     if (rst_n && u_dut.u_chk.count == 2'd2) begin
-      assert (tb_valid(u_dut.token[1]) && tb_clean(u_dut.token[1]));
+      assert (tb_valid(u_dut.token[1]) && tb_clean(u_dut.token[1]) && buffer_clean(u_dut.token[1]));
     end
     if (rst_n && (state == PACK_IDLE || state == PACK_SETTLE || state == PACK_HANDOFF)) begin
       assert (!u_dut.o_valid && u_dut.u_chk.packet_beats == '0);

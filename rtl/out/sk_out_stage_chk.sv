@@ -206,6 +206,12 @@ module sk_out_stage_chk
     !m_hd_tvalid || count != '0 && queue[0].hd_valid
                     && m_hd_tuser[JOB_ID_W-1:0] == queue[0].job_id && !job_out_valid);
 
+  // a NO_BUFFER job sends no packet
+  a_no_buffer_no_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(m_hd_tvalid && count != '0 && job_out_job.status.code == ST_NO_BUFFER))
+  else $error("out stage: packet of NO_BUFFER job %0d", job_out_job.desc.job_id);
+
   a_busy_queued :
   assert property (@(posedge clk) disable iff (!rst_n) count == '0 || busy);
 
@@ -279,6 +285,12 @@ module sk_out_stage_chk
      || job_out_job.status.flags[FL_TB_CLOSED])
     && (!(m_hd_tvalid && m_hd_tlast && m_hd_tuser[USER_FLAGS+FL_TB_CRC_FAIL])
         || m_hd_tuser[USER_FLAGS+FL_TB_CLOSED]));
+
+  // a marked job that was not decoded leaves its TB incomplete
+  a_tb_not_decoded_incomplete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(head_held && head_marked && job_out_job.status.code != ST_DECODED
+      && job_out_job.status.flags[FL_TB_CLOSED]) || job_out_job.status.flags[FL_TB_INCOMPLETE]);
 
   // no TB flag on an unmarked or INVALID job, in its token or its TUSER
   a_tb_flags_marked :
