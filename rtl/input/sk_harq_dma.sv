@@ -50,7 +50,9 @@ module sk_harq_dma
     DMA_FINAL_B,
     DMA_RELEASE,
     DMA_FLUSH,
-    DMA_OUT
+    DMA_OUT,
+    DMA_DROP,
+    DMA_DRAIN
   } dma_state_e;
 
   dma_state_e                 state;
@@ -98,6 +100,7 @@ module sk_harq_dma
   // ---------------------------------------------------------------------------
   logic                  rd_start;
   logic                  rd_abort;
+  logic                  rd_halt;
   logic [ SB_BEAT_W-1:0] rd_consumed;
   logic [ SB_BEAT_W-1:0] rd_arrived;
   logic                  rd_error;
@@ -140,6 +143,7 @@ module sk_harq_dma
       .base     (job_q.desc.sb_addr),
       .beats    (buffer_beats),
       .abort    (rd_abort),
+      .halt     (rd_halt),
       .consumed (rd_consumed),
       .arrived  (rd_arrived),
       .error    (rd_error),
@@ -236,6 +240,7 @@ module sk_harq_dma
   logic                write_error_any;
   logic                write_error_data;
   logic                data_off;
+  logic                gear_started;
   logic                final_pushed;
   logic                b_seen;
   logic [NCOL_MAX-1:0] old_cov;
@@ -255,7 +260,8 @@ module sk_harq_dma
       (old_hdr.filler == job_q.desc.filler) && (old_hdr.sb_format == job_q.desc.sb_format) &&
       (job_q.desc.sb_format == SB_FORMAT_BYTE || old_hdr.sb_levels == job_q.desc.sb_levels);
 
-  assign cov_final = (old_zero ? '0 : old_cov) | cov_new;
+  // a stored job takes its coverage from the header alone
+  assign cov_final = (old_zero ? '0 : old_cov) | (job_q.desc.stored ? '0 : cov_new);
 
   // active rows from the highest covered column
   always_ff @(posedge clk) begin
@@ -317,8 +323,10 @@ module sk_harq_dma
   logic read_waiting;
   assign read_waiting = old_zero && axi.arvalid;
 
+  // A stored job stops at its first read error, wherever the walk is, because
+  // it writes nothing that would have to end on a burst.
   assign walk_fire = (state == DMA_WALK) && (walk_beat < data_beats) && rsp_live && old_ready
-                  && room && !(burst_first && (restart_due || read_waiting));
+                  && room && !((burst_first || job_q.desc.stored) && (restart_due || read_waiting));
 
   // circular-buffer beat requests run ahead of the walk
   assign req_enable      = (state == DMA_COV_WAIT) || (state == DMA_PEND) || (state == DMA_PEND_B)
@@ -338,7 +346,7 @@ module sk_harq_dma
       req_beat <= '0;
       req_open <= '0;
       drop     <= '0;
-    end else if (state == DMA_RESTART) begin
+    end else if (state == DMA_RESTART || state == DMA_DROP) begin
       // responses already asked for are dropped before the walk starts over
       req_beat <= '0;
       req_open <= '0;
@@ -402,7 +410,8 @@ module sk_harq_dma
   logic header_pending;
   hdr_t header;
 
-  assign header_push = (state == DMA_PEND || state == DMA_FLUSH || (state == DMA_FINAL && rd_idle && wr_idle))
+  assign header_push = !job_q.desc.stored
+                    && (state == DMA_PEND || state == DMA_FLUSH || (state == DMA_FINAL && rd_idle && wr_idle))
                     && (aw_count < 3'd4) && (32'(w_count) < W_DEPTH) && (code_in_flight == '0);
   assign header_pending = (state != DMA_FINAL);
 
@@ -450,7 +459,7 @@ module sk_harq_dma
   logic flush_wanted;
 
   assign job_loaded = (job_in.job.status.code == ST_DECODED);
-  assign flush_wanted = job_in.job.desc.new_data
+  assign flush_wanted = job_in.job.desc.new_data && !job_in.job.desc.stored
                      && (job_in.job.status.code == ST_NO_DATA || job_in.job.status.code == ST_LENGTH_ERROR);
 
   assign job_in.ready = rst_n && (state == DMA_IDLE);
@@ -483,16 +492,28 @@ module sk_harq_dma
   end
 
   // the gearbox ends once in each load, after its last column write
-  assign app.done = (state == DMA_WALK_END) && gear_done;
+  assign app.done = (state == DMA_WALK_END || state == DMA_DRAIN) && gear_done;
+
+  // Once a stored job's buffer is known to be unusable, its walk has stopped,
+  // its reads are in and its beat requests are answered.
+  logic drained;
+  assign drained = rd_idle && (drop == '0) && (code_in_flight == '0);
 
   assign rd_start = load_claim && !job_q.desc.new_data;
-  assign cov_start = load_claim;
-  assign gear_start = (state == DMA_PEND) && header_push;
+  assign cov_start = load_claim && !job_q.desc.stored;
+  assign gear_start = ((state == DMA_PEND) && (header_push || job_q.desc.stored))
+                   || ((state == DMA_DROP) && !gear_started);
   assign gear_restart = (state == DMA_RESTART);
-  assign gear_finish = (state == DMA_WALK_END);
+  assign gear_finish = (state == DMA_WALK_END) || (state == DMA_DRAIN && drained);
   assign rd_abort     = (state == DMA_HDR_CHECK && !hdr_usable)
                      || (state == DMA_HDR_WAIT && rd_arrived != '0 && rd_error)
-                     || (state == DMA_RESTART);
+                     || (state == DMA_RESTART) || (state == DMA_DROP);
+
+  // A stored job issues no read burst after its first error beat or a
+  // rejected header, not even one decided in the cycle of the event.
+  assign rd_halt = job_q.desc.stored
+                && (rd_error || (axi.rvalid && axi.rresp != AXI_RESP_OKAY)
+                    || (state == DMA_HDR_CHECK && !hdr_usable));
 
   assign cbuf.release_valid = (state == DMA_RELEASE);
   assign cbuf.release_store = job_q.store;
@@ -510,10 +531,15 @@ module sk_harq_dma
       write_error_any  <= 1'b0;
       write_error_data <= 1'b0;
       data_off         <= 1'b0;
+      gear_started     <= 1'b0;
       final_pushed     <= 1'b0;
       b_seen           <= 1'b0;
       old_cov          <= '0;
     end else begin
+      if (gear_start) begin
+        gear_started <= 1'b1;
+      end
+
       // write responses, in issue order: pending header, data bursts, final header
       if (wr_resp) begin
         b_seen <= 1'b1;
@@ -537,7 +563,8 @@ module sk_harq_dma
             read_error       <= 1'b0;
             write_error_any  <= 1'b0;
             write_error_data <= 1'b0;
-            data_off         <= 1'b0;
+            data_off         <= job_in.job.desc.stored;
+            gear_started     <= 1'b0;
             final_pushed     <= 1'b0;
             b_seen           <= 1'b0;
             old_cov          <= '0;
@@ -563,7 +590,10 @@ module sk_harq_dma
           if (old_zero) begin
             state <= DMA_COV_WAIT;
           end else if (rd_arrived != '0) begin
-            if (rd_error) begin
+            if (rd_error && job_q.desc.stored) begin
+              read_error <= 1'b1;
+              state      <= DMA_DROP;
+            end else if (rd_error) begin
               old_zero   <= 1'b1;
               read_error <= 1'b1;
               state      <= DMA_COV_WAIT;
@@ -576,11 +606,15 @@ module sk_harq_dma
           rd_consumed <= SB_BEAT_W'(1);
           if (hdr_usable) begin
             old_cov <= old_hdr.coverage;
+            state   <= job_q.desc.stored ? DMA_PEND : DMA_COV_WAIT;
+          end else if (job_q.desc.stored) begin
+            hdr_reject <= 1'b1;
+            state      <= DMA_DROP;
           end else begin
             old_zero   <= 1'b1;
             hdr_reject <= 1'b1;
+            state      <= DMA_COV_WAIT;
           end
-          state <= DMA_COV_WAIT;
         end
         DMA_COV_WAIT: begin
           if (cov_done) begin
@@ -590,8 +624,11 @@ module sk_harq_dma
         // Data writes wait for the pending header's response. After an error
         // on it the walk still loads the APP bank, but writes no data, so the
         // old data stays under a header that the next job rejects.
+        // a stored job writes no header and walks at once
         DMA_PEND: begin
-          if (header_push) begin
+          if (job_q.desc.stored) begin
+            state <= DMA_WALK;
+          end else if (header_push) begin
             state <= DMA_PEND_B;
           end
         end
@@ -606,6 +643,9 @@ module sk_harq_dma
           if (walk_fire) begin
             walk_beat   <= walk_beat + BEAT_W'(1);
             rd_consumed <= walk_sb_beat + SB_BEAT_W'(walk_beat_end);
+          end else if (job_q.desc.stored && restart_due && code_in_flight == '0) begin
+            read_error <= 1'b1;
+            state      <= DMA_DROP;
           end else if (code_in_flight == '0 && (walk_beat == data_beats || (burst_first && restart_due))) begin
             state <= restart_due ? DMA_RESTART_WAIT : DMA_WALK_END;
           end
@@ -624,7 +664,7 @@ module sk_harq_dma
         end
         DMA_WALK_END: begin
           if (gear_done) begin
-            state <= DMA_FINAL;
+            state <= job_q.desc.stored ? DMA_RELEASE : DMA_FINAL;
           end
         end
         DMA_FINAL: begin
@@ -651,6 +691,16 @@ module sk_harq_dma
             state <= DMA_IDLE;
           end
         end
+        // NO_BUFFER: answer the open beat requests, take in every burst
+        // already issued, and close the load with the APP gearbox
+        DMA_DROP: begin
+          state <= DMA_DRAIN;
+        end
+        DMA_DRAIN: begin
+          if (gear_done) begin
+            state <= DMA_RELEASE;
+          end
+        end
         default: state <= DMA_IDLE;
       endcase
     end
@@ -669,7 +719,10 @@ module sk_harq_dma
         if (loaded_q) begin
           job_q.rows <= rows;
         end
-        job_q.status.flags[FL_ZERO_OLD]    <= hdr_reject || read_error;
+        if (job_q.desc.stored && (hdr_reject || read_error)) begin
+          job_q.status.code <= ST_NO_BUFFER;
+        end
+        job_q.status.flags[FL_ZERO_OLD]    <= (hdr_reject || read_error) && !job_q.desc.stored;
         job_q.status.flags[FL_READ_ERROR]  <= read_error;
         job_q.status.flags[FL_WRITE_ERROR] <= write_error_any;
         job_q.status.flags[FL_HDR_REJECT]  <= hdr_reject;

@@ -18,6 +18,7 @@ module sk_harq_rd
     input  logic [   ADDR_W-1:0] base,
     input  logic [SB_BEAT_W-1:0] beats,
     input  logic                 abort,
+    input  logic                 halt,
     input  logic [SB_BEAT_W-1:0] consumed,
     output logic [SB_BEAT_W-1:0] arrived,
     output logic                 error,
@@ -62,7 +63,7 @@ module sk_harq_rd
   // the slot of burst q is free once every beat of burst q - BURSTS_MAX is consumed
   assign slot_free = (SB_BEAT_W'(next_beat + SB_BEAT_W'(BURST_MAX)) <= consumed + SB_BEAT_W'(BUF_DEPTH))
                    && (outstanding < OUT_W'(BURSTS_MAX));
-  assign issue = active && !discard && !arvalid && (next_beat < beats) && slot_free;
+  assign issue = active && !discard && !halt && !arvalid && (next_beat < beats) && slot_free;
 
   assign ar_fire = arvalid && arready;
   assign r_fire = rvalid && rready;
