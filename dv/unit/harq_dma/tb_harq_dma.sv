@@ -19,6 +19,9 @@ module tb_harq_dma;
     int   wr_error_burst;
     bit   hold_second_read;
     bit   ties;
+    bit   at_once;
+    bit   slow_reads;
+    logic [255:0] corrupt;
     int   stall_bursts[$];
     int   pos_sum[];
     bit   pos_hit[];
@@ -89,6 +92,7 @@ module tb_harq_dma;
     int     ready_at;
     bit     error;
     bit     error_first;
+    bit     stored;
   } burst_t;
 
   burst_t         rd_queue           [$];
@@ -131,9 +135,10 @@ module tb_harq_dma;
       burst_t burst;
       burst.beat        = longint'(axi.araddr) >> 5;
       burst.len         = int'(axi.arlen) + 1;
-      burst.ready_at    = cycle + latency();
+      burst.ready_at    = cycle + (current.slow_reads ? 4 : 1) * latency();
       burst.error       = have_current && (ar_of_job == current.rd_error_burst);
       burst.error_first = current.rd_error_first;
+      burst.stored      = have_current && current.job.desc.stored;
       if (rd_queue.size() != 0 && burst.ready_at < rd_queue[$].ready_at)
         burst.ready_at = rd_queue[$].ready_at;
       if (axi.arid != AXI_ID_SOFT) fail("read with a wrong ID");
@@ -165,6 +170,14 @@ module tb_harq_dma;
         if (pending_write_beats.exists(burst.beat + b)) pending_write_beats[burst.beat+b]++;
         else pending_write_beats[burst.beat+b] = 1;
       end
+      foreach (rd_queue[r]) begin
+        if (rd_queue[r].stored && burst.beat < rd_queue[r].beat + rd_queue[r].len
+            && rd_queue[r].beat < burst.beat + burst.len) begin
+          fail($sformatf("write of beat %0h overtakes a stored job's read of beat %0h",
+                         burst.beat, rd_queue[r].beat));
+        end
+      end
+      if (have_current && current.job.desc.stored) fail("write issued for a stored job");
       aw_of_job++;
       wr_queue.push_back(burst);
     end
@@ -609,6 +622,26 @@ module tb_harq_dma;
     zero = 0;
     reject = 0;
     rd_error = 0;
+
+    // A stored job leaves its buffer as it was, and ends NO_BUFFER on the
+    // first event of its walk instead of taking the old buffer as zero.
+    if (job.desc.stored) begin
+      x.touched = 1;
+      x.header  = old_header;
+      x.beats   = new[stored];
+      foreach (x.beats[j]) x.beats[j] = mem_read(base + 1 + j);
+      if (c.rd_error_burst == 0 && c.rd_error_first) begin
+        x.status.code = ST_NO_BUFFER;
+        x.status.flags[FL_READ_ERROR] = 1;
+      end else if (!ref_usable(job, old_header)) begin
+        x.status.code = ST_NO_BUFFER;
+        x.status.flags[FL_HDR_REJECT] = 1;
+      end else if (c.rd_error_burst >= 0 && c.rd_error_burst < bursts) begin
+        x.status.code = ST_NO_BUFFER;
+        x.status.flags[FL_READ_ERROR] = 1;
+      end
+      if (x.status.code == ST_NO_BUFFER) return x;
+    end
     if (job.desc.new_data) begin
       zero = 1;
     end else if (c.rd_error_burst == 0 && c.rd_error_first) begin
@@ -678,9 +711,10 @@ module tb_harq_dma;
     end
 
     // an error on the pending header leaves the old data in place
-    if (c.wr_error_burst == 0) begin
+    if (c.wr_error_burst == 0 || job.desc.stored) begin
       foreach (x.beats[j]) x.beats[j] = mem_read(base + 1 + j);
     end
+    if (job.desc.stored) x.header = old_header;
     return x;
   endfunction
 
@@ -863,6 +897,20 @@ module tb_harq_dma;
     c.stall_bursts = '{3, 11};
     cases.push_back(c);
     fixed_e = 0;
+
+    // Full-size stored jobs read more bursts than can be open at once, so a
+    // read error or a rejected header stops bursts not yet issued.
+    cases.push_back(stored_case(FULL_BUFFER));
+    cases.push_back(stored_case(FULL_BUFFER, 0, 1));
+    cases.push_back(stored_case(FULL_BUFFER, 4, 1));
+    cases.push_back(stored_case(FULL_BUFFER, 6, 0));
+    cases.push_back(stored_case(FULL_BUFFER, 11, 0));
+    c = stored_case(FULL_BUFFER);
+    c.job.desc.ncb = c.job.desc.ncb - 1;
+    cases.push_back(c);
+    c = stored_case(FULL_BUFFER);
+    c.at_once = 1;
+    cases.push_back(c);
   endtask
 
   // back-to-back full-size jobs for the load-time budget
@@ -921,6 +969,134 @@ module tb_harq_dma;
       c.ties = 1;
       cases.push_back(c);
     end
+  endtask
+
+  // A stored job takes zero sums from rate recovery, whatever its e, qm and rv.
+  function automatic case_t stored_case(input int buffer, input int rd_error_burst = -1,
+                                        input bit rd_error_first = 0);
+    case_t c;
+    c = make_case(case_id++, buffer, 0, ST_DECODED, rd_error_burst, rd_error_first, -1, 0);
+    c.job.desc.stored = 1'b1;
+    foreach (c.pos_sum[p]) begin
+      c.pos_sum[p] = 0;
+      c.pos_hit[p] = 0;
+    end
+    return c;
+  endfunction
+
+  // Stored jobs on buffer 0 (five read bursts in the byte format, three in the
+  // 4-bit format): usable headers, every reason to reject one, read errors on
+  // the header, the first and a later burst, and the jobs that follow them at
+  // once on the same buffer while their reads are slow.
+  task automatic add_stored_cases(input bit nibble);
+    case_t c;
+    set_process(0, nibble, nibble ? LEVELS_SPREAD : LEVELS_LOW);
+    cases.push_back(make_case(case_id++, 0, 1, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(case_id++, 0, 0, ST_DECODED, -1, 0, -1, 0));
+
+    // back to back, the last two at once
+    for (int n = 0; n < 3; n++) begin
+      c = stored_case(0);
+      c.at_once = n > 0;
+      cases.push_back(c);
+    end
+
+    // A short first transmission at rv 0, then a stored job whose own e
+    // would cover every column: R comes from the header alone.
+    fixed_e = 64;
+    c = make_case(case_id++, 0, 1, ST_DECODED, -1, 0, -1, 0);
+    c.job.desc.rv = 2'd0;
+    c.job.k0      = '0;
+    ref_new(c.job, c.pos_sum, c.pos_hit);
+    cases.push_back(c);
+    fixed_e = 0;
+    cases.push_back(make_case(case_id++, 1, 1, ST_DECODED, -1, 0, -1, 0));
+    c = stored_case(0);
+    c.job.desc.e = E_W'(E_MAX);
+    cases.push_back(c);
+
+    // read errors, then the first event deciding against a rejected header
+    cases.push_back(stored_case(0, 0, 1));
+    cases.push_back(stored_case(0, 0, 0));
+    cases.push_back(stored_case(0, 2, 1));
+    c = stored_case(0, 1, 0);
+    c.job.desc.ncb = c.job.desc.ncb - 1;
+    cases.push_back(c);
+
+    // headers of another geometry or format
+    c = stored_case(0);
+    c.job.desc.bg = !c.job.desc.bg;
+    cases.push_back(c);
+    c = stored_case(0);
+    c.job.desc.zc = ZC_W'(16);
+    cases.push_back(c);
+    c = stored_case(0);
+    c.job.desc.ncb = c.job.desc.ncb - 1;
+    cases.push_back(c);
+    c = stored_case(0);
+    c.job.desc.filler = c.job.desc.filler + 16'd1;
+    cases.push_back(c);
+    c = stored_case(0);
+    c.job.desc.sb_format = !c.job.desc.sb_format;
+    cases.push_back(c);
+    if (nibble) begin
+      c = stored_case(0);
+      c.job.desc.sb_levels[7] = MAG_W'(30);
+      cases.push_back(c);
+    end
+
+    // bad magic, then new data to restore the buffer
+    c = stored_case(0);
+    c.corrupt = 256'h1;
+    cases.push_back(c);
+    cases.push_back(make_case(case_id++, 0, 1, ST_DECODED, -1, 0, -1, 0));
+
+    // slow reads: a usable one and a read error, each with a retransmission
+    // at once behind it
+    c = stored_case(0);
+    c.slow_reads = 1;
+    cases.push_back(c);
+    c = make_case(case_id++, 0, 0, ST_DECODED, -1, 0, -1, 0);
+    c.at_once = 1;
+    cases.push_back(c);
+    c = stored_case(0, 3, 0);
+    c.slow_reads = 1;
+    cases.push_back(c);
+    c = make_case(case_id++, 0, 0, ST_DECODED, -1, 0, -1, 0);
+    c.at_once = 1;
+    cases.push_back(c);
+
+    // a rejected header that drains its slow reads, a flush at once behind
+    // it, and the pending header that the flush leaves
+    c = stored_case(0);
+    c.job.desc.ncb = c.job.desc.ncb - 1;
+    c.slow_reads = 1;
+    cases.push_back(c);
+    c = make_case(case_id++, 0, 1, ST_NO_DATA, -1, 0, -1, 0);
+    c.at_once = 1;
+    cases.push_back(c);
+    cases.push_back(stored_case(0));
+
+    // a usable stored job with a flush at once behind it
+    cases.push_back(make_case(case_id++, 0, 1, ST_DECODED, -1, 0, -1, 0));
+    c = stored_case(0);
+    c.slow_reads = 1;
+    cases.push_back(c);
+    c = make_case(case_id++, 0, 1, ST_NO_DATA, -1, 0, -1, 0);
+    c.at_once = 1;
+    cases.push_back(c);
+
+    // a data write error leaves a header with write_error
+    cases.push_back(make_case(case_id++, 0, 1, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(case_id++, 0, 0, ST_DECODED, -1, 0, 2, 0));
+    cases.push_back(stored_case(0));
+
+    // a stored job with new data ends INVALID upstream and is passed on
+    c = stored_case(0);
+    c.job.desc.new_data = 1'b1;
+    c.job.status.code = ST_INVALID;
+    cases.push_back(c);
+    cases.push_back(make_case(case_id++, 0, 1, ST_DECODED, -1, 0, -1, 0));
   endtask
 
   task automatic build_cases();
@@ -1034,6 +1210,10 @@ module tb_harq_dma;
                       ));
     end
 
+    // stored jobs in both formats
+    add_stored_cases(0);
+    add_stored_cases(1);
+
     // walks that fill the read buffer, split by stalls
     if (ZC_MAX >= 384) add_read_ahead_cases();
   endtask
@@ -1042,6 +1222,8 @@ module tb_harq_dma;
   // Drive and check
   // ---------------------------------------------------------------------------
   int jobs_done = 0;
+  bit previous_slow_stored = 0;
+  logic [ADDR_W-1:0] previous_addr;
   int load_cycles[$];
   int load_start;
 
@@ -1064,7 +1246,12 @@ module tb_harq_dma;
     rst_n <= 1'b1;
     @(posedge clk);
     foreach (cases[index]) begin
-      repeat ($urandom_range(5)) @(posedge clk);
+      if (!cases[index].at_once) repeat ($urandom_range(5)) @(posedge clk);
+      if (cases[index].corrupt != '0) begin
+        longint header_beat;
+        header_beat = longint'(cases[index].job.desc.sb_addr) >> 5;
+        mem[header_beat] = mem_read(header_beat) ^ cases[index].corrupt;
+      end
       if (cases[index].ties) set_ties(cases[index].job, cases[index].pos_sum, cases[index].pos_hit);
       job_in.valid <= 1'b1;
       job_in.job   <= cases[index].job;
@@ -1086,6 +1273,8 @@ module tb_harq_dma;
       load_start      = cycle;
       expected        = reference(cases[index]);
       note_case(cases[index], expected);
+      previous_slow_stored = cases[index].job.desc.stored && cases[index].slow_reads;
+      previous_addr        = cases[index].job.desc.sb_addr;
       while (!(job_out.valid && job_out.ready) && cycle < WATCHDOG) @(posedge clk);
       if (cycle >= WATCHDOG) break;
       check_job(cases[index], job_out.job);
@@ -1127,7 +1316,20 @@ module tb_harq_dma;
            c.stall_bursts.size()
            ));
     end
-    if (c.job.status.code == ST_DECODED) begin
+    if (c.job.desc.stored) begin
+      if (aw_of_job != 0) fail($sformatf("stored job %0d issued %0d writes", c.job.desc.job_id, aw_of_job));
+      if (rd_queue.size() != 0)
+        fail($sformatf("stored job %0d handed on with %0d reads open", c.job.desc.job_id, rd_queue.size()));
+      if (rsp_tags.size() != 0)
+        fail($sformatf("stored job %0d handed on with %0d beat requests open", c.job.desc.job_id,
+                       rsp_tags.size()));
+    end
+    if (expected.status.code == ST_NO_BUFFER) begin
+      if (!released) fail($sformatf("job %0d did not release its store", c.job.desc.job_id));
+      if (done_of_job != 1) begin
+        fail($sformatf("job %0d load done seen %0d times", c.job.desc.job_id, done_of_job));
+      end
+    end else if (c.job.status.code == ST_DECODED) begin
       load_cycles.push_back(cycle - load_start);
       if (got.rows != ROW_W'(expected.rows)) begin
         fail($sformatf("job %0d rows %0d, expected %0d", c.job.desc.job_id, got.rows, expected.rows
@@ -1217,6 +1419,12 @@ module tb_harq_dma;
     KIND_REJECT_LEVELS,
     KIND_BYTE_LEVELS_COMBINED,
     KIND_READ_AHEAD_STALL,
+    KIND_STORED_BYTE,
+    KIND_STORED_NIBBLE,
+    KIND_NO_BUFFER_REJECT,
+    KIND_NO_BUFFER_HEADER_ERROR,
+    KIND_NO_BUFFER_DATA_ERROR,
+    KIND_STORED_SLOW_THEN_WRITE,
     KINDS
   } kind_e;
 
@@ -1229,6 +1437,17 @@ module tb_harq_dma;
     old_header     = mem_read(longint'(c.job.desc.sb_addr) >> 5);
     nibble         = c.job.desc.sb_format;
     nonzero_levels = c.job.desc.sb_levels != '0;
+    if (c.job.desc.stored && c.job.status.code == ST_DECODED) begin
+      if (x.status.code == ST_DECODED) kind_count[nibble ? KIND_STORED_NIBBLE : KIND_STORED_BYTE]++;
+      if (x.status.flags[FL_HDR_REJECT]) kind_count[KIND_NO_BUFFER_REJECT]++;
+      if (x.status.flags[FL_READ_ERROR] && c.rd_error_burst == 0 && c.rd_error_first)
+        kind_count[KIND_NO_BUFFER_HEADER_ERROR]++;
+      else if (x.status.flags[FL_READ_ERROR]) kind_count[KIND_NO_BUFFER_DATA_ERROR]++;
+      return;
+    end
+    if (c.at_once && previous_slow_stored && c.job.desc.sb_addr == previous_addr
+        && (c.job.status.code == ST_DECODED || x.touched))
+      kind_count[KIND_STORED_SLOW_THEN_WRITE]++;
     if (c.job.status.code != ST_DECODED) begin
       if (nibble && x.touched) kind_count[KIND_FLUSH]++;
       return;
