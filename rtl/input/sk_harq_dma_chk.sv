@@ -23,6 +23,7 @@ module sk_harq_dma_chk
     input logic                           rready,
     input logic                           rlast,
     input logic        [             1:0] rresp,
+    input logic        [  AXI_DATA_W-1:0] rdata,
     input logic                           bvalid,
     input logic                           bready,
     input logic        [             1:0] bresp,
@@ -72,7 +73,8 @@ module sk_harq_dma_chk
     input logic        [  AXI_DATA_W-1:0] w_push_data,
     input logic                           header_push,
     input logic                           final_push,
-    input logic                           data_off
+    input logic                           data_off,
+    input logic                           hdr_reject
 );
 
   localparam int READS_MAX = 8;
@@ -409,8 +411,9 @@ module sk_harq_dma_chk
   a_done_after_columns :
   assert property (load_done |-> load_open && !col_valid);
 
+  // a NO_BUFFER job was loaded before its buffer was found unusable
   a_out_after_done :
-  assert property (out_valid |-> done_seen == (out_job.status.code == ST_DECODED));
+  assert property (out_valid |-> done_seen == (out_job.status.code inside {ST_DECODED, ST_NO_BUFFER}));
 
   // ---------------------------------------------------------------------------
   // Buffer flags against the responses
@@ -442,7 +445,8 @@ module sk_harq_dma_chk
   end
 
   a_header_error_flags :
-  assert property (out_valid && header_failed |-> out_job.status.flags[FL_READ_ERROR]
+  assert property (out_valid && header_failed && !out_job.desc.stored
+                   |-> out_job.status.flags[FL_READ_ERROR]
                    && out_job.status.flags[FL_ZERO_OLD] && !out_job.status.flags[FL_HDR_REJECT]);
 
   a_write_error_flag :
@@ -656,6 +660,194 @@ module sk_harq_dma_chk
   assert property (header_push |-> w_push_data[20] == job.desc.sb_format && header_levels_ok);
 
   // ---------------------------------------------------------------------------
+  // Stored jobs
+  // ---------------------------------------------------------------------------
+  // The header is checked here from the raw beat, field by field.
+  logic header_usable;
+  logic read_failed;
+  logic stored_stop;
+  logic arvalid_q;
+
+  always_comb begin
+    header_usable = rdata[15:0] == HDR_MAGIC && !rdata[17] && !rdata[18]
+                 && rdata[16] == job.desc.bg && rdata[20] == job.desc.sb_format
+                 && rdata[40:32] == 9'(job.desc.zc) && rdata[63:48] == 16'(job.desc.ncb)
+                 && rdata[79:64] == 16'(job.desc.filler);
+    for (int i = 1; i < SB_LEVELS; i++) begin
+      if (nibble && rdata[192+8*i+:5] != 5'(job.desc.sb_levels[i])) begin
+        header_usable = 1'b0;
+      end
+    end
+  end
+
+  logic header_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      header_ok   <= 1'b0;
+      read_failed <= 1'b0;
+      stored_stop <= 1'b0;
+      arvalid_q   <= 1'b0;
+    end else begin
+      arvalid_q <= arvalid;
+      if (in_fire) begin
+        header_ok   <= 1'b0;
+        read_failed <= 1'b0;
+        stored_stop <= 1'b0;
+      end else begin
+        if (rvalid && rready && !header_seen) begin
+          header_ok <= (rresp == AXI_RESP_OKAY) && header_usable;
+        end
+        if (rvalid && rready && rresp != AXI_RESP_OKAY) begin
+          read_failed <= 1'b1;
+          stored_stop <= job.desc.stored;
+        end
+        if (hdr_reject && job.desc.stored) begin
+          stored_stop <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // stored read bursts without their last beat, and the buffer they read
+  logic [LEN_SLOTS-1:0] read_stored;
+  logic [          3:0] read_tail;
+  logic [          3:0] read_head;
+  logic [   OPEN_W-1:0] stored_reads_open;
+  logic [AXI_ADDR_W-1:0] stored_low;
+  logic [AXI_ADDR_W-1:0] stored_high;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_tail         <= '0;
+      read_head         <= '0;
+      stored_reads_open <= '0;
+    end else begin
+      if (ar_fire) begin
+        read_stored[read_tail] <= job.desc.stored;
+        read_tail              <= read_tail + 4'd1;
+      end
+      if (r_done) begin
+        read_head <= read_head + 4'd1;
+      end
+      stored_reads_open <= stored_reads_open + OPEN_W'(ar_fire && job.desc.stored)
+                         - OPEN_W'(r_done && read_stored[read_head]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_fire && job.desc.stored) begin
+      stored_low  <= job.desc.sb_addr;
+      stored_high <= job.desc.sb_addr + AXI_ADDR_W'({expected_stored, 5'd0});
+    end
+  end
+
+  // a stored job writes nothing to its buffer
+  a_stored_no_write :
+  assert property (aw_push || w_push || awvalid |-> !job.desc.stored);
+
+  // no write reaches a buffer while a stored job's read of it is open
+  a_stored_read_no_write :
+  assert property (awvalid && awaddr <= stored_high && aw_end >= stored_low
+                   |-> stored_reads_open == '0);
+
+  // A later job's first write to the buffer (pending or flush header) comes
+  // after the last data beat of every read of an earlier stored job. It
+  // holds by construction, because the next job is taken only once the
+  // stored job's reads are in.
+  a_write_after_stored_read :
+  assert property (awvalid && aw_header && awaddr == stored_low |-> stored_reads_open == '0);
+
+  a_stored_reads_in_job :
+  assert property (in_fire || out_valid |-> stored_reads_open == '0);
+
+  a_stored_out_reader_idle :
+  assert property (out_valid && out_job.desc.stored |-> reader_idle && !reader_active);
+
+  // no read burst after a stored job's first error beat or rejected header
+  a_stored_no_read_after_event :
+  assert property (arvalid && !arvalid_q |-> !stored_stop);
+
+  // outcome of a loaded stored job
+  logic stored_decoded;
+  logic no_buffer;
+
+  assign stored_decoded = out_valid && out_job.desc.stored && out_job.status.code == ST_DECODED;
+  assign no_buffer      = out_valid && out_job.status.code == ST_NO_BUFFER;
+
+  a_no_buffer_stored :
+  assert property (no_buffer |-> out_job.desc.stored && header_seen
+                   && (out_job.status.flags[FL_HDR_REJECT] != out_job.status.flags[FL_READ_ERROR])
+                   && !out_job.status.flags[FL_ZERO_OLD] && !out_job.status.flags[FL_WRITE_ERROR]);
+
+  a_no_buffer_first_event :
+  assert property (no_buffer |-> out_job.status.flags[FL_HDR_REJECT] == (!header_failed && !header_ok));
+
+  a_no_buffer_cause :
+  assert property (no_buffer |-> read_failed || !header_ok);
+
+  a_stored_decoded_clean :
+  assert property (stored_decoded |-> header_ok && !read_failed
+                   && (out_job.status.flags & FLAGS_W'((1 << FL_ZERO_OLD) | (1 << FL_READ_ERROR)
+                       | (1 << FL_WRITE_ERROR) | (1 << FL_HDR_REJECT))) == '0);
+
+  // A stored walk loads exactly the stored values: fillers at +31, positions
+  // past Ncb at 0, the rest the stored byte clamped to the channel range or
+  // the level of the stored code.
+  lanes_t                s1_range;
+  lanes_t                s1_filler;
+  logic                  s1_upper;
+  app_t   [LANE_N-1:0]   stored_value;
+  logic                  stored_match;
+
+  always_ff @(posedge clk) begin
+    if (walk_fire) begin
+      s1_range  <= below(walk_beat, job.desc.ncb);
+      s1_filler <= below(walk_beat, fill_hi) & ~below(walk_beat, fill_lo);
+      s1_upper  <= nibble && walk_beat[0];
+    end
+  end
+
+  always_comb begin
+    stored_match = 1'b1;
+    for (int lane = 0; lane < LANE_N; lane++) begin
+      logic signed [7:0] old_byte;
+      sb_code_t          old_code;
+      old_byte = old_beat[lane*8+:8];
+      old_code = s1_upper ? old_beat[HALF_W+lane*SB_CODE_W+:SB_CODE_W]
+                          : old_beat[lane*SB_CODE_W+:SB_CODE_W];
+      if (!s1_range[lane]) begin
+        stored_value[lane] = '0;
+      end else if (s1_filler[lane]) begin
+        stored_value[lane] = app_t'(CH_MAX);
+      end else if (nibble) begin
+        stored_value[lane] = app_t'(sb_dequantize(old_code, job.desc.sb_levels));
+      end else if (old_byte > 8'sd31) begin
+        stored_value[lane] = app_t'(CH_MAX);
+      end else if (old_byte < -8'sd31) begin
+        stored_value[lane] = app_t'(-CH_MAX);
+      end else begin
+        stored_value[lane] = app_t'(ch_t'(old_byte));
+      end
+      if (combined[lane] != stored_value[lane]) begin
+        stored_match = 1'b0;
+      end
+    end
+  end
+
+  a_stored_walk_values :
+  assert property (combined_valid && job.desc.stored |-> stored_match);
+
+  c_stored_decoded :
+  cover property (stored_decoded);
+
+  c_no_buffer_reject :
+  cover property (no_buffer && out_job.status.flags[FL_HDR_REJECT]);
+
+  c_no_buffer_read_error :
+  cover property (no_buffer && out_job.status.flags[FL_READ_ERROR]);
+
+  // ---------------------------------------------------------------------------
   // Walk order
   // ---------------------------------------------------------------------------
   // The code stage pairs the halves of a stored beat only if the walk steps
@@ -688,6 +880,7 @@ bind sk_harq_dma sk_harq_dma_chk u_chk (
     .rready           (axi.rready),
     .rlast            (axi.rlast),
     .rresp            (axi.rresp),
+    .rdata            (axi.rdata),
     .bvalid           (axi.bvalid),
     .bready           (axi.bready),
     .bresp            (axi.bresp),
@@ -737,5 +930,6 @@ bind sk_harq_dma sk_harq_dma_chk u_chk (
     .w_push_data      (w_push_data),
     .header_push      (header_push),
     .final_push       (header_push && state == DMA_FINAL),
-    .data_off         (data_off)
+    .data_off         (data_off),
+    .hdr_reject       (hdr_reject)
 );
