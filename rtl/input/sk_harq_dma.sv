@@ -492,7 +492,7 @@ module sk_harq_dma
   end
 
   // the gearbox ends once in each load, after its last column write
-  assign app.done = (state == DMA_WALK_END || state == DMA_DRAIN) && gear_done;
+  assign app.done = (state == DMA_WALK_END) && gear_done;
 
   // Once a stored job's buffer is known to be unusable, its walk has stopped,
   // its reads are in and its beat requests are answered.
@@ -504,7 +504,7 @@ module sk_harq_dma
   assign gear_start = ((state == DMA_PEND) && (header_push || job_q.desc.stored))
                    || ((state == DMA_DROP) && !gear_started);
   assign gear_restart = (state == DMA_RESTART);
-  assign gear_finish = (state == DMA_WALK_END) || (state == DMA_DRAIN && drained);
+  assign gear_finish = (state == DMA_WALK_END);
   assign rd_abort     = (state == DMA_HDR_CHECK && !hdr_usable)
                      || (state == DMA_HDR_WAIT && rd_arrived != '0 && rd_error)
                      || (state == DMA_RESTART) || (state == DMA_DROP);
@@ -646,7 +646,11 @@ module sk_harq_dma
           end else if (job_q.desc.stored && restart_due && code_in_flight == '0) begin
             read_error <= 1'b1;
             state      <= DMA_DROP;
-          end else if (code_in_flight == '0 && (walk_beat == data_beats || (burst_first && restart_due))) begin
+          end else if (code_in_flight == '0 && (walk_beat == data_beats || (burst_first && restart_due))
+                       && (rd_idle || !job_q.desc.stored)) begin
+            // A stored job's last walk beat has its beat in, so the reader is
+            // idle here. The guard states that a stored job is handed on only
+            // after its last read beat, which later writes rely on.
             state <= restart_due ? DMA_RESTART_WAIT : DMA_WALK_END;
           end
         end
@@ -691,14 +695,14 @@ module sk_harq_dma
             state <= DMA_IDLE;
           end
         end
-        // NO_BUFFER: answer the open beat requests, take in every burst
-        // already issued, and close the load with the APP gearbox
+        // NO_BUFFER: answer the open beat requests and take in every burst
+        // already issued, then close the load through the APP gearbox
         DMA_DROP: begin
           state <= DMA_DRAIN;
         end
         DMA_DRAIN: begin
-          if (gear_done) begin
-            state <= DMA_RELEASE;
+          if (drained) begin
+            state <= DMA_WALK_END;
           end
         end
         default: state <= DMA_IDLE;
