@@ -756,7 +756,7 @@ module sk_harq_dma_chk
   // holds by construction, because the next job is taken only once the
   // stored job's reads are in.
   a_write_after_stored_read :
-  assert property (awvalid && aw_header && awaddr == stored_low |-> stored_reads_open == '0);
+  assert property (awvalid && job_buffer == stored_low |-> stored_reads_open == '0);
 
   a_stored_reads_in_job :
   assert property (in_fire || out_valid |-> stored_reads_open == '0);
