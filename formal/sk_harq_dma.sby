@@ -3,9 +3,12 @@
 # =============================================================================
 # Unbounded proof by k-induction of depth 4. The harness states how the job
 # state, the write record, the header phase and the read bookkeeping relate,
-# so every property holds in every reachable state. Each job's stored format
-# and level table are free inputs. The coverage scan, the APP column loader
-# and the read data buffer give free outputs, which only widens the behaviour.
+# so every property holds in every reachable state. Each job's stored format,
+# level table and stored bit are free inputs. Beside the read-after-write
+# order it proves the write-after-read order of stored jobs: no write reaches
+# a beat or a buffer while a stored job's read of it lacks its last beat, and a
+# stored job writes nothing. The coverage scan, the APP column loader and the
+# read data buffer give free outputs, which only widens the behaviour.
 [options]
 mode prove
 depth 4

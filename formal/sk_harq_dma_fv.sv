@@ -114,7 +114,8 @@ module sk_harq_dma_fv
   // ===========================================================================
   // Buffers sit at one of four 512-byte blocks and span at most two, so
   // buffers of different jobs overlap in part or in full. Each job's stored
-  // format and level table are free.
+  // format, level table and stored bit are free. A stored job with new data
+  // ends INVALID upstream, so a loaded stored job has none.
   localparam int NCB_LIMIT = 992;
 
   logic job_fire;
@@ -128,6 +129,9 @@ module sk_harq_dma_fv
     assume (job_in_job.desc.sb_addr[AXI_ADDR_W-1:11] == '0);
     assume (job_in_job.desc.ncb != '0);
     assume (job_in_job.desc.ncb <= NCB_W'(NCB_LIMIT));
+    if (job_in_job.desc.stored && job_in_job.status.code == ST_DECODED) begin
+      assume (!job_in_job.desc.new_data);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -175,8 +179,16 @@ module sk_harq_dma_fv
   assign w_fire  = axi.wvalid && axi.wready;
   assign b_fire  = axi.bvalid && axi.bready;
 
+  // the job in hand, and whether a read covers the watched beat
+  logic [AXI_ADDR_W-1:0] job_addr;
+  logic                  job_stored;
+  logic                  ar_covers;
+
   // reads: R beats follow accepted bursts, TLAST on the last beat of each
   logic [AXI_LEN_W-1:0] read_len   [READS];
+  logic                 read_stored[READS];
+  logic                 read_cover [READS];
+  logic [AXI_ADDR_W-1:0] read_base [READS];
   logic [          3:0] read_head;
   logic [          3:0] read_tail;
   logic [          4:0] reads_open;
@@ -190,8 +202,11 @@ module sk_harq_dma_fv
       r_beat     <= '0;
     end else begin
       if (ar_fire) begin
-        read_len[read_tail] <= axi.arlen;
-        read_tail           <= read_tail + 4'd1;
+        read_len[read_tail]    <= axi.arlen;
+        read_stored[read_tail] <= job_stored;
+        read_cover[read_tail]  <= ar_covers;
+        read_base[read_tail]   <= job_addr;
+        read_tail              <= read_tail + 4'd1;
       end
       if (r_fire) begin
         r_beat <= axi.rlast ? '0 : r_beat + AXI_LEN_W'(1);
@@ -245,7 +260,6 @@ module sk_harq_dma_fv
   } write_kind_e;
 
   logic        [AXI_ADDR_W-1:0] watch;
-  logic        [AXI_ADDR_W-1:0] job_addr;
   logic                         job_open;
   logic        [           1:0] headers;
   logic                         pending_okay;
@@ -269,7 +283,6 @@ module sk_harq_dma_fv
   logic        aw_header;
   write_kind_e aw_kind;
   logic        aw_covers;
-  logic        ar_covers;
 
   assign aw_header = (axi.awaddr == job_addr) && (axi.awlen == '0);
   assign aw_kind = !aw_header ? WR_DATA : (headers == 2'd0) ? WR_PENDING : WR_FINAL;
@@ -293,6 +306,7 @@ module sk_harq_dma_fv
       if (job_fire) begin
         job_open     <= 1'b1;
         job_addr     <= job_in.job.desc.sb_addr;
+        job_stored   <= job_in.job.desc.stored;
         headers      <= '0;
         pending_okay <= 1'b0;
         pending_seen <= 1'b0;
@@ -323,6 +337,25 @@ module sk_harq_dma_fv
     end
   end
 
+  // open read bursts of stored jobs, over the watched beat and at the job's buffer
+  int stored_watched_reads;
+  int stored_same_reads;
+
+  always_comb begin
+    stored_watched_reads = 0;
+    stored_same_reads    = 0;
+    for (int e = 0; e < READS; e++) begin
+      if (5'(4'(4'(e) - read_head)) < reads_open && read_stored[e]) begin
+        if (read_cover[e]) begin
+          stored_watched_reads = stored_watched_reads + 1;
+        end
+        if (read_base[e] == job_addr) begin
+          stored_same_reads = stored_same_reads + 1;
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Properties
   // ===========================================================================
@@ -338,9 +371,20 @@ module sk_harq_dma_fv
         assert (writes_open == '0);
       end
 
-      // writes belong to the job in hand
+      // no write of a beat while a stored job's read of it lacks its last beat
+      if (axi.awvalid && aw_covers) begin
+        assert (stored_watched_reads == 0);
+      end
+
+      // no write to a buffer while a stored job's read of it is open
+      if (axi.awvalid) begin
+        assert (stored_same_reads == 0);
+      end
+
+      // writes belong to the job in hand, which is not a stored job
       if (axi.awvalid) begin
         assert (job_open);
+        assert (!job_stored);
       end
 
       // pending header first, once the earlier write-back has ended
@@ -388,6 +432,8 @@ module sk_harq_dma_fv
   localparam logic [4:0] S_RELEASE = 5'd14;
   localparam logic [4:0] S_FLUSH = 5'd15;
   localparam logic [4:0] S_OUT = 5'd16;
+  localparam logic [4:0] S_DROP = 5'd17;
+  localparam logic [4:0] S_DRAIN = 5'd18;
 
   // end of the highest beat queued for writing in the job
   logic [AXI_ADDR_W-1:0] data_end;
@@ -417,10 +463,10 @@ module sk_harq_dma_fv
   assign state = u_dut.state;
   assign in_job = (state != S_IDLE);
   assign writer_quiet = (state <= S_PEND) || (state == S_FLUSH) || (state == S_RELEASE)
-                     || (state == S_OUT);
+                     || (state >= S_OUT);
   assign header_wait = (state == S_PEND_B) || (state == S_FINAL_B);
   assign walking = (state >= S_WALK) && (state <= S_FINAL);
-  assign reader_quiet = (state <= S_CLAIM) || (state >= S_FINAL_B);
+  assign reader_quiet = (state <= S_CLAIM) || (state >= S_FINAL_B && state <= S_OUT);
   assign walk_zero = (state >= S_PARAM && state <= S_PEND_B) || (state == S_FLUSH);
   assign read_phase = (state >= S_HDR_WAIT) && (state <= S_FINAL);
 
@@ -475,7 +521,7 @@ module sk_harq_dma_fv
   // job and walk
   always_comb begin
     if (rst_n) begin
-      assert (state <= S_OUT);
+      assert (state <= S_DRAIN);
       assert (job_open == in_job);
       if (state != S_WALK) begin
         assert (!u_dut.w1_valid && !u_dut.u_code.w2_valid);
@@ -488,7 +534,7 @@ module sk_harq_dma_fv
         assert (data_end_int >= sb_base + BEAT_BYTES);
         assert (data_end_int <= sb_base + 32 * BEAT_BYTES);
       end
-      if (state >= S_CLAIM && state <= S_FLUSH) begin
+      if ((state >= S_CLAIM && state <= S_FLUSH) || state >= S_DROP) begin
         assert (u_dut.data_beats == 11'((u_dut.job_q.desc.ncb + 16'd31) >> 5));
         if (u_dut.walk_nibble) begin
           assert (u_dut.stored_beats == (u_dut.data_beats + 11'd1) >> 1);
@@ -500,17 +546,18 @@ module sk_harq_dma_fv
       if (state == S_FLUSH) begin
         assert (!u_dut.loaded_q);
       end
-      if (state >= S_CLAIM && state <= S_FINAL) begin
+      if ((state >= S_CLAIM && state <= S_FINAL) || state >= S_DROP) begin
         assert (u_dut.loaded_q);
       end
 
       if (walk_zero) begin
         assert (walk_beat == 0);
       end
-      if (state >= S_WALK && state <= S_RESTART) begin
+      if ((state >= S_WALK && state <= S_RESTART) || state >= S_DROP) begin
         assert (walk_beat <= int'(u_dut.data_beats));
       end
-      if (state == S_WALK_END || state == S_FINAL) begin
+      if ((state == S_WALK_END && !(job_stored && (u_dut.read_error || u_dut.hdr_reject)))
+          || state == S_FINAL) begin
         assert (walk_beat == int'(u_dut.data_beats));
       end
 
@@ -520,13 +567,51 @@ module sk_harq_dma_fv
       if (in_job && u_dut.job_q.desc.new_data) begin
         assert (u_dut.old_zero);
       end
-      if (in_job && !u_dut.old_zero) begin
+      if (in_job && !u_dut.old_zero && !job_stored) begin
         assert (!u_dut.read_error);
       end
       if (state == S_RESTART_WAIT || state == S_RESTART) begin
         assert (!u_dut.old_zero && u_dut.rd_error);
       end
-      if (!u_dut.old_zero && state >= S_HDR_CHECK && state <= S_FINAL) begin
+
+      // stored jobs: no write phase, and NO_BUFFER only after an event
+      if (in_job) begin
+        assert (job_stored == u_dut.job_q.desc.stored);
+      end
+      if (in_job && job_stored) begin
+        assert (u_dut.data_off);
+        assert (!u_dut.gear_started || state >= S_WALK);
+        assert (state != S_COV_WAIT && state != S_PEND_B && state != S_RESTART_WAIT
+                && state != S_RESTART && state != S_FINAL && state != S_FINAL_B
+                && state != S_FLUSH);
+        if (state != S_OUT) begin
+          assert (u_dut.loaded_q);
+        end
+        if (u_dut.loaded_q) begin
+          assert (!u_dut.job_q.desc.new_data && !u_dut.old_zero);
+        end
+        if (state < S_WALK_END) begin
+          assert (!u_dut.read_error && !u_dut.hdr_reject);
+        end
+        if (u_dut.read_error) begin
+          assert (u_dut.rd_error);
+        end
+        if (state >= S_DROP || (state >= S_WALK_END && (u_dut.read_error || u_dut.hdr_reject))) begin
+          assert (u_dut.read_error != u_dut.hdr_reject);
+        end
+        if (state == S_WALK_END) begin
+          assert (!u_dut.u_rd.active && !u_dut.u_rd.arvalid && outstanding == 0);
+        end
+        if (state == S_DRAIN || (state == S_WALK_END && (u_dut.read_error || u_dut.hdr_reject))) begin
+          assert (!u_dut.u_rd.active && u_dut.gear_started);
+        end
+      end
+      if (state >= S_DROP) begin
+        assert (job_stored);
+        assert (!u_dut.w1_valid && !u_dut.u_code.w2_valid);
+      end
+      if (!u_dut.old_zero && state >= S_HDR_CHECK && state <= S_FINAL
+          && !(job_stored && (u_dut.read_error || u_dut.hdr_reject))) begin
         assert (walk_stored < arrived);
       end
     end
@@ -583,6 +668,12 @@ module sk_harq_dma_fv
       if (writer_quiet) begin
         assert (aw_count == 0 && w_count == 0 && b_pending == 0 && w_allowed == 0);
       end
+      if (in_job && job_stored) begin
+        assert (aw_count == 0 && w_count == 0 && b_pending == 0 && w_allowed == 0);
+        assert (writes_open == '0 && headers == 2'd0 && !pending_seen);
+        assert (!u_dut.write_error_any);
+        assert (data_end_int == sb_base + BEAT_BYTES);
+      end
       if (in_job && writer_quiet && state != S_RELEASE && state != S_OUT) begin
         assert (headers == 2'd0 && !pending_seen);
         assert (!u_dut.write_error_any);
@@ -618,7 +709,7 @@ module sk_harq_dma_fv
       end
 
       // data bursts, at most two for each pass of the walk
-      if (walking) begin
+      if (walking && !job_stored) begin
         assert (headers == 2'd1 && pending_seen);
         assert (u_dut.data_off == !pending_okay);
         if (u_dut.data_off) begin
@@ -643,6 +734,7 @@ module sk_harq_dma_fv
       for (int e = 0; e < READS; e++) begin
         if (5'(4'(4'(e) - read_head)) < reads_open) begin
           assert (read_len[e] < AXI_LEN_W'(BURST_MAX));
+          assert (read_stored[e] == job_stored && read_base[e] == job_addr);
         end
       end
 
@@ -651,6 +743,7 @@ module sk_harq_dma_fv
       assert (arrived + BURST_MAX * (int'(u_dut.u_rd.arvalid) + outstanding)
               <= BURST_MAX * next_burst + int'(r_beat));
 
+      assert (!(u_dut.u_rd.active && u_dut.u_rd.discard));
       if (reader_quiet) begin
         assert (!u_dut.u_rd.active && !u_dut.u_rd.arvalid && outstanding == 0);
       end
