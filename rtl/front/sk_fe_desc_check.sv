@@ -69,6 +69,7 @@ module sk_fe_desc_check (
   logic              addr_ok;
   logic              zc_ok;
   logic              levels_ok;
+  logic              mode_ok;
   logic              fields_ok;
   logic [       4:0] digit_sum;
   logic [       2:0] mod3_sum;
@@ -149,7 +150,11 @@ module sk_fe_desc_check (
   // level table of the 4-bit format
   assign levels_ok = desc.sb_format == SB_FORMAT_BYTE || sb_levels_valid(desc.sb_levels);
 
-  assign fields_ok = zc_ok && qm_ok && e_ok && ncb_ok && filler_ok && iter_ok && addr_ok && levels_ok;
+  // A stored job takes no packet, so qm and e are not checked for it, and it
+  // must not ask for a new buffer.
+  assign mode_ok = desc.stored ? !desc.new_data : qm_ok && e_ok;
+
+  assign fields_ok = zc_ok && mode_ok && ncb_ok && filler_ok && iter_ok && addr_ok && levels_ok;
 
   // ---------------------------------------------------------------------------
   // k0 quotient, one bit a cycle
