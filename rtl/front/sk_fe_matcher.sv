@@ -82,21 +82,28 @@ module sk_fe_matcher #(
   // ---------------------------------------------------------------------------
   // Packet ID against queued jobs
   // ---------------------------------------------------------------------------
+  // Only stream jobs await data. A stored job is never matched, so a stored
+  // head leaves head_match low and the ingest head's match in later_match.
+  logic [DEPTH-1:0] awaiting;
   logic [DEPTH-1:0] id_match;
   logic             head_match;
   logic             later_match;
   logic             queued;
+  logic             stream_queued;
+  logic             head_stored;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      id_match[i] = (COUNT_W'(i) < count)
-          && entry[PTR_W'(rd_ptr + PTR_W'(i))].desc.job_id == s_llr_tid;
+      awaiting[i] = (COUNT_W'(i) < count) && !entry[PTR_W'(rd_ptr+PTR_W'(i))].desc.stored;
+      id_match[i] = awaiting[i] && entry[PTR_W'(rd_ptr+PTR_W'(i))].desc.job_id == s_llr_tid;
     end
   end
 
-  assign queued      = count != '0;
-  assign head_match  = id_match[0];
-  assign later_match = |id_match[DEPTH-1:1];
+  assign queued        = count != '0;
+  assign stream_queued = |awaiting;
+  assign head_stored   = queued && head.desc.stored;
+  assign head_match    = id_match[0];
+  assign later_match   = |id_match[DEPTH-1:1];
 
   // ---------------------------------------------------------------------------
   // No-data timer
@@ -112,14 +119,16 @@ module sk_fe_matcher #(
   logic               held;
 
   assign held = s_llr_tvalid && !head_match && !later_match && !ring_drained;
-  assign timer_run    = state == S_IDLE && queued && (!s_llr_tvalid || held) && job_out.ready
+  assign timer_run    = state == S_IDLE && stream_queued && (!s_llr_tvalid || held) && job_out.ready
       && nodata_timeout != '0;
   assign timer_expire = timer_run && (timer + 1'b1) >= nodata_timeout;
 
+  // Handing on a stored job leaves the ingest head as it is, so the count
+  // goes on. A count that expires in that cycle ends the head in the next.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       timer <= '0;
-    end else if (pop) begin
+    end else if (pop && !head_stored) begin
       timer <= '0;
     end else if (timer_run) begin
       timer <= timer + 1'b1;
@@ -145,7 +154,11 @@ module sk_fe_matcher #(
     start_forward = 1'b0;
     start_drain   = 1'b0;
     stray_start   = 1'b0;
-    if (state == S_IDLE && queued) begin
+    if (state == S_IDLE && head_stored) begin
+      // stored jobs go on in job order, without a packet
+      offer      = 1'b1;
+      offer_code = head_invalid ? ST_INVALID : ST_DECODED;
+    end else if (state == S_IDLE && queued) begin
       if (s_llr_tvalid) begin
         if (head_match) begin
           offer         = 1'b1;
