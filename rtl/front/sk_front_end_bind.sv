@@ -28,6 +28,7 @@ bind sk_front_end sk_front_end_chk #(
     .check_valid    (push_valid),
     .check_code     (push_job.status.code),
     .check_desc     (push_job.desc),
+    .packet_taken   (u_matcher.start_forward || u_matcher.start_drain),
     .dring_size     (dring_size),
     .dring_head     (dring_head),
     .cring_size     (cring_size),

@@ -33,6 +33,7 @@ module sk_front_end_chk
     input logic                       check_valid,
     input status_code_e               check_code,
     input desc_t                      check_desc,
+    input logic                       packet_taken,
 
     input logic [ RING_W-1:0] dring_size,
     input logic [ RING_W-1:0] dring_head,
@@ -168,6 +169,7 @@ module sk_front_end_chk
   logic zc_met;
   logic qm_listed;
   logic e_met;
+  logic mode_met;
   logic geometry_met;
   logic iter_met;
   logic levels_met;
@@ -208,7 +210,8 @@ module sk_front_end_chk
         && int'(check_desc.filler) < k_punct;
     iter_met = check_desc.min_iter != '0 && check_desc.min_iter <= check_desc.max_iter
         && int'(check_desc.max_iter) <= ITER_MAX;
-    base_met = zc_met && qm_listed && e_met && geometry_met && iter_met
+    mode_met = check_desc.stored ? !check_desc.new_data : qm_listed && e_met;
+    base_met = zc_met && mode_met && geometry_met && iter_met
         && check_desc.sb_addr[8:0] == '0 && format_met;
   end
 
@@ -262,6 +265,43 @@ module sk_front_end_chk
   a_marked_rules_valid :
   assert property (marked && base_met && count_met && crc_met && bytes_met && length_met
                    |-> checked_valid);
+
+  // ---------------------------------------------------------------------------
+  // Stored jobs
+  // ---------------------------------------------------------------------------
+  logic job_fire;
+  logic last_stored;
+
+  assign job_fire = job_valid && job_ready;
+
+  // beats forwarded belong to the job handed on last
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_stored <= 1'b0;
+    end else if (job_fire) begin
+      last_stored <= job.desc.stored;
+    end
+  end
+
+  a_stored_new_data_checked :
+  assert property (check_valid && check_desc.stored && check_desc.new_data
+                   |-> check_code == ST_INVALID);
+
+  a_stored_new_data_invalid :
+  assert property (job_valid && job.desc.stored && job.desc.new_data
+                   |-> job.status.code == ST_INVALID);
+
+  // neither a packet nor the no-data timeout ends a stored job
+  a_stored_not_ended_at_ingest :
+  assert property (job_valid && job.desc.stored
+                   |-> job.status.code != ST_NO_DATA && job.status.code != ST_LENGTH_ERROR);
+
+  // a stored job is never the ingest head
+  a_stored_takes_no_packet :
+  assert property (job_valid && packet_taken |-> !job.desc.stored);
+
+  a_stored_no_beat :
+  assert property (beat_valid |-> !last_stored);
 
   // ---------------------------------------------------------------------------
   // Offset table load
@@ -375,8 +415,8 @@ module sk_front_end_chk
 
   // descriptor fields that no validity rule reads
   logic unused_desc;
-  assign unused_desc = ^{check_desc.job_id, check_desc.new_data, check_desc.stored,
-      check_desc.et_enable, check_desc.et_layer, check_desc.rv, check_desc.ofs_bank,
+  assign unused_desc = ^{check_desc.job_id, check_desc.et_enable, check_desc.et_layer,
+      check_desc.rv, check_desc.ofs_bank,
       check_desc.llr_scale, check_desc.sb_addr[ADDR_W-1:9], check_desc.deadline,
       check_desc.tb_context};
 
