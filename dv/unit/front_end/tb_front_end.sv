@@ -649,6 +649,7 @@ module tb_front_end;
     int              job_id;
     int              bg;
     int              new_data;
+    int              stored;
     int              et_enable;
     int              crc_type;
     int              qm;
@@ -701,8 +702,12 @@ module tb_front_end;
     k_punct = (f.bg == 0) ? 20 * f.zc : 8 * f.zc;
     n_full  = (f.bg == 0) ? 66 * f.zc : 50 * f.zc;
     if (zc_set_of(f.zc) < 0 || f.zc > ZC_MAX) return 0;
-    if (!(f.qm inside {1, 2, 4, 6, 8})) return 0;
-    if (f.e < 1 || f.e > E_MAX || f.e % f.qm != 0) return 0;
+    if (f.stored != 0) begin
+      if (f.new_data != 0) return 0;
+    end else begin
+      if (!(f.qm inside {1, 2, 4, 6, 8})) return 0;
+      if (f.e < 1 || f.e > E_MAX || f.e % f.qm != 0) return 0;
+    end
     if (!(f.ncb > k_punct && f.ncb <= n_full)) return 0;
     if (f.filler >= k_punct) return 0;
     if (f.min_iter < 1 || f.min_iter > f.max_iter || f.max_iter > 32) return 0;
@@ -759,6 +764,7 @@ module tb_front_end;
     raw[15:0]    = 16'(f.job_id);
     raw[16]      = f.bg[0];
     raw[17]      = f.new_data[0];
+    raw[22]      = f.stored[0];
     raw[18]      = f.et_enable[0];
     raw[21:20]   = 2'(f.crc_type);
     raw[27:24]   = 4'(f.qm);
@@ -873,6 +879,7 @@ module tb_front_end;
     f.max_iter     = $urandom_range(32, 1);
     f.min_iter     = $urandom_range(f.max_iter, 1);
     f.new_data     = $urandom_range(1, 0);
+    f.stored       = 0;
     f.et_enable    = $urandom_range(1, 0);
     f.crc_type     = $urandom_range(3, 0);
     f.ofs_bank     = $urandom_range(1, 0);
@@ -1152,6 +1159,23 @@ module tb_front_end;
     end else begin
       for (int i = 0; i < beats.size(); i++) begin
         if (beats[i] != sent_beats[i] || beat_lasts[i] != (i == beats.size() - 1)) begin
+          fail($sformatf("forwarded beat %0d differs", i));
+          break;
+        end
+      end
+    end
+    beats.delete();
+    beat_lasts.delete();
+    sent_beats.delete();
+  endtask
+
+  // beats of several packets, with TLAST at the given beats
+  task automatic expect_packets(input int ends[$]);
+    if (beats.size() != sent_beats.size()) begin
+      fail($sformatf("%0d beats forwarded, expected %0d", beats.size(), sent_beats.size()));
+    end else begin
+      for (int i = 0; i < beats.size(); i++) begin
+        if (beats[i] != sent_beats[i] || beat_lasts[i] != (i inside {ends})) begin
           fail($sformatf("forwarded beat %0d differs", i));
           break;
         end
@@ -1973,6 +1997,403 @@ module tb_front_end;
     wait_idle();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Stored jobs
+  // ---------------------------------------------------------------------------
+  // A valid stored job with e, qm, rv and llr_scale drawn from every value,
+  // in range or not
+  function automatic fields_t stored_fields(input int job_id);
+    fields_t f;
+    f           = random_fields(job_id);
+    f.stored    = 1;
+    f.new_data  = 0;
+    f.e         = chance(50) ? $urandom_range(32'hFFFF, 0) : f.e;
+    f.qm        = chance(50) ? $urandom_range(15, 0) : f.qm;
+    f.rv        = $urandom_range(3, 0);
+    f.llr_scale = $urandom_range(255, 0);
+    return f;
+  endfunction
+
+  // One stored job through the checks. It takes no packet, so its token comes
+  // with none sent.
+  task automatic stored_case(input string name, input fields_t f, input bit intended);
+    if (ref_valid(f) != intended) begin
+      fail($sformatf("test setup: %s is %0s", name, intended ? "invalid" : "valid"));
+    end
+    post_descriptor(f);
+    expect_token(f, (posted.size() - 1) % DRING_SIZE, intended ? ST_DECODED : ST_INVALID);
+    if (beats.size() != 0) fail($sformatf("%s: beats forwarded", name));
+  endtask
+
+  task automatic test_stored_checks();
+    fields_t f;
+    $display("stored job checks");
+    wait_idle();
+
+    // new_data 1 is invalid, with every other field valid
+    f          = stored_fields(600);
+    f.new_data = 1;
+    stored_case("stored with new_data", f, 1'b0);
+
+    // e, qm, rv and llr_scale out of range or unusual
+    f   = stored_fields(601);
+    f.e = 0;
+    stored_case("stored with e 0", f, 1'b1);
+    f   = stored_fields(602);
+    f.e = E_MAX + 1;
+    stored_case("stored with e past E_MAX", f, 1'b1);
+    f    = stored_fields(603);
+    f.qm = 6;
+    f.e  = 6 * 10 + 2;
+    stored_case("stored with e not a multiple of qm", f, 1'b1);
+    f    = stored_fields(604);
+    f.qm = 3;
+    stored_case("stored with qm 3", f, 1'b1);
+    f    = stored_fields(605);
+    f.qm = 0;
+    f.e  = 32'hFFFF;
+    stored_case("stored with qm 0 and e 65535", f, 1'b1);
+    for (int rv = 0; rv < 4; rv++) begin
+      f           = stored_fields(606 + rv);
+      f.rv        = rv;
+      f.llr_scale = (rv == 0) ? 0 : 255 - rv;
+      stored_case("stored with rv and llr_scale", f, 1'b1);
+    end
+
+    // new_data 1 with e and qm also out of range
+    f          = stored_fields(610);
+    f.new_data = 1;
+    f.qm       = 5;
+    f.e        = 0;
+    stored_case("stored with new_data, qm 5 and e 0", f, 1'b0);
+
+    // every rule outside qm and e still applies
+    for (int rule = 0; rule < RULES; rule++) begin
+      if (rule inside {2, 3, 4, 5, RULES - 1}) continue;
+      f = break_field(stored_fields(620 + rule), rule);
+      stored_case($sformatf("stored job breaking rule %0d", rule), f, 1'b0);
+    end
+
+    // marked stored jobs follow the TB rules
+    f = stored_fields(640);
+    f = random_tb(f);
+    if (f.tb_mark != 0) begin
+      stored_case("marked stored job", f, 1'b1);
+      f.cb_index = f.cb_count;
+      f.job_id   = 641;
+      stored_case("marked stored job with r = C", f, 1'b0);
+    end
+    wait_idle();
+  endtask
+
+  // Packets against queues that hold stored jobs
+  task automatic test_stored_matching();
+    fields_t        a;
+    fields_t        b;
+    fields_t        stored;
+    fields_t        x;
+    logic    [31:0] data;
+    int             base;
+    int             from;
+    int             alone;
+    int             behind;
+    $display("packet matching with stored jobs");
+    wait_idle();
+
+    // a stored job between the head and the job whose packet arrives
+    base   = posted.size();
+    a      = random_fields(700);
+    stored = stored_fields(701);
+    b      = random_fields(702);
+    post_descriptor(a, 1'b0);
+    post_descriptor(stored, 1'b0);
+    post_descriptor(b);
+    wait_head(dring_tail);
+    expect_no_token(50);
+    send_packet(b.job_id, packet_beats(b));
+    expect_token(a, base % DRING_SIZE, ST_NO_DATA);
+    expect_token(stored, (base + 1) % DRING_SIZE, ST_DECODED);
+    expect_token(b, (base + 2) % DRING_SIZE, ST_DECODED);
+    expect_beats();
+
+    // the same with an invalid stored job between
+    base            = posted.size();
+    a               = random_fields(703);
+    stored          = stored_fields(704);
+    stored.new_data = 1;
+    b               = random_fields(705);
+    post_descriptor(a, 1'b0);
+    post_descriptor(stored, 1'b0);
+    post_descriptor(b);
+    wait_head(dring_tail);
+    send_packet(b.job_id, packet_beats(b));
+    expect_token(a, base % DRING_SIZE, ST_NO_DATA);
+    expect_token(stored, (base + 1) % DRING_SIZE, ST_INVALID);
+    expect_token(b, (base + 2) % DRING_SIZE, ST_DECODED);
+    expect_beats();
+
+    // A stored job at the head neither clears nor holds the count of the
+    // stream job behind it, which ends exactly when it would alone.
+    reg_write(REG_NODATA_TIMEOUT, 32'd60);
+    base = posted.size();
+    x    = random_fields(710);
+    rr_take_jobs = 1'b0;
+    post_descriptor(x);
+    wait_head(dring_tail);
+    from = cycle;
+    rr_take_jobs = 1'b1;
+    expect_token(x, base % DRING_SIZE, ST_NO_DATA);
+    alone        = last_token_cycle - from;
+
+    base         = posted.size();
+    stored       = stored_fields(711);
+    x            = random_fields(712);
+    rr_take_jobs = 1'b0;
+    post_descriptor(stored, 1'b0);
+    post_descriptor(x);
+    wait_head(dring_tail);
+    from = cycle;
+    rr_take_jobs = 1'b1;
+    expect_token(stored, base % DRING_SIZE, ST_DECODED);
+    expect_token(x, (base + 1) % DRING_SIZE, ST_NO_DATA);
+    behind = last_token_cycle - from;
+    if (behind != alone) begin
+      fail($sformatf("timeout behind a stored job after %0d cycles, %0d without it", behind, alone
+           ));
+    end
+
+    // a stored job behind the ingest head waits for the head's timeout
+    base   = posted.size();
+    x      = random_fields(713);
+    stored = stored_fields(714);
+    post_descriptor(x, 1'b0);
+    post_descriptor(stored);
+    wait_head(dring_tail);
+    expect_token(x, base % DRING_SIZE, ST_NO_DATA);
+    expect_token(stored, (base + 1) % DRING_SIZE, ST_DECODED);
+    if (u_dut.u_matcher.timer != '0) fail("count runs with only a stored job queued");
+    reg_write(REG_NODATA_TIMEOUT, 32'd0);
+
+    // A packet with a stored job's ID, sent while the stored job is still
+    // queued, is drained as a stray once the stream job behind it is the
+    // ingest head. The stream job goes on awaiting its own packet.
+    base         = posted.size();
+    stored       = stored_fields(720);
+    x            = random_fields(721);
+    rr_take_jobs = 1'b0;
+    post_descriptor(stored, 1'b0);
+    post_descriptor(x);
+    wait_head(dring_tail);
+    reg_read(REG_STRAY_COUNT, data);
+    fork
+      send_packet(stored.job_id, 3, 1'b0);
+      begin
+        wait_cycles(40);
+        if (s_llr_tready || tokens.size() != 0) fail("packet taken while no store is free");
+        rr_take_jobs = 1'b1;
+      end
+    join
+    expect_token(stored, base % DRING_SIZE, ST_DECODED);
+    reg_expect(REG_STRAY_COUNT, data + 1);
+    reg_write(REG_INT_STATUS, 32'h8);
+    expect_no_token(50);
+    send_packet(x.job_id, packet_beats(x));
+    expect_token(x, (base + 1) % DRING_SIZE, ST_DECODED);
+    expect_beats();
+
+    // a stored job's ID behind a stream head matches nothing, so the packet
+    // is a stray and the head goes on awaiting its own
+    base   = posted.size();
+    a      = random_fields(727);
+    stored = stored_fields(728);
+    post_descriptor(a, 1'b0);
+    post_descriptor(stored);
+    wait_head(dring_tail);
+    reg_read(REG_STRAY_COUNT, data);
+    send_packet(stored.job_id, 2, 1'b0);
+    reg_expect(REG_STRAY_COUNT, data + 1);
+    reg_write(REG_INT_STATUS, 32'h8);
+    expect_no_token(50);
+    send_packet(a.job_id, packet_beats(a));
+    expect_token(a, base % DRING_SIZE, ST_DECODED);
+    expect_token(stored, (base + 1) % DRING_SIZE, ST_DECODED);
+    expect_beats();
+
+    // a stream job with a stored job's ID takes the packet
+    base   = posted.size();
+    stored = stored_fields(722);
+    x      = random_fields(722);
+    post_descriptor(stored, 1'b0);
+    post_descriptor(x);
+    wait_head(dring_tail);
+    reg_read(REG_STRAY_COUNT, data);
+    send_packet(x.job_id, packet_beats(x));
+    expect_token(stored, base % DRING_SIZE, ST_DECODED);
+    expect_token(x, (base + 1) % DRING_SIZE, ST_DECODED);
+    expect_beats();
+
+    // and a later one ends the head with no data, the stored job between
+    // passed over
+    base   = posted.size();
+    a      = random_fields(723);
+    stored = stored_fields(724);
+    x      = random_fields(724);
+    post_descriptor(a, 1'b0);
+    post_descriptor(stored, 1'b0);
+    post_descriptor(x);
+    wait_head(dring_tail);
+    send_packet(x.job_id, packet_beats(x));
+    expect_token(a, base % DRING_SIZE, ST_NO_DATA);
+    expect_token(stored, (base + 1) % DRING_SIZE, ST_DECODED);
+    expect_token(x, (base + 2) % DRING_SIZE, ST_DECODED);
+    expect_beats();
+    reg_expect(REG_STRAY_COUNT, data);
+
+    // A packet for the ingest head behind a queued stored job waits until
+    // the stored job is handed on.
+    base         = posted.size();
+    stored       = stored_fields(725);
+    x            = random_fields(726);
+    rr_take_jobs = 1'b0;
+    post_descriptor(stored, 1'b0);
+    post_descriptor(x);
+    wait_head(dring_tail);
+    fork
+      send_packet(x.job_id, packet_beats(x));
+      begin
+        wait_cycles(40);
+        if (tokens.size() != 0 || beats.size() != 0) fail("packet taken ahead of a stored job");
+        rr_take_jobs = 1'b1;
+      end
+    join
+    expect_token(stored, base % DRING_SIZE, ST_DECODED);
+    expect_token(x, (base + 1) % DRING_SIZE, ST_DECODED);
+    expect_beats();
+
+    // With only stored jobs queued no job awaits data, so a packet with
+    // their ID is held, also once they are gone, until a stream job comes.
+    base = posted.size();
+    a    = stored_fields(730);
+    b    = stored_fields(730);
+    x    = random_fields(730);
+    reg_write(REG_NODATA_TIMEOUT, 32'd20);
+    reg_read(REG_STRAY_COUNT, data);
+    rr_take_jobs = 1'b0;
+    post_descriptor(a, 1'b0);
+    post_descriptor(b);
+    wait_head(dring_tail);
+    fork
+      send_packet(x.job_id, packet_beats(x));
+      begin
+        wait_cycles(60);
+        if (tokens.size() != 0 || s_llr_tready) fail("packet taken with only stored jobs queued");
+        rr_take_jobs = 1'b1;
+        expect_token(a, base % DRING_SIZE, ST_DECODED);
+        expect_token(b, (base + 1) % DRING_SIZE, ST_DECODED);
+        wait_cycles(100);
+        if (tokens.size() != 0 || beats.size() != 0) fail("packet taken with no job queued");
+        post_descriptor(x);
+      end
+    join
+    expect_token(x, (base + 2) % DRING_SIZE, ST_DECODED);
+    expect_beats();
+    reg_expect(REG_STRAY_COUNT, data);
+    reg_write(REG_NODATA_TIMEOUT, 32'd0);
+    wait_idle();
+  endtask
+
+  // Mixed batches of stored and stream jobs, valid or not, with packets for
+  // some stream jobs, stray packets and rate recovery stalls. Tokens leave in
+  // ring order and beats follow the jobs that took packets.
+  task automatic test_stored_order();
+    fields_t      batch      [$];
+    status_code_e expected   [$];
+    int           packet_ends[$];
+    bit           stalling;
+    $display("hand-off order of stored and stream jobs");
+    wait_idle();
+    for (int round = 0; round < 30; round++) begin
+      int base;
+      int count;
+      int last_sent;
+      base  = posted.size();
+      count = $urandom_range(7, 1);
+      batch.delete();
+      expected.delete();
+      packet_ends.delete();
+      for (int i = 0; i < count; i++) begin
+        fields_t f;
+        int      id;
+        id = 800 + (chance(20) ? $urandom_range(3, 0) : 10 * round + i);
+        if (chance(45)) begin
+          f = stored_fields(id);
+          if (chance(20)) f.new_data = 1;
+          if (chance(15)) f = break_field(f, $urandom_range(13, 6));
+        end else begin
+          f = random_fields(id);
+          if (chance(20)) f = break_field(f, $urandom_range(RULES - 1, 0));
+        end
+        batch.push_back(f);
+        post_descriptor(f, i == count - 1);
+      end
+      wait_head(dring_tail);
+
+      // the stream job that takes each packet, as the matching rows give it
+      last_sent = -1;
+      for (int i = 0; i < count; i++) begin
+        expected.push_back(batch[i].stored ? (ref_valid(batch[i]
+                           ) ? ST_DECODED : ST_INVALID) : ST_NO_DATA);
+      end
+      stalling = 1'b1;
+      fork
+        begin
+          for (int i = 0; i < count; i++) begin
+            bit first_with_id;
+            if (batch[i].stored || chance(30)) continue;
+            first_with_id = 1'b1;
+            for (int j = last_sent + 1; j < i; j++) begin
+              if (!batch[j].stored && batch[j].job_id == batch[i].job_id) first_with_id = 1'b0;
+            end
+            if (!first_with_id) continue;
+            if (chance(20)) send_packet(9000 + i, $urandom_range(3, 1), 1'b0);
+            if (ref_valid(batch[i])) begin
+              send_packet(batch[i].job_id, packet_beats(batch[i]));
+              packet_ends.push_back(sent_beats.size() - 1);
+              expected[i] = ST_DECODED;
+            end else begin
+              send_packet(batch[i].job_id, $urandom_range(3, 1), 1'b0);
+              expected[i] = ST_INVALID;
+            end
+            last_sent = i;
+          end
+          stalling = 1'b0;
+        end
+        while (stalling) begin
+          rr_take_jobs = chance(70);
+          wait_cycles($urandom_range(6, 1));
+        end
+      join
+      rr_take_jobs = 1'b1;
+
+      // stream jobs after the last packet end by the timeout
+      if (last_sent < count - 1) begin
+        reg_write(REG_NODATA_TIMEOUT, 32'd30);
+      end
+      for (int i = 0; i < count; i++) begin
+        if (!batch[i].stored && i > last_sent && !ref_valid(batch[i])) expected[i] = ST_INVALID;
+        if (!batch[i].stored && i < last_sent && expected[i] == ST_NO_DATA && !ref_valid(
+                batch[i]
+            )) begin
+          expected[i] = ST_INVALID;
+        end
+        expect_token(batch[i], (base + i) % DRING_SIZE, expected[i]);
+      end
+      reg_write(REG_NODATA_TIMEOUT, 32'd0);
+      expect_packets(packet_ends);
+    end
+    wait_idle();
+  endtask
+
   task automatic test_completions();
     job_t        jobs         [$];
     logic [31:0] count_before;
@@ -2630,6 +3051,9 @@ module tb_front_end;
     test_idle_rules();
     test_matching();
     test_timer_full_queue();
+    test_stored_checks();
+    test_stored_matching();
+    test_stored_order();
     test_completions();
     test_fetch_error();
     test_completion_error();
