@@ -154,10 +154,13 @@ module sk_fe_matcher #(
     start_forward = 1'b0;
     start_drain   = 1'b0;
     stray_start   = 1'b0;
-    if (state == S_IDLE && head_stored) begin
-      // stored jobs go on in job order, without a packet
-      offer      = 1'b1;
+    if (head_stored && state != S_FORWARD) begin
+      // Stored jobs go on in job order, without a packet. A stray packet is
+      // drained meanwhile, so the offer stays up through the drain.
+      offer = 1'b1;
       offer_code = head_invalid ? ST_INVALID : ST_DECODED;
+      stray_start = state == S_IDLE && s_llr_tvalid && stream_queued && !later_match
+          && ring_drained;
     end else if (state == S_IDLE && queued) begin
       if (s_llr_tvalid) begin
         if (head_match) begin
