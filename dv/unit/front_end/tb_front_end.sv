@@ -2175,8 +2175,9 @@ module tb_front_end;
     reg_write(REG_NODATA_TIMEOUT, 32'd0);
 
     // A packet with a stored job's ID, sent while the stored job is still
-    // queued, is drained as a stray once the stream job behind it is the
-    // ingest head. The stream job goes on awaiting its own packet.
+    // queued and no store is free, matches no job that awaits data. It is
+    // drained as a stray at once, and the stored job is handed on once a
+    // store is free. The stream job goes on awaiting its own packet.
     base         = posted.size();
     stored       = stored_fields(720);
     x            = random_fields(721);
@@ -2185,16 +2186,11 @@ module tb_front_end;
     post_descriptor(x);
     wait_head(dring_tail);
     reg_read(REG_STRAY_COUNT, data);
-    fork
-      send_packet(stored.job_id, 3, 1'b0);
-      begin
-        wait_cycles(40);
-        if (s_llr_tready || tokens.size() != 0) fail("packet taken while no store is free");
-        rr_take_jobs = 1'b1;
-      end
-    join
-    expect_token(stored, base % DRING_SIZE, ST_DECODED);
+    send_packet(stored.job_id, 3, 1'b0);
     reg_expect(REG_STRAY_COUNT, data + 1);
+    if (tokens.size() != 0) fail("stored job handed on while no store is free");
+    rr_take_jobs = 1'b1;
+    expect_token(stored, base % DRING_SIZE, ST_DECODED);
     reg_write(REG_INT_STATUS, 32'h8);
     expect_no_token(50);
     send_packet(x.job_id, packet_beats(x));
