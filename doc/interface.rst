@@ -1307,8 +1307,8 @@ holds                                    block
 ==========================
 
 Two Murphi models check the soft-buffer protocol and the decode pipeline at
-the smallest sizes where requests collide. Each runs in under a minute with
-``make model``. Every rule of this specification that a model needed is
+the smallest sizes where requests collide. Each runs in under five minutes
+with ``make model``. Every rule of this specification that a model needed is
 listed below with the counterexample found when the rule is left out. Each
 counterexample is also a test (Skerryn-LDPC Verification Plan, section 6).
 
@@ -1316,16 +1316,35 @@ counterexample is also a test (Skerryn-LDPC Verification Plan, section 6).
 -------------------------
 
 The soft-buffer model runs three jobs on one buffer of two data beats with
-soft values of -1 to 1: two jobs of any kind (combining, new data or flush)
-and a combining job after them or after a reset. Read beats can fail, writes
-can fail with or without reaching memory, writes to different addresses reach
-memory and respond in any order, and writes to one address reach it in issue
-order. A reset drops every write not yet in memory. Responses that the DMA's
-state does not expect are errors. The model checks that no read is issued while
-an earlier job's write is outstanding, that every combined value is the
-saturated sum of the old value and the new sum, that whenever all writes have
-settled a usable header lies over exactly the data its writer wrote, and that
-no run deadlocks. It explores about 820,000 states.
+soft values of -1 to 1: two jobs of any kind (combining, new data, flush or
+stored) and a combining job after them or after a reset. A job that reads
+issues its header and data beats as one burst. Reads and writes are separate
+channels. A read accesses memory at any time between its address and its data
+beat, and read data returns in issue order. Writes to different addresses
+reach memory in any order, writes to one address reach it in issue order, and
+write responses return in issue order. Read beats can fail, and writes can
+fail with or without reaching memory. A reset drops every read and every write
+not yet in memory. Responses that the DMA's state does not expect are errors.
+The next job starts as soon as the walk before it has issued its last access,
+which for a stored job is its read burst, so a later job can reach the DMA
+while the stored job's read data is still outstanding.
+
+The model checks the following properties:
+
+- ownership: the writes in flight belong to one job, and a stored job writes
+  nothing,
+- order: no read is issued while an earlier job's write is outstanding, and no
+  write is issued while an earlier stored job has a read outstanding,
+- data: every combined value is the saturated sum of the old value and the new
+  sum, a job that reads a usable header reads exactly the data beats that the
+  header's writer wrote, a stored job never reads a later job's header, and
+  whenever all writes have settled a usable header lies over exactly the data
+  its writer wrote,
+- no run deadlocks.
+
+Each data beat in memory carries the ID of the job that wrote it, which the
+model compares in addition to the value, so a mix of two jobs' beats with
+equal values is still found. The model explores about 6,000,000 states.
 
 The rules it required are listed below.
 
@@ -1341,13 +1360,38 @@ header's response (section 10.3)           before its pending header, a reset fo
 no data write after a failed pending       the pending header fails without reaching
 header (section 10.3)                      memory, the data writes land, and the old usable
                                            header lies over new data until the final header
+the first write of a job waits until       a stored job issues its read burst, the next job
+every read of an earlier stored job has    (new data, or a flush) issues its pending header,
+its last data beat                         which lands before the stored job's header
+                                           read reaches memory, and the stored job reads the
+                                           later job's pending header and ends NO_BUFFER on
+                                           an intact buffer (seven steps). If the header
+                                           read reaches memory first, the new-data job's
+                                           first data beat lands before the stored job's
+                                           data read, which then decodes the old header's
+                                           buffer mixed with the new data (twelve steps)
 =========================================  ==================================================
+
+A retransmission behind a stored job cannot overtake its reads even without
+the last rule, because its pending header follows its own header read, whose
+data returns after the stored job's last beat. The rule therefore acts on the
+new-data and flush paths. A stored job's reads count as outstanding from the
+job's start until its last read data beat, so a later job also waits for a
+stored job that is itself still waiting for an earlier write-back, and a
+stored job that ends NO_BUFFER holds off the next write until its outstanding
+read data has drained. Reads never wait for an earlier stored job's reads, and
+a stored job's header read waits for earlier write-backs as any other job's.
 
 The model leaves out bursts longer than one buffer, more than one buffer,
 the coverage bitmap, the zero_old bit and the length error, which behaves as a
 flush. It allows one reset per run, before the last job. It also leaves out
 the storage format of section 10.1, which changes how many data beats a walk
-has and how they are packed, but no rule of order.
+has and how they are packed, but no rule of order. Reads access memory in
+issue order, which AXI does not require of one ID. The last job is always a
+combining job, so a stored job is checked behind a write-back only as the
+second job and never right after a reset. A stored job's decode, status flags
+and record are not modelled. With one buffer address the model does not show
+that jobs on other buffers never wait for a stored job.
 
 16.2 Decode pipeline
 --------------------
