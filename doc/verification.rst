@@ -337,7 +337,8 @@ to zc_set7_above_32)
 
 Each counterexample of the protocol models (Skerryn-LDPC Interface
 Specification, section 16) is a test. Every test of the table below exists,
-either at the top level or as a case of the decoder-core unit test.
+either at the top level or as a case of the decoder-core unit test, except
+the two stored-job tests, which are planned with the stored job's RTL.
 
 ========================  ==============================================================  ==========
 Test                      Case                                                            State
@@ -365,15 +366,36 @@ write_port_short_row      a short row after a longer one with no shared column (
                           for the write window
 rotation_commit           early termination with the next iteration's first row already   dec_core
                           read: the rotation registers and APP match the model
+stored_flush_order        a stored job on a written buffer whose read burst the DRAM      planned
+                          model reads and returns 600 cycles after its address,
+                          followed by a new-data job that ends NO_DATA on the same
+                          buffer: the flush's pending header address must follow the
+                          stored job's last read beat, and the stored job decodes
+                          (not NO_BUFFER)
+stored_newdata_order      as stored_flush_order with a new-data job that has its packet   planned
+                          in place of the flush, the stored job's header beat returned
+                          at once and its data beats 600 cycles later, and write
+                          responses in one cycle: no write address before the stored
+                          job's last read beat, and the stored job's APP writes match
+                          the model
 ========================  ==============================================================  ==========
 
 7. Protocol Models
 ==================
 
 ``make model`` runs the two Murphi models in ``model/`` outside CI: the
-soft-buffer protocol and the decode pipeline. Both finish in under a minute.
-What they cover and leave out is given in the Skerryn-LDPC Interface
-Specification, section 16.
+soft-buffer protocol and the decode pipeline. Their last run is listed below.
+
+================  ==============  ===========
+Model             States          Run time
+================  ==============  ===========
+soft_buffer       5,968,607       243 s
+layer_pipe        35,842          1 s
+================  ==============  ===========
+
+The soft-buffer model's run time depends on the load of the machine, and it
+must stay under five minutes. What the models cover and leave out is given in
+the Skerryn-LDPC Interface Specification, section 16.
 
 8. Accuracy
 ===========
