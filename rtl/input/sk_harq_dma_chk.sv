@@ -710,10 +710,10 @@ module sk_harq_dma_chk
   end
 
   // stored read bursts without their last beat, and the buffer they read
-  logic [LEN_SLOTS-1:0] read_stored;
-  logic [          3:0] read_tail;
-  logic [          3:0] read_head;
-  logic [   OPEN_W-1:0] stored_reads_open;
+  logic [ LEN_SLOTS-1:0] read_stored;
+  logic [           3:0] read_tail;
+  logic [           3:0] read_head;
+  logic [    OPEN_W-1:0] stored_reads_open;
   logic [AXI_ADDR_W-1:0] stored_low;
   logic [AXI_ADDR_W-1:0] stored_high;
 
@@ -794,11 +794,11 @@ module sk_harq_dma_chk
   // A stored walk loads exactly the stored values: fillers at +31, positions
   // past Ncb at 0, the rest the stored byte clamped to the channel range or
   // the level of the stored code.
-  lanes_t                s1_range;
-  lanes_t                s1_filler;
-  logic                  s1_upper;
-  app_t   [LANE_N-1:0]   stored_value;
-  logic                  stored_match;
+  lanes_t              s1_range;
+  lanes_t              s1_filler;
+  logic                s1_upper;
+  app_t   [LANE_N-1:0] stored_value;
+  logic                stored_match;
 
   always_ff @(posedge clk) begin
     if (walk_fire) begin

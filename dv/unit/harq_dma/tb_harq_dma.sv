@@ -14,17 +14,17 @@ module tb_harq_dma;
 
   typedef struct {
     job_t job;
-    int   rd_error_burst;
-    bit   rd_error_first;
-    int   wr_error_burst;
-    bit   hold_second_read;
-    bit   ties;
-    bit   at_once;
-    bit   slow_reads;
+    int rd_error_burst;
+    bit rd_error_first;
+    int wr_error_burst;
+    bit hold_second_read;
+    bit ties;
+    bit at_once;
+    bit slow_reads;
     logic [255:0] corrupt;
-    int   stall_bursts[$];
-    int   pos_sum[];
-    bit   pos_hit[];
+    int stall_bursts[$];
+    int pos_sum[];
+    bit pos_hit[];
   } case_t;
 
   logic clk;
@@ -173,8 +173,11 @@ module tb_harq_dma;
       foreach (rd_queue[r]) begin
         if (rd_queue[r].stored && burst.beat < rd_queue[r].beat + rd_queue[r].len
             && rd_queue[r].beat < burst.beat + burst.len) begin
-          fail($sformatf("write of beat %0h overtakes a stored job's read of beat %0h",
-                         burst.beat, rd_queue[r].beat));
+          fail($sformatf(
+               "write of beat %0h overtakes a stored job's read of beat %0h",
+               burst.beat,
+               rd_queue[r].beat
+               ));
         end
       end
       if (have_current && current.job.desc.stored) fail("write issued for a stored job");
@@ -1003,8 +1006,8 @@ module tb_harq_dma;
 
     // A short first transmission at rv 0, then a stored job whose own e
     // would cover every column: R comes from the header alone.
-    fixed_e = 64;
-    c = make_case(case_id++, 0, 1, ST_DECODED, -1, 0, -1, 0);
+    fixed_e       = 64;
+    c             = make_case(case_id++, 0, 1, ST_DECODED, -1, 0, -1, 0);
     c.job.desc.rv = 2'd0;
     c.job.k0      = '0;
     ref_new(c.job, c.pos_sum, c.pos_hit);
@@ -1317,12 +1320,17 @@ module tb_harq_dma;
            ));
     end
     if (c.job.desc.stored) begin
-      if (aw_of_job != 0) fail($sformatf("stored job %0d issued %0d writes", c.job.desc.job_id, aw_of_job));
+      if (aw_of_job != 0)
+        fail($sformatf("stored job %0d issued %0d writes", c.job.desc.job_id, aw_of_job));
       if (rd_queue.size() != 0)
-        fail($sformatf("stored job %0d handed on with %0d reads open", c.job.desc.job_id, rd_queue.size()));
+        fail($sformatf(
+             "stored job %0d handed on with %0d reads open", c.job.desc.job_id, rd_queue.size()));
       if (rsp_tags.size() != 0)
-        fail($sformatf("stored job %0d handed on with %0d beat requests open", c.job.desc.job_id,
-                       rsp_tags.size()));
+        fail($sformatf(
+             "stored job %0d handed on with %0d beat requests open",
+             c.job.desc.job_id,
+             rsp_tags.size()
+             ));
     end
     if (expected.status.code == ST_NO_BUFFER) begin
       if (!released) fail($sformatf("job %0d did not release its store", c.job.desc.job_id));
@@ -1438,7 +1446,7 @@ module tb_harq_dma;
     nibble         = c.job.desc.sb_format;
     nonzero_levels = c.job.desc.sb_levels != '0;
     if (c.job.desc.stored && c.job.status.code == ST_DECODED) begin
-      if (x.status.code == ST_DECODED) kind_count[nibble ? KIND_STORED_NIBBLE : KIND_STORED_BYTE]++;
+      if (x.status.code == ST_DECODED) kind_count[nibble?KIND_STORED_NIBBLE : KIND_STORED_BYTE]++;
       if (x.status.flags[FL_HDR_REJECT]) kind_count[KIND_NO_BUFFER_REJECT]++;
       if (x.status.flags[FL_READ_ERROR] && c.rd_error_burst == 0 && c.rd_error_first)
         kind_count[KIND_NO_BUFFER_HEADER_ERROR]++;
