@@ -405,6 +405,11 @@ package sk_tb_pkg;
     longint          tlast_cycle = -1;
     longint          accept_cycle = -1;
 
+    // soft-buffer read bursts of a stored job, charged by the DRAM model
+    int              stored_beats = 0;
+    int              stored_bursts = 0;
+    int              stored_outside = 0;
+
     // second model run with the table of a load requested on the job's bank,
     // taken if the load was requested before the decode start
     int              alt_handle = -1;
@@ -722,6 +727,7 @@ package sk_tb_pkg;
     int              len;
     bit              err;
     logic [31:0]     word0;
+    bit              stored;
   } tb_axi_event_t;
 
   typedef struct {
@@ -782,6 +788,8 @@ package sk_tb_pkg;
     // burst belongs to the job whose header read at that buffer came last.
     bit                  header_readers[longint unsigned][$];
     bit                  reader_stored[longint unsigned];
+    tb_job               header_jobs[longint unsigned][$];
+    tb_job               reader_job[longint unsigned];
     int                  stored_reads_out[longint unsigned];
     longint              stored_read_done[longint unsigned];
     int                  stored_bursts = 0;
@@ -864,14 +872,17 @@ package sk_tb_pkg;
       return 0;
     endfunction
 
-    function void expect_header_read(longint unsigned base, bit stored);
+    function void expect_header_read(longint unsigned base, bit stored, tb_job job = null);
       header_readers[base].push_back(stored);
+      header_jobs[base].push_back(job);
     endfunction
 
     // in-flight state is dropped, memory contents stay
     function void reset();
       header_readers.delete();
       reader_stored.delete();
+      header_jobs.delete();
+      reader_job.delete();
       stored_reads_out.delete();
       rd_q.delete();
       aw_q.delete();
@@ -992,23 +1003,35 @@ package sk_tb_pkg;
       check_count++;
     endfunction
 
-    // the burst's job by its buffer's last header read
+    // The burst's job by its buffer's last header read. The DMA takes one
+    // job at a time, so every burst up to the next header read at the buffer
+    // is charged to that job, and a stored job's bursts to the job itself.
     function void claim_read(ref tb_txn_t t);
       longint unsigned base;
+      tb_job           job;
       t.stored_read = 0;
       if (!buffer_of(t.addr, base)) return;
       t.base = base;
       if (t.addr == base) begin
         bit stored = 0;
-        if (header_readers.exists(base) && header_readers[base].size() > 0)
+        job = null;
+        if (header_readers.exists(base) && header_readers[base].size() > 0) begin
           stored = header_readers[base].pop_front();
+          job = header_jobs[base].pop_front();
+        end
         reader_stored[base] = stored;
+        reader_job[base] = job;
       end
       if (!reader_stored.exists(base) || !reader_stored[base]) return;
       t.stored_read = 1;
       if (!stored_reads_out.exists(base)) stored_reads_out[base] = 0;
       stored_reads_out[base]++;
       stored_bursts++;
+      job = reader_job.exists(base) ? reader_job[base] : null;
+      if (job == null) return;
+      job.stored_bursts++;
+      job.stored_beats += t.len + 1;
+      if (t.addr < base || t.addr + 32 * (t.len + 1) > base + job.sb_span()) job.stored_outside++;
     endfunction
 
     function void check_addr(string channel, int id, longint unsigned addr, int len,
@@ -1087,6 +1110,7 @@ package sk_tb_pkg;
             cover_hit("header_read_waits");
         end
         log_event(LOG_AR, t.id, t.addr, t.len, 0, '0);
+        log[log.size() - 1].stored = t.stored_read;
         rd_q.push_back(t);
         reads_accepted++;
       end
@@ -1579,6 +1603,39 @@ package sk_tb_pkg;
       endcase
     endfunction
 
+    // Beats read by a stored job, Interface Specification sections 10.3, 19.3
+    // and 19.5: the whole buffer of its format once the header is usable, and
+    // after a rejected header or a read error the bursts already issued, at
+    // least the header's and never past the buffer. A header event comes
+    // while the header's burst is still open, and read bursts of one ID
+    // return in order, so at most eight bursts are then issued.
+    function void check_stored_reads(tb_job j, logic [15:0] seen);
+      int    data = j.nibbles() ? (j.walk_beats() + 1) / 2 : j.walk_beats();
+      int    code = seen[3:0];
+      string name = j.describe();
+      if (!j.reads_header()) begin
+        tb_check(j.stored_bursts == 0,
+                 $sformatf("%s read %0d soft-buffer beats without a header read", name,
+                           j.stored_beats));
+        return;
+      end
+      tb_check(j.stored_outside == 0,
+               $sformatf("%s %0d read bursts reach past its %0d beats", name, j.stored_outside,
+                         j.sb_span() / 32));
+      if (code != ST_NO_BUFFER) begin
+        tb_check(j.stored_beats == 1 + data,
+                 $sformatf("%s read %0d beats, expected %0d", name, j.stored_beats, 1 + data));
+        return;
+      end
+      tb_check(j.stored_beats >= 1 && j.stored_beats <= 1 + data,
+               $sformatf("%s NO_BUFFER read %0d beats, expected 1 to %0d", name, j.stored_beats,
+                         1 + data));
+      if (seen[4+FL_HDR_REJECT])
+        tb_check(j.stored_bursts <= 8,
+                 $sformatf("%s read %0d bursts after a rejected header, at most 8", name,
+                           j.stored_bursts));
+    endfunction
+
     // A reset drops every job in flight. The first job of a pair may already
     // have its record, and its partner then never gets one.
     function void drop_all();
@@ -2010,7 +2067,8 @@ package sk_tb_pkg;
     // Beats read and written since the previous job's last header response on
     // the buffer, Interface Specification sections 10.3 to 10.6: none outside
     // the job's own span, the counts of a walk without error responses, none
-    // read by a new-data job, and a flush as one header write
+    // read by a new-data job, and a flush as one header write. Bursts of a
+    // stored job are charged to it, not to the stream job after it.
     function void check_walk(tb_job j, int mode);
       longint unsigned base = j.sb_addr;
       longint unsigned top = base + j.sb_span();
@@ -2025,7 +2083,7 @@ package sk_tb_pkg;
       while (last >= 0 && !(dram.log[last].kind == LOG_B && dram.log[last].addr == base)) last--;
       for (int i = log_mark.exists(base) ? log_mark[base] + 1 : j.log_start; i <= last; i++) begin
         if (dram.log[i].id != AXI_ID_SOFT || dram.log[i].addr < base || dram.log[i].addr >= limit ||
-            !(dram.log[i].kind inside {LOG_AR, LOG_AW}))
+            !(dram.log[i].kind inside {LOG_AR, LOG_AW}) || dram.log[i].stored)
           continue;
         if (dram.log[i].addr + 32 * (dram.log[i].len + 1) > top) outside++;
         if (dram.log[i].kind == LOG_AR) reads += dram.log[i].len + 1;
@@ -2196,6 +2254,7 @@ package sk_tb_pkg;
       check_record_stop(j, raw);
       if (j.stored) begin
         check_stored_status(j, raw[31:16]);
+        check_stored_reads(j, raw[31:16]);
         check_untouched(j, "at its record");
       end
 
@@ -3044,7 +3103,7 @@ package sk_tb_pkg;
       dram.write_bytes(dring_base + 64 * tail, j.pack(), 64);
       if (j.sb_addr % 512 == 0) dram.add_buffer(j.sb_addr, j.sb_span());
       if (j.handle < 0) j.prepare();
-      if (j.reads_header()) dram.expect_header_read(j.sb_addr, j.stored);
+      if (j.reads_header()) dram.expect_header_read(j.sb_addr, j.stored, j);
       sb.add(j);
       tail = (tail + 1) % dring_size;
       if (ring_doorbell) write(REG_DRING_TAIL, tail);
