@@ -344,8 +344,7 @@ to zc_set7_above_32)
 
 Each counterexample of the protocol models (Skerryn-LDPC Interface
 Specification, section 16) is a test. Every test of the table below exists,
-either at the top level or as a case of the decoder-core unit test, except
-the two stored-job tests, which are planned with the stored job's RTL.
+either at the top level or as a case of the decoder-core unit test.
 
 ========================  ==============================================================  ==========
 Test                      Case                                                            State
@@ -373,13 +372,13 @@ write_port_short_row      a short row after a longer one with no shared column (
                           for the write window
 rotation_commit           early termination with the next iteration's first row already   dec_core
                           read: the rotation registers and APP match the model
-stored_flush_order        a stored job on a written buffer whose read burst the DRAM      planned
+stored_flush_order        a stored job on a written buffer whose read burst the DRAM      top level
                           model reads and returns 600 cycles after its address,
                           followed by a new-data job that ends NO_DATA on the same
                           buffer: the flush's pending header address must follow the
                           stored job's last read beat, and the stored job decodes
                           (not NO_BUFFER)
-stored_newdata_order      as stored_flush_order with a new-data job that has its packet   planned
+stored_newdata_order      as stored_flush_order with a new-data job that has its packet   top level
                           in place of the flush, the stored job's header beat returned
                           at once and its data beats 600 cycles later, and write
                           responses in one cycle: no write address before the stored

@@ -417,6 +417,8 @@ package sk_tb_tests;
         "pending_header_error": t_pending_header_error();
         "writeback_order":    t_writeback_order();
         "pending_header_order": t_pending_header_order();
+        "stored_flush_order": t_stored_flush_order();
+        "stored_newdata_order": t_stored_newdata_order();
         "reset_writeback":    t_reset_writeback();
         "err_sb_read_late":   t_err_sb_read_late();
         "hdr_read_error":     t_hdr_read_error();
@@ -1383,6 +1385,108 @@ package sk_tb_tests;
         tb_check(data_writes_between(a, headers[k].cycle, responses[k].cycle) == 0,
                  "data write issued before the pending header's response");
       end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Write after a stored job's reads
+    // -------------------------------------------------------------------------
+    // Cycles of a stored job's reads on its buffer: the header address, the
+    // last data beat of its last burst, and the first write address after it.
+    function void stored_read_span(tb_job s, output longint header_read, output longint last_beat,
+                                   output longint first_write);
+      longint unsigned x = s.sb_addr;
+      longint unsigned top = x + s.sb_span();
+      header_read = -1;
+      last_beat = -1;
+      first_write = -1;
+      foreach (dram.log[i]) begin
+        tb_axi_event_t ev = dram.log[i];
+        if (ev.id != AXI_ID_SOFT || ev.addr < x || ev.addr >= top) continue;
+        if (ev.kind == LOG_AR && ev.stored && header_read < 0 && ev.addr == x) header_read = ev.cycle;
+        if (ev.kind == LOG_R_LAST && header_read >= 0 && first_write < 0) last_beat = ev.cycle;
+        if (ev.kind == LOG_AW && header_read >= 0 && first_write < 0) first_write = ev.cycle;
+      end
+    endfunction
+
+    // The stored job S and the new-data job N after it on one buffer, with
+    // the cycle from which N could have written and S's reads held late.
+    // Without the write-after-read rule N's first write would reach memory
+    // before S's last read beat. S must decode the old buffer, N must follow.
+    function void check_write_after_stored(tb_job s, tb_job n, longint n_ready, string ready_what);
+      longint header_read, last_beat, first_write;
+      stored_read_span(s, header_read, last_beat, first_write);
+      tb_note($sformatf("%s header read in cycle %0d, last read beat in cycle %0d; %s in cycle %0d; first write in cycle %0d",
+                        s.describe(), header_read, last_beat, ready_what, n_ready, first_write));
+      tb_check(header_read >= 0 && last_beat > header_read && first_write >= 0,
+               "stored job's reads or the next job's write missing from the AXI log");
+      tb_check(n_ready >= 0 && n_ready + 200 < last_beat,
+               $sformatf("premise: %s in cycle %0d, not 200 cycles before the stored job's last read beat in cycle %0d",
+                         ready_what, n_ready, last_beat));
+      tb_check(first_write > last_beat,
+               $sformatf("first write in cycle %0d, before the stored job's last read beat in cycle %0d",
+                         first_write, last_beat));
+      expect_seen_code(s, ST_DECODED);
+      tb_check(s.writes_seen > 0, $sformatf("%s decoded without APP writes", s.describe()));
+      tb_check(n.sb_checked, $sformatf("%s buffer not checked after its write-back", n.describe()));
+    endfunction
+
+    // every read burst of the stored job returned 600 cycles after its
+    // address, a flush on the buffer behind it
+    task t_stored_flush_order();
+      int              timeout = 100;
+      tb_job           w, s, n;
+      longint unsigned x;
+      longint unsigned desc_addr;
+      longint          n_ready = -1;
+      host.init(timeout);
+      load_table(0, "zero");
+      w = from_vector(V_HARQ_RV0);
+      x = w.sb_addr;
+      submit_and_send(w);
+      wait_records();
+      s = stored_job(w);
+      n = from_vector(V_HARQ_RV2);
+      n.sb_addr = x;
+      same_table(n, w);
+      n.send_packet = 0;
+      n.packet_outcome = PKT_NONE;
+      n.name = "flush";
+      dram.latency_at(x, x + s.sb_span() - 1, 0, 600, (s.sb_span() + 511) / 512);
+      host.submit(s);
+      host.submit(n);
+      wait_records();
+      expect_seen_code(n, ST_NO_DATA);
+      desc_addr = host.dring_base + 64 * n.ring_index;
+      if (dram.desc_done.exists(desc_addr)) n_ready = dram.desc_done[desc_addr] + timeout;
+      check_write_after_stored(s, n, n_ready, "flush's descriptor read and timeout over");
+    endtask
+
+    // the stored job's header burst returned at once and its later bursts
+    // 600 cycles after their addresses, write responses in one cycle, and
+    // a new-data job with its packet on the buffer behind it
+    task t_stored_newdata_order();
+      tb_job           w, s, n;
+      longint unsigned x;
+      host.init();
+      load_table(0, "zero");
+      w = from_vector(V_HARQ_RV0);
+      x = w.sb_addr;
+      submit_and_send(w);
+      wait_records();
+      s = stored_job(w);
+      tb_check(s.sb_span() > 512, $sformatf("stimulus: %s reads one burst", s.describe()));
+      n = from_vector(V_HARQ_RV2);
+      n.sb_addr = x;
+      same_table(n, w);
+      n.name = "new data";
+      dram.latency_at(x, x + 31, 0, 1, 1);
+      dram.latency_at(x + 512, x + s.sb_span() - 1, 0, 600, (s.sb_span() - 1) / 512);
+      dram.latency_at(x, x + w.byte_span() - 1, 1, 1, 64);
+      host.submit(s);
+      submit_and_send(n);
+      wait_records();
+      expect_seen_code(n, ST_DECODED);
+      check_write_after_stored(s, n, n.accept_cycle + n.beats(), "new-data packet accepted");
     endtask
 
     // read error on the last burst, after the data writes of earlier bursts
