@@ -1431,62 +1431,70 @@ package sk_tb_tests;
     endfunction
 
     // every read burst of the stored job returned 600 cycles after its
-    // address, a flush on the buffer behind it
+    // address, a flush on the buffer behind it, in each format
     task t_stored_flush_order();
-      int              timeout = 100;
-      tb_job           w, s, n;
-      longint unsigned x;
-      longint unsigned desc_addr;
-      longint          n_ready = -1;
+      string shapes[2] = '{"", "recommended"};
+      int    timeout = 100;
       host.init(timeout);
       load_table(0, "zero");
-      w = from_vector(V_HARQ_RV0);
-      x = w.sb_addr;
-      submit_and_send(w);
-      wait_records();
-      s = stored_job(w);
-      n = from_vector(V_HARQ_RV2);
-      n.sb_addr = x;
-      same_table(n, w);
-      n.send_packet = 0;
-      n.packet_outcome = PKT_NONE;
-      n.name = "flush";
-      dram.latency_at(x, x + s.sb_span() - 1, 0, 600, (s.sb_span() + 511) / 512);
-      host.submit(s);
-      host.submit(n);
-      wait_records();
-      expect_seen_code(n, ST_NO_DATA);
-      desc_addr = host.dring_base + 64 * n.ring_index;
-      if (dram.desc_done.exists(desc_addr)) n_ready = dram.desc_done[desc_addr] + timeout;
-      check_write_after_stored(s, n, n_ready, "flush's descriptor read and timeout over");
+      foreach (shapes[f]) begin
+        tb_job           w, s, n;
+        longint unsigned x;
+        longint unsigned desc_addr;
+        longint          n_ready = -1;
+        w = from_vector(V_HARQ_RV0);
+        if (shapes[f] != "") set_sb4(w, shapes[f]);
+        x = w.sb_addr;
+        submit_and_send(w);
+        wait_records();
+        s = stored_job(w);
+        n = from_vector(V_HARQ_RV2);
+        n.sb_addr = x;
+        same_table(n, w);
+        n.send_packet = 0;
+        n.packet_outcome = PKT_NONE;
+        n.name = "flush";
+        dram.latency_at(x, x + s.sb_span() - 1, 0, 600, (s.sb_span() + 511) / 512);
+        host.submit(s);
+        host.submit(n);
+        wait_records();
+        expect_seen_code(n, ST_NO_DATA);
+        desc_addr = host.dring_base + 64 * n.ring_index;
+        if (dram.desc_done.exists(desc_addr)) n_ready = dram.desc_done[desc_addr] + timeout;
+        check_write_after_stored(s, n, n_ready, "flush's descriptor read and timeout over");
+      end
     endtask
 
     // the stored job's header burst returned at once and its later bursts
     // 600 cycles after their addresses, write responses in one cycle, and
-    // a new-data job with its packet on the buffer behind it
+    // a new-data job with its packet on the buffer behind it, in each format
     task t_stored_newdata_order();
-      tb_job           w, s, n;
-      longint unsigned x;
+      string shapes[2] = '{"", "recommended"};
       host.init();
       load_table(0, "zero");
-      w = from_vector(V_HARQ_RV0);
-      x = w.sb_addr;
-      submit_and_send(w);
-      wait_records();
-      s = stored_job(w);
-      tb_check(s.sb_span() > 512, $sformatf("stimulus: %s reads one burst", s.describe()));
-      n = from_vector(V_HARQ_RV2);
-      n.sb_addr = x;
-      same_table(n, w);
-      n.name = "new data";
-      dram.latency_at(x, x + 31, 0, 1, 1);
-      dram.latency_at(x + 512, x + s.sb_span() - 1, 0, 600, (s.sb_span() - 1) / 512);
-      dram.latency_at(x, x + w.byte_span() - 1, 1, 1, 64);
-      host.submit(s);
-      submit_and_send(n);
-      wait_records();
-      expect_seen_code(n, ST_DECODED);
-      check_write_after_stored(s, n, n.accept_cycle + n.beats(), "new-data packet accepted");
+      foreach (shapes[f]) begin
+        tb_job           w, s, n;
+        longint unsigned x;
+        w = from_vector(V_HARQ_RV0);
+        if (shapes[f] != "") set_sb4(w, shapes[f]);
+        x = w.sb_addr;
+        submit_and_send(w);
+        wait_records();
+        s = stored_job(w);
+        tb_check(s.sb_span() > 512, $sformatf("stimulus: %s reads one burst", s.describe()));
+        n = from_vector(V_HARQ_RV2);
+        n.sb_addr = x;
+        same_table(n, w);
+        n.name = "new data";
+        dram.latency_at(x, x + 31, 0, 1, 1);
+        dram.latency_at(x + 512, x + s.sb_span() - 1, 0, 600, (s.sb_span() - 1) / 512);
+        dram.latency_at(x, x + w.byte_span() - 1, 1, 1, 64);
+        host.submit(s);
+        submit_and_send(n);
+        wait_records();
+        expect_seen_code(n, ST_DECODED);
+        check_write_after_stored(s, n, n.accept_cycle + n.beats(), "new-data packet accepted");
+      end
     endtask
 
     // read error on the last burst, after the data writes of earlier bursts
