@@ -38,6 +38,15 @@ REQUIRED = (
     "et_layer_stop_between_bg2",
     "et_layer_stop_deferred",
     "et_layer_pair_split",
+    "stored_decoded",
+    "stored_sb4",
+    "stored_skip",
+    "stored_reject",
+    "stored_read_error",
+    "stored_drain",
+    "stored_write_waits_read",
+    "stored_passed_over",
+    "stored_pair",
 )
 
 # Bins of the cross-feature regression: the job cross and the status code with

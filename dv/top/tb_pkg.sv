@@ -79,7 +79,9 @@ package sk_tb_pkg;
       "sb4_reject_levels", "sb4_restart", "sb4_flush", "sb4_pair", "sb4_write_error",
       "et_layer_stop_first_bg1", "et_layer_stop_first_bg2", "et_layer_stop_last_bg1",
       "et_layer_stop_last_bg2", "et_layer_stop_between_bg1", "et_layer_stop_between_bg2",
-      "et_layer_stop_deferred", "et_layer_pair_split"
+      "et_layer_stop_deferred", "et_layer_pair_split",
+      "stored_decoded", "stored_sb4", "stored_skip", "stored_reject", "stored_read_error",
+      "stored_drain", "stored_write_waits_read", "stored_passed_over", "stored_pair"
   };
   int unsigned cover_hits[string];
 
@@ -786,6 +788,12 @@ package sk_tb_pkg;
     longint              stored_read_done[longint unsigned];
     int                  stored_bursts = 0;
 
+    // a stored job's walk at its header beat and at its first error response:
+    // read bursts still lacking their last beat
+    bit                  stored_drain_header[longint unsigned];
+    bit                  stored_drain_error[longint unsigned];
+    bit                  stored_error_seen[longint unsigned];
+
     function new(virtual sk_tb_axi_if vif, virtual sk_tb_sys_if sys, tb_rng rng);
       this.vif = vif;
       this.sys = sys;
@@ -1011,6 +1019,19 @@ package sk_tb_pkg;
       stored_bursts++;
     endfunction
 
+    function void note_stored_beat(tb_txn_t t, bit err);
+      bit more = t.beat < t.len || stored_reads_out[t.base] > 1;
+      if (t.addr == t.base && t.beat == 0) begin
+        stored_drain_header[t.base] = more;
+        stored_drain_error[t.base] = 0;
+        stored_error_seen[t.base] = 0;
+      end
+      if (err && !stored_error_seen[t.base]) begin
+        stored_error_seen[t.base] = 1;
+        stored_drain_error[t.base] = more;
+      end
+    endfunction
+
     function void check_addr(string channel, int id, longint unsigned addr, int len,
                              logic [2:0] size, logic [1:0] burst, logic [3:0] cache,
                              logic [2:0] prot);
@@ -1158,6 +1179,7 @@ package sk_tb_pkg;
               data_writes_since_header[base] > 0)
             cover_hit("read_error_after_writes");
         end
+        if (rd_q[r_sel].stored_read) note_stored_beat(rd_q[r_sel], vif.rresp != 0);
         if (vif.rlast) begin
           log_event(LOG_R_LAST, rd_q[r_sel].id, rd_q[r_sel].addr, rd_q[r_sel].len, 0, '0);
           if (rd_q[r_sel].id == AXI_ID_DESC) desc_done[rd_q[r_sel].addr] = sys.cycle;
@@ -1577,6 +1599,14 @@ package sk_tb_pkg;
         ST_NO_BUFFER: cover_hit(reject ? "stored_reject" : "stored_read_error");
         default: ;
       endcase
+    endfunction
+
+    // Bursts were out at the beat that ended a NO_BUFFER job: its header beat
+    // for a rejected header, or its first error response.
+    function void cover_drain(tb_job j, bit read_error);
+      if (read_error ? dram.stored_drain_error.exists(j.sb_addr) && dram.stored_drain_error[j.sb_addr] :
+          dram.stored_drain_header.exists(j.sb_addr) && dram.stored_drain_header[j.sb_addr])
+        cover_hit("stored_drain");
     endfunction
 
     // A reset drops every job in flight. The first job of a pair may already
@@ -2197,6 +2227,8 @@ package sk_tb_pkg;
       if (j.stored) begin
         check_stored_status(j, raw[31:16]);
         check_untouched(j, "at its record");
+        if (raw[57]) cover_hit("stored_pair");
+        if (raw[19:16] == ST_NO_BUFFER) cover_drain(j, raw[20+FL_READ_ERROR]);
       end
 
       // a decode start lies between the submission and the record
