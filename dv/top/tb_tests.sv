@@ -542,6 +542,17 @@ package sk_tb_tests;
         "stored_matching":    t_stored_matching();
         "stored_timeout":     t_stored_timeout();
         "stored_packet_id":   t_stored_packet_id();
+        "stored_behind_writeback": t_stored_behind_writeback();
+        "stored_then_retx":   t_stored_then("retx");
+        "stored_then_flush":  t_stored_then("flush");
+        "stored_skipped_writers": t_stored_skipped_writers();
+        "stored_skip":        t_stored_skip();
+        "stored_pairs":       t_stored_pairs();
+        "stored_no_buffer_pair": t_stored_no_buffer_pair();
+        "stored_tb":          t_stored_tb();
+        "stored_reset_mid":   t_stored_reset_mid();
+        "throughput_stored":  t_throughput_stored();
+        "throughput_stored_sb4": t_throughput_stored("recommended");
         default: tb_error($sformatf("unknown test %s", name));
       endcase
       finish_test();
@@ -7552,6 +7563,566 @@ package sk_tb_tests;
       expect_seen_code(z, ST_DECODED);
       host.read(REG_STRAY_COUNT, value);
       tb_check(value == 2, $sformatf("STRAY_COUNT %0d, expected 2", value));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Stored jobs and the write-backs around them
+    // -------------------------------------------------------------------------
+    function int layout_zc();
+      return ZC_MAX >= 32 ? 32 : ZC_MAX;
+    endfunction
+
+    // Read bursts of a stored job, from its header read up to the next header
+    // read at the buffer, with the cycles of its header read and of the last
+    // data beat of its bursts
+    function int stored_reads(tb_job s, output longint header_read, output longint last_beat);
+      longint unsigned lo = s.sb_addr;
+      longint unsigned hi = s.sb_addr + s.sb_span() - 1;
+      int              at[$];
+      header_read = -1;
+      last_beat = -1;
+      for (int i = s.log_start; i < dram.log.size(); i++) begin
+        if (dram.log[i].kind != LOG_AR || dram.log[i].id != AXI_ID_SOFT || dram.log[i].addr < lo ||
+            dram.log[i].addr > hi)
+          continue;
+        if (dram.log[i].addr == lo) begin
+          if (header_read >= 0) break;
+          header_read = dram.log[i].cycle;
+        end
+        if (header_read >= 0) at.push_back(i);
+      end
+      foreach (at[k]) begin
+        for (int i = at[k] + 1; i < dram.log.size(); i++) begin
+          if (dram.log[i].kind == LOG_R_LAST && dram.log[i].id == AXI_ID_SOFT &&
+              dram.log[i].addr == dram.log[at[k]].addr) begin
+            if (dram.log[i].cycle > last_beat) last_beat = dram.log[i].cycle;
+            break;
+          end
+        end
+      end
+      return at.size();
+    endfunction
+
+    // nth soft-buffer read or write at addresses lo to hi from log entry from on
+    function longint nth_access(int kind, longint unsigned lo, longint unsigned hi, int from,
+                                int nth = 0);
+      for (int i = from; i < dram.log.size(); i++) begin
+        if (dram.log[i].kind != kind || dram.log[i].id != AXI_ID_SOFT || dram.log[i].addr < lo ||
+            dram.log[i].addr > hi)
+          continue;
+        if (nth == 0) return dram.log[i].cycle;
+        nth--;
+      end
+      return -1;
+    endfunction
+
+    // read bursts at the buffer with their last beat, from log entry from on
+    function int bursts_done(longint unsigned base, int span, int from);
+      int n = 0;
+      for (int i = from; i < dram.log.size(); i++)
+        if (dram.log[i].kind == LOG_R_LAST && dram.log[i].id == AXI_ID_SOFT &&
+            dram.log[i].addr >= base && dram.log[i].addr < base + span)
+          n++;
+      return n;
+    endfunction
+
+    // A stored job queued behind the write-back of its buffer, whose write
+    // responses come slowly, in each format
+    task t_stored_behind_writeback();
+      string shapes[2] = '{"", "recommended"};
+      host.init();
+      load_table(0, "uniform", 1);
+      foreach (shapes[f]) begin
+        tb_job           w, s;
+        tb_axi_event_t   responses[$];
+        longint          final_response = -1;
+        longint          fetched = -1;
+        longint          header_read, last_beat;
+        longint unsigned desc_addr;
+        w = process_first(1, layout_zc(), shapes[f]);
+        dram.latency_at(w.sb_addr, w.sb_addr + w.sb_span() - 1, 1, 400, 1000);
+        s = stored_job(w);
+        s.name = "behind its writer";
+        submit_and_send(w);
+        host.submit(s);
+        wait_records();
+        dram.lat_rules.delete();
+
+        log_at(LOG_B, w.sb_addr, w.sb_addr, responses);
+        foreach (responses[i])
+          if (final_response < 0 && !responses[i].word0[17] && responses[i].cycle >= w.submit_cycle)
+            final_response = responses[i].cycle;
+        void'(stored_reads(s, header_read, last_beat));
+        desc_addr = host.dring_base + 64 * s.ring_index;
+        if (dram.desc_done.exists(desc_addr)) fetched = dram.desc_done[desc_addr];
+        tb_note($sformatf("%s: descriptor read in cycle %0d, writer's final header response in cycle %0d, header read in cycle %0d",
+                          s.describe(), fetched, final_response, header_read));
+        expect_seen_code(w, ST_DECODED);
+        expect_seen_code(s, ST_DECODED);
+        tb_check(final_response >= 0 && header_read > final_response,
+                 $sformatf("%s header read in cycle %0d, writer's final header response in cycle %0d",
+                           s.describe(), header_read, final_response));
+        tb_check(fetched >= 0 && fetched < final_response && header_read - final_response <= 64,
+                 $sformatf("stimulus: %s not waiting for the write-back (descriptor in cycle %0d, final header response %0d, header read %0d)",
+                           s.describe(), fetched, final_response, header_read));
+        if (shapes[f] == "") compare_repeat(w, s, 0);
+      end
+    endtask
+
+    // A stored job with slow reads, followed at once on its buffer by a job
+    // with fast writes: a retransmission or a new transmission (what "retx"),
+    // or a new-data job whose packet never comes (what "flush"). The later
+    // job's first write must follow the stored job's last read beat, and the
+    // run must show that it was held there.
+    task t_stored_then(string what);
+      string cases[$];
+      host.init();
+      load_table(0, "uniform", 1);
+      if (what == "retx") cases = '{"retx", "retx 4-bit", "new data"};
+      else cases = '{"flush", "flush 4-bit"};
+      foreach (cases[c]) begin
+        tb_job           w, s, y, later;
+        string           shape = cases[c] inside {"retx 4-bit", "flush 4-bit"} ? "recommended" : "";
+        longint unsigned base;
+        int              span, bursts;
+        longint          header_read, last_beat, write, ready;
+        w = process_first(1, layout_zc(), shape);
+        base = w.sb_addr;
+        span = w.byte_span();
+        submit_and_send(w);
+        wait_records();
+
+        dram.latency_at(base, base + span - 1, 0, 200, 1000);
+        dram.latency_at(base, base + span - 1, 1, 60, 1000);
+        dram.gap_pct = 40;
+        s = stored_job(w);
+        if (cases[c] inside {"retx", "retx 4-bit"}) begin
+          y = process_retx(w);
+        end else begin
+          y = process_first(1, w.zc, shape);
+          y.sb_addr = base;
+          y.name = "new data";
+        end
+        host.submit(s);
+        if (what == "flush") begin
+          y.send_packet = 0;
+          y.packet_outcome = PKT_NONE;
+          y.name = "flush";
+          later = from_vector(V_SMOKE_BG2);
+          host.submit(y);
+          submit_and_send(later);
+        end else begin
+          submit_and_send(y);
+        end
+        wait_records();
+        dram.lat_rules.delete();
+        dram.gap_pct = 10;
+
+        expect_seen_code(s, ST_DECODED);
+        if (what == "flush") begin
+          expect_seen_code(y, ST_NO_DATA);
+          expect_seen_code(later, ST_DECODED);
+        end else if (y.new_data) begin
+          expect_seen_code(y, ST_DECODED);
+        end else begin
+          expect_combined(y);
+        end
+
+        // what made the later job's first write ready: its header read, its
+        // packet, or the packet that ended it
+        bursts = stored_reads(s, header_read, last_beat);
+        write = nth_access(LOG_AW, base, base + span - 1, s.log_start);
+        if (!y.new_data) ready = nth_access(LOG_AR, base, base, s.log_start, 1);
+        else if (what == "flush") ready = later.accept_cycle;
+        else ready = y.accept_cycle;
+        tb_note($sformatf("%s: %0d read bursts from cycle %0d, last read beat in cycle %0d; %s ready in cycle %0d, first write in cycle %0d, %0d cycles after the last read beat",
+                          cases[c], bursts, header_read, last_beat, y.describe(), ready, write,
+                          write - last_beat));
+        tb_check(bursts > 1 && write > last_beat,
+                 $sformatf("%s: first write of %s in cycle %0d, last read beat of %s in cycle %0d",
+                           cases[c], y.describe(), write, s.describe(), last_beat));
+        tb_check(ready >= 0 && ready < last_beat,
+                 $sformatf("stimulus: %s: %s ready in cycle %0d, not before the last read beat in cycle %0d",
+                           cases[c], y.describe(), ready, last_beat));
+        if (y.new_data)
+          tb_check(write - last_beat <= 64,
+                   $sformatf("stimulus: %s: first write %0d cycles after the last read beat, not held by the reads",
+                             cases[c], write - last_beat));
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Skipped writers and skipped stored jobs
+    // -------------------------------------------------------------------------
+    task invalidate_bank_1();
+      byte image[];
+      table_image("uniform", 2, image);
+      host.load_offsets(1, image, OFS_IMAGE_ADDR + 64'h2000, 1, 1);
+    endtask
+
+    // Retransmissions that end DEADLINE_SKIP and BANK_INVALID still write
+    // back, and stored jobs then decode their buffers.
+    task t_stored_skipped_writers();
+      string shapes[2] = '{"", "recommended"};
+      tb_job writers[$], stored[$];
+      host.init();
+      load_table(0, "uniform", 1);
+      invalidate_bank_1();
+      foreach (shapes[f]) begin
+        for (int k = 0; k < 2; k++) begin
+          tb_job first = process_first(1 + k, pick_small_zc(), shapes[f]);
+          tb_job r = process_retx(first);
+          if (k == 0) begin
+            r.deadline = timer.time_at(sys.cycle);
+            r.name = "writer, deadline past";
+          end else begin
+            r.ofs_bank = 1;
+            r.name = "writer, invalid bank";
+          end
+          submit_and_send(first);
+          submit_and_send(r);
+          writers.push_back(r);
+        end
+      end
+      wait_records();
+      foreach (writers[i]) begin
+        tb_job s = stored_job(writers[i]);
+        s.ofs_bank = 0;
+        s.deadline = 64'hFFFF_FFFF_FFFF_FFFF;
+        host.submit(s);
+        stored.push_back(s);
+      end
+      wait_records();
+      foreach (writers[i]) begin
+        expect_seen_code(writers[i], i % 2 == 0 ? ST_DEADLINE : ST_BANK_INVALID);
+        expect_flags(writers[i], 0, (1 << FL_HDR_REJECT) | (1 << FL_WRITE_ERROR));
+        expect_seen_code(stored[i], ST_DECODED);
+        if (!writers[i].nibbles())
+          tb_check(loads_differing(writers[i], stored[i]) == 0,
+                   $sformatf("%s loads other values than its skipped writer combined",
+                             stored[i].describe()));
+      end
+    endtask
+
+    // Stored jobs that end DEADLINE_SKIP and BANK_INVALID write nothing, and
+    // the stored job and retransmission behind them find the buffer as it was.
+    task t_stored_skip();
+      string shapes[2] = '{"", "recommended"};
+      host.init();
+      load_table(0, "uniform", 1);
+      invalidate_bank_1();
+      foreach (shapes[f]) begin
+        tb_job first, w, late, no_bank, after, r;
+        tb_job skipped[2];
+        first = process_first(1, pick_small_zc(), shapes[f]);
+        w = process_retx(first);
+        submit_and_send(first);
+        submit_and_send(w);
+        wait_records();
+
+        late = stored_job(w);
+        late.deadline = timer.time_at(sys.cycle);
+        late.name = "stored, deadline past";
+        no_bank = stored_job(w);
+        no_bank.ofs_bank = 1;
+        no_bank.name = "stored, invalid bank";
+        after = stored_job(w);
+        host.submit(late);
+        host.submit(no_bank);
+        host.submit(after);
+        wait_records();
+        skipped = '{late, no_bank};
+        expect_seen_code(late, ST_DEADLINE);
+        expect_seen_code(no_bank, ST_BANK_INVALID);
+        expect_seen_code(after, ST_DECODED);
+        foreach (skipped[i])
+          tb_check(skipped[i].recorded && skipped[i].record_raw[37:32] == 0 &&
+                   !skipped[i].record_raw[57] && skipped[i].out_packet == null,
+                   $sformatf("%s: iterations %0d, paired %0b, packet %0b", skipped[i].describe(),
+                             skipped[i].record_raw[37:32], skipped[i].record_raw[57],
+                             skipped[i].out_packet != null));
+        tb_check(nth_access(LOG_AW, w.sb_addr, w.sb_addr + w.byte_span() - 1, late.log_start) < 0,
+                 $sformatf("soft-buffer write at %h during the stored jobs", w.sb_addr));
+        if (!w.nibbles()) compare_repeat(w, after, 0);
+
+        r = process_retx(first);
+        submit_and_send(r);
+        wait_records();
+        expect_combined(r);
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Pairs
+    // -------------------------------------------------------------------------
+    // Half stored jobs pair with stored and with stream partners, in both
+    // orders, behind a leader. The writers of each group have equal coverage,
+    // so every job of the group takes the same R.
+    task t_stored_pairs();
+      tb_job writers[$];
+      int    zcs[3] = '{8, HALF_LANES, 4};
+      pair_setup();
+      for (int g = 0; g < 3; g++) begin
+        tb_job a = half_job(g == 1 ? 2 : 1, zcs[g], g == 2 ? 1 : 0);
+        tb_job b = partner(a);
+        if (g == 1) begin
+          set_sb4(a, "recommended");
+          set_sb4(b, "spread");
+        end
+        pair_submit(a);
+        pair_submit(b);
+        writers.push_back(a);
+        writers.push_back(b);
+      end
+      wait_records(300000);
+      for (int g = 0; g < 3; g++) begin
+        tb_job wa = writers[2*g];
+        tb_job wb = writers[2*g+1];
+        tb_job firsts[3], seconds[3];
+        firsts = '{stored_job(wa), stored_job(wa), partner(wa)};
+        seconds = '{stored_job(wb), partner(wa), stored_job(wb)};
+        for (int k = 0; k < 3; k++) begin
+          pair_submit(leader_job());
+          pair_submit(firsts[k]);
+          pair_submit(seconds[k]);
+          expect_pair(firsts[k], seconds[k]);
+        end
+      end
+      wait_records(400000);
+    endtask
+
+    // A NO_BUFFER half job between two half jobs that match it and each
+    // other, while a held output sink keeps both hard-decision buffers. The
+    // jobs around it are not adjacent, and the two behind it pair.
+    task t_stored_no_buffer_pair();
+      tb_job  w, lead, a, n, c, d;
+      longint release_cycle;
+      pair_setup();
+      w = half_job(1, 8);
+      pair_submit(w);
+      wait_records(300000);
+
+      release_cycle = sys.cycle + 20000;
+      sink.hold_until = release_cycle;
+      lead = leader_job();
+      a = partner(w);
+      n = stored_job(w);
+      set_sb4(n, "spread");
+      n.name = "stored, other format";
+      c = partner(w);
+      d = stored_job(w);
+      pair_submit(lead);
+      pair_submit(a);
+      pair_submit(n);
+      pair_submit(c);
+      pair_submit(d);
+      expect_alone(a);
+      expect_pair(c, d);
+      wait_records(300000);
+
+      expect_no_buffer(n, FL_HDR_REJECT);
+      tb_check(n.recorded && n.record_raw[191:128] == 0 && n.record_raw[255:192] == 0 &&
+               n.record_raw[37:32] == 0 && !n.record_raw[57],
+               $sformatf("%s: t_start %0d, t_finish %0d, iterations %0d, paired %0b", n.describe(),
+                         n.record_raw[191:128], n.record_raw[255:192], n.record_raw[37:32],
+                         n.record_raw[57]));
+      tb_note($sformatf("%s finished in cycle %0d, leader's TLAST in cycle %0d, sink released in cycle %0d",
+                        a.describe(), a.finish_cycle, lead.tlast_cycle, release_cycle));
+      tb_check(a.finish_cycle >= 0 && a.finish_cycle < release_cycle && lead.tlast_cycle > a.finish_cycle,
+               "stimulus: both hard-decision buffers not held when the job ahead of the NO_BUFFER job finished");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Transport blocks
+    // -------------------------------------------------------------------------
+    function tb_job stored_codeblock(tb_job writer, int context_id);
+      tb_job s = stored_job(writer);
+      s.tb_mark = 1;
+      s.tb_context = context_id;
+      s.cb_index = writer.cb_index;
+      s.cb_count = writer.cb_count;
+      s.transport = writer.transport;
+      s.part_index = writer.part_index;
+      s.name = {writer.name, " stored"};
+      return s;
+    endfunction
+
+    // A TB decoded by stream jobs, then twice more by stored jobs with
+    // another table, the second time with codeblock 1 on a header of the
+    // other format
+    task t_stored_tb();
+      tb_transport x;
+      tb_job       xs[$], ys[$], zs[$];
+      tb_setup();
+      load_table(1, "uniform", 1, 1, 1);
+      for (int n = 0; n < group_size(TBG_GENERAL); n++) begin
+        x = transport(TBG_GENERAL, n);
+        if (x.count >= 3 && !x.altered) break;
+      end
+      if (!(x.count >= 3 && !x.altered)) begin
+        tb_error("stimulus: no general TB of three codeblocks or more that passes its CRC");
+        return;
+      end
+      post_tb(x, 0, xs);
+      wait_records();
+
+      foreach (xs[r]) begin
+        tb_job s = stored_codeblock(xs[r], 1);
+        s.ofs_bank = 1;
+        s.want_tb_flags = r == x.count - 1 ? TBF_CLOSED : 0;
+        ys.push_back(s);
+      end
+      sb.add_posting(ys);
+      foreach (ys[r]) host.submit(ys[r]);
+      wait_records();
+
+      foreach (xs[r]) begin
+        tb_job s = stored_codeblock(xs[r], 1);
+        s.ofs_bank = 1;
+        if (r == 1) begin
+          set_sb4(s, "spread");
+          s.name = {s.name, ", other format"};
+        end
+        s.want_tb_flags = r == x.count - 1 ? TBF_CLOSED | TBF_INCOMPLETE : 0;
+        zs.push_back(s);
+      end
+      foreach (zs[r]) host.submit(zs[r]);
+      wait_records();
+
+      foreach (ys[r]) expect_tb(ys[r], ST_DECODED, r == x.count - 1 ? TBF_CLOSED : 0);
+      foreach (ys[r])
+        tb_check(ys[r].recorded && !ys[r].final_status[4+FL_CRC_FAIL],
+                 $sformatf("stimulus: %s failed its codeblock CRC", ys[r].describe()));
+      expect_no_buffer(zs[1], FL_HDR_REJECT);
+      foreach (zs[r])
+        if (r != 1) expect_tb(zs[r], ST_DECODED, r == x.count - 1 ? TBF_CLOSED | TBF_INCOMPLETE : 0);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Reset
+    // -------------------------------------------------------------------------
+    // A reset while a stored job's reads are out, once a burst has its last
+    // beat, with a STATUS read in the first cycle after it. The buffer keeps
+    // its bytes, and the stored job posted again decodes it.
+    task t_stored_reset_mid();
+      string shapes[2] = '{"", "spread"};
+      host.init();
+      load_table(0, "uniform", 1);
+      foreach (shapes[f]) begin
+        tb_job           w, s, again;
+        logic [7:0]      old_bytes[$];
+        longint unsigned base;
+        int              span, done, out;
+        int              changed = 0;
+        int              waited = 0;
+        w = process_first(1, layout_zc(), shapes[f]);
+        base = w.sb_addr;
+        span = w.sb_span();
+        submit_and_send(w);
+        wait_records();
+        for (int i = 0; i < span; i++) old_bytes.push_back(dram.read_byte(base + i));
+
+        dram.latency_at(base, base + span - 1, 0, 150, 1000);
+        s = stored_job(w);
+        host.submit(s);
+        do begin
+          @(posedge sys.clk);
+          waited++;
+          done = bursts_done(base, span, s.log_start);
+          out = dram.stored_reads_out.exists(base) ? dram.stored_reads_out[base] : 0;
+        end while (!(done > 0 && out > 0 && !host.apb_busy) && waited < 100000);
+        tb_note($sformatf("reset in cycle %0d with %0d bursts of %s done and %0d out", sys.cycle,
+                          done, s.describe(), out));
+        tb_check(done > 0 && out > 0, "stimulus: no stored job's walk under way at the reset");
+        host.apb_busy = 1;
+        assert_reset();
+        repeat (7) @(negedge sys.clk);
+        first_cycle_status_read();
+        host.service_on = 1;
+        dram.lat_rules.delete();
+
+        for (int i = 0; i < span; i++) if (dram.read_byte(base + i) !== old_bytes[i]) changed++;
+        tb_check(changed == 0, $sformatf("%0d bytes of the buffer at %h changed by the reset stored job",
+                                         changed, base));
+        tb_check(!s.recorded, $sformatf("%s recorded although reset", s.describe()));
+
+        // the model takes the buffer as memory holds it
+        for (int i = 0; i < span; i++) sk_model_sb_set(base, i, dram.read_byte(base + i));
+        sb.adopt_buffer(base, span);
+        host.init();
+        load_table(0, "uniform", 1);
+        again = stored_job(w);
+        again.name = "stored again";
+        host.submit(again);
+        wait_records();
+        expect_seen_code(again, ST_DECODED);
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Throughput
+    // -------------------------------------------------------------------------
+    // Back-to-back stored jobs at BG1, Zc 384 and 8 iterations on buffers that
+    // HARQ processes wrote first
+    task t_throughput_stored(string shape = "");
+      tb_job  writers[$], jobs[$];
+      int     count = 6;
+      longint gap_max = 0;
+      if (ZC_MAX < 384) begin
+        tb_error("throughput_stored runs on the product build");
+        return;
+      end
+      void'($value$plusargs("jobs=%d", count));
+      host.init();
+      load_table(0, "uniform", 1);
+      source.gap_pct = 0;
+      sink.ready_pct = 100;
+      for (int i = 0; i < count; i++) begin
+        tb_job first = large_job(1, 2, 25344, 0, 66 * 384, 0, 0);
+        tb_job r;
+        if (shape != "") set_sb4(first, shape);
+        first.et_enable = 0;
+        first.min_iter = 1;
+        first.max_iter = 8;
+        r = process_retx(first);
+        r.qm = 8;
+        r.e = 8 * 2000;
+        noisy_zero_codeword(r);
+        submit_and_send(first);
+        submit_and_send(r);
+        writers.push_back(r);
+      end
+      wait_records();
+      foreach (writers[i]) begin
+        tb_job s = stored_job(writers[i]);
+        s.et_enable = 0;
+        s.min_iter = 1;
+        s.max_iter = 8;
+        jobs.push_back(s);
+        host.submit(s);
+      end
+      wait_records();
+
+      foreach (jobs[i]) begin
+        expect_seen_code(jobs[i], ST_DECODED);
+        tb_check(sk_model_job_rows(jobs[i].handle) == 46,
+                 $sformatf("stimulus: %s has R = %0d", jobs[i].describe(),
+                           sk_model_job_rows(jobs[i].handle)));
+      end
+      for (int i = 1; i < jobs.size(); i++) begin
+        longint gap = jobs[i].finish_cycle - jobs[i-1].finish_cycle;
+        int decode_time = sk_model_job_cycles(jobs[i].handle);
+        tb_note($sformatf("THROUGHPUT stored job %0d: finish %0d cycles after the previous, T = %0d, start %0d cycles after the previous finish",
+                          jobs[i].job_id, gap, decode_time,
+                          jobs[i].decode_cycle - jobs[i-1].finish_cycle));
+        tb_check(jobs[i].finish_cycle >= 0 && gap <= decode_time + 64,
+                 $sformatf("stored job %0d finished %0d cycles after the previous, limit T + 64 = %0d",
+                           jobs[i].job_id, gap, decode_time + 64));
+        if (gap > gap_max) gap_max = gap;
+      end
+      tb_note($sformatf("THROUGHPUT stored jobs (%s format): largest completion spacing %0d cycles, limit T + 64 = %0d",
+                        shape == "" ? "byte" : "4-bit", gap_max,
+                        sk_model_decode_time(0, 46, 8) + 64));
     endtask
 
   endclass
