@@ -51,32 +51,43 @@ REQUIRED = (
 
 # Bins of the cross-feature regression: the job cross and the status code with
 # each event, less the bins that the specification rules out (Verification
-# Plan, section 18)
-XFEAT_CODES = ("decoded", "invalid", "no_data", "length_error", "deadline_skip", "bank_invalid")
+# Plan, sections 18 and 20.4)
+XFEAT_CODES = ("decoded", "invalid", "no_data", "length_error", "deadline_skip", "bank_invalid",
+               "no_buffer")
+XFEAT_EVERY_CODE = XFEAT_CODES
 XFEAT_EVENT_CODES = {
-    "read_error": ("decoded", "deadline_skip", "bank_invalid"),
+    "read_error": ("decoded", "deadline_skip", "bank_invalid", "no_buffer"),
     "write_error_data": ("decoded", "deadline_skip", "bank_invalid"),
     "write_error_header": ("decoded", "no_data", "length_error", "deadline_skip", "bank_invalid"),
     "nodata_timeout": ("invalid", "no_data"),
-    "time_forward": XFEAT_CODES,
-    "time_backward": XFEAT_CODES,
-    "reload_idle_bank": XFEAT_CODES,
-    "reload_busy_bank": XFEAT_CODES,
-    "stray": XFEAT_CODES,
+    "time_forward": XFEAT_EVERY_CODE,
+    "time_backward": XFEAT_EVERY_CODE,
+    "reload_idle_bank": XFEAT_EVERY_CODE,
+    "reload_busy_bank": XFEAT_EVERY_CODE,
+    "stray": XFEAT_EVERY_CODE,
 }
+
+
+def xfeat_job_bin_allowed(kind, paired, code):
+    if paired == "pair":
+        return code in ("decoded", "deadline_skip")
+    if kind == "stream":
+        return code != "no_buffer"
+    return code not in ("no_data", "length_error")
 
 
 def xfeat_bins():
     bins = []
     for code in XFEAT_CODES:
-        for paired in ("alone", "pair"):
-            if paired == "pair" and code not in ("decoded", "deadline_skip"):
-                continue
-            for image in (0, 1):
-                for marked in ("untb", "tb"):
-                    for term in ("off", "iter", "layer"):
-                        for storage in ("byte", "sb4"):
-                            bins.append(f"xf_{storage}_{term}_{paired}_{marked}_ofs{image}_{code}")
+        for kind in ("stream", "stored"):
+            for paired in ("alone", "pair"):
+                if not xfeat_job_bin_allowed(kind, paired, code):
+                    continue
+                for image in (0, 1):
+                    for marked in ("untb", "tb"):
+                        for term in ("off", "iter", "layer"):
+                            for storage in ("byte", "sb4"):
+                                bins.append(f"xf_{kind}_{storage}_{term}_{paired}_{marked}_ofs{image}_{code}")
     for event, codes in XFEAT_EVENT_CODES.items():
         bins.extend(f"xfe_{event}_{code}" for code in codes)
     return bins

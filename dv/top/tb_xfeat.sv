@@ -16,7 +16,9 @@ package sk_tb_xfeat;
   localparam int TERM_OFF = 0;
   localparam int TERM_ITERATION = 1;
   localparam int TERM_LAYER = 2;
-  localparam int CODES = 6;
+  localparam int CODES = 7;
+  localparam int STREAM = 0;
+  localparam int STORED = 1;
 
   // events, as bits of a job's event mask
   localparam int EV_READ_ERROR = 0;
@@ -35,30 +37,36 @@ package sk_tb_xfeat;
       "time_backward", "reload_idle_bank", "reload_busy_bank", "stray"
   };
   localparam string CODE_NAMES[CODES] = '{
-      "decoded", "invalid", "no_data", "length_error", "deadline_skip", "bank_invalid"
+      "decoded", "invalid", "no_data", "length_error", "deadline_skip", "bank_invalid", "no_buffer"
   };
+  localparam string KIND_NAMES[2] = '{"stream", "stored"};
   localparam string TERM_NAMES[3] = '{"off", "iter", "layer"};
 
-  // Interface Specification, section 17: a paired record is DECODED or
-  // DEADLINE_SKIP, since a pair needs a valid bank and two loaded jobs
-  function automatic bit job_bin_allowed(int paired, int code);
-    return !paired || code == ST_DECODED || code == ST_DEADLINE;
+  // Interface Specification, sections 9.2, 17 and 19.3: a paired record is
+  // DECODED or DEADLINE_SKIP, since a pair needs a valid bank and two loaded
+  // jobs, only a stored job ends NO_BUFFER, and a stored job never awaits data
+  function automatic bit job_bin_allowed(int kind, int paired, int code);
+    if (paired) return code == ST_DECODED || code == ST_DEADLINE;
+    if (kind == STORED) return !(code inside {ST_NO_DATA, ST_LENGTH_ERROR});
+    return code != ST_NO_BUFFER;
   endfunction
 
-  // Interface Specification, sections 9.3, 10.3 and 10.5
+  // Interface Specification, sections 9.3, 10.3, 10.5 and 19.3
   function automatic bit event_bin_allowed(int event_id, int code);
     case (event_id)
-      EV_READ_ERROR, EV_WRITE_DATA: return code inside {ST_DECODED, ST_DEADLINE, ST_BANK_INVALID};
-      EV_WRITE_HEADER: return code != ST_INVALID;
+      EV_READ_ERROR: return code inside {ST_DECODED, ST_DEADLINE, ST_BANK_INVALID, ST_NO_BUFFER};
+      EV_WRITE_DATA: return code inside {ST_DECODED, ST_DEADLINE, ST_BANK_INVALID};
+      EV_WRITE_HEADER: return !(code inside {ST_INVALID, ST_NO_BUFFER});
       EV_TIMEOUT: return code inside {ST_INVALID, ST_NO_DATA};
       default: return 1;
     endcase
   endfunction
 
-  function automatic string job_bin_name(int format, int term, int paired, int marked, int image,
-                                         int code);
-    return $sformatf("xf_%s_%s_%s_%s_ofs%0d_%s", format ? "sb4" : "byte", TERM_NAMES[term],
-                     paired ? "pair" : "alone", marked ? "tb" : "untb", image, CODE_NAMES[code]);
+  function automatic string job_bin_name(int kind, int format, int term, int paired, int marked,
+                                         int image, int code);
+    return $sformatf("xf_%s_%s_%s_%s_%s_ofs%0d_%s", KIND_NAMES[kind], format ? "sb4" : "byte",
+                     TERM_NAMES[term], paired ? "pair" : "alone", marked ? "tb" : "untb", image,
+                     CODE_NAMES[code]);
   endfunction
 
   function automatic string event_bin_name(int event_id, int code);
@@ -67,6 +75,7 @@ package sk_tb_xfeat;
 
   // one bin of the job cross, which a job is built to reach
   typedef struct {
+    int kind;
     int format;
     int term;
     int paired;
@@ -87,6 +96,10 @@ package sk_tb_xfeat;
     // soft-buffer pool and the job that last set each buffer's geometry
     longint unsigned pool[$];
     tb_job           pool_last[int];
+    bit              pool_stored[int];
+
+    // stored jobs drawn (+stored=0 leaves them out)
+    int              stored_jobs = 1;
 
     // offset banks as the test loaded them: image format and CRC result
     int              bank_format[2];
@@ -139,21 +152,23 @@ package sk_tb_xfeat;
     // marking, so the two jobs of a pair can take two neighbouring bins.
     function void build_targets();
       for (int code = 0; code < CODES; code++)
-        for (int paired = 0; paired < 2; paired++)
-          for (int image = 0; image < 2; image++)
-            for (int marked = 0; marked < 2; marked++)
-              for (int term = 0; term < 3; term++)
-                for (int format = 0; format < 2; format++) begin
-                  xf_target_t t;
-                  if (!job_bin_allowed(paired, code)) continue;
-                  t.format = format;
-                  t.term = term;
-                  t.paired = paired;
-                  t.marked = marked;
-                  t.image = image;
-                  t.code = code;
-                  targets.push_back(t);
-                end
+        for (int kind = 0; kind < 2; kind++)
+          for (int paired = 0; paired < 2; paired++)
+            for (int image = 0; image < 2; image++)
+              for (int marked = 0; marked < 2; marked++)
+                for (int term = 0; term < 3; term++)
+                  for (int format = 0; format < 2; format++) begin
+                    xf_target_t t;
+                    if (!job_bin_allowed(kind, paired, code)) continue;
+                    t.kind = kind;
+                    t.format = format;
+                    t.term = term;
+                    t.paired = paired;
+                    t.marked = marked;
+                    t.image = image;
+                    t.code = code;
+                    targets.push_back(t);
+                  end
     endfunction
 
     // Step n of the walk. A fixed stride coprime to the bin count spreads the
@@ -172,12 +187,21 @@ package sk_tb_xfeat;
     // every feature drawn on its own, a pair only with a code it can end with
     function xf_target_t random_target();
       xf_target_t t;
+      t.kind = rng.chance(20) ? STORED : STREAM;
       t.format = rng.range(0, 1);
       t.term = rng.range(0, 2);
       t.marked = rng.range(0, 1);
       t.image = rng.range(0, 1);
-      t.code = rng.range(0, CODES - 1);
-      t.paired = rng.chance(20) && job_bin_allowed(1, t.code);
+      do t.code = rng.range(0, CODES - 1); while (!job_bin_allowed(t.kind, 0, t.code));
+      t.paired = rng.chance(20) && job_bin_allowed(t.kind, 1, t.code);
+      return t;
+    endfunction
+
+    // the stream job of the same bin, for runs without stored jobs
+    function xf_target_t streamed(xf_target_t t);
+      if (stored_jobs) return t;
+      t.kind = STREAM;
+      if (t.code == ST_NO_BUFFER) t.code = ST_DECODED;
       return t;
     endfunction
 
@@ -191,7 +215,7 @@ package sk_tb_xfeat;
     endfunction
 
     function string target_name(xf_target_t t);
-      return job_bin_name(t.format, t.term, t.paired, t.marked, t.image, t.code);
+      return job_bin_name(t.kind, t.format, t.term, t.paired, t.marked, t.image, t.code);
     endfunction
 
     function string recorded_name(tb_job j);
@@ -199,7 +223,7 @@ package sk_tb_xfeat;
       int code = int'(j.record_raw[19:16]);
       int image = job_image.exists(j.job_id) ? job_image[j.job_id] : 0;
       if (code >= CODES) return "";
-      return job_bin_name(j.sb_format, term, j.paired, j.tb_mark, image, code);
+      return job_bin_name(j.stored, j.sb_format, term, j.paired, j.tb_mark, image, code);
     endfunction
 
     // a bin missed by its job, or lost with it in a reset, is drawn again,
@@ -241,6 +265,7 @@ package sk_tb_xfeat;
       int              next_target;
       void'($value$plusargs("jobs=%d", job_count));
       void'($value$plusargs("seed=%d", seed));
+      void'($value$plusargs("stored=%d", stored_jobs));
       env.test_name = "xfeat_random";
       build_targets();
 
@@ -270,10 +295,11 @@ package sk_tb_xfeat;
           t = walk_target(next_target++);
           walked++;
         end
+        t = streamed(t);
         draw_traffic();
         draw_events();
         if (t.paired) begin
-          xf_target_t second = walk_target(next_target);
+          xf_target_t second = streamed(walk_target(next_target));
           if (!again && !free && walked < job_count && second.paired && second.image == t.image &&
               second.marked == t.marked) begin
             next_target++;
@@ -402,7 +428,8 @@ package sk_tb_xfeat;
     // APP, and never reaches it when it is invalid or has no usable packet.
     function bit past_bank(tb_job j);
       int code = job_code.exists(j.job_id) ? job_code[j.job_id] : ST_DECODED;
-      return j.writes_seen > 0 || j.dropped || code inside {ST_INVALID, ST_NO_DATA, ST_LENGTH_ERROR};
+      return j.writes_seen > 0 || j.dropped ||
+             code inside {ST_INVALID, ST_NO_DATA, ST_LENGTH_ERROR, ST_NO_BUFFER};
     endfunction
 
     function bit bank_quiet(int bank);
@@ -688,6 +715,10 @@ package sk_tb_xfeat;
       tb_job j;
       int    slot = -1;
       int    bank;
+      if (t.kind == STORED) begin
+        make_stored(t);
+        return;
+      end
       if (t.marked) begin
         j = marked_job();
         draw_format(j, t.format);
@@ -704,7 +735,10 @@ package sk_tb_xfeat;
         draw_buffer_error(j, t.code);
       plan(j, t);
       submit(j, t.code);
-      if (slot >= 0 && t.code != ST_INVALID) pool_last[slot] = j;
+      if (slot >= 0 && t.code != ST_INVALID) begin
+        pool_last[slot] = j;
+        pool_stored[slot] = 0;
+      end
     endtask
 
     // A leader, then two half jobs meant to pair: a planted pair of two
@@ -737,6 +771,8 @@ package sk_tb_xfeat;
       end
       draw_format(a, t.format);
       draw_format(b, second.format);
+      if (t.kind == STORED) stored_of(a, bank, a);
+      if (second.kind == STORED) stored_of(b, bank, b);
       draw_termination(a, t.term);
       draw_termination(b, second.term);
       a.ofs_bank = bank;
@@ -756,6 +792,169 @@ package sk_tb_xfeat;
     endtask
 
     // -------------------------------------------------------------------------
+    // Stored jobs
+    // -------------------------------------------------------------------------
+    // the model's header at a buffer, as the jobs posted so far leave it
+    function bit header_usable(tb_job s);
+      logic [255:0] header;
+      for (int b = 0; b < 32; b++) header[8*b+:8] = 8'(sk_model_sb_get(s.sb_addr, b));
+      return s.header_verdict(header) == HDR_USABLE;
+    endfunction
+
+    // The last stream job on a pool buffer of the format whose header a
+    // stored job can use, or else a new process on a pool buffer, posted now
+    task pool_writer(int format, output tb_job writer, output int slot);
+      int    bank;
+      tb_job fresh;
+      for (int tries = 0; tries < 8; tries++) begin
+        slot = rng.range(0, pool.size() - 1);
+        if (!pool_last.exists(slot) || pool_last[slot].sb_format != format ||
+            (pool_stored.exists(slot) && pool_stored[slot]))
+          continue;
+        writer = pool_last[slot];
+        if (header_usable(env.stored_job(writer))) return;
+      end
+      fresh = env.random_job();
+      draw_length(fresh);
+      draw_format(fresh, format);
+      draw_termination(fresh, rng.range(0, 2));
+      noise(fresh);
+      fresh.sb_addr = pool[slot];
+      fresh.name = "stored job's writer";
+      choose_bank(rng.range(0, 1), 1, bank);
+      fresh.ofs_bank = bank;
+      submit(fresh, ST_DECODED);
+      pool_last[slot] = fresh;
+      pool_stored[slot] = 0;
+      writer = fresh;
+      count("stored_writer");
+    endtask
+
+    // The stream job j is posted unmarked on its own buffer, with a valid
+    // bank and no deadline, and s is a stored job on that buffer with the
+    // marking j had.
+    task stored_of(tb_job j, int bank, output tb_job s);
+      bit          mark = j.tb_mark;
+      int          context_id = j.tb_context;
+      int          index = j.cb_index;
+      int          total = j.cb_count;
+      tb_transport transport = j.transport;
+      int          part = j.part_index;
+      string       name = j.name;
+      j.tb_mark = 0;
+      j.tb_context = 0;
+      j.cb_index = 0;
+      j.cb_count = 0;
+      j.transport = null;
+      j.part_index = -1;
+      j.want_tb_flags = -1;
+      j.ofs_bank = bank;
+      j.deadline = 64'hFFFF_FFFF_FFFF_FFFF;
+      j.name = {j.name, " writer"};
+      submit(j, ST_DECODED);
+      s = env.stored_job(j);
+      s.tb_mark = mark;
+      s.tb_context = context_id;
+      s.cb_index = index;
+      s.cb_count = total;
+      s.transport = transport;
+      s.part_index = part;
+      s.want_tb_flags = -1;
+      s.name = {name, " stored"};
+      count("stored_writer");
+    endtask
+
+    // the descriptor rules that apply to a stored job
+    function void stored_invalid(tb_job j);
+      int rule = rng.range(0, j.tb_mark ? 6 : 5);
+      if (rule == 5 && !j.nibbles()) rule = 1;
+      case (rule)
+        0: j.zc = 17;
+        1: j.new_data = 1;
+        2: begin
+          if (j.max_iter > 30) j.max_iter = 30;
+          j.min_iter = j.max_iter + 1;
+        end
+        3: j.max_iter = 33 + rng.range(0, 30);
+        4: j.sb_addr = j.sb_addr + 64 * rng.range(1, 7);
+        5: j.sb_levels[3] = j.sb_levels[2];
+        default: j.cb_index = j.cb_count + rng.range(0, 3);
+      endcase
+      j.name = {j.name, " invalid"};
+    endfunction
+
+    // A buffer that the stored job cannot use: a read error on a beat of a
+    // usable buffer (cause 0), another format (1) or other levels (2). A
+    // header found unusable for the read error gives NO_BUFFER by itself.
+    task no_buffer(tb_job j, int cause, int format);
+      longint unsigned a;
+      int              data = j.nibbles() ? (j.ncb + 63) / 64 : (j.ncb + 31) / 32;
+      if (cause == 1) begin
+        draw_format(j, format);
+        j.name = {j.name, " other format"};
+        return;
+      end
+      if (cause == 2) begin
+        sb_table_t levels = j.sb_levels;
+        for (int tries = 0; tries < 8 && levels == j.sb_levels; tries++) begin
+          int i = rng.range(1, SB_LEVELS - 1);
+          levels[i] = rng.chance(50) ? levels[i] + 1 : levels[i] - 1;
+          if (levels[i] > MAG_MAX || !sb_table_valid(levels)) levels = j.sb_levels;
+        end
+        if (levels == j.sb_levels) env.level_table(levels[1] == 1 ? "high" : "low", levels);
+        j.sb_levels = levels;
+        j.name = {j.name, " other levels"};
+        return;
+      end
+      wait_buffer(j.sb_addr);
+      if (j.header_verdict(env.dram.read_beat(j.sb_addr)) != HDR_USABLE) begin
+        j.name = {j.name, " unusable header"};
+        return;
+      end
+      a = j.sb_addr + 32 * (rng.chance(20) ? 0 : rng.range(1, data));
+      env.dram.error_at(a, a + 31, 0, 1);
+      j.read_error = a == j.sb_addr ? RERR_HEADER : RERR_DATA;
+      j.name = {j.name, " read error"};
+      tag_job(j, EV_READ_ERROR);
+      count("stored_read_error");
+    endtask
+
+    // A stored job alone: on a pool buffer whose last job is a stream job, or
+    // marked, on the buffer of an unmarked writer of its codeblock posted
+    // just ahead of it. A NO_BUFFER target takes a writer of the other format
+    // when its cause is the format.
+    task make_stored(xf_target_t t);
+      tb_job j, writer;
+      int    slot = -1;
+      int    bank;
+      int    cause = 0;
+      int    writer_format = t.format;
+      if (t.code == ST_NO_BUFFER) begin
+        cause = rng.range(0, t.format == SB_FORMAT_NIBBLE ? 2 : 1);
+        if (cause == 1) writer_format = 1 - t.format;
+      end
+      if (t.marked) begin
+        tb_job m = marked_job();
+        draw_format(m, writer_format);
+        choose_bank(rng.range(0, 1), 1, bank);
+        stored_of(m, bank, j);
+      end else begin
+        pool_writer(writer_format, writer, slot);
+        j = env.stored_job(writer);
+      end
+      draw_termination(j, t.term);
+      choose_bank(t.image, t.code == ST_BANK_INVALID ? 0 : t.code == ST_DECODED ||
+                  t.code == ST_DEADLINE ? 1 : -1, bank);
+      j.ofs_bank = bank;
+      draw_deadline(j, t.code);
+      if (t.code == ST_INVALID) stored_invalid(j);
+      if (t.code == ST_NO_BUFFER) no_buffer(j, cause, t.format);
+      plan(j, t);
+      submit(j, t.code);
+      if (slot >= 0) pool_stored[slot] = 1;
+    endtask
+
+    // -------------------------------------------------------------------------
     // Submission, strays and the no-data timeout
     // -------------------------------------------------------------------------
     task submit(tb_job j, int code);
@@ -768,8 +967,10 @@ package sk_tb_xfeat;
       end else begin
         env.submit_and_send(j);
       end
-      if (j.send_packet) trailing.delete();
-      else trailing.push_back(j);
+      if (!j.stored) begin
+        if (j.send_packet) trailing.delete();
+        else trailing.push_back(j);
+      end
       if (trailing.size() > 0 && rng.chance(35)) wait_timeout();
     endtask
 
@@ -879,7 +1080,7 @@ package sk_tb_xfeat;
         int    image = job_image.exists(j.job_id) ? job_image[j.job_id] : 0;
         string name;
         if (code >= CODES) continue;
-        name = job_bin_name(j.sb_format, term, j.paired, j.tb_mark, image, code);
+        name = job_bin_name(j.stored, j.sb_format, term, j.paired, j.tb_mark, image, code);
         job_hits[name] = job_hits.exists(name) ? job_hits[name] + 1 : 1;
         for (int e = 0; e < EVENTS; e++) begin
           if (!events[e]) continue;
@@ -888,8 +1089,9 @@ package sk_tb_xfeat;
         end
       end
       foreach (targets[i]) begin
-        string name = job_bin_name(targets[i].format, targets[i].term, targets[i].paired,
-                                   targets[i].marked, targets[i].image, targets[i].code);
+        string name = job_bin_name(targets[i].kind, targets[i].format, targets[i].term,
+                                   targets[i].paired, targets[i].marked, targets[i].image,
+                                   targets[i].code);
         int unsigned n = job_hits.exists(name) ? job_hits[name] : 0;
         $display("COVER %s %0d", name, n);
         job_bins++;
