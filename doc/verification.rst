@@ -2048,6 +2048,15 @@ write error, because a stored job writes nothing, and with the no-data
 timeout, because a stored job never awaits data. The event cross then has 49
 required bins, so ``cover_summary`` will require 409 bins of this test.
 
+The walk of section 18.1 then runs over the 360 required job bins, and step n
+takes bin (181 n) modulo 360. A stored target is built on a buffer whose last
+job is a stream job. When no such buffer holds a usable header of the target's
+format, or when the target is marked, an unmarked writer is posted first, and
+its own record counts in the stream bins. A NO_BUFFER target takes a writer of
+the other format, other levels or a planted read error on a usable header. The
+option ``+stored=0`` builds the stream job of each bin instead, for a tree
+whose block does not yet take stored jobs.
+
 20.5 Cover points
 -----------------
 
