@@ -794,26 +794,34 @@ package sk_tb_xfeat;
     // -------------------------------------------------------------------------
     // Stored jobs
     // -------------------------------------------------------------------------
-    // the model's header at a buffer, as the jobs posted so far leave it
-    function bit header_usable(tb_job s);
+    // The model's header at the writer's buffer, as the jobs posted so far
+    // leave it, checked for a stored job with the writer's geometry and table
+    function bit header_usable(tb_job writer);
+      tb_job        probe = new(0, writer.bg, writer.zc);
       logic [255:0] header;
-      for (int b = 0; b < 32; b++) header[8*b+:8] = 8'(sk_model_sb_get(s.sb_addr, b));
-      return s.header_verdict(header) == HDR_USABLE;
+      probe.ncb = writer.ncb;
+      probe.filler = writer.filler;
+      env.same_table(probe, writer);
+      for (int b = 0; b < 32; b++) header[8*b+:8] = 8'(sk_model_sb_get(writer.sb_addr, b));
+      return probe.header_verdict(header) == HDR_USABLE;
     endfunction
 
     // The last stream job on a pool buffer of the format whose header a
     // stored job can use, or else a new process on a pool buffer, posted now
     task pool_writer(int format, output tb_job writer, output int slot);
       int    bank;
+      int    usable[$];
       tb_job fresh;
-      for (int tries = 0; tries < 8; tries++) begin
-        slot = rng.range(0, pool.size() - 1);
-        if (!pool_last.exists(slot) || pool_last[slot].sb_format != format ||
-            (pool_stored.exists(slot) && pool_stored[slot]))
-          continue;
+      foreach (pool[p])
+        if (pool_last.exists(p) && pool_last[p].sb_format == format &&
+            !(pool_stored.exists(p) && pool_stored[p]) && header_usable(pool_last[p]))
+          usable.push_back(p);
+      if (usable.size() > 0) begin
+        slot = usable[rng.range(0, usable.size() - 1)];
         writer = pool_last[slot];
-        if (header_usable(env.stored_job(writer))) return;
+        return;
       end
+      slot = rng.range(0, pool.size() - 1);
       fresh = env.random_job();
       draw_length(fresh);
       draw_format(fresh, format);
