@@ -724,6 +724,7 @@ package sk_tb_pkg;
     int              len;
     bit              err;
     logic [31:0]     word0;
+    bit              stored;
   } tb_axi_event_t;
 
   typedef struct {
@@ -1108,6 +1109,7 @@ package sk_tb_pkg;
             cover_hit("header_read_waits");
         end
         log_event(LOG_AR, t.id, t.addr, t.len, 0, '0);
+        log[log.size()-1].stored = t.stored_read;
         rd_q.push_back(t);
         reads_accepted++;
       end
@@ -1539,15 +1541,21 @@ package sk_tb_pkg;
       return span;
     endfunction
 
+    // buffers of two jobs overlap, so that one can write what the other reads
+    function bit overlaps(tb_job a, tb_job b);
+      return a.sb_addr < b.sb_addr + untouched_span(b) && b.sb_addr < a.sb_addr + untouched_span(a);
+    endfunction
+
     // Once no earlier job on its buffer lacks its record, a stored job's
-    // buffer is the one it reads.
+    // buffer is the one it reads. An invalid stored job may name an address
+    // inside another job's buffer.
     function void take_snapshots();
       foreach (pending[i]) begin
         tb_job j = pending[i];
         bit    earlier = 0;
         if (!j.stored || j.sb_before_known) continue;
         for (int k = 0; k < i; k++)
-          if (pending[k].sb_addr == j.sb_addr && writes_buffer(pending[k])) earlier = 1;
+          if (overlaps(pending[k], j) && writes_buffer(pending[k])) earlier = 1;
         if (earlier) continue;
         j.sb_before.delete();
         for (int b = 0; b < untouched_span(j); b++)
@@ -1563,7 +1571,7 @@ package sk_tb_pkg;
       int first = -1;
       if (!j.sb_before_known) return;
       foreach (pending[i])
-        if (pending[i] != j && pending[i].order > j.order && pending[i].sb_addr == j.sb_addr &&
+        if (pending[i] != j && pending[i].order > j.order && overlaps(pending[i], j) &&
             writes_buffer(pending[i]))
           return;
       foreach (j.sb_before[b]) begin
@@ -2054,8 +2062,9 @@ package sk_tb_pkg;
         limit = base + dram.buffer_span[base];
       while (last >= 0 && !(dram.log[last].kind == LOG_B && dram.log[last].addr == base)) last--;
       for (int i = log_mark.exists(base) ? log_mark[base] + 1 : j.log_start; i <= last; i++) begin
+        // reads of stored jobs between the write-backs belong to no stream job
         if (dram.log[i].id != AXI_ID_SOFT || dram.log[i].addr < base || dram.log[i].addr >= limit ||
-            !(dram.log[i].kind inside {LOG_AR, LOG_AW}))
+            !(dram.log[i].kind inside {LOG_AR, LOG_AW}) || dram.log[i].stored)
           continue;
         if (dram.log[i].addr + 32 * (dram.log[i].len + 1) > top) outside++;
         if (dram.log[i].kind == LOG_AR) reads += dram.log[i].len + 1;
