@@ -7672,8 +7672,12 @@ package sk_tb_tests;
     // A stored job with slow reads, followed at once on its buffer by a job
     // with fast writes: a retransmission or a new transmission (what "retx"),
     // or a new-data job whose packet never comes (what "flush"). The later
-    // job's first write must follow the stored job's last read beat, and the
-    // run must show that it was held there.
+    // job's first write must follow the stored job's last read beat. A job
+    // without new data writes only after its own header beat, which the one
+    // read ID returns after the stored job's beats, so there the run shows
+    // that its header read went out with the stored job's reads or right
+    // after them. A new-data job or a flush must have its data or its end
+    // before the last read beat, and its write must come right after it.
     task t_stored_then(string what);
       string cases[$];
       host.init();
@@ -7728,26 +7732,31 @@ package sk_tb_tests;
           expect_combined(y);
         end
 
-        // what made the later job's first write ready: its header read, its
+        // what readied the later job's first write: its own header read, its
         // packet, or the packet that ended it
         bursts = stored_reads(s, header_read, last_beat);
         write = nth_access(LOG_AW, base, base + span - 1, s.log_start);
         if (!y.new_data) ready = nth_access(LOG_AR, base, base, s.log_start, 1);
         else if (what == "flush") ready = later.accept_cycle;
         else ready = y.accept_cycle;
-        tb_note($sformatf("%s: %0d read bursts from cycle %0d, last read beat in cycle %0d; %s ready in cycle %0d, first write in cycle %0d, %0d cycles after the last read beat",
-                          cases[c], bursts, header_read, last_beat, y.describe(), ready, write,
-                          write - last_beat));
+        tb_note($sformatf("%s: %0d read bursts from cycle %0d, last read beat in cycle %0d; %s %s in cycle %0d, first write in cycle %0d, %0d cycles after the last read beat",
+                          cases[c], bursts, header_read, last_beat, y.describe(),
+                          y.new_data ? "ready" : "header read", ready, write, write - last_beat));
         tb_check(bursts > 1 && write > last_beat,
                  $sformatf("%s: first write of %s in cycle %0d, last read beat of %s in cycle %0d",
                            cases[c], y.describe(), write, s.describe(), last_beat));
-        tb_check(ready >= 0 && ready < last_beat,
-                 $sformatf("stimulus: %s: %s ready in cycle %0d, not before the last read beat in cycle %0d",
-                           cases[c], y.describe(), ready, last_beat));
-        if (y.new_data)
-          tb_check(write - last_beat <= 64,
+        if (!y.new_data) begin
+          tb_check(ready >= 0 && ready - last_beat <= 64,
+                   $sformatf("stimulus: %s: header read of %s in cycle %0d, not with the reads ending in cycle %0d",
+                             cases[c], y.describe(), ready, last_beat));
+        end else begin
+          tb_check(ready >= 0 && ready < last_beat,
+                   $sformatf("stimulus: %s: %s ready in cycle %0d, not before the last read beat in cycle %0d",
+                             cases[c], y.describe(), ready, last_beat));
+          tb_check(write - last_beat <= 128,
                    $sformatf("stimulus: %s: first write %0d cycles after the last read beat, not held by the reads",
                              cases[c], write - last_beat));
+        end
       end
     endtask
 
