@@ -807,9 +807,9 @@ package sk_tb_xfeat;
     endfunction
 
     // The last stream job on a pool buffer of the format whose header a
-    // stored job can use, or else a new process on a pool buffer, posted now
-    task pool_writer(int format, output tb_job writer, output int slot);
-      int    bank;
+    // stored job can use, or else a new process on a pool buffer on the
+    // bank given, posted now
+    task pool_writer(int format, int bank, output tb_job writer, output int slot);
       int    usable[$];
       tb_job fresh;
       foreach (pool[p])
@@ -829,7 +829,6 @@ package sk_tb_xfeat;
       noise(fresh);
       fresh.sb_addr = pool[slot];
       fresh.name = "stored job's writer";
-      choose_bank(rng.range(0, 1), 1, bank);
       fresh.ofs_bank = bank;
       submit(fresh, ST_DECODED);
       pool_last[slot] = fresh;
@@ -930,29 +929,31 @@ package sk_tb_xfeat;
     // A stored job alone: on a pool buffer whose last job is a stream job, or
     // marked, on the buffer of an unmarked writer of its codeblock posted
     // just ahead of it. A NO_BUFFER target takes a writer of the other format
-    // when its cause is the format.
+    // when its cause is the format. A writer posted just ahead takes the
+    // other bank when that one is valid, since with the same bank it would
+    // pair with the stored job.
     task make_stored(xf_target_t t);
       tb_job j, writer;
       int    slot = -1;
-      int    bank;
+      int    bank, writer_bank;
       int    cause = 0;
       int    writer_format = t.format;
       if (t.code == ST_NO_BUFFER) begin
         cause = rng.range(0, t.format == SB_FORMAT_NIBBLE ? 2 : 1);
         if (cause == 1) writer_format = 1 - t.format;
       end
+      choose_bank(t.image, t.code == ST_BANK_INVALID ? 0 : t.code == ST_DECODED ||
+                  t.code == ST_DEADLINE ? 1 : -1, bank);
+      writer_bank = bank_valid[1-bank] ? 1 - bank : bank;
       if (t.marked) begin
         tb_job m = marked_job();
         draw_format(m, writer_format);
-        choose_bank(rng.range(0, 1), 1, bank);
-        stored_of(m, bank, j);
+        stored_of(m, writer_bank, j);
       end else begin
-        pool_writer(writer_format, writer, slot);
+        pool_writer(writer_format, writer_bank, writer, slot);
         j = env.stored_job(writer);
       end
       draw_termination(j, t.term);
-      choose_bank(t.image, t.code == ST_BANK_INVALID ? 0 : t.code == ST_DECODED ||
-                  t.code == ST_DEADLINE ? 1 : -1, bank);
       j.ofs_bank = bank;
       draw_deadline(j, t.code);
       if (t.code == ST_INVALID) stored_invalid(j);
