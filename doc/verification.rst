@@ -2074,7 +2074,9 @@ The walk of section 18.1 then runs over the 360 required job bins, and step n
 takes bin (181 n) modulo 360. A stored target is built on a buffer whose last
 job is a stream job. When no such buffer holds a usable header of the target's
 format, or when the target is marked, an unmarked writer is posted first, and
-its own record counts in the stream bins. A NO_BUFFER target takes a writer of
+its own record counts in the stream bins. Such a writer takes the other
+offset bank when that one is valid, because a half job with the stored job's
+bank right ahead of it would pair with it. A NO_BUFFER target gets a writer of
 the other format, other levels or a planted read error on a usable header. The
 option ``+stored=0`` builds the stream job of each bin instead, for a tree
 whose block does not yet take stored jobs.
