@@ -79,7 +79,9 @@ package sk_tb_pkg;
       "sb4_reject_levels", "sb4_restart", "sb4_flush", "sb4_pair", "sb4_write_error",
       "et_layer_stop_first_bg1", "et_layer_stop_first_bg2", "et_layer_stop_last_bg1",
       "et_layer_stop_last_bg2", "et_layer_stop_between_bg1", "et_layer_stop_between_bg2",
-      "et_layer_stop_deferred", "et_layer_pair_split"
+      "et_layer_stop_deferred", "et_layer_pair_split",
+      "stored_decoded", "stored_sb4", "stored_skip", "stored_reject", "stored_read_error",
+      "stored_drain", "stored_write_waits_read", "stored_passed_over", "stored_pair"
   };
   int unsigned cover_hits[string];
 
@@ -794,6 +796,12 @@ package sk_tb_pkg;
     longint              stored_read_done[longint unsigned];
     int                  stored_bursts = 0;
 
+    // a stored job's walk at its header beat and at its first error response:
+    // read bursts still lacking their last beat
+    bit                  stored_drain_header[longint unsigned];
+    bit                  stored_drain_error[longint unsigned];
+    bit                  stored_error_seen[longint unsigned];
+
     function new(virtual sk_tb_axi_if vif, virtual sk_tb_sys_if sys, tb_rng rng);
       this.vif = vif;
       this.sys = sys;
@@ -1034,6 +1042,19 @@ package sk_tb_pkg;
       if (t.addr < base || t.addr + 32 * (t.len + 1) > base + job.sb_span()) job.stored_outside++;
     endfunction
 
+    function void note_stored_beat(tb_txn_t t, bit err);
+      bit more = t.beat < t.len || stored_reads_out[t.base] > 1;
+      if (t.addr == t.base && t.beat == 0) begin
+        stored_drain_header[t.base] = more;
+        stored_drain_error[t.base] = 0;
+        stored_error_seen[t.base] = 0;
+      end
+      if (err && !stored_error_seen[t.base]) begin
+        stored_error_seen[t.base] = 1;
+        stored_drain_error[t.base] = more;
+      end
+    endfunction
+
     function void check_addr(string channel, int id, longint unsigned addr, int len,
                              logic [2:0] size, logic [1:0] burst, logic [3:0] cache,
                              logic [2:0] prot);
@@ -1182,6 +1203,7 @@ package sk_tb_pkg;
               data_writes_since_header[base] > 0)
             cover_hit("read_error_after_writes");
         end
+        if (rd_q[r_sel].stored_read) note_stored_beat(rd_q[r_sel], vif.rresp != 0);
         if (vif.rlast) begin
           log_event(LOG_R_LAST, rd_q[r_sel].id, rd_q[r_sel].addr, rd_q[r_sel].len, 0, '0);
           if (rd_q[r_sel].id == AXI_ID_DESC) desc_done[rd_q[r_sel].addr] = sys.cycle;
@@ -1541,15 +1563,21 @@ package sk_tb_pkg;
       return span;
     endfunction
 
+    // buffers of two jobs overlap, so that one can write what the other reads
+    function bit overlaps(tb_job a, tb_job b);
+      return a.sb_addr < b.sb_addr + untouched_span(b) && b.sb_addr < a.sb_addr + untouched_span(a);
+    endfunction
+
     // Once no earlier job on its buffer lacks its record, a stored job's
-    // buffer is the one it reads.
+    // buffer is the one it reads. An invalid stored job may name an address
+    // inside another job's buffer.
     function void take_snapshots();
       foreach (pending[i]) begin
         tb_job j = pending[i];
         bit    earlier = 0;
         if (!j.stored || j.sb_before_known) continue;
         for (int k = 0; k < i; k++)
-          if (pending[k].sb_addr == j.sb_addr && writes_buffer(pending[k])) earlier = 1;
+          if (overlaps(pending[k], j) && writes_buffer(pending[k])) earlier = 1;
         if (earlier) continue;
         j.sb_before.delete();
         for (int b = 0; b < untouched_span(j); b++)
@@ -1565,7 +1593,7 @@ package sk_tb_pkg;
       int first = -1;
       if (!j.sb_before_known) return;
       foreach (pending[i])
-        if (pending[i] != j && pending[i].order > j.order && pending[i].sb_addr == j.sb_addr &&
+        if (pending[i] != j && pending[i].order > j.order && overlaps(pending[i], j) &&
             writes_buffer(pending[i]))
           return;
       foreach (j.sb_before[b]) begin
@@ -1634,6 +1662,14 @@ package sk_tb_pkg;
         tb_check(j.stored_bursts <= 8,
                  $sformatf("%s read %0d bursts after a rejected header, at most 8", name,
                            j.stored_bursts));
+    endfunction
+
+    // Bursts were out at the beat that ended a NO_BUFFER job: its header beat
+    // for a rejected header, or its first error response.
+    function void cover_drain(tb_job j, bit read_error);
+      if (read_error ? dram.stored_drain_error.exists(j.sb_addr) && dram.stored_drain_error[j.sb_addr] :
+          dram.stored_drain_header.exists(j.sb_addr) && dram.stored_drain_header[j.sb_addr])
+        cover_hit("stored_drain");
     endfunction
 
     // A reset drops every job in flight. The first job of a pair may already
@@ -2082,6 +2118,7 @@ package sk_tb_pkg;
         limit = base + dram.buffer_span[base];
       while (last >= 0 && !(dram.log[last].kind == LOG_B && dram.log[last].addr == base)) last--;
       for (int i = log_mark.exists(base) ? log_mark[base] + 1 : j.log_start; i <= last; i++) begin
+        // reads of stored jobs between the write-backs belong to no stream job
         if (dram.log[i].id != AXI_ID_SOFT || dram.log[i].addr < base || dram.log[i].addr >= limit ||
             !(dram.log[i].kind inside {LOG_AR, LOG_AW}) || dram.log[i].stored)
           continue;
@@ -2256,6 +2293,8 @@ package sk_tb_pkg;
         check_stored_status(j, raw[31:16]);
         check_stored_reads(j, raw[31:16]);
         check_untouched(j, "at its record");
+        if (raw[57]) cover_hit("stored_pair");
+        if (raw[19:16] == ST_NO_BUFFER) cover_drain(j, raw[20+FL_READ_ERROR]);
       end
 
       // a decode start lies between the submission and the record
