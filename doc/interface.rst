@@ -818,7 +818,14 @@ The count runs only for the ingest head, so it never ends a stored job, and a
 stored job ahead of the ingest head neither clears nor holds it. While a
 stored job is the oldest queued job and the stream job behind it awaits a
 packet that never comes, the count runs for the stream job, which ends
-NO_DATA, and the stored job is decoded.
+NO_DATA, and the stored job is decoded. A count that reaches NODATA_TIMEOUT
+in the cycle in which a stored job is handed on ends the ingest head in the
+next cycle in which the count runs, and a packet for the ingest head that
+comes before that cycle is accepted.
+
+Rate recovery takes a job only while a deinterleave store is free and its
+hand-off queue to the load stage has room. A run of stored jobs can fill that
+queue while the load stage is busy, and the count then pauses with it.
 
 The count during a held packet prevents a hang. When eight jobs await data,
 the queue is full, so the descriptor of the packet at the port cannot be read.
@@ -1038,12 +1045,16 @@ until the last data beat of its last read burst, including the bursts that it
 drains after a rejected header or a read error (section 19.3). The first write
 of a later job to a buffer at the same address (its pending header, or the
 pending header of a flush) waits until no read of an earlier stored job at
-that address is outstanding. With the rule above, a read never overtakes an
+that address is outstanding. The load stage takes one job at a time, so that
+write also comes after the stored job's header read. With the rule above, a
+read never overtakes an
 outstanding write to the same buffer, and a write never overtakes an earlier
 job's read of it. The reads of a later job do not wait for the reads of an
 earlier stored job, and a stored job's header read waits for earlier
-write-backs like any other access. With the stored bit 0 in every job no
-access waits for a read.
+write-backs like any other access. A retransmission after a stored job cannot
+overtake its reads at all, because its own header read, on the same read ID,
+returns after them, so the rule acts on new-data jobs and flushes. With the
+stored bit 0 in every job no access waits for a read.
 
 10.5 Jobs without usable data
 -----------------------------
