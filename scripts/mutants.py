@@ -3,7 +3,7 @@
 # mutants.py : draw and run one-line RTL faults
 # =============================================================================
 #
-# draw  picks lines of the unit RTL once, through shuf with the committed
+# draw  picks lines of the shipped RTL once, through shuf with the committed
 #       random source, half in control logic and half in datapath, gives each
 #       a fault from a fixed list of operators and writes dv/mutants.tsv.
 #       A table that exists only grows (--add), and --since REV limits the
@@ -26,7 +26,11 @@ RANDOM_SOURCE = "dv/mutants_random_source.txt"
 ENABLED = "dv/mutants_enabled.txt"
 WAIVERS = "dv/mutants_waivers.txt"
 WAIVERS_MAX = 2
-UNIT_DIRS = ("rtl/dec", "rtl/input", "rtl/front", "rtl/out")
+DRAW_ROOT = "rtl"
+DRAW_EXCLUDED = ("rtl/gen/", "rtl/cfg/", "rtl/ram/models/")
+TOP_FILE = "rtl/sk_ldpc_top.sv"
+LINK_DIR = "rtl/if/"
+TOP_TEST = "top:clean_stop:1"
 COLUMNS = ("id", "file", "line", "class", "operator", "old", "new", "test", "status")
 TREE = ("Makefile", "tools", "rtl", "dv", "scripts")
 DEFAULT_TEST = "top:smoke_bg1:1"
@@ -239,9 +243,11 @@ def write_table(path, rows, columns=COLUMNS, header=HEADER):
 # Draw
 # -----------------------------------------------------------------------------
 def unit_files():
-    listed = subprocess.run(["git", "ls-files", *UNIT_DIRS], cwd=REPO, check=True,
+    """Shipped RTL: no checkers, bind files, packages, generated tables or RAM models."""
+    listed = subprocess.run(["git", "ls-files", DRAW_ROOT], cwd=REPO, check=True,
                             capture_output=True, text=True).stdout.split()
     return sorted(path for path in listed if path.endswith(".sv")
+                  and not path.startswith(DRAW_EXCLUDED)
                   and not re.search(r"_(chk|bind|pkg)\.sv$", path))
 
 
@@ -264,10 +270,25 @@ def test_files():
     return tests
 
 
+def instantiates(parent, module, sources):
+    """True when the parent module's own file instances the module."""
+    if parent not in sources:
+        return False
+    with open(os.path.join(REPO, sources[parent]), encoding="utf-8") as handle:
+        return re.search(r"^\s*" + re.escape(module) + r"\s*(#|\w)", handle.read(), re.M) is not None
+
+
 def test_for(path, tests):
+    """The unit test of the module, of its parent, else a top-level test."""
     module = os.path.splitext(os.path.basename(path))[0]
     for name, (files, duts) in tests.items():
         if module in duts:
+            return f"unit:{name}"
+    if path == TOP_FILE or path.startswith(LINK_DIR):
+        return TOP_TEST
+    sources = {os.path.splitext(os.path.basename(item))[0]: item for item in unit_files()}
+    for name, (files, duts) in tests.items():
+        if any(instantiates(dut, module, sources) for dut in duts):
             return f"unit:{name}"
     for name, (files, _) in tests.items():
         if path in files:
@@ -282,8 +303,8 @@ def committed(path):
 
 
 def changed_lines(since):
-    """Lines of the committed unit RTL that are new or changed after commit since."""
-    result = subprocess.run(["git", "diff", "--unified=0", since, "HEAD", "--", *UNIT_DIRS], cwd=REPO,
+    """Lines of the committed RTL that are new or changed after commit since."""
+    result = subprocess.run(["git", "diff", "--unified=0", since, "HEAD", "--", DRAW_ROOT], cwd=REPO,
                             check=True, capture_output=True, text=True)
     changed = set()
     path = None
