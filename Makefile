@@ -273,9 +273,11 @@ formal: $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_DIR)/$(proof)/result)
 # -----------------------------------------------------------------------------
 # scripts/mutants.py runs the rows of dv/mutants.tsv whose test is listed in
 # dv/mutants_enabled.txt (MUTANT_IDS picks rows by id), each in its own copy
-# of the tree. A row that survives, does not build or lost its line fails the
-# target. The compile rules below tell a build error from a kill.
-MUTANT_IDS ?=
+# of the tree, MUTANT_JOBS rows at once. A row that survives, does not build
+# or lost its line fails the target. The compile rules below tell a build
+# error from a kill.
+MUTANT_IDS  ?=
+MUTANT_JOBS ?= 1
 
 $(BUILD_DIR)/compile/unit/%/result: FORCE
 	@mkdir -p $(@D)
@@ -289,7 +291,7 @@ $(BUILD_DIR)/compile/top/%/result: FORCE
 
 mutants:
 	@command -v $(SIM_TOOL) > /dev/null || { echo "mutants: the simulator is not installed"; exit 1; }
-	python3 scripts/mutants.py run --build $(BUILD_DIR) $(MUTANT_IDS)
+	python3 scripts/mutants.py run --build $(BUILD_DIR) --jobs $(MUTANT_JOBS) $(MUTANT_IDS)
 	formal/mutants/run.sh $$(sed -e 's/\#.*//' dv/mutants_waivers.txt | awk 'NF {print $$1}')
 
 # Each row of dv/checker_faults.tsv plants a one-line fault in its own copy of

@@ -14,11 +14,13 @@
 #       dv/mutants_waivers.txt, two at most.
 
 import argparse
+import concurrent.futures
 import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
 
 REPO = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = "dv/mutants.tsv"
@@ -452,32 +454,35 @@ def run(args):
     if len(waivers) > WAIVERS_MAX or not all(waivers.values()):
         print(f"mutants: {WAIVERS} holds more than {WAIVERS_MAX} waivers or one without a reason")
         return 1
-    failed = 0
-    for row in rows:
-        if args.ids and row["id"] not in args.ids:
-            continue
-        unit = row["test"].split(":")[1]
-        if enabled is not None and unit not in enabled:
-            continue
+    picked = [row for row in rows if (not args.ids or row["id"] in args.ids)
+              and (enabled is None or row["test"].split(":")[1] in enabled)]
+    lock = threading.Lock()
+
+    def run_row(row):
         folder = os.path.join(REPO, args.build, "mutants", row["id"])
         copy_tree(folder)
         if not apply_fault(folder, row):
-            row["status"] = "line-gone"
+            status = "line-gone"
         else:
             build, runs = test_targets(row["test"])
             if not make(folder, build, args.limit) or "pass" not in results(folder, build):
-                row["status"] = "did-not-build"
+                status = "did-not-build"
             elif not make(folder, runs, args.limit):
-                row["status"] = "survived"
+                status = "survived"
             else:
-                row["status"] = "killed" if "fail" in results(folder, runs) else "survived"
-        waived = row["status"] == "survived" and row["id"] in waivers
+                status = "killed" if "fail" in results(folder, runs) else "survived"
+        waived = status == "survived" and row["id"] in waivers
         note = f" (waived: {waivers[row['id']]})" if waived else ""
-        print(f"{row['id']}  {row['file']}:{row['line']}  {row['operator']:17} {row['test']:24} {row['status']}{note}")
-        if row["status"] != "killed" and not waived:
-            failed += 1
-        write_table(table, rows)
-    return 1 if failed else 0
+        with lock:
+            row["status"] = status
+            print(f"{row['id']}  {row['file']}:{row['line']}  {row['operator']:17} {row['test']:24} {status}{note}",
+                  flush=True)
+            write_table(table, rows)
+        return status == "killed" or waived
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        outcomes = list(pool.map(run_row, picked))
+    return 0 if all(outcomes) else 1
 
 
 def main():
@@ -491,6 +496,7 @@ def main():
     run_parser.add_argument("--all", action="store_true", help="every row, not only enabled tests")
     run_parser.add_argument("--build", default="build")
     run_parser.add_argument("--limit", type=int, default=900, help="wall-clock seconds a step")
+    run_parser.add_argument("--jobs", type=int, default=1, help="rows run at once, each in its own copy")
     run_parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
     os.chdir(REPO)
