@@ -274,8 +274,9 @@ formal: $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_DIR)/$(proof)/result)
 # scripts/mutants.py runs the rows of dv/mutants.tsv whose test is listed in
 # dv/mutants_enabled.txt (MUTANT_IDS picks rows by id), each in its own copy
 # of the tree, MUTANT_JOBS rows at once. A row that survives, does not build
-# or lost its line fails the target. The compile rules below tell a build
-# error from a kill.
+# or lost its line fails the target, unless dv/mutants_waivers.txt lists the
+# survivor. The proofs of the rows proved equivalent then run. The compile
+# rules below tell a build error from a kill.
 MUTANT_IDS  ?=
 MUTANT_JOBS ?= 1
 
@@ -292,7 +293,7 @@ $(BUILD_DIR)/compile/top/%/result: FORCE
 mutants:
 	@command -v $(SIM_TOOL) > /dev/null || { echo "mutants: the simulator is not installed"; exit 1; }
 	python3 scripts/mutants.py run --build $(BUILD_DIR) --jobs $(MUTANT_JOBS) $(MUTANT_IDS)
-	formal/mutants/run.sh $$(sed -e 's/\#.*//' dv/mutants_waivers.txt | awk 'NF {print $$1}')
+	formal/mutants/run.sh $$(python3 scripts/mutants.py proved)
 
 # Each row of dv/checker_faults.tsv plants a one-line fault in its own copy of
 # the tree and runs its test there, which must fail and name the row's

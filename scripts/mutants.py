@@ -10,8 +10,11 @@
 #       draw to lines added or changed after commit REV.
 # run   applies each row to a copy of the tree in build/mutants/ID/, builds
 #       and runs the row's test there and records the outcome in the table.
-#       A survivor passes only with a waiver and its reason in
-#       dv/mutants_waivers.txt, two at most.
+#       A survivor passes only when dv/mutants_waivers.txt lists it. A
+#       listed row whose reason begins with "equivalent" and that has a proof
+#       in formal/mutants/ is proved equivalent, and every other listed row is
+#       a waiver, two at most.
+# proved prints the rows with a proof, for formal/mutants/run.sh.
 
 import argparse
 import concurrent.futures
@@ -28,6 +31,7 @@ RANDOM_SOURCE = "dv/mutants_random_source.txt"
 ENABLED = "dv/mutants_enabled.txt"
 WAIVERS = "dv/mutants_waivers.txt"
 WAIVERS_MAX = 2
+PROOF_DIR = "formal/mutants"
 DRAW_ROOT = "rtl"
 DRAW_EXCLUDED = ("rtl/gen/", "rtl/cfg/", "rtl/ram/models/")
 TOP_FILE = "rtl/sk_ldpc_top.sv"
@@ -435,6 +439,29 @@ def results(folder, targets):
     return values
 
 
+def listed_survivors():
+    """Rows of the waiver list with their reasons."""
+    listed = {}
+    if os.path.exists(os.path.join(REPO, WAIVERS)):
+        with open(os.path.join(REPO, WAIVERS), encoding="utf-8") as handle:
+            for text in handle:
+                words = text.split("#", 1)[0].split(None, 1)
+                if words:
+                    listed[words[0]] = words[1].strip() if len(words) > 1 else ""
+    return listed
+
+
+def has_proof(mutant, reason):
+    """An equivalence claim backed by an eqy script or a miter of its own."""
+    return reason.startswith("equivalent") and any(
+        os.path.exists(os.path.join(REPO, PROOF_DIR, f"{mutant}.{kind}")) for kind in ("eqy", "sby"))
+
+
+def proved(args):
+    print(" ".join(mutant for mutant, reason in listed_survivors().items() if has_proof(mutant, reason)))
+    return 0
+
+
 def run(args):
     table = os.path.join(REPO, TABLE)
     rows = read_table(table)
@@ -444,15 +471,10 @@ def run(args):
         with open(os.path.join(REPO, ENABLED), encoding="utf-8") as handle:
             for text in handle:
                 enabled.update(text.split("#", 1)[0].split())
-    waivers = {}
-    if os.path.exists(os.path.join(REPO, WAIVERS)):
-        with open(os.path.join(REPO, WAIVERS), encoding="utf-8") as handle:
-            for text in handle:
-                words = text.split("#", 1)[0].split(None, 1)
-                if words:
-                    waivers[words[0]] = words[1].strip() if len(words) > 1 else ""
-    if len(waivers) > WAIVERS_MAX or not all(waivers.values()):
-        print(f"mutants: {WAIVERS} holds more than {WAIVERS_MAX} waivers or one without a reason")
+    waivers = listed_survivors()
+    proofs = {mutant for mutant, reason in waivers.items() if has_proof(mutant, reason)}
+    if len(set(waivers) - proofs) > WAIVERS_MAX or not all(waivers.values()):
+        print(f"mutants: {WAIVERS} holds more than {WAIVERS_MAX} waivers without a proof or one without a reason")
         return 1
     picked = [row for row in rows if (not args.ids or row["id"] in args.ids)
               and (enabled is None or row["test"].split(":")[1] in enabled)]
@@ -472,7 +494,8 @@ def run(args):
             else:
                 status = "killed" if "fail" in results(folder, runs) else "survived"
         waived = status == "survived" and row["id"] in waivers
-        note = f" (waived: {waivers[row['id']]})" if waived else ""
+        kind = "proved equivalent" if row["id"] in proofs else "waived"
+        note = f" ({kind}: {waivers[row['id']]})" if waived else ""
         with lock:
             row["status"] = status
             print(f"{row['id']}  {row['file']}:{row['line']}  {row['operator']:17} {row['test']:24} {status}{note}",
@@ -498,9 +521,10 @@ def main():
     run_parser.add_argument("--limit", type=int, default=900, help="wall-clock seconds a step")
     run_parser.add_argument("--jobs", type=int, default=1, help="rows run at once, each in its own copy")
     run_parser.add_argument("ids", nargs="*")
+    commands.add_parser("proved")
     args = parser.parse_args()
     os.chdir(REPO)
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "proved": proved}[args.command](args)
 
 
 if __name__ == "__main__":
