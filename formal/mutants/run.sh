@@ -30,10 +30,10 @@ text = lines[hits[0]]
 lines[hits[0]] = text[: len(text) - len(text.lstrip())] + os.environ["NEW"]
 if os.environ["SUFFIX"]:
     name = os.path.basename(source).removesuffix(".sv")
-    heads = [i for i, text in enumerate(lines) if text == f"module {name}"]
+    heads = [i for i, text in enumerate(lines) if text.split(" ")[:2] == ["module", name]]
     if len(heads) != 1:
         sys.exit(f"{source}: the module line is not found exactly once")
-    lines[heads[0]] += os.environ["SUFFIX"]
+    lines[heads[0]] = lines[heads[0]].replace(f"module {name}", f"module {name}" + os.environ["SUFFIX"], 1)
 open(target, "w").write("\n".join(lines))
 PY
   rm -rf "$id"
