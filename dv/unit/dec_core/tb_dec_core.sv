@@ -737,7 +737,12 @@ module tb_dec_core #(
       cap_count        <= -1;
       time_loaded      <= 1'b0;
     end else begin
+      // Caps, skip flags and the start time carry meaning only with cap_valid,
+      // so every other cycle drives random values on them.
       cap_if.cap_valid <= 1'b0;
+      cap_if.cap       <= (JOB_SLOTS * ITER_W)'($urandom());
+      cap_if.skip      <= JOB_SLOTS'($urandom());
+      cap_if.t_start   <= {$urandom(), $urandom()};
       if (cap_if.start) begin
         int slots;
         slots = cap_if.pair ? 2 : 1;
@@ -791,13 +796,13 @@ module tb_dec_core #(
           active_period <= P_TABLE[cap_job[0].bg][cap_job[0].rows];
           time_loaded   <= 1'b0;
           cap_count = CAP_LATENCY - 2;
-          cap_if.t_start <= time_value;
         end
       end else if (cap_count > 0) begin
         cap_count <= cap_count - 1;
       end else if (cap_count == 0) begin
         cap_count        <= -1;
         cap_if.cap_valid <= 1'b1;
+        cap_if.t_start   <= cap_job[0].t_start_value;
         for (int slot = 0; slot < JOB_SLOTS; slot++) begin
           if (cap_job[slot] != null) begin
             cap_if.cap[slot]  <= ITER_W'(cap_job[slot].cap);
