@@ -310,6 +310,19 @@ module tb_front_end;
   end
 
   // ---------------------------------------------------------------------------
+  // First write address after reset
+  // ---------------------------------------------------------------------------
+  int first_aw_id;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_aw_id <= -1;
+    end else if (mem_axi.awvalid && first_aw_id < 0) begin
+      first_aw_id <= int'(mem_axi.awid);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Soft-buffer requester model: write bursts, then read-back of idle slots
   // ---------------------------------------------------------------------------
   localparam longint unsigned SOFT_BASE = 40'h07_0000_0000;
@@ -2581,6 +2594,61 @@ module tb_front_end;
     reg_expect(REG_CRING_SIZE, 32'd0);
   endtask
 
+  // The completion writer and the soft-buffer requester present their first
+  // write addresses in the same cycle after reset. The soft-buffer address is
+  // raised in the same time step as the completion address, so the arbiter
+  // sees both at once, and round-robin from reset grants the lower ID first.
+  task automatic test_aw_after_reset();
+    fields_t     f;
+    job_t        job;
+    soft_burst_t burst;
+    $display("write address order after reset");
+    reset_block();
+    reg_write(REG_DRING_BASE_LO, 32'(DRING_BASE));
+    reg_write(REG_DRING_BASE_HI, 32'(DRING_BASE >> 32));
+    reg_write(REG_DRING_SIZE, DRING_SIZE);
+    reg_write(REG_CRING_BASE_LO, 32'(CRING_BASE));
+    reg_write(REG_CRING_BASE_HI, 32'(CRING_BASE >> 32));
+    reg_write(REG_CRING_SIZE, CRING_SIZE);
+    reg_write(REG_CTRL, 32'h1);
+    f = random_fields(1400);
+    post_descriptor(f);
+    send_packet(f.job_id, packet_beats(f));
+    expect_token(f, 0, ST_DECODED);
+    expect_beats();
+    if (first_aw_id >= 0) fail("write address before the completion");
+    cpl_writes = 0;
+    fork
+      complete_next(job);
+      begin
+        @(posedge cpl_axi.awvalid);
+        burst.slot = 0;
+        burst.len  = 1;
+        burst.sent = 0;
+        soft_busy[burst.slot]++;
+        if (soft_written_beats[burst.slot] < burst.len) soft_written_beats[burst.slot] = burst.len;
+        soft_w_q.push_back(burst);
+        soft_b_q.push_back(burst.slot);
+        soft_axi.awvalid = 1'b1;
+        soft_axi.awid    = AXI_ID_SOFT;
+        soft_axi.awaddr  = SOFT_BASE;
+        soft_axi.awlen   = '0;
+      end
+    join
+    for (int waited = 0; (cpl_writes == 0 || soft_busy[0] != 0) && waited < 2000; waited++) begin
+      @(posedge clk);
+    end
+    if (first_aw_id != int'(AXI_ID_SOFT)) begin
+      fail($sformatf("first write address after reset has ID %0d, expected %0d", first_aw_id,
+                     AXI_ID_SOFT));
+    end
+    if (cpl_writes != 1 || soft_busy[0] != 0) begin
+      fail($sformatf("%0d records and %0d soft-buffer bursts open after the contest", cpl_writes,
+                     soft_busy[0]));
+    end
+    reg_expect(REG_CRING_TAIL, 32'd1);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -2638,6 +2706,7 @@ module tb_front_end;
     test_concurrent_traffic();
     test_reset_in_traffic();
     test_disabled_cring();
+    test_aw_after_reset();
 
     wait_cycles(20);
     $display("%0d job tokens checked in %0d cycles", tokens_checked, cycle);
