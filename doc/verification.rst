@@ -121,7 +121,9 @@ check regs      software register header against the RTL register map and the
 ----------------------
 
 The decoder-core testbench drives the core's ports directly, with a
-behavioural deadline scheduler and time base on the cap link. It compares
+behavioural deadline scheduler and time base on the cap link. The cap link
+carries random caps, skip flags and start times in every cycle without
+cap_valid. It compares
 every APP write with its layered reference in value, row, column, rotation
 and cycle. The expected cycle of each write comes from a replay of the
 pipeline rules of the timing document ("Decode timing", section 1.1), counted
@@ -534,10 +536,10 @@ only (``a_read_committed``).
 11. Mutants
 ===========
 
-``make mutants`` applies the 68 one-line faults of ``dv/mutants.tsv`` to
-copies of the tree and runs the test named for each. The first 30 rows were
-drawn once with ``shuf`` across the units, half in control logic, and the table
-says that they are deliberate test bugs. Rows m31 to m40 were drawn the same
+``make mutants`` applies the 98 one-line faults of ``dv/mutants.tsv`` to
+copies of the tree and runs the test named for each, ``MUTANT_JOBS`` rows at
+once. The first 30 rows were drawn once with ``shuf`` across the units, half
+in control logic, and the table says that they are deliberate test bugs. Rows m31 to m40 were drawn the same
 way over the lines added or changed for pair decoding
 (``scripts/mutants.py draw --add 10 --since v1.0``). Rows m41 to m48 were
 drawn the same way over the lines added or changed for per-edge weights
@@ -559,17 +561,113 @@ control logic and four in the data path. Rows m65 to m72 were drawn the same
 way over the lines added or changed for layer-level early termination
 (``--since`` at the last commit before it) and committed before any run. The
 draw put all eight in the decode slot, four in control logic and four in the
-data path, and every one is killed by the decoder-core unit test. Mutant m16
-survives and is waived because ``formal/mutants/run.sh m16`` proves it
-equivalent to the shipped RTL with eqy. Mutant m58 survives as well. It
+data path, and every one is killed by the decoder-core unit test.
+
+Rows m73 to m102 were drawn over every line of the shipped RTL as it stands
+after layer-level early termination (``--add 30``, without ``--since``) and
+committed before any run. The draw takes the units, the top level, the RAM
+wrappers and the interfaces. It leaves out the bound checkers and their bind
+files, the packages, the generated schedule tables, the build configurations
+and the RAM models. A module that no unit test names takes the test of the
+unit that instances it, so the macro wrappers take the RAM test. The top
+level and the interfaces take the top-level test clean_stop, which checks
+STATUS.idle with jobs in flight. The top level, the RAM wrappers and the
+interfaces hold few lines with an operator to fault, and the draw put none of
+its rows there. The 30 rows and their results are listed below.
+
+=====  ===========================  ========  ================  ====================
+Row    Line                         Class     Operator          Result
+=====  ===========================  ========  ================  ====================
+m73    sk_app_banks.sv:186          control   invert-condition  killed
+m74    sk_dec_slot.sv:141           control   invert-condition  killed, new stimulus
+m75    sk_layer_sched.sv:613        control   drop-term         waived
+m76    sk_layer_sched.sv:639        control   drop-term         killed
+m77    sk_axi_arbiter.sv:180        control   constant          killed, new case
+m78    sk_axi_arbiter.sv:224        control   drop-term         killed
+m79    sk_axi_arbiter.sv:250        control   stuck-at-0        proved equivalent
+m80    sk_fe_cpl_writer.sv:98       control   swap-and-or       killed
+m81    sk_fe_matcher.sv:149         control   invert-condition  killed
+m82    sk_ofs_loader.sv:104         control   drop-term         killed
+m83    sk_ofs_loader.sv:115         control   drop-term         killed
+m84    sk_ofs_loader.sv:235         control   constant          killed
+m85    sk_harq_dma.sv:318           control   swap-and-or       killed
+m86    sk_harq_dma.sv:553           control   comparison        killed
+m87    sk_out_stage.sv:132          control   swap-and-or       proved equivalent
+m88    sk_dec_ctrl.sv:146           datapath  comparison        killed
+m89    sk_dec_slot.sv:93            datapath  drop-term         proved equivalent
+m90    sk_layer_sched.sv:515        datapath  invert-condition  killed
+m91    sk_ofs_banks.sv:148          datapath  drop-term         killed
+m92    sk_fe_cpl_writer.sv:128      datapath  swap-and-or       killed
+m93    sk_harq_app.sv:130           datapath  constant          killed
+m94    sk_harq_cov.sv:124           datapath  stuck-at-0        killed
+m95    sk_harq_dma.sv:298           datapath  comparison        killed
+m96    sk_harq_dma.sv:299           datapath  stuck-at-0        killed
+m97    sk_harq_rd.sv:63             datapath  drop-term         killed
+m98    sk_rate_recovery.sv:219      datapath  drop-term         killed
+m99    sk_rr_corner.sv:211          datapath  drop-term         killed
+m100   sk_rr_gather.sv:126          datapath  drop-term         killed
+m101   sk_rr_gather.sv:364          datapath  drop-term         killed
+m102   sk_tb_check.sv:169           datapath  comparison        killed
+=====  ===========================  ========  ================  ====================
+
+Six of these rows survived their first run. Each was closed by a new check
+or a proof, or waived, as the following table gives.
+
+=====  ====================================================================
+Row    Closure
+=====  ====================================================================
+m74    The fault loads the iteration cap in every cycle but the one with
+       cap_valid, which is harmless while the cap link holds its value. The
+       decoder-core testbench now drives random caps, skip flags and start
+       times in every cycle without cap_valid, and the fault runs decodes
+       past their cap.
+m77    The fault starts the AW round-robin at the completion writer after
+       reset. The new front-end case "write address order after reset"
+       raises the soft-buffer write address in the same cycle as the first
+       completion write and expects the lower ID (2) to be granted first.
+m79    The fault clears AWREADY of the offset loader, which only reads and
+       holds AWVALID low. ``formal/mutants/m79.sby`` proves the arbiter
+       with and without the fault equal in every output, unbounded, with
+       the loader's write channels as the loader drives them.
+m87    The fault reads the hard-decision store of a side the job holds in
+       every cycle, and of a side it does not hold on every column load.
+       Only the read of a column load is merged, and lanes past the lifting
+       size are masked. ``formal/mutants/m87.sby`` proves the output stage
+       with and without the fault equal in every output, unbounded, on the
+       two-lane proof build, for copies that leave reset in the same state
+       and jobs whose lifting size fits their sides.
+m89    The fault lets the clean-row counter of a slot run while the slot is
+       not live. Every use of the counter is gated by live, and the load
+       that makes a slot live clears it. ``formal/mutants/m89.sby`` proves
+       the slot with and without the fault equal in every output.
+m75    Waived. The fault writes C2V words after the decode has stopped,
+       for the row that is read to its end. Every later decode writes the
+       C2V word of each row in its first iteration before it reads it in
+       its second, so no such word is read. A proof needs the schedule of
+       the whole decoder core and was not made.
+=====  ====================================================================
+
+Every survivor is listed in ``dv/mutants_waivers.txt`` with its reason. A
+row whose reason begins with "equivalent" and that has its own eqy script or
+SymbiYosys miter in ``formal/mutants/`` is proved equivalent, and
+``make mutants`` runs its proof through ``formal/mutants/run.sh``. Every
+other listed row is a waiver, and at most two are allowed, so a third
+survivor without a proof fails the target. Of the 98 rows, 92 are killed,
+five are proved equivalent (m16, m58, m79, m87 and m89) and one is waived
+(m75).
+
+Mutant m16 survives and is proved equivalent to the shipped RTL with eqy
+(``formal/mutants/run.sh m16``). Mutant m58 survives as well. It
 writes the register that holds a lower half's codes also on an upper half,
-which no later beat reads. It is waived because ``formal/mutants/run.sh m58``
+which no later beat reads. ``formal/mutants/run.sh m58``
 proves the code stages with and without the fault equal in every output they
 present as valid, unbounded by k-induction of depth 4, in a SymbiYosys miter
 whose walk steps one beat a fire and keeps its format during a walk. eqy
 could not prove it, because it cuts both designs at the matched registers and
 so loses the walk order. The DMA checker asserts that order in every
-simulation (a_walk_steps, a_walk_format_held). The target runs both proofs.
+simulation (a_walk_steps, a_walk_format_held). The miters of m79, m87 and
+m89 are unbounded proofs by k-induction of depth 4 as well. The m87 proof
+takes about 11 minutes, and those of m79 and m89 under a minute each.
 
 12. Gate-Level Simulation
 =========================
