@@ -2646,6 +2646,7 @@ module tb_front_end;
       fail($sformatf("%0d records and %0d soft-buffer bursts open after the contest", cpl_writes,
                      soft_busy[0]));
     end
+    wait_cycles(200);
     reg_expect(REG_CRING_TAIL, 32'd1);
   endtask
 
