@@ -495,7 +495,7 @@ def run(args):
                 status = "killed" if "fail" in results(folder, runs) else "survived"
         waived = status == "survived" and row["id"] in waivers
         kind = "proved equivalent" if row["id"] in proofs else "waived"
-        note = f" ({kind}: {waivers[row['id']]})" if waived else ""
+        note = f" ({kind})" if waived else ""
         with lock:
             row["status"] = status
             print(f"{row['id']}  {row['file']}:{row['line']}  {row['operator']:17} {row['test']:24} {status}{note}",
