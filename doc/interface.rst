@@ -1485,7 +1485,11 @@ when every condition below holds in that cycle:
 4. The offset bank of A is valid.
 
 Otherwise A starts alone. The decode stage never waits for B, so pairing
-never delays a job's start or costs it an iteration. At decode start the
+never delays a job's start or costs it an iteration. A job counts as loaded
+from the cycle after its load stage hands it on, which happens after the
+write response of its final header (section 10.3). Whether B is loaded when A
+can start therefore depends on the DRAM's write latency, and a B handed on in
+the very cycle in which A starts is not taken along. At decode start the
 deadline scheduler computes the cap of each job of a pair from its own
 deadline, min_iter and max_iter (section 11). A job of a pair whose minimum
 iterations do not fit ends with DEADLINE_SKIP, its lanes change nothing, and
