@@ -83,6 +83,7 @@ package sk_tb_xfeat;
     tb_rng           rng;
     xf_target_t      targets[$];
     int              job_count = 80;
+    int              walk = 1;
 
     // soft-buffer pool and the job that last set each buffer's geometry
     longint unsigned pool[$];
@@ -181,6 +182,17 @@ package sk_tb_xfeat;
       return t;
     endfunction
 
+    // The second job of a pair shares the marking and the bank of the first,
+    // and ends DECODED or DEADLINE_SKIP, but only one of the two is skipped.
+    function xf_target_t random_partner(xf_target_t first);
+      xf_target_t t = first;
+      t.format = rng.range(0, 1);
+      t.term = rng.range(0, 2);
+      t.code = rng.chance(50) ? ST_DECODED : ST_DEADLINE;
+      if (first.code == ST_DEADLINE) t.code = ST_DECODED;
+      return t;
+    endfunction
+
     function int gcd(int a, int b);
       while (b != 0) begin
         int r = a % b;
@@ -208,7 +220,7 @@ package sk_tb_xfeat;
       string name = target_name(t);
       if (!retried.exists(name)) retried[name] = 0;
       count("bin_missed");
-      if (retried[name] >= 2) return;
+      if (!walk || retried[name] >= 2) return;
       retried[name]++;
       retry.push_back(t);
     endfunction
@@ -241,6 +253,7 @@ package sk_tb_xfeat;
       int              next_target;
       void'($value$plusargs("jobs=%d", job_count));
       void'($value$plusargs("seed=%d", seed));
+      void'($value$plusargs("walk=%d", walk));
       env.test_name = "xfeat_random";
       build_targets();
 
@@ -248,7 +261,8 @@ package sk_tb_xfeat;
       // stopped, so the seeds of the regression share the bins out.
       next_target = int'(((seed - 1) * longint'(job_count)) % longint'(targets.size()));
       if (rng.chance(70)) reset_at = rng.range(job_count / 3, 2 * job_count / 3);
-      tb_note($sformatf("XFEAT %0d walk steps from step %0d", job_count, next_target));
+      if (walk) tb_note($sformatf("XFEAT %0d walk steps from step %0d", job_count, next_target));
+      else tb_note($sformatf("XFEAT %0d jobs, every feature drawn on its own", job_count));
       env.sb.release_models = 1;
       env.host.dring_size = 32;
       nodata_timeout = rng.range(1500, 3000);
@@ -259,10 +273,13 @@ package sk_tb_xfeat;
 
       while (walked < job_count) begin
         xf_target_t t;
-        bit          again = retry.size() > 0 && rng.chance(50);
-        bit          free = !again && rng.chance(25);
+        bit          again = walk && retry.size() > 0 && rng.chance(50);
+        bit          free = !walk || (!again && rng.chance(25));
         find_misses();
-        if (again) begin
+        if (!walk) begin
+          t = random_target();
+          walked++;
+        end else if (again) begin
           t = retry.pop_front();
         end else if (free) begin
           t = random_target();
@@ -272,7 +289,10 @@ package sk_tb_xfeat;
         end
         draw_traffic();
         draw_events();
-        if (t.paired) begin
+        if (t.paired && !walk) begin
+          make_pair(t, random_partner(t));
+          walked++;
+        end else if (t.paired) begin
           xf_target_t second = walk_target(next_target);
           if (!again && !free && walked < job_count && second.paired && second.image == t.image &&
               second.marked == t.marked) begin
@@ -869,8 +889,11 @@ package sk_tb_xfeat;
                            env.dram.rules[i].hi));
     endtask
 
+    // The bins of a run without the walk are printed under a tag of their
+    // own, so that cover_summary requires them of the walk runs alone.
     function void report();
-      int job_bins = 0, job_seen = 0, event_bins = 0, event_seen = 0;
+      int    job_bins = 0, job_seen = 0, event_bins = 0, event_seen = 0;
+      string tag = walk ? "COVER" : "COVER_INDEPENDENT";
       foreach (env.sb.finished[i]) begin
         tb_job j = env.sb.finished[i];
         int    code = int'(j.record_raw[19:16]);
@@ -891,7 +914,7 @@ package sk_tb_xfeat;
         string name = job_bin_name(targets[i].format, targets[i].term, targets[i].paired,
                                    targets[i].marked, targets[i].image, targets[i].code);
         int unsigned n = job_hits.exists(name) ? job_hits[name] : 0;
-        $display("COVER %s %0d", name, n);
+        $display("%s %s %0d", tag, name, n);
         job_bins++;
         if (n > 0) job_seen++;
       end
@@ -902,14 +925,15 @@ package sk_tb_xfeat;
           if (!event_bin_allowed(e, code)) continue;
           name = event_bin_name(e, code);
           n = event_hits.exists(name) ? event_hits[name] : 0;
-          $display("COVER %s %0d", name, n);
+          $display("%s %s %0d", tag, name, n);
           event_bins++;
           if (n > 0) event_seen++;
         end
       foreach (counts[name]) tb_note($sformatf("XFEAT %s %0d", name, counts[name]));
-      tb_note($sformatf("XFEAT %0d records, job bins %0d of %0d hit, event bins %0d of %0d hit, %0d cycles",
-                        env.sb.finished.size(), job_seen, job_bins, event_seen, event_bins,
-                        env.sys.cycle));
+      tb_note($sformatf({"XFEAT %0d records, %s, job bins %0d of %0d hit, ",
+                         "event bins %0d of %0d hit, %0d cycles"}, env.sb.finished.size(),
+                        walk ? "walk" : "independent draws", job_seen, job_bins, event_seen,
+                        event_bins, env.sys.cycle));
     endfunction
   endclass
 
