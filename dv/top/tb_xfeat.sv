@@ -734,8 +734,9 @@ package sk_tb_xfeat;
       tb_job lead, a, b;
       int    bank, lead_bank;
       int    c = context_turn;
-      choose_bank(t.image, 1, bank);
+      // The leader's bank first, since its load could change the pair's bank.
       choose_bank(rng.range(0, 1), 1, lead_bank);
+      choose_bank(t.image, 1, bank);
       lead = env.leader_job(rng.range(8, 12));
       draw_format(lead, rng.range(0, 1));
       lead.ofs_bank = lead_bank;
