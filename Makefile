@@ -366,7 +366,7 @@ soak: $(SOAK_RESULTS)
 # -----------------------------------------------------------------------------
 # Line and branch coverage of Verilator builds: every unit test on each of its
 # seeds and every run of dv/top/tests.txt (test name, seed and optionally the
-# word product), merged and then gated per RTL file by
+# words product and independent), merged and then gated per RTL file by
 # scripts/coverage_report.py against dv/coverage_exclusions.txt. A run that
 # fails, or a gated file with logic that no test reaches, fails the target.
 COVERAGE_DIR        := $(BUILD_DIR)/coverage
@@ -386,7 +386,9 @@ coverage_unit_make = $(if $(filter $(1),$(COVERAGE_UNOPTIMIZED)), \
 # Runs of the 384-lane build are left out: their coverage build takes over half
 # an hour to compile, and the layout runs reach the same RTL lines.
 coverage_top_runs := $(shell sed -e 's/\#.*//' dv/top/tests.txt 2> /dev/null \
-	| awk 'NF && $$3 != "product" {print $$1 "-" $$2}')
+	| awk 'NF {run = $$1 "-" $$2; product = 0; \
+	  for (i = 3; i <= NF; i++) {run = run "-" $$i; if ($$i == "product") product = 1} \
+	  if (!product) print run}')
 coverage_top_build = $(if $(filter %-product,$(1)),product,layout)
 coverage_top_files = -f dv/top/$(if $(filter product,$(1)),files_product.f,files.f) \
 	$(wildcard dv/model/*.c)
@@ -425,7 +427,7 @@ $(COVERAGE_DIR)/unit/%/result: FORCE | $(COVERAGE_DIR)/unit/$$(*D)/obj/tb
 $(COVERAGE_DIR)/top/%/result: FORCE | $(COVERAGE_DIR)/top-$$(call coverage_top_build,$$*)/obj/tb
 	@mkdir -p $(@D)
 	@$(call coverage_run,$(COVERAGE_DIR)/top-$(call coverage_top_build,$*)/obj/tb,$(strip \
-	  $(word 2,$(subst -, ,$*))),+test=$(word 1,$(subst -, ,$*)),$(@D))
+	  $(word 2,$(subst -, ,$*))),+test=$(word 1,$(subst -, ,$*)) $(call top_options,$*),$(@D))
 	@$(call verdict,$(@D)/sim.log,$(@D)/exit,$(VLOG_FAIL_PATTERN)) > $@
 
 coverage: $(COVERAGE_RESULTS)

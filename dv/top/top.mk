@@ -2,9 +2,10 @@
 # dv/top/top.mk : top-level test runs for make test
 # =============================================================================
 # dv/top/tests.txt holds one run a line: test name, seed and, optionally, the
-# word product to run it on the 384-lane build.
+# word product to run it on the 384-lane build and the word independent to run
+# the cross-feature regression without its bin walk (+walk=0).
 TOP_RUN_LINES := $(shell sed -e 's/\#.*//' dv/top/tests.txt 2> /dev/null \
-	| awk 'NF {print $$1 "-" $$2 ($$3 == "product" ? "-product" : "")}')
+	| awk 'NF {run = $$1 "-" $$2; for (i = 3; i <= NF; i++) run = run "-" $$i; print run}')
 TOP_SIM_RESULTS := $(foreach run,$(TOP_RUN_LINES),$(BUILD_DIR)/top/$(run)/result)
 
 # The cover point summary over every run above counts as one more result
@@ -12,8 +13,9 @@ TOP_RUN_LINES += cover_summary
 TOP_RESULTS   := $(TOP_SIM_RESULTS) $(BUILD_DIR)/top/cover_summary/result
 
 top_words   = $(subst -, ,$(1))
+top_options = $(if $(filter independent,$(call top_words,$(1))),+walk=0)
 top_sources = -f dv/top/$(if $(filter product,$(call top_words,$(1))),files_product.f,files.f) \
-	dv/model/sk_model.c +test=$(word 1,$(call top_words,$(1)))
+	dv/model/sk_model.c +test=$(word 1,$(call top_words,$(1))) $(call top_options,$(1))
 
 $(BUILD_DIR)/top/%/result: FORCE
 	@mkdir -p $(@D)
