@@ -335,20 +335,25 @@ accuracy:
 # Soak (outside CI)
 # -----------------------------------------------------------------------------
 # The cross-feature regression on seeds of its own with longer runs, each
-# seed a run of its own. Every seed is reported, then one line of passed and
-# failed seeds. SOAK_SEEDS and SOAK_JOBS may be given on the command line.
+# seed a run of its own, every job drawing every feature on its own
+# (SOAK_WALK 0). Every seed is reported, then one line of passed and failed
+# seeds and of the required bins that the seeds reached together.
+# SOAK_SEEDS, SOAK_JOBS and SOAK_WALK may be given on the command line.
 SOAK_FIRST_SEED ?= 1001
 SOAK_SEED_COUNT ?= 50
 SOAK_SEEDS      ?= $(shell seq $(SOAK_FIRST_SEED) $$(( $(SOAK_FIRST_SEED) + $(SOAK_SEED_COUNT) - 1 )))
 SOAK_JOBS       ?= 300
+SOAK_WALK       ?= 0
 SOAK_CYCLES     := $(shell echo $$(( $(SOAK_JOBS) * 6000 + 1000000 )))
 SOAK_DIR        := $(BUILD_DIR)/soak
 SOAK_RESULTS     = $(foreach seed,$(SOAK_SEEDS),$(SOAK_DIR)/xfeat_random-$(seed)/result)
+SOAK_COVER_TAG  := $(if $(filter 0,$(SOAK_WALK)),COVER_INDEPENDENT,COVER)
 
 $(SOAK_DIR)/xfeat_random-%/result: FORCE
 	@mkdir -p $(@D)
 	@$(call sim_run,tb_top,$*,-f dv/top/files.f dv/model/sk_model.c +test=xfeat_random \
-	  +jobs=$(SOAK_JOBS) +max_cycles=$(SOAK_CYCLES),sk_ldpc_top) > $(@D)/sim.log 2>&1; echo $$? > $(@D)/exit
+	  +jobs=$(SOAK_JOBS) +walk=$(SOAK_WALK) +max_cycles=$(SOAK_CYCLES),sk_ldpc_top) \
+	  > $(@D)/sim.log 2>&1; echo $$? > $(@D)/exit
 	@$(call verdict,$(@D)/sim.log,$(@D)/exit,$(LOG_FAIL_PATTERN)) > $@
 	@echo "soak: seed $* $$(cat $@)"
 
@@ -358,7 +363,12 @@ soak: $(SOAK_RESULTS)
 	  if [[ $$(cat $$result) == pass ]]; then passed=$$((passed + 1)); \
 	  else failed=$$((failed + 1)); echo "soak: failed, see $${result%/result}/"; fi; \
 	done; \
-	echo "soak: $$passed passed, $$failed failed of $(words $(SOAK_SEEDS)) seeds, $(SOAK_JOBS) jobs each"; \
+	bins=$$(cat $(SOAK_RESULTS:result=sim.log) | awk -v tag=$(SOAK_COVER_TAG) \
+	  '$$1 == tag && NF == 3 {hits[$$2] += $$3} \
+	  END {for (b in hits) {kind = b ~ /^xfe_/ ? "event" : "job"; all[kind]++; if (hits[b] > 0) hit[kind]++} \
+	  printf "job bins %d of %d, event bins %d of %d", hit["job"], all["job"], hit["event"], all["event"]}'); \
+	mode="$(if $(filter 0,$(SOAK_WALK)),independent draws,walk)"; \
+	echo "soak: $$passed passed, $$failed failed of $(words $(SOAK_SEEDS)) seeds, $(SOAK_JOBS) jobs each, $$mode reached $$bins"; \
 	[[ $$failed == 0 ]]
 
 # -----------------------------------------------------------------------------
