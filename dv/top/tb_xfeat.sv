@@ -55,10 +55,15 @@ package sk_tb_xfeat;
     endcase
   endfunction
 
+  // The coverage build pads a string literal picked by ?: inside $sformatf
+  // to the longer one, so each name part is held in a string first.
   function automatic string job_bin_name(int format, int term, int paired, int marked, int image,
                                          int code);
-    return $sformatf("xf_%s_%s_%s_%s_ofs%0d_%s", format ? "sb4" : "byte", TERM_NAMES[term],
-                     paired ? "pair" : "alone", marked ? "tb" : "untb", image, CODE_NAMES[code]);
+    string storage = format ? "sb4" : "byte";
+    string pairing = paired ? "pair" : "alone";
+    string marking = marked ? "tb" : "untb";
+    return $sformatf("xf_%s_%s_%s_%s_ofs%0d_%s", storage, TERM_NAMES[term], pairing, marking, image,
+                     CODE_NAMES[code]);
   endfunction
 
   function automatic string event_bin_name(int event_id, int code);
@@ -895,6 +900,7 @@ package sk_tb_xfeat;
     function void report();
       int    job_bins = 0, job_seen = 0, event_bins = 0, event_seen = 0;
       string tag = walk ? "COVER" : "COVER_INDEPENDENT";
+      string mode = walk ? "walk" : "independent draws";
       foreach (env.sb.finished[i]) begin
         tb_job j = env.sb.finished[i];
         int    code = int'(j.record_raw[19:16]);
@@ -933,7 +939,7 @@ package sk_tb_xfeat;
       foreach (counts[name]) tb_note($sformatf("XFEAT %s %0d", name, counts[name]));
       tb_note($sformatf({"XFEAT %0d records, %s, job bins %0d of %0d hit, ",
                          "event bins %0d of %0d hit, %0d cycles"}, env.sb.finished.size(),
-                        walk ? "walk" : "independent draws", job_seen, job_bins, event_seen,
+                        mode, job_seen, job_bins, event_seen,
                         event_bins, env.sys.cycle));
     endfunction
   endclass
