@@ -1547,10 +1547,12 @@ compare of the case et_not_confirmed.
 ============================
 
 The test xfeat_random runs release 1.0 and the five later features together.
-Three jobs in four take the six features of the job cross of section 18.4
-from a walk over its bins, and one in four draws each of the six on its own.
-Every other descriptor choice is drawn on its own, and the events of section
-18.3 are drawn between jobs.
+It has two modes. In the walk mode, the default, three jobs in four take the
+six features of the job cross of section 18.4 from a walk over its bins, and
+one in four draws each of the six on its own. With ``+walk=0`` every job draws
+each of the six on its own, with no walk and no second draw of a missed bin.
+In both modes every other descriptor choice is drawn on its own, and the
+events of section 18.3 are drawn between jobs.
 The checks of the earlier sections apply unchanged: every APP write of every
 iteration, every output bit, every soft-buffer byte and header and every
 record field is compared with the bit-true model, the transport-block flags
@@ -1562,27 +1564,39 @@ the run.
 18.1 Runs
 ---------
 
-The runs of the test are listed below. ``+jobs`` gives the number of walk
-steps of a run. The jobs drawn feature by feature come on top, a planted
-pair adds a leader in front of its two jobs, and a bin missed by its job (a
-different code, no pair, or the job lost in a reset) is drawn again, twice at
-most, so a run posts about two jobs a step.
+The runs of the test are listed below. In the walk mode ``+jobs`` gives the
+number of walk steps of a run. The jobs drawn feature by feature come on top,
+a planted pair adds a leader in front of its two jobs, and a bin missed by its
+job (a different code, no pair, or the job lost in a reset) is drawn again,
+twice at most, so a run posts about two jobs a step. With ``+walk=0``
+``+jobs`` gives the number of jobs drawn, a pair counting as two, and only
+the leaders come on top.
 
-==============  ================================  ===========  ===================================
-Target          Seeds                             Walk steps   Pass rule
-==============  ================================  ===========  ===================================
-make test       1 to 8 on the layout build, 9     80           every run passes, and every bin of
-                and 10 on the product build                    section 18.4 is hit over the ten
-                (dv/top/tests.txt)                             runs (cover_summary)
-make soak       1001 to 1050, layout build        300          every run passes, one line gives
-                                                               the passed and failed seeds
-==============  ================================  ===========  ===================================
+==============  ===============================  ========  =====  ====================================
+Target          Seeds                            Mode      +jobs  Pass rule
+==============  ===============================  ========  =====  ====================================
+make test       1 to 8 on the layout build, 9    walk      80     every run passes, and every bin of
+                and 10 on the product build                       section 18.4 is hit over the ten
+                (dv/top/tests.txt)                                runs (cover_summary)
+make test       11 and 12 on the layout build    +walk=0   80     every run passes, and the bins are
+                (the word independent in                          printed but not required
+                dv/top/tests.txt)
+make soak       1001 to 1050, layout build       +walk=0   300    every run passes, and one line gives
+                                                                  the passed and failed seeds and the
+                                                                  required bins hit over all seeds
+==============  ===============================  ========  =====  ====================================
+
+The soak takes ``SOAK_WALK=1`` to run the walk instead, and ``SOAK_SEEDS``
+and ``SOAK_JOBS`` for other seeds and lengths.
 
 Seed k starts its walk at step 80 (k - 1), so the ten seeds of ``make test``
 walk 800 steps in a row. Step n takes bin (97 n) modulo 192 of the list of
 section 18.4, so every stretch of the walk spreads over all codes and
 features. A target drawn feature by feature is paired in one job of five
-when its code allows it.
+when its code allows it. In a pair drawn with ``+walk=0`` the second job
+draws its storage format and termination mode on its own, takes the marking
+and bank of the first, and ends DECODED, or DEADLINE_SKIP in half the pairs
+whose first job decodes.
 
 18.2 Descriptor stimulus
 ------------------------
@@ -1592,8 +1606,8 @@ The choices of each job are drawn as listed below.
 ========================  ===================================================================
 Choice                    Drawn as
 ========================  ===================================================================
-storage format,           from the bin walk (section 18.4), or each on its own
-termination mode,
+storage format,           from the bin walk (section 18.4), or each on its own; each on
+termination mode,         its own in every job with ``+walk=0``
 paired, marked, image
 format, status code
 base graph, Zc            either graph and any lifting size of the build for a new HARQ
@@ -1616,7 +1630,8 @@ et_enable, et_layer       from the termination mode, with et_layer drawn at rand
 min_iter, max_iter        max_iter 1 to 8, one job in twenty 9 to 32; min_iter 1 to 4,
                           or equal to max_iter in one job of seven
 offset bank               a bank whose last image has the bin's format and the CRC
-                          result the code needs, loaded first when neither has
+                          result the code needs, loaded first when neither has; for a
+                          pair, the leader's bank is chosen before the pair's
 deadline                  no deadline (all ones) in three jobs of five, else the time
                           at submission plus 30,000 to 200,000 or plus 3,000 to 30,000
                           cycles; plus 0 to 60 for a DEADLINE_SKIP bin
@@ -1697,9 +1712,12 @@ response planted must have been given.
 ---------------
 
 The bins are counted by the testbench on the records of the run, printed as
-``COVER`` lines and summed by ``cover_summary`` over the eight seeds like the
+``COVER`` lines and summed by ``cover_summary`` over the ten walk runs like the
 cover points of section 5. Every bin listed as required must have a hit, or
-``make test`` fails. The job cross takes one bin per record from the features
+``make test`` fails. A run with ``+walk=0`` prints its bins as
+``COVER_INDEPENDENT`` lines instead, which ``cover_summary`` does not count,
+so the bins stay required of the walk runs alone. The soak sums those lines
+over its seeds. The job cross takes one bin per record from the features
 below.
 
 =====================  =============================================================
@@ -1774,39 +1792,57 @@ bin it was built for.
 18.5 Results
 ------------
 
-The ten runs of ``make test`` pass and hit every one of the 235 bins, each at
-least three times. Seed 1 also passes in the Verilator build of the coverage
-target, with the same records, cycles and bins. They are listed below as measured on this tree, two runs
-at a time in the simulator on a machine that other runs shared. The bin
-columns count the bins that each run hit on its own.
+The ten walk runs of ``make test`` pass and hit every one of the 235 bins,
+each at least three times, and the two runs with ``+walk=0`` pass. Seeds 1
+and 11 also pass in the Verilator build of the coverage target, with the same
+records, cycles, cover lines and bins. The runs are listed below as measured on this tree, two at a time in the
+simulator on a machine that other runs shared. The bin columns count the bins
+that each run hit on its own.
 
-=====  =======  =======  =========  ========  ==========  ==========
-Seed   Build    Records  Cycles     Job bins  Event bins  Wall time
-=====  =======  =======  =========  ========  ==========  ==========
-1      layout   161      223,625    107       33          18 s
-2      layout   164      203,213    110       37          19 s
-3      layout   150      208,536    102       37          20 s
-4      layout   149      188,503    102       32          19 s
-5      layout   163      199,332    110       32          16 s
-6      layout   169      260,756    108       28          17 s
-7      layout   168      226,623    108       29          16 s
-8      layout   179      255,993    110       28          19 s
-9      product  151      244,790    98        34          54 s
-10     product  167      258,801    106       31          53 s
-=====  =======  =======  =========  ========  ==========  ==========
+=====  =======  ========  =======  =========  ========  ==========  ==========
+Seed   Build    Mode      Records  Cycles     Job bins  Event bins  Wall time
+=====  =======  ========  =======  =========  ========  ==========  ==========
+1      layout   walk      184      280,309    113       35          32 s
+2      layout   walk      154      220,025    97        32          26 s
+3      layout   walk      163      224,323    95        33          22 s
+4      layout   walk      162      234,476    109       35          20 s
+5      layout   walk      163      199,332    110       32          15 s
+6      layout   walk      165      243,791    116       31          14 s
+7      layout   walk      159      247,166    103       32          16 s
+8      layout   walk      166      252,176    106       29          16 s
+9      product  walk      161      264,082    103       34          60 s
+10     product  walk      151      233,650    103       30          54 s
+11     layout   +walk=0   80       107,527    59        23          21 s
+12     layout   +walk=0   82       84,437     66        32          20 s
+=====  =======  ========  =======  =========  ========  ==========  ==========
 
-The soak (``make soak -j6``) passed on all 50 seeds, 300 walk steps each:
-30,886 records in all, 618 records and 830,000 cycles a seed on average, in 13
-minutes on six of eight cores that other runs shared. The regression found
-no fault of the block. It found two faults of the testbench, which are fixed:
-the scoreboard took a transport block closed complete with a codeblock whose
-CRC failed as free of TB_INCOMPLETE, which an r = 0 job still carries for the
-block it abandoned (tb_abandon_crc_fail shows the case), and the rule of a
-backward time load read the model's write count, which is that of max_iter,
-as the writes still to come. The bit-true model was also changed: a flush
-header with an error response now sets WRITE_ERROR and leaves the old buffer
-in memory, as the error table of the Interface Specification, section 13.2,
-allows.
+The soak (``make soak -j6``) passed on all 50 seeds, 300 jobs each with
+``+walk=0``: 15,831 records in all, 317 records and 376,000 cycles a seed on
+average, in 9.4 minutes on six of eight cores that other runs shared. Its
+summary line was as follows::
+
+   soak: 50 passed, 0 failed of 50 seeds, 300 jobs each, independent draws reached job bins 192 of 192, event bins 43 of 43
+
+Independent draws thus reach every required bin without the walk over 50
+seeds, each job bin at least 13 times and each event bin at least 37 times.
+The fewest hits fall on the paired DEADLINE_SKIP bins. A single seed reaches
+134 to 155 of the 192 job bins.
+
+The regression found no fault of the block. It found four faults of the
+testbench, which are fixed. The scoreboard took a transport block closed
+complete with a codeblock whose CRC failed as free of TB_INCOMPLETE, which an
+r = 0 job still carries for the block it abandoned (tb_abandon_crc_fail shows
+the case). The rule of a backward time load read the model's write count,
+which is that of max_iter, as the writes still to come. The leader of a
+planted pair was given its bank after the pair, and a load for the leader
+could change the image format of the pair's bank, so both jobs of the pair
+ended in a bin of the other format. The coverage build printed the bin
+names of 4-bit, paired and marked jobs with a space inside, because it pads a
+string literal that a conditional picks inside a format call. The names are
+now formed from string variables. The bit-true model was also changed: a
+flush header with an error response now sets WRITE_ERROR and leaves the old
+buffer in memory, as the error table of the Interface Specification, section
+13.2, allows.
 
 19. Combined Features in Directed Tests
 =======================================
