@@ -122,7 +122,9 @@ check regs      software register header against the RTL register map, the
 ----------------------
 
 The decoder-core testbench drives the core's ports directly, with a
-behavioural deadline scheduler and time base on the cap link. It compares
+behavioural deadline scheduler and time base on the cap link. The cap link
+carries random caps, skip flags and start times in every cycle without
+cap_valid. It compares
 every APP write with its layered reference in value, row, column, rotation
 and cycle. The expected cycle of each write comes from a replay of the
 pipeline rules of the timing document ("Decode timing", section 1.1), counted
@@ -564,10 +566,10 @@ only (``a_read_committed``).
 11. Mutants
 ===========
 
-``make mutants`` applies the 68 one-line faults of ``dv/mutants.tsv`` to
-copies of the tree and runs the test named for each. The first 30 rows were
-drawn once with ``shuf`` across the units, half in control logic, and the table
-says that they are deliberate test bugs. Rows m31 to m40 were drawn the same
+``make mutants`` applies the 98 one-line faults of ``dv/mutants.tsv`` to
+copies of the tree and runs the test named for each, ``MUTANT_JOBS`` rows at
+once. The first 30 rows were drawn once with ``shuf`` across the units, half
+in control logic, and the table says that they are deliberate test bugs. Rows m31 to m40 were drawn the same
 way over the lines added or changed for pair decoding
 (``scripts/mutants.py draw --add 10 --since v1.0``). Rows m41 to m48 were
 drawn the same way over the lines added or changed for per-edge weights
@@ -589,17 +591,113 @@ control logic and four in the data path. Rows m65 to m72 were drawn the same
 way over the lines added or changed for layer-level early termination
 (``--since`` at the last commit before it) and committed before any run. The
 draw put all eight in the decode slot, four in control logic and four in the
-data path, and every one is killed by the decoder-core unit test. Mutant m16
-survives and is waived because ``formal/mutants/run.sh m16`` proves it
-equivalent to the shipped RTL with eqy. Mutant m58 survives as well. It
+data path, and every one is killed by the decoder-core unit test.
+
+Rows m73 to m102 were drawn over every line of the shipped RTL as it stands
+after layer-level early termination (``--add 30``, without ``--since``) and
+committed before any run. The draw takes the units, the top level, the RAM
+wrappers and the interfaces. It leaves out the bound checkers and their bind
+files, the packages, the generated schedule tables, the build configurations
+and the RAM models. A module that no unit test names takes the test of the
+unit that instances it, so the macro wrappers take the RAM test. The top
+level and the interfaces take the top-level test clean_stop, which checks
+STATUS.idle with jobs in flight. The top level, the RAM wrappers and the
+interfaces hold few lines with an operator to fault, and the draw put none of
+its rows there. The 30 rows and their results are listed below.
+
+=====  ===========================  ========  ================  ====================
+Row    Line                         Class     Operator          Result
+=====  ===========================  ========  ================  ====================
+m73    sk_app_banks.sv:186          control   invert-condition  killed
+m74    sk_dec_slot.sv:141           control   invert-condition  killed, new stimulus
+m75    sk_layer_sched.sv:613        control   drop-term         waived
+m76    sk_layer_sched.sv:639        control   drop-term         killed
+m77    sk_axi_arbiter.sv:180        control   constant          killed, new case
+m78    sk_axi_arbiter.sv:224        control   drop-term         killed
+m79    sk_axi_arbiter.sv:250        control   stuck-at-0        proved equivalent
+m80    sk_fe_cpl_writer.sv:98       control   swap-and-or       killed
+m81    sk_fe_matcher.sv:149         control   invert-condition  killed
+m82    sk_ofs_loader.sv:104         control   drop-term         killed
+m83    sk_ofs_loader.sv:115         control   drop-term         killed
+m84    sk_ofs_loader.sv:235         control   constant          killed
+m85    sk_harq_dma.sv:318           control   swap-and-or       killed
+m86    sk_harq_dma.sv:553           control   comparison        killed
+m87    sk_out_stage.sv:132          control   swap-and-or       proved equivalent
+m88    sk_dec_ctrl.sv:146           datapath  comparison        killed
+m89    sk_dec_slot.sv:93            datapath  drop-term         proved equivalent
+m90    sk_layer_sched.sv:515        datapath  invert-condition  killed
+m91    sk_ofs_banks.sv:148          datapath  drop-term         killed
+m92    sk_fe_cpl_writer.sv:128      datapath  swap-and-or       killed
+m93    sk_harq_app.sv:130           datapath  constant          killed
+m94    sk_harq_cov.sv:124           datapath  stuck-at-0        killed
+m95    sk_harq_dma.sv:298           datapath  comparison        killed
+m96    sk_harq_dma.sv:299           datapath  stuck-at-0        killed
+m97    sk_harq_rd.sv:63             datapath  drop-term         killed
+m98    sk_rate_recovery.sv:219      datapath  drop-term         killed
+m99    sk_rr_corner.sv:211          datapath  drop-term         killed
+m100   sk_rr_gather.sv:126          datapath  drop-term         killed
+m101   sk_rr_gather.sv:364          datapath  drop-term         killed
+m102   sk_tb_check.sv:169           datapath  comparison        killed
+=====  ===========================  ========  ================  ====================
+
+Six of these rows survived their first run. Each was closed by a new check
+or a proof, or waived, as the following table gives.
+
+=====  ====================================================================
+Row    Closure
+=====  ====================================================================
+m74    The fault loads the iteration cap in every cycle but the one with
+       cap_valid, which is harmless while the cap link holds its value. The
+       decoder-core testbench now drives random caps, skip flags and start
+       times in every cycle without cap_valid, and the fault runs decodes
+       past their cap.
+m77    The fault starts the AW round-robin at the completion writer after
+       reset. The new front-end case "write address order after reset"
+       raises the soft-buffer write address in the same cycle as the first
+       completion write and expects the lower ID (2) to be granted first.
+m79    The fault clears AWREADY of the offset loader, which only reads and
+       holds AWVALID low. ``formal/mutants/m79.sby`` proves the arbiter
+       with and without the fault equal in every output, unbounded, with
+       the loader's write channels as the loader drives them.
+m87    The fault reads the hard-decision store of a side the job holds in
+       every cycle, and of a side it does not hold on every column load.
+       Only the read of a column load is merged, and lanes past the lifting
+       size are masked. ``formal/mutants/m87.sby`` proves the output stage
+       with and without the fault equal in every output, unbounded, on the
+       two-lane proof build, for copies that leave reset in the same state
+       and jobs whose lifting size fits their sides.
+m89    The fault lets the clean-row counter of a slot run while the slot is
+       not live. Every use of the counter is gated by live, and the load
+       that makes a slot live clears it. ``formal/mutants/m89.sby`` proves
+       the slot with and without the fault equal in every output.
+m75    Waived. The fault writes C2V words after the decode has stopped,
+       for the row that is read to its end. Every later decode writes the
+       C2V word of each row in its first iteration before it reads it in
+       its second, so no such word is read. A proof needs the schedule of
+       the whole decoder core and was not made.
+=====  ====================================================================
+
+Every survivor is listed in ``dv/mutants_waivers.txt`` with its reason. A
+row whose reason begins with "equivalent" and that has its own eqy script or
+SymbiYosys miter in ``formal/mutants/`` is proved equivalent, and
+``make mutants`` runs its proof through ``formal/mutants/run.sh``. Every
+other listed row is a waiver, and at most two are allowed, so a third
+survivor without a proof fails the target. Of the 98 rows, 92 are killed,
+five are proved equivalent (m16, m58, m79, m87 and m89) and one is waived
+(m75).
+
+Mutant m16 survives and is proved equivalent to the shipped RTL with eqy
+(``formal/mutants/run.sh m16``). Mutant m58 survives as well. It
 writes the register that holds a lower half's codes also on an upper half,
-which no later beat reads. It is waived because ``formal/mutants/run.sh m58``
+which no later beat reads. ``formal/mutants/run.sh m58``
 proves the code stages with and without the fault equal in every output they
 present as valid, unbounded by k-induction of depth 4, in a SymbiYosys miter
 whose walk steps one beat a fire and keeps its format during a walk. eqy
 could not prove it, because it cuts both designs at the matched registers and
 so loses the walk order. The DMA checker asserts that order in every
-simulation (a_walk_steps, a_walk_format_held). The target runs both proofs.
+simulation (a_walk_steps, a_walk_format_held). The miters of m79, m87 and
+m89 are unbounded proofs by k-induction of depth 4 as well. The m87 proof
+takes about 11 minutes, and those of m79 and m89 under a minute each.
 
 The HARQ unit test moved to the 384-lane build with its read ahead case
 (section 16.3). The thirteen rows that name it were run again there with the
@@ -1580,10 +1678,12 @@ compare of the case et_not_confirmed.
 ============================
 
 The test xfeat_random runs release 1.0 and the five later features together.
-Three jobs in four take the six features of the job cross of section 18.4
-from a walk over its bins, and one in four draws each of the six on its own.
-Every other descriptor choice is drawn on its own, and the events of section
-18.3 are drawn between jobs.
+It has two modes. In the walk mode, the default, three jobs in four take the
+six features of the job cross of section 18.4 from a walk over its bins, and
+one in four draws each of the six on its own. With ``+walk=0`` every job draws
+each of the six on its own, with no walk and no second draw of a missed bin.
+In both modes every other descriptor choice is drawn on its own, and the
+events of section 18.3 are drawn between jobs.
 The checks of the earlier sections apply unchanged: every APP write of every
 iteration, every output bit, every soft-buffer byte and header and every
 record field is compared with the bit-true model, the transport-block flags
@@ -1595,27 +1695,39 @@ the run.
 18.1 Runs
 ---------
 
-The runs of the test are listed below. ``+jobs`` gives the number of walk
-steps of a run. The jobs drawn feature by feature come on top, a planted
-pair adds a leader in front of its two jobs, and a bin missed by its job (a
-different code, no pair, or the job lost in a reset) is drawn again, twice at
-most, so a run posts about two jobs a step.
+The runs of the test are listed below. In the walk mode ``+jobs`` gives the
+number of walk steps of a run. The jobs drawn feature by feature come on top,
+a planted pair adds a leader in front of its two jobs, and a bin missed by its
+job (a different code, no pair, or the job lost in a reset) is drawn again,
+twice at most, so a run posts about two jobs a step. With ``+walk=0``
+``+jobs`` gives the number of jobs drawn, a pair counting as two, and only
+the leaders come on top.
 
-==============  ================================  ===========  ===================================
-Target          Seeds                             Walk steps   Pass rule
-==============  ================================  ===========  ===================================
-make test       1 to 8 on the layout build, 9     80           every run passes, and every bin of
-                and 10 on the product build                    section 18.4 is hit over the ten
-                (dv/top/tests.txt)                             runs (cover_summary)
-make soak       1001 to 1050, layout build        300          every run passes, one line gives
-                                                               the passed and failed seeds
-==============  ================================  ===========  ===================================
+==============  ===============================  ========  =====  ====================================
+Target          Seeds                            Mode      +jobs  Pass rule
+==============  ===============================  ========  =====  ====================================
+make test       1 to 8 on the layout build, 9    walk      80     every run passes, and every bin of
+                and 10 on the product build                       section 18.4 is hit over the ten
+                (dv/top/tests.txt)                                runs (cover_summary)
+make test       11 and 12 on the layout build    +walk=0   80     every run passes, and the bins are
+                (the word independent in                          printed but not required
+                dv/top/tests.txt)
+make soak       1001 to 1050, layout build       +walk=0   300    every run passes, and one line gives
+                                                                  the passed and failed seeds and the
+                                                                  required bins hit over all seeds
+==============  ===============================  ========  =====  ====================================
+
+The soak takes ``SOAK_WALK=1`` to run the walk instead, and ``SOAK_SEEDS``
+and ``SOAK_JOBS`` for other seeds and lengths.
 
 Seed k starts its walk at step 80 (k - 1), so the ten seeds of ``make test``
 walk 800 steps in a row. Step n takes bin (97 n) modulo 192 of the list of
 section 18.4, so every stretch of the walk spreads over all codes and
 features. A target drawn feature by feature is paired in one job of five
-when its code allows it.
+when its code allows it. In a pair drawn with ``+walk=0`` the second job
+draws its storage format and termination mode on its own, takes the marking
+and bank of the first, and ends DECODED, or DEADLINE_SKIP in half the pairs
+whose first job decodes.
 
 18.2 Descriptor stimulus
 ------------------------
@@ -1625,8 +1737,8 @@ The choices of each job are drawn as listed below.
 ========================  ===================================================================
 Choice                    Drawn as
 ========================  ===================================================================
-storage format,           from the bin walk (section 18.4), or each on its own
-termination mode,
+storage format,           from the bin walk (section 18.4), or each on its own; each on
+termination mode,         its own in every job with ``+walk=0``
 paired, marked, image
 format, status code
 base graph, Zc            either graph and any lifting size of the build for a new HARQ
@@ -1649,7 +1761,8 @@ et_enable, et_layer       from the termination mode, with et_layer drawn at rand
 min_iter, max_iter        max_iter 1 to 8, one job in twenty 9 to 32; min_iter 1 to 4,
                           or equal to max_iter in one job of seven
 offset bank               a bank whose last image has the bin's format and the CRC
-                          result the code needs, loaded first when neither has
+                          result the code needs, loaded first when neither has; for a
+                          pair, the leader's bank is chosen before the pair's
 deadline                  no deadline (all ones) in three jobs of five, else the time
                           at submission plus 30,000 to 200,000 or plus 3,000 to 30,000
                           cycles; plus 0 to 60 for a DEADLINE_SKIP bin
@@ -1730,9 +1843,12 @@ response planted must have been given.
 ---------------
 
 The bins are counted by the testbench on the records of the run, printed as
-``COVER`` lines and summed by ``cover_summary`` over the eight seeds like the
+``COVER`` lines and summed by ``cover_summary`` over the ten walk runs like the
 cover points of section 5. Every bin listed as required must have a hit, or
-``make test`` fails. The job cross takes one bin per record from the features
+``make test`` fails. A run with ``+walk=0`` prints its bins as
+``COVER_INDEPENDENT`` lines instead, which ``cover_summary`` does not count,
+so the bins stay required of the walk runs alone. The soak sums those lines
+over its seeds. The job cross takes one bin per record from the features
 below.
 
 =====================  =============================================================
@@ -1807,39 +1923,57 @@ bin it was built for.
 18.5 Results
 ------------
 
-The ten runs of ``make test`` pass and hit every one of the 235 bins, each at
-least three times. Seed 1 also passes in the Verilator build of the coverage
-target, with the same records, cycles and bins. They are listed below as measured on this tree, two runs
-at a time in the simulator on a machine that other runs shared. The bin
-columns count the bins that each run hit on its own.
+The ten walk runs of ``make test`` pass and hit every one of the 235 bins,
+each at least three times, and the two runs with ``+walk=0`` pass. Seeds 1
+and 11 also pass in the Verilator build of the coverage target, with the same
+records, cycles, cover lines and bins. The runs are listed below as measured on this tree, two at a time in the
+simulator on a machine that other runs shared. The bin columns count the bins
+that each run hit on its own.
 
-=====  =======  =======  =========  ========  ==========  ==========
-Seed   Build    Records  Cycles     Job bins  Event bins  Wall time
-=====  =======  =======  =========  ========  ==========  ==========
-1      layout   161      223,625    107       33          18 s
-2      layout   164      203,213    110       37          19 s
-3      layout   150      208,536    102       37          20 s
-4      layout   149      188,503    102       32          19 s
-5      layout   163      199,332    110       32          16 s
-6      layout   169      260,756    108       28          17 s
-7      layout   168      226,623    108       29          16 s
-8      layout   179      255,993    110       28          19 s
-9      product  151      244,790    98        34          54 s
-10     product  167      258,801    106       31          53 s
-=====  =======  =======  =========  ========  ==========  ==========
+=====  =======  ========  =======  =========  ========  ==========  ==========
+Seed   Build    Mode      Records  Cycles     Job bins  Event bins  Wall time
+=====  =======  ========  =======  =========  ========  ==========  ==========
+1      layout   walk      184      280,309    113       35          32 s
+2      layout   walk      154      220,025    97        32          26 s
+3      layout   walk      163      224,323    95        33          22 s
+4      layout   walk      162      234,476    109       35          20 s
+5      layout   walk      163      199,332    110       32          15 s
+6      layout   walk      165      243,791    116       31          14 s
+7      layout   walk      159      247,166    103       32          16 s
+8      layout   walk      166      252,176    106       29          16 s
+9      product  walk      161      264,082    103       34          60 s
+10     product  walk      151      233,650    103       30          54 s
+11     layout   +walk=0   80       107,527    59        23          21 s
+12     layout   +walk=0   82       84,437     66        32          20 s
+=====  =======  ========  =======  =========  ========  ==========  ==========
 
-The soak (``make soak -j6``) passed on all 50 seeds, 300 walk steps each:
-30,886 records in all, 618 records and 830,000 cycles a seed on average, in 13
-minutes on six of eight cores that other runs shared. The regression found
-no fault of the block. It found two faults of the testbench, which are fixed:
-the scoreboard took a transport block closed complete with a codeblock whose
-CRC failed as free of TB_INCOMPLETE, which an r = 0 job still carries for the
-block it abandoned (tb_abandon_crc_fail shows the case), and the rule of a
-backward time load read the model's write count, which is that of max_iter,
-as the writes still to come. The bit-true model was also changed: a flush
-header with an error response now sets WRITE_ERROR and leaves the old buffer
-in memory, as the error table of the Interface Specification, section 13.2,
-allows.
+The soak (``make soak -j6``) passed on all 50 seeds, 300 jobs each with
+``+walk=0``: 15,831 records in all, 317 records and 376,000 cycles a seed on
+average, in 9.4 minutes on six of eight cores that other runs shared. Its
+summary line was as follows::
+
+   soak: 50 passed, 0 failed of 50 seeds, 300 jobs each, independent draws reached job bins 192 of 192, event bins 43 of 43
+
+Independent draws thus reach every required bin without the walk over 50
+seeds, each job bin at least 13 times and each event bin at least 37 times.
+The fewest hits fall on the paired DEADLINE_SKIP bins. A single seed reaches
+134 to 155 of the 192 job bins.
+
+The regression found no fault of the block. It found four faults of the
+testbench, which are fixed. The scoreboard took a transport block closed
+complete with a codeblock whose CRC failed as free of TB_INCOMPLETE, which an
+r = 0 job still carries for the block it abandoned (tb_abandon_crc_fail shows
+the case). The rule of a backward time load read the model's write count,
+which is that of max_iter, as the writes still to come. The leader of a
+planted pair was given its bank after the pair, and a load for the leader
+could change the image format of the pair's bank, so both jobs of the pair
+ended in a bin of the other format. The coverage build printed the bin
+names of 4-bit, paired and marked jobs with a space inside, because it pads a
+string literal that a conditional picks inside a format call. The names are
+now formed from string variables. The bit-true model was also changed: a
+flush header with an error response now sets WRITE_ERROR and leaves the old
+buffer in memory, as the error table of the Interface Specification, section
+13.2, allows.
 
 19. Combined Features in Directed Tests
 =======================================
