@@ -21,6 +21,7 @@ module tb_harq_dma;
     bit ties;
     bit at_once;
     bit slow_reads;
+    bit fast_reads;
     logic [255:0] corrupt;
     int stall_bursts[$];
     int pos_sum[];
@@ -139,6 +140,7 @@ module tb_harq_dma;
       burst.error       = have_current && (ar_of_job == current.rd_error_burst);
       burst.error_first = current.rd_error_first;
       burst.stored      = have_current && current.job.desc.stored;
+      if (current.fast_reads) burst.ready_at = cycle + 2;
       if (rd_queue.size() != 0 && burst.ready_at < rd_queue[$].ready_at)
         burst.ready_at = rd_queue[$].ready_at;
       if (axi.arid != AXI_ID_SOFT) fail("read with a wrong ID");
@@ -1102,6 +1104,31 @@ module tb_harq_dma;
     cases.push_back(make_case(case_id++, 0, 1, ST_DECODED, -1, 0, -1, 0));
   endtask
 
+  // A stored job whose header read fails at once has the shortest load, and
+  // the stream job at once behind it must take a coverage scan of its own.
+  // Its header then holds the few columns of its own e, not every column as
+  // the stored job's e would give. Buffer 3 is set to the smallest lifting
+  // size for these cases alone, after every other case on it.
+  task automatic add_short_stored_cases();
+    case_t c;
+    geometry_zc[3]     = 2;
+    geometry_bg[3]     = 0;
+    geometry_ncb[3]    = 66 * 2;
+    geometry_filler[3] = 0;
+    for (int n = 0; n < 2; n++) begin
+      set_process(3, n, LEVELS_SPREAD);
+      c = stored_case(3, 0, 1);
+      c.job.desc.e = E_W'(E_MAX);
+      c.fast_reads = 1;
+      cases.push_back(c);
+      fixed_e   = 8;
+      c         = make_case(case_id++, 3, 1, ST_DECODED, -1, 0, -1, 0);
+      c.at_once = 1;
+      cases.push_back(c);
+      fixed_e = 0;
+    end
+  endtask
+
   task automatic build_cases();
     int zc_list[8] = '{2, 5, 8, 13, 16, 24, 30, 32};
     for (int b = 0; b < BUFFERS; b++) begin
@@ -1216,6 +1243,7 @@ module tb_harq_dma;
     // stored jobs in both formats
     add_stored_cases(0);
     add_stored_cases(1);
+    add_short_stored_cases();
 
     // walks that fill the read buffer, split by stalls
     if (ZC_MAX >= 384) add_read_ahead_cases();
@@ -1226,6 +1254,7 @@ module tb_harq_dma;
   // ---------------------------------------------------------------------------
   int jobs_done = 0;
   bit previous_slow_stored = 0;
+  bit previous_fast_stored = 0;
   logic [ADDR_W-1:0] previous_addr;
   int load_cycles[$];
   int load_start;
@@ -1277,6 +1306,7 @@ module tb_harq_dma;
       expected        = reference(cases[index]);
       note_case(cases[index], expected);
       previous_slow_stored = cases[index].job.desc.stored && cases[index].slow_reads;
+      previous_fast_stored = cases[index].job.desc.stored && cases[index].fast_reads;
       previous_addr        = cases[index].job.desc.sb_addr;
       while (!(job_out.valid && job_out.ready) && cycle < WATCHDOG) @(posedge clk);
       if (cycle >= WATCHDOG) break;
@@ -1433,6 +1463,7 @@ module tb_harq_dma;
     KIND_NO_BUFFER_HEADER_ERROR,
     KIND_NO_BUFFER_DATA_ERROR,
     KIND_STORED_SLOW_THEN_WRITE,
+    KIND_STORED_FAST_THEN_LOAD,
     KINDS
   } kind_e;
 
@@ -1456,6 +1487,8 @@ module tb_harq_dma;
     if (c.at_once && previous_slow_stored && c.job.desc.sb_addr == previous_addr
         && (c.job.status.code == ST_DECODED || x.touched))
       kind_count[KIND_STORED_SLOW_THEN_WRITE]++;
+    if (c.at_once && previous_fast_stored && c.job.status.code == ST_DECODED)
+      kind_count[KIND_STORED_FAST_THEN_LOAD]++;
     if (c.job.status.code != ST_DECODED) begin
       if (nibble && x.touched) kind_count[KIND_FLUSH]++;
       return;
