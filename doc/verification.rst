@@ -566,7 +566,7 @@ only (``a_read_committed``).
 11. Mutants
 ===========
 
-``make mutants`` applies the 98 one-line faults of ``dv/mutants.tsv`` to
+``make mutants`` applies the 105 one-line faults of ``dv/mutants.tsv`` to
 copies of the tree and runs the test named for each, ``MUTANT_JOBS`` rows at
 once. The first 30 rows were drawn once with ``shuf`` across the units, half
 in control logic, and the table says that they are deliberate test bugs. Rows m31 to m40 were drawn the same
@@ -682,9 +682,9 @@ row whose reason begins with "equivalent" and that has its own eqy script or
 SymbiYosys miter in ``formal/mutants/`` is proved equivalent, and
 ``make mutants`` runs its proof through ``formal/mutants/run.sh``. Every
 other listed row is a waiver, and at most two are allowed, so a third
-survivor without a proof fails the target. Of the 98 rows, 92 are killed,
-five are proved equivalent (m16, m58, m79, m87 and m89) and one is waived
-(m75).
+survivor without a proof fails the target. Of the 105 rows, 98 are killed,
+six are proved equivalent (m16, m58, m79, m87, m89 and m104) and one is
+waived (m75).
 
 Mutant m16 survives and is proved equivalent to the shipped RTL with eqy
 (``formal/mutants/run.sh m16``). Mutant m58 survives as well. It
@@ -702,6 +702,11 @@ takes about 11 minutes, and those of m79 and m89 under a minute each.
 The HARQ unit test moved to the 384-lane build with its read ahead case
 (section 16.3). The thirteen rows that name it were run again there with the
 same outcome: twelve are killed and m58 survives.
+
+Rows m103 to m110 were drawn the same way over the lines that stored jobs
+added or changed (``--add 8``, with ``--since`` at the last commit before the
+feature) and committed before any run. Row m108 left the table because its
+fault did not build. The rows and their results are given in section 20.6.
 
 12. Gate-Level Simulation
 =========================
@@ -2159,6 +2164,10 @@ stored read errors       an error on the header beat and on data beats of the fi
 write after read         a pending header and a flush header of a later job held
                          until the stored job's last read beat, with reads held for
                          up to 600 cycles
+short stored load        a stored job at Zc = 2 whose header read fails two cycles
+                         after its address, with a new-data job at once behind it,
+                         in both formats: NO_BUFFER, and the later job's header
+                         coverage from its own e
 =======================  =============================================================
 
 The soft-buffer order proof of section 10 takes the stored bit of each job as
@@ -2226,3 +2235,53 @@ stored_passed_over                a stored job lies between the ingest head and 
                                   job whose packet ends the head NO_DATA
 stored_pair                       a stored job decodes as one job of a pair
 ================================  =================================================
+
+20.6 Mutants
+------------
+
+Rows m103 to m110 of ``dv/mutants.tsv`` were drawn over the lines of the
+shipped RTL that stored jobs added or changed, and the table was committed
+before any run (section 11). The draw put three rows in the packet matcher,
+three in the soft-buffer DMA and two in rate recovery, four in control logic
+and four in the data path. Each row runs the unit test of its unit. The rows
+and their results are listed below.
+
+=====  ===========================  ========  ================  =================
+Row    Line                         Class     Operator          Result
+=====  ===========================  ========  ================  =================
+m103   sk_fe_matcher.sv:157         control   swap-and-or       killed
+m104   sk_harq_dma.sv:503           control   drop-term         proved equivalent
+m105   sk_rate_recovery.sv:197      control   drop-term         killed
+m106   sk_rr_gather.sv:304          control   swap-and-or       killed
+m107   sk_fe_matcher.sv:98          datapath  drop-term         killed
+m108   sk_fe_matcher.sv:106         datapath  drop-term         did not build
+m109   sk_harq_dma.sv:629           datapath  invert-condition  killed
+m110   sk_harq_dma.sv:729           datapath  drop-term         killed
+=====  ===========================  ========  ================  =================
+
+The bound checkers kill m103, m106 and m109. The rate-recovery testbench
+sees m105 hand on jobs out of order, the HARQ testbench sees m110 set
+ZERO_OLD on a stored job's NO_BUFFER record, and m107 makes every stream
+job in the queue match every packet, so the front-end testbench's cycle
+watchdog expires. Row m108 did not build, because the drop-term operator
+took the reduction OR of its line for a binary operator and left the
+assignment without an expression. It left the table.
+
+Row m104 survived. Its fault starts the coverage scan on a stored job's claim
+as well. A stored job takes its coverage from the header alone and never
+waits for the scan, and the scan ends before the next claim. The job leaves
+only after the APP column loader has stepped through every column, at most
+one a cycle, and the loader starts after the claim. ``formal/mutants/m104.sby``
+proves it equivalent, unbounded by k-induction of depth 4, in a few seconds.
+Its miter runs the scan twice on the same inputs, once started as the
+shipped line starts it and once as the mutated line does, beside the APP
+column loader under the DMA's job order. It shows that every claim finds the
+mutated scan idle and that both scans give the same done and coverage
+throughout every stream job. The proof takes stored jobs with new_data low,
+because the descriptor check marks any other stored job INVALID and the DMA
+loads no INVALID job.
+
+The short stored load case of section 20.3 was added while m104 was studied.
+Even that shortest stored load outlasts the scan, so the case does not kill
+the mutant, but it checks that the job behind a stored job takes a scan of
+its own.
