@@ -3,22 +3,27 @@
 # mutants.py : draw and run one-line RTL faults
 # =============================================================================
 #
-# draw  picks lines of the unit RTL once, through shuf with the committed
+# draw  picks lines of the shipped RTL once, through shuf with the committed
 #       random source, half in control logic and half in datapath, gives each
 #       a fault from a fixed list of operators and writes dv/mutants.tsv.
 #       A table that exists only grows (--add), and --since REV limits the
 #       draw to lines added or changed after commit REV.
 # run   applies each row to a copy of the tree in build/mutants/ID/, builds
 #       and runs the row's test there and records the outcome in the table.
-#       A survivor passes only with a waiver and its reason in
-#       dv/mutants_waivers.txt, two at most.
+#       A survivor passes only when dv/mutants_waivers.txt lists it. A
+#       listed row whose reason begins with "equivalent" and that has a proof
+#       in formal/mutants/ is proved equivalent, and every other listed row is
+#       a waiver, two at most.
+# proved prints the rows with a proof, for formal/mutants/run.sh.
 
 import argparse
+import concurrent.futures
 import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
 
 REPO = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = "dv/mutants.tsv"
@@ -26,7 +31,12 @@ RANDOM_SOURCE = "dv/mutants_random_source.txt"
 ENABLED = "dv/mutants_enabled.txt"
 WAIVERS = "dv/mutants_waivers.txt"
 WAIVERS_MAX = 2
-UNIT_DIRS = ("rtl/dec", "rtl/input", "rtl/front", "rtl/out")
+PROOF_DIR = "formal/mutants"
+DRAW_ROOT = "rtl"
+DRAW_EXCLUDED = ("rtl/gen/", "rtl/cfg/", "rtl/ram/models/")
+TOP_FILE = "rtl/sk_ldpc_top.sv"
+LINK_DIR = "rtl/if/"
+TOP_TEST = "top:clean_stop:1"
 COLUMNS = ("id", "file", "line", "class", "operator", "old", "new", "test", "status")
 TREE = ("Makefile", "tools", "rtl", "dv", "scripts")
 DEFAULT_TEST = "top:smoke_bg1:1"
@@ -239,9 +249,11 @@ def write_table(path, rows, columns=COLUMNS, header=HEADER):
 # Draw
 # -----------------------------------------------------------------------------
 def unit_files():
-    listed = subprocess.run(["git", "ls-files", *UNIT_DIRS], cwd=REPO, check=True,
+    """Shipped RTL: no checkers, bind files, packages, generated tables or RAM models."""
+    listed = subprocess.run(["git", "ls-files", DRAW_ROOT], cwd=REPO, check=True,
                             capture_output=True, text=True).stdout.split()
     return sorted(path for path in listed if path.endswith(".sv")
+                  and not path.startswith(DRAW_EXCLUDED)
                   and not re.search(r"_(chk|bind|pkg)\.sv$", path))
 
 
@@ -264,10 +276,25 @@ def test_files():
     return tests
 
 
+def instantiates(parent, module, sources):
+    """True when the parent module's own file instances the module."""
+    if parent not in sources:
+        return False
+    with open(os.path.join(REPO, sources[parent]), encoding="utf-8") as handle:
+        return re.search(r"^\s*" + re.escape(module) + r"\s*(#|\w)", handle.read(), re.M) is not None
+
+
 def test_for(path, tests):
+    """The unit test of the module, of its parent, else a top-level test."""
     module = os.path.splitext(os.path.basename(path))[0]
     for name, (files, duts) in tests.items():
         if module in duts:
+            return f"unit:{name}"
+    if path == TOP_FILE or path.startswith(LINK_DIR):
+        return TOP_TEST
+    sources = {os.path.splitext(os.path.basename(item))[0]: item for item in unit_files()}
+    for name, (files, duts) in tests.items():
+        if any(instantiates(dut, module, sources) for dut in duts):
             return f"unit:{name}"
     for name, (files, _) in tests.items():
         if path in files:
@@ -282,8 +309,8 @@ def committed(path):
 
 
 def changed_lines(since):
-    """Lines of the committed unit RTL that are new or changed after commit since."""
-    result = subprocess.run(["git", "diff", "--unified=0", since, "HEAD", "--", *UNIT_DIRS], cwd=REPO,
+    """Lines of the committed RTL that are new or changed after commit since."""
+    result = subprocess.run(["git", "diff", "--unified=0", since, "HEAD", "--", DRAW_ROOT], cwd=REPO,
                             check=True, capture_output=True, text=True)
     changed = set()
     path = None
@@ -412,6 +439,29 @@ def results(folder, targets):
     return values
 
 
+def listed_survivors():
+    """Rows of the waiver list with their reasons."""
+    listed = {}
+    if os.path.exists(os.path.join(REPO, WAIVERS)):
+        with open(os.path.join(REPO, WAIVERS), encoding="utf-8") as handle:
+            for text in handle:
+                words = text.split("#", 1)[0].split(None, 1)
+                if words:
+                    listed[words[0]] = words[1].strip() if len(words) > 1 else ""
+    return listed
+
+
+def has_proof(mutant, reason):
+    """An equivalence claim backed by an eqy script or a miter of its own."""
+    return reason.startswith("equivalent") and any(
+        os.path.exists(os.path.join(REPO, PROOF_DIR, f"{mutant}.{kind}")) for kind in ("eqy", "sby"))
+
+
+def proved(args):
+    print(" ".join(mutant for mutant, reason in listed_survivors().items() if has_proof(mutant, reason)))
+    return 0
+
+
 def run(args):
     table = os.path.join(REPO, TABLE)
     rows = read_table(table)
@@ -421,42 +471,41 @@ def run(args):
         with open(os.path.join(REPO, ENABLED), encoding="utf-8") as handle:
             for text in handle:
                 enabled.update(text.split("#", 1)[0].split())
-    waivers = {}
-    if os.path.exists(os.path.join(REPO, WAIVERS)):
-        with open(os.path.join(REPO, WAIVERS), encoding="utf-8") as handle:
-            for text in handle:
-                words = text.split("#", 1)[0].split(None, 1)
-                if words:
-                    waivers[words[0]] = words[1].strip() if len(words) > 1 else ""
-    if len(waivers) > WAIVERS_MAX or not all(waivers.values()):
-        print(f"mutants: {WAIVERS} holds more than {WAIVERS_MAX} waivers or one without a reason")
+    waivers = listed_survivors()
+    proofs = {mutant for mutant, reason in waivers.items() if has_proof(mutant, reason)}
+    if len(set(waivers) - proofs) > WAIVERS_MAX or not all(waivers.values()):
+        print(f"mutants: {WAIVERS} holds more than {WAIVERS_MAX} waivers without a proof or one without a reason")
         return 1
-    failed = 0
-    for row in rows:
-        if args.ids and row["id"] not in args.ids:
-            continue
-        unit = row["test"].split(":")[1]
-        if enabled is not None and unit not in enabled:
-            continue
+    picked = [row for row in rows if (not args.ids or row["id"] in args.ids)
+              and (enabled is None or row["test"].split(":")[1] in enabled)]
+    lock = threading.Lock()
+
+    def run_row(row):
         folder = os.path.join(REPO, args.build, "mutants", row["id"])
         copy_tree(folder)
         if not apply_fault(folder, row):
-            row["status"] = "line-gone"
+            status = "line-gone"
         else:
             build, runs = test_targets(row["test"])
             if not make(folder, build, args.limit) or "pass" not in results(folder, build):
-                row["status"] = "did-not-build"
+                status = "did-not-build"
             elif not make(folder, runs, args.limit):
-                row["status"] = "survived"
+                status = "survived"
             else:
-                row["status"] = "killed" if "fail" in results(folder, runs) else "survived"
-        waived = row["status"] == "survived" and row["id"] in waivers
-        note = f" (waived: {waivers[row['id']]})" if waived else ""
-        print(f"{row['id']}  {row['file']}:{row['line']}  {row['operator']:17} {row['test']:24} {row['status']}{note}")
-        if row["status"] != "killed" and not waived:
-            failed += 1
-        write_table(table, rows)
-    return 1 if failed else 0
+                status = "killed" if "fail" in results(folder, runs) else "survived"
+        waived = status == "survived" and row["id"] in waivers
+        kind = "proved equivalent" if row["id"] in proofs else "waived"
+        note = f" ({kind})" if waived else ""
+        with lock:
+            row["status"] = status
+            print(f"{row['id']}  {row['file']}:{row['line']}  {row['operator']:17} {row['test']:24} {status}{note}",
+                  flush=True)
+            write_table(table, rows)
+        return status == "killed" or waived
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        outcomes = list(pool.map(run_row, picked))
+    return 0 if all(outcomes) else 1
 
 
 def main():
@@ -470,10 +519,12 @@ def main():
     run_parser.add_argument("--all", action="store_true", help="every row, not only enabled tests")
     run_parser.add_argument("--build", default="build")
     run_parser.add_argument("--limit", type=int, default=900, help="wall-clock seconds a step")
+    run_parser.add_argument("--jobs", type=int, default=1, help="rows run at once, each in its own copy")
     run_parser.add_argument("ids", nargs="*")
+    commands.add_parser("proved")
     args = parser.parse_args()
     os.chdir(REPO)
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "proved": proved}[args.command](args)
 
 
 if __name__ == "__main__":
