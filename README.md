@@ -97,6 +97,15 @@ also when a descriptor lets it stop after any row of its schedule.
   load act at iteration boundaries in both modes. In a pair, each job keeps
   its own counter and stop.
 - Codeblock CRC check (24A, 24B, 16) and a 64-bit hard-decision stream.
+- Decode of a stored soft buffer: a descriptor with the bit stored decodes
+  the soft buffer that DRAM holds, as the last write-back left it, under its
+  own offset bank, iteration limits, termination settings and deadline. It
+  takes no stream packet and writes nothing to the buffer, and a later job's
+  first write to that buffer waits for its last read beat. A header that is
+  not usable, or a read error, ends the job NO_BUFFER without a decode. In
+  the byte format a stored job with the writer's settings repeats the
+  writer's decode exactly; in the 4-bit format it decodes the stored levels
+  (Interface Specification, section 19).
 - Pair decoding: two adjacent codeblocks with Zc up to half the lanes (192 in
   the product build) and the same graph, Zc, row count and offset bank decode
   at once, one in each lane half, each finishing exactly at its own
@@ -220,6 +229,10 @@ takes each job's storage format and level table as free inputs.
 
 ## Known issues
 
+- Decode of a stored soft buffer is built and passes its tests on this
+  branch, but its closure is not finished: make pnr, make gatesim, make
+  coverage, make soak and make accuracy have not been rerun with it, and the
+  figures above describe the tree before it.
 - Coverage is measured on the layout-build runs only. The Verilator
   coverage build of the 384-lane testbench takes over half an hour to
   compile, so its runs (throughput, smoke_zc384, all_zc) stay in make test
