@@ -137,6 +137,7 @@ listed in tools/README.rst.
 | formal | proofs of the APP half banks and offset banks, soft-buffer order, deinterleave stores, column scoreboard, AXI arbiter, output stage, C2V store write buffer and the decode slot's stop rules |
 | mutants | 68 one-line faults on copies of the RTL, each against the test that should catch it |
 | checker-faults | one planted fault per output-stage checker assertion, which must fire |
+| soak | the cross-feature regression on 50 seeds of 300 jobs, outside CI |
 | accuracy | gap of the bit-true model to the floating-point model at 10% BLER, and the mean decode cycles of both termination modes |
 | synth | synthesis and timing of the 384-lane product build |
 | pnr | synthesis, layout and equivalence of the whole 32-lane layout build |
@@ -161,12 +162,26 @@ sections 4.1 and 9, the W table. With it, the specification also states that
 EARLY_TERM is set when the termination test passes at the boundary at which
 a time-load check ends the decode, as the RTL has done since release 1.0; the
 bit-true model had left the flag clear there, and no test had reached the
-case. Each figure below was measured on this tree, with all five features in.
+case.
+
+The five features were then tested together. A cross-feature random
+regression (xfeat_random, Verification Plan section 18) draws every
+descriptor choice, the soft-buffer formats, both termination modes, pairs,
+marked jobs and both image formats, with errors, time loads, bank reloads,
+backpressure and resets in the same runs. It found no fault in the RTL. A
+reading of the RTL where the features meet found one: a job on an invalid
+offset bank ended before a hard-decision buffer was free, so its record took
+a start time that no decode start would have had (Interface Specification,
+section 11). The decode control now waits for a free buffer there, and the
+test bank_invalid_hd_wait covers it. The specification now also states the
+outcome of an error response on the header read, on the final header write
+and on a flush header (sections 10.3 and 10.5). Each figure below was measured
+on this tree.
 
 ## Measured results
 
 Each figure names the make target that measured it. The layout runs the whole
-32-lane build in one piece (377,114 cells after synthesis) from the same
+32-lane build in one piece (376,630 cells after synthesis) from the same
 config.mk and SDC, and make synth times the full 384-lane build.
 
 | quantity | target | measured | measured by |
@@ -187,13 +202,15 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | gap to the floating-point weighted model at 10% BLER, uniform weight 0.75 and offset 0 | at most 0.3 dB | 0.09 dB (same conditions) | make accuracy |
 | gap to the floating-point model with unquantized combining at 10% BLER of the second decode (rv 0, then rv 2 with new noise), 4-bit buffers with the recommended table | at most 0.3 dB | 0.10 dB (byte-format buffers 0.07 dB at the same point) | make accuracy |
 | one check-node lane of the product build at 2,500 ps, slow corner | no negative setup slack | +935.8 ps worst setup slack with the SDC's port delays, 660 cells | make synth TOP=sk_cnu_lane |
-| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +230.9 ps worst setup slack, 0 total negative slack, 563,284 cells (102,094 registers) | make synth |
-| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 435,679 of 435,679 nets routed, 0 DRC violations, setup +28.4 ps (WC) and +805.3 ps (BC), hold +15.9 ps (WC) and +12.0 ps (BC) | make pnr |
-| routed netlist against the RTL | equivalent | equivalent | make pnr |
+| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +247.8 ps worst setup slack, 0 total negative slack, 563,502 cells (102,094 registers) | make synth |
+| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 430,095 of 430,095 nets routed, 0 DRC violations, setup +19.8 ps (WC) and +795.4 ps (BC), hold +19.3 ps (WC) and +6.8 ps (BC) | make pnr |
+| routed netlist against the RTL | equivalent | equivalent, in 1,483 s; the first run of the step, on a machine loaded by other runs, used up its 3,600 s budget undecided, and the step was run again alone on the same routed netlist | make pnr |
 | synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 348 checks, every control output known | make gatesim |
-| line and branch coverage of rtl/ | at least 90% | 98.9% of lines, 99.1% of branches (layout-build runs) | make coverage |
-| mutants killed | 68 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 8 over the 4-bit storage lines, 8 over the layer-termination lines, 4 gone with their lines), at most 2 waived | 66 killed, 2 waived as proved equivalent (m16 by eqy, m58 by a SymbiYosys miter) | make mutants |
-| output-stage checker assertions seen to fire | every one | 22 of 22 fired | make checker-faults |
+| line and branch coverage of rtl/ | at least 90% | 98.9% of lines, 99.3% of branches (layout-build runs) | make coverage |
+| mutants killed | 98 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 8 over the 4-bit storage lines, 8 over the layer-termination lines, 30 over the whole shipped RTL with all five features in, 4 gone with their lines), each killed or proved equivalent, at most 2 waived | 92 killed, 5 proved equivalent (m16 by eqy, m58, m79, m87 and m89 by SymbiYosys miters), 1 waived (m75) | make mutants |
+| checker assertions seen to fire on a planted fault | every output-stage assertion, and every other row of the table | 28 of 28 fired (22 output stage, 6 on the decode control, decode slot and soft-buffer DMA checkers) | make checker-faults |
+| cross-feature regression, bins of its job cross and of status against each error event | every run passes, every required bin hit | 12 of 12 runs pass (10 walking the bins, 2 drawing every choice independently), 235 of 235 bins hit | make test (xfeat_random) |
+| cross-feature regression, 50 seeds of 300 jobs, every choice drawn independently | every seed passes | 50 of 50 seeds passed, 15,831 records; independent draws reached 192 of 192 job bins and 43 of 43 event bins | make soak |
 
 ## Verification
 
@@ -206,6 +223,15 @@ channel). py3gpp picks the lifting-size set of BG2 from K = 10 Zc, which is
 wrong for K up to 640, and its rate recovery always takes Ncb = N, so the
 vector scripts call its encoder and rate recovery with the set of Zc and
 with limited buffers directly (dv/tests/cases/gen_cases.py).
+
+The features are also tested together. The cross-feature regression
+xfeat_random draws every descriptor choice per job, with errors, time loads,
+offset reloads, backpressure and resets between jobs, and its job cross and
+error-event cross must hit every bin that the specification allows
+(Verification Plan, section 18). Ten of its make test seeds walk the bins and
+two draw every choice independently, and make soak runs 50 independent seeds
+of 300 jobs. tb_3gpp runs transport blocks of 3GPP sizes with several
+codeblocks and random payloads on the 384-lane build.
 
 The block's own invariants are proved at two lanes with SymbiYosys: APP and
 offset bank ownership, soft-buffer read and write order, deinterleave store
@@ -238,17 +264,6 @@ takes each job's storage format and level table as free inputs.
   levels did not decide its second level within 8 minutes.
 - The offset bank proof assumes the decode start rule of the decode control,
   which its checker asserts in every test but no proof covers.
-- A planted fault that frees a 4-bit read-buffer slot after the first of its
-  two walk beats passes every test: the HARQ unit test, whose walks never
-  fill the 128-beat read buffer, and, tried by hand, sb4_harq_product and
-  throughput_sb4 on the 384-lane build. The early free can only be seen when
-  the walk stalls between the two halves for longer than a read's latency
-  plus 15 beats while the reads run 128 beats ahead. No test arranges that:
-  sb4_read_ahead holds the write channel for 300 to 600 cycles with fast
-  reads and passes with the fault too, because the walk waits for write
-  room before a lower half, never between the halves, and the only pauses
-  between halves seen (repetition gaps) last 3 to 4 cycles. The DMA checker's
-  slot assertion (a_walk_slot_intact) would fire in that case.
 - The DMA checker's assertion that every stored code is the code of its
   combined value uses the package's quantizer, the function the RTL uses. The
   quantizer is checked independently by the HARQ unit test's reference, the
@@ -260,10 +275,12 @@ takes each job's storage format and level table as free inputs.
   DMA covers.
 - The layout build (Zc at most 32) cannot hold a transport block that 3GPP
   segmentation splits into several codeblocks, because that needs Zc of 208
-  or more. Its multi-codeblock tests segment by the same rules with a
-  smaller largest codeblock, with both CRCs from py3gpp. A transport block
-  of 3GPP sizes with several codeblocks runs only in the 384-lane
-  throughput_tb test, whose payload is all zero.
+  or more, which is also above the largest pair size of 192. The layout
+  build's multi-codeblock tests and the paired transport block of tb_3gpp
+  therefore segment by the same rules with a smaller largest codeblock, with
+  both CRCs from py3gpp. Transport blocks of 3GPP sizes with several
+  codeblocks and random payloads run only in tb_3gpp on the 384-lane build,
+  which, like every product run, is outside make coverage.
 - The output-stage proof assumes that marked jobs reaching it meet the
   descriptor validity rules, which the front end's checker asserts in every
   simulation but no proof covers.
@@ -292,19 +309,41 @@ takes each job's storage format and level table as free inputs.
   of position R - 1 and that row_pos counts the positions of an iteration.
   Both rest on the datapath's write timing, which the decode-control checker
   asserts in every simulation (a_last_position_offset, a_offset_repeats) but
-  no proof covers. Of the layer-stop assertions, a_stop_on_row and
-  a_last_position_offset were not tried against a planted fault.
+  no proof covers.
 - A hard-decision write of a job after its layer-level stop carries the
   signs already written, so no compare of hard decisions can see it. Tried
   by hand on a copy of the RTL in the decoder-core unit test, such a fault
   was caught only by the checker assertion a_layer_no_hd_after_stop.
-- EARLY_TERM where a time-load check ends a decode exactly at its cap while
-  the termination test passes there (the flag stays clear) is checked by the
-  model check only. Every top-level time-load end is below the cap.
 - The layer-level tests draw their noise on the bit-true model until the
   wanted stop appears, and the accuracy target reads T(bg, R, k, b) from the
   model's own tables. A fault that the model shared with the RTL would go
   unseen there. The W table itself is checked against a simulation of the
   schedule by the schedule check.
+- Mutant m75 (the C2V write enable without its running term) is waived
+  without a proof. A C2V word written after a stop is written again in the
+  next decode's first iteration before any read of it, but a proof needs the
+  whole decoder-core schedule.
+- The equivalence proofs of mutants m79 and m87 rest on assumptions: m79 that
+  the offset loader's write channels behave as the loader drives them, m87
+  (on the two-lane proof build, about 11 minutes) that both copies leave
+  reset in the same state and that a job holding one side has a lifting size
+  that fits it.
+- A flush whose pending header gets an error response leaves the earlier
+  header and data in place, and a retransmission without new_data then
+  combines with them. The job reports WRITE_ERROR, and the host must post the
+  next job on that buffer with new_data (Interface Specification, section
+  10.5).
+- The cross-feature regression loads a new offset image only into a bank
+  that no queued job can still start on, and otherwise loads the bank's own
+  image again, so a table change seen by a queued job is covered only by
+  bank_swap_start. Its backward time loads fall only where a decode is
+  certain to continue.
+- A half job handed on by the load stage in the very cycle in which the job
+  before it starts is not taken along as its partner (Interface
+  Specification, section 17.3). No test places that cycle.
+- The equivalence step of make pnr takes about 25 minutes on the whole
+  layout build and can use up its 3,600 s budget, undecided, on a machine
+  loaded by other runs. It did so once on this tree and passed when run again
+  alone (tools/README.rst, section 5).
 - The formatter does not align the values of package constants in columns,
   so rtl/sk_pkg.sv follows the formatter rather than the aligned style.
