@@ -1016,8 +1016,7 @@ job never restarts its walk (section 19.3).
 
 In a stream job, a read error response on the header beat leaves the header
 unchecked. The old buffer is taken as zero from the first position, so the
-walk runs once, and
-the remaining beats of the first burst are discarded. Status flags READ_ERROR
+walk runs once, and the remaining beats of the first burst are discarded. Status flags READ_ERROR
 and ZERO_OLD are set and HDR_REJECT is not. The final header carries zero_old
 1, and the next job combines with it as with any usable header.
 
@@ -1047,9 +1046,8 @@ of a later job to a buffer at the same address (its pending header, or the
 pending header of a flush) waits until no read of an earlier stored job at
 that address is outstanding. The load stage takes one job at a time, so that
 write also comes after the stored job's header read. With the rule above, a
-read never overtakes an
-outstanding write to the same buffer, and a write never overtakes an earlier
-job's read of it. The reads of a later job do not wait for the reads of an
+read never overtakes an outstanding write to the same buffer, and a write
+never overtakes an earlier job's read of it. The reads of a later job do not wait for the reads of an
 earlier stored job, and a stored job's header read waits for earlier
 write-backs like any other access. A retransmission after a stored job cannot
 overtake its reads at all, because its own header read, on the same read ID,
@@ -1112,8 +1110,9 @@ has waited for a free hard-decision buffer like any other start, but claims
 none, and its t_start is the time of that start. Otherwise, with
 tau = time(t_s), the cap is the largest I <= max_iter for which
 tau + T(bg, R, I) <= deadline, or 0 if none fits. If cap < min_iter the job
-ends with DEADLINE_SKIP and is not decoded. Its soft buffer is still combined and written back, which
-for a stored job means that nothing is written (section 19.4). The CAPPED flag
+ends with DEADLINE_SKIP and is not decoded. Its soft buffer is still combined
+and written back, which for a stored job means that nothing is written
+(section 19.4). The CAPPED flag
 is set on a decoded job when cap < max_iter.
 
 If the time counter is loaded after t_s, the decode continues past the
@@ -2066,7 +2065,8 @@ Field                       Use in a stored job
 new_data                    must be 0, otherwise the job ends INVALID
 e, qm, rv, llr_scale        no effect, and their validity rules are not applied
 bg, zc, ncb, filler         the geometry that the header must record
-sb_format, L1 to L7         the format and levels that the header must record
+sb_format, L1 to L7         the format that the header must record, and for
+                            the 4-bit format its levels
 sb_addr                     the buffer that is read
 crc_type, min_iter,         as for a stream job
 max_iter, et_enable,
