@@ -32,7 +32,10 @@ graphs, and the last write of every schedule position at the same offset in
 every iteration. Findings S1 and S2 come from the review of the decode of
 a stored soft buffer (Skerryn-LDPC Interface Specification, section 19),
 which worked cases through the feature against the specification and found
-no serious fault.
+no serious fault. That review also noted that the flush path of the
+soft-buffer DMA did not wait for reads, so the write-after-read order needed
+a change there. The top-level tests stored_then_flush and stored_flush_order
+place a flush right behind a stored job on its buffer.
 
 .. list-table::
    :header-rows: 1
@@ -410,4 +413,8 @@ no serious fault.
        HDR_REJECT and the buffer unchanged), stored_matching (a stored job
        between the ingest head and a later job whose packet arrives) and
        stored_timeout (a stored job at the head of the queue while the no-data
-       timeout runs), each stored job decoded
+       timeout runs), each stored job decoded. The other amended rules are
+       covered by stored_reject_header, stored_reject_levels and
+       stored_read_error (NO_BUFFER with its flag), stored_then_retx and
+       stored_then_flush (write after read), stored_no_buffer_pair (half
+       banks) and stored_tb (transport-block step)
