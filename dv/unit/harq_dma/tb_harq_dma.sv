@@ -269,6 +269,32 @@ module tb_harq_dma;
   end
 
   // ---------------------------------------------------------------------------
+  // No read burst after a stored job's first event
+  // ---------------------------------------------------------------------------
+  // The event is the header beat when it has an error response or is not
+  // usable, or any later beat with an error response. A burst decided in the
+  // cycle of the event shows as ARVALID rising one cycle later, so it counts.
+  bit   stored_event = 0;
+  bit   stored_header_in = 0;
+  logic arvalid_before = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && have_current && current.job.desc.stored) begin
+      if (stored_event && axi.arvalid && !arvalid_before) begin
+        fail($sformatf("stored job %0d issues a read burst at %h after its first event",
+                       current.job.desc.job_id, axi.araddr));
+      end
+      if (axi.rvalid && axi.rready) begin
+        if (axi.rresp != 2'b00 || (!stored_header_in && !ref_usable(current.job, axi.rdata))) begin
+          stored_event = 1;
+        end
+        stored_header_in = 1;
+      end
+    end
+    arvalid_before = axi.arvalid;
+  end
+
+  // ---------------------------------------------------------------------------
   // Circular-buffer model
   // ---------------------------------------------------------------------------
   int rsp_tags[$];
@@ -1050,6 +1076,18 @@ module tb_harq_dma;
       cases.push_back(c);
     end
 
+    // Rejected headers that arrive while later bursts are still to be issued.
+    // The bursts issued up to the header beat are drained, and no more follow.
+    c = stored_case(0);
+    c.job.desc.ncb = c.job.desc.ncb - 1;
+    c.fast_reads = 1;
+    cases.push_back(c);
+    c = stored_case(0);
+    c.corrupt = 256'h1;
+    c.fast_reads = 1;
+    cases.push_back(c);
+    cases.push_back(make_case(case_id++, 0, 1, ST_DECODED, -1, 0, -1, 0));
+
     // bad magic, then new data to restore the buffer
     c = stored_case(0);
     c.corrupt = 256'h1;
@@ -1290,8 +1328,10 @@ module tb_harq_dma;
       @(posedge clk);
       while (!job_in.ready) @(posedge clk);
       job_in.valid <= 1'b0;
-      current         = cases[index];
-      have_current    = 1;
+      current          = cases[index];
+      have_current     = 1;
+      stored_event     = 0;
+      stored_header_in = 0;
       ar_of_job       = 0;
       ar_beats_of_job = 0;
       aw_of_job       = 0;
