@@ -510,10 +510,13 @@ module sk_harq_dma
                      || (state == DMA_RESTART) || (state == DMA_DROP);
 
   // A stored job issues no read burst after its first error beat or a
-  // rejected header, not even one decided in the cycle of the event.
+  // rejected header, not even one decided in the cycle of the event. Issue
+  // holds from the header beat until the check, whatever its result, which
+  // keeps the header compare off the read address path.
   assign rd_halt = job_q.desc.stored
                 && (rd_error || (axi.rvalid && axi.rresp != AXI_RESP_OKAY)
-                    || (state == DMA_HDR_CHECK && !hdr_usable));
+                    || (state == DMA_HDR_WAIT && (axi.rvalid || rd_arrived != '0))
+                    || (state == DMA_HDR_CHECK));
 
   assign cbuf.release_valid = (state == DMA_RELEASE);
   assign cbuf.release_store = job_q.store;

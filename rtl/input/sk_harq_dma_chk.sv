@@ -697,6 +697,9 @@ module sk_harq_dma_chk
       end else begin
         if (rvalid && rready && !header_seen) begin
           header_ok <= (rresp == AXI_RESP_OKAY) && header_usable;
+          if (!header_usable) begin
+            stored_stop <= job.desc.stored;
+          end
         end
         if (rvalid && rready && rresp != AXI_RESP_OKAY) begin
           read_failed <= 1'b1;
