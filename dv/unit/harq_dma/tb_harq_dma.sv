@@ -281,8 +281,11 @@ module tb_harq_dma;
   always @(posedge clk) begin
     if (rst_n && have_current && current.job.desc.stored) begin
       if (stored_event && axi.arvalid && !arvalid_before) begin
-        fail($sformatf("stored job %0d issues a read burst at %h after its first event",
-                       current.job.desc.job_id, axi.araddr));
+        fail($sformatf(
+             "stored job %0d issues a read burst at %h after its first event",
+             current.job.desc.job_id,
+             axi.araddr
+             ));
       end
       if (axi.rvalid && axi.rready) begin
         if (axi.rresp != 2'b00 || (!stored_header_in && !ref_usable(current.job, axi.rdata))) begin
@@ -1328,10 +1331,8 @@ module tb_harq_dma;
       @(posedge clk);
       while (!job_in.ready) @(posedge clk);
       job_in.valid <= 1'b0;
-      current          = cases[index];
-      have_current     = 1;
-      stored_event     = 0;
-      stored_header_in = 0;
+      current         = cases[index];
+      have_current    = 1;
       ar_of_job       = 0;
       ar_beats_of_job = 0;
       aw_of_job       = 0;
@@ -1348,6 +1349,8 @@ module tb_harq_dma;
       previous_slow_stored = cases[index].job.desc.stored && cases[index].slow_reads;
       previous_fast_stored = cases[index].job.desc.stored && cases[index].fast_reads;
       previous_addr        = cases[index].job.desc.sb_addr;
+      stored_event         = 0;
+      stored_header_in     = 0;
       while (!(job_out.valid && job_out.ready) && cycle < WATCHDOG) @(posedge clk);
       if (cycle >= WATCHDOG) break;
       check_job(cases[index], job_out.job);
