@@ -2160,7 +2160,8 @@ stored walks             usable headers in both formats up to the build's larges
                          loaded with the stored values, fillers at +31
 stored headers           every reason for a rejected header, alone: NO_BUFFER with
                          HDR_REJECT, the bursts already issued drained, no further
-                         burst
+                         burst, also when fast reads return the header before the
+                         later bursts are issued
 stored read errors       an error on the header beat and on data beats of the first
                          and a later burst: READ_ERROR, the drain, and later error
                          responses ignored
