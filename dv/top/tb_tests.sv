@@ -1401,21 +1401,23 @@ package sk_tb_tests;
     // -------------------------------------------------------------------------
     // Write after a stored job's reads
     // -------------------------------------------------------------------------
-    // Cycles of a stored job's reads on its buffer: the header address, the
-    // last data beat of its last burst, and the first write address after it.
+    // Cycles of a stored job's header read, of the last data beat of its
+    // bursts and of the first write address to its buffer after the header
+    // read. The last beat is taken from every burst, also one that a write
+    // overtook.
     function void stored_read_span(tb_job s, output longint header_read, output longint last_beat,
                                    output longint first_write);
       longint unsigned x = s.sb_addr;
       longint unsigned top = x + s.sb_span();
-      header_read = -1;
-      last_beat = -1;
+      void'(stored_reads(s, header_read, last_beat));
       first_write = -1;
       foreach (dram.log[i]) begin
         tb_axi_event_t ev = dram.log[i];
-        if (ev.id != AXI_ID_SOFT || ev.addr < x || ev.addr >= top) continue;
-        if (ev.kind == LOG_AR && ev.stored && header_read < 0 && ev.addr == x) header_read = ev.cycle;
-        if (ev.kind == LOG_R_LAST && header_read >= 0 && first_write < 0) last_beat = ev.cycle;
-        if (ev.kind == LOG_AW && header_read >= 0 && first_write < 0) first_write = ev.cycle;
+        if (ev.id != AXI_ID_SOFT || ev.addr < x || ev.addr >= top || ev.cycle < header_read) continue;
+        if (ev.kind == LOG_AW && header_read >= 0) begin
+          first_write = ev.cycle;
+          break;
+        end
       end
     endfunction
 
@@ -1442,7 +1444,9 @@ package sk_tb_tests;
     endfunction
 
     // every read burst of the stored job returned 600 cycles after its
-    // address, a flush on the buffer behind it, in each format
+    // address and the last one 1,200 cycles after it, a flush on the buffer
+    // behind it, in each format. The late last burst stalls the stored walk
+    // with a read still open, so a flush that did not wait would be seen.
     task t_stored_flush_order();
       string shapes[2] = '{"", "recommended"};
       int    timeout = 100;
@@ -1451,6 +1455,7 @@ package sk_tb_tests;
       foreach (shapes[f]) begin
         tb_job           w, s, n;
         longint unsigned x;
+        longint unsigned last_burst;
         longint unsigned desc_addr;
         longint          n_ready = -1;
         w = from_vector(V_HARQ_RV0);
@@ -1465,7 +1470,10 @@ package sk_tb_tests;
         n.send_packet = 0;
         n.packet_outcome = PKT_NONE;
         n.name = "flush";
-        dram.latency_at(x, x + s.sb_span() - 1, 0, 600, (s.sb_span() + 511) / 512);
+        last_burst = x + 512 * ((s.sb_span() - 1) / 512);
+        tb_check(last_burst > x, $sformatf("stimulus: %s reads one burst", s.describe()));
+        dram.latency_at(last_burst, last_burst + 31, 0, 1200, 1);
+        dram.latency_at(x, x + s.sb_span() - 1, 0, 600, (s.sb_span() - 1) / 512);
         host.submit(s);
         host.submit(n);
         wait_records();
@@ -7400,10 +7408,13 @@ package sk_tb_tests;
     endtask
 
     task t_stored_reject_header();
-      tb_job w, f, e, r, s;
+      tb_job w, f, e, r, s, b;
       tb_job rejected[$];
       int    sizes[$];
       longint unsigned random_addr;
+      longint unsigned span;
+      logic [255:0] header;
+      int    waited = 0;
       host.init(3000);
       load_table(0, "uniform", 1);
       w = from_vector(V_HARQ_RV0);
@@ -7479,6 +7490,37 @@ package sk_tb_tests;
       foreach (rejected[i]) expect_no_buffer(rejected[i], FL_HDR_REJECT);
       expect_seen_code(f, ST_NO_DATA);
       expect_combined(r);
+
+      // a reset after the first data write of a write-back leaves its
+      // pending header, and the stored job after it is rejected
+      b = from_vector(V_HARQ_RV0);
+      span = buffer_span(b);
+      dram.watch_lo = b.sb_addr + 32;
+      dram.watch_hi = b.sb_addr + span;
+      dram.watch_hits = 0;
+      submit_and_send(b);
+      while (dram.watch_hits == 0 && waited < 100000) begin
+        @(posedge sys.clk);
+        waited++;
+      end
+      tb_check(dram.watch_hits > 0, $sformatf("stimulus: no data write of %s landed", b.describe()));
+      apply_reset();
+      header = dram.read_beat(b.sb_addr);
+      tb_note($sformatf("reset in cycle %0d, header word %h left at %h", sys.cycle, header[31:0],
+                        b.sb_addr));
+      tb_check(header[15:0] == HDR_MAGIC && header[17],
+               $sformatf("stimulus: no pending header at %h after the reset", b.sb_addr));
+
+      // the model takes the buffer as left in memory
+      for (int i = 0; i < span; i++) sk_model_sb_set(b.sb_addr, i, dram.read_byte(b.sb_addr + i));
+      sb.adopt_buffer(b.sb_addr, span);
+      host.init(3000);
+      load_table(0, "uniform", 1);
+      s = stored_job(b);
+      s.name = "reset write-back";
+      host.submit(s);
+      wait_records();
+      expect_no_buffer(s, FL_HDR_REJECT);
     endtask
 
     task t_stored_reject_format();
@@ -7541,6 +7583,42 @@ package sk_tb_tests;
       expect_combined(r);
     endtask
 
+    // Read bursts of the stored job s still lacking beats at its first error
+    // beat. A burst whose last beat is the error beat counts as done.
+    function void expect_reads_open_at_error(tb_job s);
+      longint unsigned lo = s.sb_addr;
+      longint unsigned hi = s.sb_addr + s.sb_span() - 1;
+      longint          error_cycle = -1;
+      longint          header_read = -1;
+      int              open = 0;
+      int              issued[$];
+      for (int i = s.log_start; i < dram.log.size(); i++) begin
+        tb_axi_event_t ev = dram.log[i];
+        if (ev.id != AXI_ID_SOFT || ev.addr < lo || ev.addr > hi) continue;
+        if (ev.kind == LOG_AR && ev.addr == lo) begin
+          if (header_read >= 0) break;
+          header_read = ev.cycle;
+        end
+        if (header_read < 0) continue;
+        if (ev.kind == LOG_AR && error_cycle < 0) issued.push_back(i);
+        if (ev.kind == LOG_R_ERROR && error_cycle < 0) error_cycle = ev.cycle;
+      end
+      foreach (issued[k]) begin
+        for (int i = issued[k] + 1; i < dram.log.size(); i++) begin
+          if (dram.log[i].kind == LOG_R_LAST && dram.log[i].id == AXI_ID_SOFT &&
+              dram.log[i].addr == dram.log[issued[k]].addr) begin
+            if (dram.log[i].cycle > error_cycle) open++;
+            break;
+          end
+        end
+      end
+      tb_note($sformatf("%s: first error beat in cycle %0d with %0d of %0d read bursts open",
+                        s.describe(), error_cycle, open, issued.size()));
+      tb_check(error_cycle >= 0 && open > 0,
+               $sformatf("stimulus: %s: no read burst open at the error beat in cycle %0d",
+                         s.describe(), error_cycle));
+    endfunction
+
     // errors on the header beat, a data beat of the first burst and one of a
     // later burst, each with a stored job behind it on the same buffer
     task t_stored_read_error();
@@ -7570,6 +7648,7 @@ package sk_tb_tests;
           wait_records();
           expect_no_buffer(s, FL_READ_ERROR);
           expect_seen_code(after, ST_DECODED);
+          expect_reads_open_at_error(s);
         end
         r = process_retx(w);
         submit_and_send(r);
@@ -7577,6 +7656,25 @@ package sk_tb_tests;
         expect_combined(r);
       end
     endtask
+
+    // The stored job s is queued from its descriptor read to its record, and
+    // the stream job w awaits data from its own descriptor read to its end.
+    function void expect_queued_with(tb_job s, tb_job w);
+      longint s_fetched = descriptor_read(s);
+      longint w_fetched = descriptor_read(w);
+      tb_note($sformatf("%s queued from cycle %0d to cycle %0d; %s awaited data from cycle %0d to cycle %0d",
+                        s.describe(), s_fetched, s.record_cycle, w.describe(), w_fetched,
+                        w.record_cycle));
+      tb_check(s_fetched >= 0 && w_fetched >= 0 && s.record_cycle >= 0 && w.record_cycle >= 0 &&
+               s_fetched < w.record_cycle && w_fetched < s.record_cycle,
+               $sformatf("stimulus: %s not queued while %s awaited data", s.describe(), w.describe()));
+    endfunction
+
+    function longint descriptor_read(tb_job j);
+      longint unsigned desc_addr = host.dring_base + 64 * j.ring_index;
+      if (!dram.desc_done.exists(desc_addr) || dram.desc_done[desc_addr] < j.submit_cycle) return -1;
+      return dram.desc_done[desc_addr];
+    endfunction
 
     // a stored job between the ingest head, whose packet never comes, and a
     // later job whose packet arrives
@@ -7601,6 +7699,7 @@ package sk_tb_tests;
       expect_seen_code(h, ST_NO_DATA);
       expect_seen_code(s, ST_DECODED);
       expect_seen_code(l, ST_DECODED);
+      expect_queued_with(s, h);
       if (s.recorded && h.recorded) cover_hit("stored_passed_over");
     endtask
 
@@ -7625,6 +7724,7 @@ package sk_tb_tests;
       expect_seen_code(s, ST_DECODED);
       expect_seen_code(t, ST_NO_DATA);
       expect_seen_code(u, ST_DECODED);
+      expect_queued_with(s, t);
     endtask
 
     // packets with a stored job's ID: stray with another job queued, taken
