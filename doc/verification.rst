@@ -374,12 +374,12 @@ write_port_short_row      a short row after a longer one with no shared column (
                           for the write window
 rotation_commit           early termination with the next iteration's first row already   dec_core
                           read: the rotation registers and APP match the model
-stored_flush_order        a stored job on a written buffer whose read burst the DRAM      top level
-                          model reads and returns 600 cycles after its address,
-                          followed by a new-data job that ends NO_DATA on the same
-                          buffer: the flush's pending header address must follow the
-                          stored job's last read beat, and the stored job decodes
-                          (not NO_BUFFER)
+stored_flush_order        a stored job on a written buffer whose read bursts the DRAM     top level
+                          model returns 600 cycles after their addresses and the last
+                          one 1,200 cycles after it, followed by a new-data job that
+                          ends NO_DATA on the same buffer: the flush's pending header
+                          address must follow the stored job's last read beat, and the
+                          stored job decodes (not NO_BUFFER)
 stored_newdata_order      as stored_flush_order with a new-data job that has its packet   top level
                           in place of the flush, the stored job's header beat returned
                           at once and its data beats 600 cycles later, and write
@@ -2137,9 +2137,49 @@ is visible. In stored_then_retx and stored_then_flush the later job's first
 write must be ready to issue before the stored job's last read beat, so that
 a write overtaking a read would be seen. In stored_read_error the error on a
 later burst must come after at least one earlier burst has delivered its
-data, and reads must still be outstanding at the error. In stored_matching
-and stored_timeout the stored job must be queued while the head job awaits
-data.
+data, and reads must still be outstanding at the error, counted from the
+AXI log as bursts whose last beat comes after the first error beat. In
+stored_matching and stored_timeout the stored job must be queued, from its
+descriptor read to its record, while the stream job awaits data, from its own
+descriptor read to its record. In stored_reject_header the reset must follow
+a landed data write of the write-back and leave a pending header.
+
+The write-after-read rule is tried by a deliberate test bug in rows c50 to
+c53 of the checker fault table (``dv/checker_faults.tsv``), one for each of
+stored_then_retx, stored_then_flush, stored_flush_order and
+stored_newdata_order, which must fire ``a_write_after_stored_read`` of the
+soft-buffer DMA checker. Dropping only the DMA's wait for an idle reader at
+the end of a stored walk changes nothing, because the walk takes in every
+read beat before it ends, and the four tests pass with that fault. The rows
+therefore let a stored walk end as soon as it stalls for a read beat, which
+hands the job on with reads open. A later new-data job still waits for an
+idle reader before its claim, and a retransmission's header beat returns
+behind the stored job's beats on the same read ID, so no one-line fault lets
+their first write overtake a read. The results are listed below. The
+testbench checks were seen in runs of the same fault with the DMA checker
+left out.
+
+====  ====================  =============  =============================================
+Row   Test                  Result         Testbench checks that failed
+====  ====================  =============  =============================================
+c50   stored_then_retx      other failure  APP writes against the model; no order check
+c51   stored_then_flush     fired          DRAM model write after read, the test's first
+                                           write after the last read beat, APP writes
+c52   stored_flush_order    fired          DRAM model write after read, the test's first
+                                           write after the last read beat, APP writes
+                                           and packet
+c53   stored_newdata_order  other failure  APP writes against the model; no order check
+====  ====================  =============  =============================================
+
+The byte compare of the stored job's buffer failed in none of them. In c50 and
+c53 the planted fault fails the tests through the stored job's short load and
+the rate-recovery checker's ``a_handoff_gather_idle``, and both rows stay in
+the table as known failures of ``make checker-faults``. The test's own order
+check of stored_flush_order and stored_newdata_order took the last read beat
+from before the first write, so it could not fail. It now takes the last beat
+of every burst of the stored job, and stored_flush_order returns the stored
+job's last burst 1,200 cycles after its address, so that the walk stalls with
+a read open.
 
 throughput_stored and throughput_stored_sb4 keep the limit of throughput.
 Completions must come no further apart than T + 64 cycles, which is 2,972
