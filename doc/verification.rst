@@ -2008,10 +2008,10 @@ The checks and tests of this section cover stored jobs (Skerryn-LDPC
 Interface Specification, section 19, with the sections it amends, and
 Numerics Specification, section 3.10). They were written from the
 specification ahead of the RTL and run in ``make test`` like those above. On
-this branch's tree make test passed in full (220 tests and script checks,
-none listed as known failures), and throughput_stored and
-throughput_stored_sb4 gave completions 2,916 cycles apart against the limit
-of 2,972 (T + 64).
+this branch's tree, before the tests from stored_after_flush on were added,
+make test passed in full (220 tests and script checks, none listed as known
+failures), and throughput_stored and throughput_stored_sb4 gave completions
+2,916 cycles apart against the limit of 2,972 (T + 64).
 
 20.1 Checks
 -----------
@@ -2126,6 +2126,46 @@ stored_tb                a marked transport block decoded by stream jobs, then  
 stored_reset_mid         a reset in the middle of a stored job's walk in each     buffer untouched,
                          format, an APB access in the first cycle after reset,    reset, first-cycle
                          then the stored job posted again                         access, model
+stored_after_flush       a stored job behind a length-error flush, and one        NO_BUFFER with
+                         behind a flush whose header write fails, both formats    HDR_REJECT, then DECODED
+                                                                                  as the writer, model
+stored_write_error       stored jobs behind retransmissions with a data write     NO_BUFFER with
+                         error and with a final header error, both formats, then  HDR_REJECT, the
+                         a retransmission                                         retransmission rejects
+stored_run_then_retx     three stored jobs on one buffer with reads at 200        first write after every
+                         cycles, then a retransmission or a new-data job, also    stored read beat, the
+                         on the product build at Zc = 384                         same settings agree,
+                                                                                  model
+stored_odd_fields        stored jobs with qm 0, 3, 5, 7, 9 and 15, e of 0, 7,     DECODED exactly as the
+                         65,535 and E_MAX + 1, any rv and llr_scale 0 and 255,    plain stored job
+                         both formats
+stored_min_max_iter      stored jobs with min_iter = max_iter (1, 2, 5, 32) and   max_iter iterations,
+                         early termination at both levels on a buffer that        stop_pos R - 1, no
+                         passes at once                                           EARLY_TERM, model
+stored_deadline_between  a stored half job with a deadline too close between two  DEADLINE_SKIP, pairing,
+                         stream half jobs, and stored full jobs with a past       model
+                         deadline and a minimum that cannot fit between stream
+                         full jobs
+stored_pair_toggle       CTRL.pair_disable toggled at random while stored half    no pair started with the
+                         pairs are queued behind leaders                          bit set, model
+stored_time_load         time loads during stored decodes: forward so a boundary  boundary stop, LATE,
+                         no longer fits, forward past the deadline in the last    model
+                         iteration, and back
+stored_host_buffer       buffers written by the host: bytes beyond +-31, junk in  DECODED, R from the
+                         fillers and past Ncb, zero_old set, level bits in a      coverage, model
+                         byte header, empty, full and random coverage, 4-bit
+                         buffers with every nibble and the low and high tables,
+                         and a BG2 coverage bit above column 51
+stored_sb4_extreme       4-bit HARQ processes with the levels 1 to 7 and 25 to    model, buffer untouched
+                         31, then stored jobs in both termination modes and on
+                         both banks
+stored_out_of_order      a stored job at the head while packets of later jobs     NO_DATA, stray count,
+                         arrive out of order, a late packet of an ended job, and  stored jobs decoded
+                         stored jobs between every stream job
+stored_slow_axi          read latency fixed at 200 cycles and an output sink      model
+                         ready one cycle in ten, stored jobs of both formats,
+                         stored half pairs and a retransmission, also on the
+                         product build
 throughput_stored        product build: back-to-back stored jobs at BG1,          throughput
                          Zc = 384, 8 iterations, byte format
 throughput_stored_sb4    product build: the same with 4-bit buffers               throughput
@@ -2139,7 +2179,23 @@ a write overtaking a read would be seen. In stored_read_error the error on a
 later burst must come after at least one earlier burst has delivered its
 data, and reads must still be outstanding at the error. In stored_matching
 and stored_timeout the stored job must be queued while the head job awaits
-data.
+data. In stored_run_then_retx the new-data job must be ready before the last
+stored read beat. In stored_min_max_iter the writer must pass its
+termination test in its first iteration. In stored_time_load the first job
+must stop before max_iter and the second must run it whole. In
+stored_pair_toggle at least one pair must form and one stored half job must
+decode alone. In stored_host_buffer at least one stored byte must lie beyond
++-31 and one nibble must be 0x8.
+
+The tests from stored_after_flush to stored_slow_axi were run on seeds 1 and
+2, and stored_run_then_retx and stored_slow_axi also on the product build.
+All of them pass except the last case of stored_host_buffer, which fails on
+both seeds and is listed in ``dv/known_failures.txt``. A BG2 stored job whose
+header coverage has a bit above column 51 must take R = 42 (Numerics
+Specification, section 3.7), as the model does. The block takes R = c_max - 9
+instead (58 for a bit at column 67), and the decode runs on far past
+T(BG2, 42, k), 65,544 cycles in one run and without a record in another. A
+stream retransmission on such a header was seen to do the same.
 
 throughput_stored and throughput_stored_sb4 keep the limit of throughput.
 Completions must come no further apart than T + 64 cycles, which is 2,972

@@ -553,6 +553,18 @@ package sk_tb_tests;
         "stored_no_buffer_pair": t_stored_no_buffer_pair();
         "stored_tb":          t_stored_tb();
         "stored_reset_mid":   t_stored_reset_mid();
+        "stored_after_flush": t_stored_after_flush();
+        "stored_write_error": t_stored_write_error();
+        "stored_run_then_retx": t_stored_run_then_retx();
+        "stored_odd_fields":  t_stored_odd_fields();
+        "stored_min_max_iter": t_stored_min_max_iter();
+        "stored_deadline_between": t_stored_deadline_between();
+        "stored_pair_toggle": t_stored_pair_toggle();
+        "stored_time_load":   t_stored_time_load();
+        "stored_host_buffer": t_stored_host_buffer();
+        "stored_sb4_extreme": t_stored_sb4_extreme();
+        "stored_out_of_order": t_stored_out_of_order();
+        "stored_slow_axi":    t_stored_slow_axi();
         "throughput_stored":  t_throughput_stored();
         "throughput_stored_sb4": t_throughput_stored("recommended");
         default: tb_error($sformatf("unknown test %s", name));
@@ -8178,6 +8190,725 @@ package sk_tb_tests;
         wait_records();
         expect_seen_code(again, ST_DECODED);
       end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Buffers left by flushes and failed writes
+    // -------------------------------------------------------------------------
+    // A stored job behind a length-error flush meets its pending header. A
+    // stored job behind a flush whose header write failed meets the buffer
+    // the flush could not cover and decodes it as its writer did.
+    task t_stored_after_flush();
+      string shapes[2] = '{"", "recommended"};
+      host.init(3000);
+      load_table(0, "uniform", 1);
+      foreach (shapes[f]) begin
+        tb_job           p, l, s1, q, a, s2, later, r;
+        longint unsigned x;
+        p = from_vector(V_HARQ_RV0);
+        if (shapes[f] != "") set_sb4(p, shapes[f]);
+        submit_and_send(p);
+        wait_records();
+        l = from_vector(V_HARQ_RV0);
+        same_table(l, p);
+        l.sb_addr = p.sb_addr;
+        l.beat_delta = -1;
+        l.packet_outcome = PKT_LENGTH;
+        l.name = "new data, short packet";
+        s1 = stored_job(p);
+        s1.name = "stored on a length-error flush";
+        submit_and_send(l);
+        host.submit(s1);
+        wait_records();
+
+        q = from_vector(V_HARQ_RV0);
+        if (shapes[f] != "") set_sb4(q, shapes[f]);
+        x = q.sb_addr;
+        submit_and_send(q);
+        wait_records();
+        dram.error_at(x, x + 31, 1, 1);
+        a = from_vector(V_HARQ_RV0);
+        same_table(a, q);
+        a.sb_addr = x;
+        a.send_packet = 0;
+        a.packet_outcome = PKT_NONE;
+        a.write_error = WERR_HEADER;
+        a.name = "new data, no packet, flush header error";
+        s2 = stored_job(q);
+        s2.name = "stored on a failed flush";
+        later = from_vector(V_SMOKE_BG2);
+        host.submit(a);
+        host.submit(s2);
+        submit_and_send(later);
+        wait_records();
+        r = retransmission(q, V_HARQ_RV2);
+        submit_and_send(r);
+        wait_records();
+
+        expect_seen_code(l, ST_LENGTH_ERROR);
+        expect_no_buffer(s1, FL_HDR_REJECT);
+        expect_seen_code(a, ST_NO_DATA);
+        expect_flags(a, 1 << FL_WRITE_ERROR, 0);
+        expect_seen_code(s2, ST_DECODED);
+        expect_seen_code(later, ST_DECODED);
+        expect_combined(r);
+        if (shapes[f] == "") compare_repeat(q, s2, 0);
+      end
+    endtask
+
+    // Stored jobs behind retransmissions whose data write or final header
+    // write had an error response. Both headers are rejected, and the
+    // retransmission after the stored job rejects them too.
+    task t_stored_write_error();
+      string shapes[2] = '{"", "spread"};
+      int    kinds[2] = '{WERR_DATA, WERR_FINAL};
+      host.init();
+      load_table(0, "uniform", 1);
+      foreach (shapes[f]) begin
+        foreach (kinds[k]) begin
+          tb_job           w, r, s, y;
+          longint unsigned x;
+          w = process_first(1, pick_small_zc(), shapes[f]);
+          x = w.sb_addr;
+          submit_and_send(w);
+          wait_records();
+          r = process_retx(w);
+          r.write_error = kinds[k];
+          r.name = kinds[k] == WERR_DATA ? "retx, data write error" : "retx, final header error";
+          if (kinds[k] == WERR_DATA) dram.error_at(x + 64, x + 95, 1, 1);
+          else dram.error_at(x, x + 31, 1, 1, 1);
+          s = stored_job(r);
+          s.name = {"stored behind ", r.name};
+          y = process_retx(w);
+          submit_and_send(r);
+          host.submit(s);
+          submit_and_send(y);
+          wait_records();
+          expect_flags(r, 1 << FL_WRITE_ERROR, 0);
+          expect_no_buffer(s, FL_HDR_REJECT);
+          expect_rejected(y);
+        end
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Several stored jobs ahead of a write on their buffer
+    // -------------------------------------------------------------------------
+    // last data beat of every stored read burst at the buffer from log entry
+    // from up to cycle upto
+    function longint stored_last_beat(longint unsigned base, int span, int from, longint upto,
+                                      output int bursts);
+      longint last_beat = -1;
+      bursts = 0;
+      for (int i = from; i < dram.log.size(); i++) begin
+        if (dram.log[i].cycle >= upto) break;
+        if (dram.log[i].kind != LOG_AR || dram.log[i].id != AXI_ID_SOFT ||
+            !dram.log[i].stored || dram.log[i].addr < base || dram.log[i].addr >= base + span)
+          continue;
+        bursts++;
+        for (int n = i + 1; n < dram.log.size(); n++) begin
+          if (dram.log[n].kind == LOG_R_LAST && dram.log[n].id == AXI_ID_SOFT &&
+              dram.log[n].addr == dram.log[i].addr) begin
+            if (dram.log[n].cycle > last_beat) last_beat = dram.log[n].cycle;
+            break;
+          end
+        end
+      end
+      return last_beat;
+    endfunction
+
+    // Three stored jobs on one buffer with slow reads, then a retransmission
+    // or a new-data job at once behind them with fast writes. Its first write
+    // follows the last read beat of all three. The first and the third have
+    // the same settings and agree exactly.
+    task t_stored_run_then_retx();
+      string cases[3] = '{"retx", "retx 4-bit", "new data"};
+      host.init();
+      load_table(0, "uniform", 1);
+      load_weighted(1, "random");
+      foreach (cases[c]) begin
+        tb_job           w, y;
+        tb_job           run[3];
+        string           shape = cases[c] == "retx 4-bit" ? "recommended" : "";
+        longint unsigned base;
+        int              span, bursts;
+        longint          write, last_beat, ready;
+        w = process_first(1, ZC_MAX, shape);
+        base = w.sb_addr;
+        span = w.byte_span();
+        submit_and_send(w);
+        wait_records();
+
+        dram.latency_at(base, base + span - 1, 0, 200, 1000);
+        dram.latency_at(base, base + span - 1, 1, 60, 1000);
+        dram.gap_pct = 40;
+        foreach (run[i]) begin
+          run[i] = stored_job(w);
+          run[i].name = $sformatf("stored %0d of 3", i + 1);
+        end
+        run[1].ofs_bank = 1;
+        set_termination(run[1], 2);
+        run[1].max_iter = 12;
+        if (cases[c] == "new data") begin
+          y = process_first(1, w.zc, shape);
+          y.sb_addr = base;
+          y.name = "new data";
+        end else begin
+          y = process_retx(w);
+        end
+        foreach (run[i]) host.submit(run[i]);
+        submit_and_send(y);
+        wait_records();
+        dram.lat_rules.delete();
+        dram.gap_pct = 10;
+
+        foreach (run[i]) expect_seen_code(run[i], ST_DECODED);
+        if (y.new_data) expect_seen_code(y, ST_DECODED);
+        else expect_combined(y);
+        compare_repeat(run[0], run[2], 1);
+
+        write = nth_access(LOG_AW, base, base + span - 1, run[0].log_start);
+        last_beat = stored_last_beat(base, span, run[0].log_start, write < 0 ? 64'h7FFF_FFFF : write,
+                                     bursts);
+        ready = y.new_data ? y.accept_cycle : nth_access(LOG_AR, base, base, run[0].log_start, 3);
+        tb_note($sformatf("%s: %0d stored read bursts before the first write, last read beat in cycle %0d; %s %s in cycle %0d, first write in cycle %0d",
+                          cases[c], bursts, last_beat, y.describe(),
+                          y.new_data ? "ready" : "header read", ready, write));
+        tb_check(write > last_beat && bursts >= 3,
+                 $sformatf("%s: first write of %s in cycle %0d, last stored read beat in cycle %0d, %0d bursts",
+                           cases[c], y.describe(), write, last_beat, bursts));
+        tb_check(stored_last_beat(base, span, run[0].log_start, 64'h7FFF_FFFF, bursts) == last_beat,
+                 $sformatf("%s: a stored read burst of the buffer ends after the first write in cycle %0d",
+                           cases[c], write));
+        if (y.new_data)
+          tb_check(ready >= 0 && ready < last_beat,
+                   $sformatf("stimulus: %s: %s ready in cycle %0d, not before the last read beat in cycle %0d",
+                             cases[c], y.describe(), ready, last_beat));
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Descriptor fields of a stored job
+    // -------------------------------------------------------------------------
+    // qm, e, rv and llr_scale that break the stream rules have no effect on
+    // a stored job, which decodes exactly as the plain stored job on the
+    // same buffer.
+    task t_stored_odd_fields();
+      string shapes[2] = '{"", "recommended"};
+      int    qms[6] = '{0, 3, 5, 7, 9, 15};
+      int    es[4];
+      es = '{0, E_MAX + 1, 65535, 7};
+      host.init();
+      load_table(0, "uniform", 1);
+      foreach (shapes[f]) begin
+        tb_job first, w, plain;
+        tb_job odd[$];
+        w = writer_process(1, first, shapes[f]);
+        submit_and_send(first);
+        submit_and_send(w);
+        wait_records();
+        plain = stored_job(w);
+        host.submit(plain);
+        for (int i = 0; i < 6; i++) begin
+          tb_job s = stored_job(w);
+          s.qm = qms[i];
+          s.e = es[i % 4];
+          s.rv = rng.range(0, 3);
+          s.llr_scale = i % 2 == 0 ? 0 : 255;
+          s.name = $sformatf("stored, qm %0d e %0d llr_scale %0d", s.qm, s.e, s.llr_scale);
+          host.submit(s);
+          odd.push_back(s);
+        end
+        wait_records();
+        expect_seen_code(plain, ST_DECODED);
+        foreach (odd[i]) begin
+          expect_seen_code(odd[i], ST_DECODED);
+          compare_repeat(plain, odd[i], 1);
+        end
+      end
+    endtask
+
+    // Stored jobs with min_iter equal to max_iter and early termination on,
+    // at the iteration and the layer level, on buffers whose codeword passes
+    // the termination test at once. No stop comes before max_iter.
+    task t_stored_min_max_iter();
+      int limits[4] = '{1, 2, 5, 32};
+      host.init();
+      load_table(0, "uniform", 1);
+      for (int p = 0; p < 2; p++) begin
+        tb_job first, w;
+        tb_job runs[$];
+        first = process_first(1 + p, pick_small_zc(), p == 1 ? "recommended" : "");
+        clean_codeword(first);
+        first.crc_type = 1 + p;
+        first.et_enable = 1;
+        first.min_iter = 1;
+        first.max_iter = 4;
+        submit_and_send(first);
+        wait_records();
+        w = first;
+        foreach (limits[i]) begin
+          for (int layer = 0; layer < 2; layer++) begin
+            tb_job s = stored_job(w);
+            s.min_iter = limits[i];
+            s.max_iter = limits[i];
+            s.et_enable = 1;
+            s.et_layer = layer;
+            s.name = $sformatf("stored, min = max = %0d, et_layer %0d", limits[i], layer);
+            host.submit(s);
+            runs.push_back(s);
+          end
+        end
+        wait_records();
+        foreach (runs[i]) begin
+          tb_job s = runs[i];
+          expect_seen_code(s, ST_DECODED);
+          tb_check(s.recorded && s.record_iters() == s.max_iter &&
+                   !s.record_raw[20+FL_EARLY_TERM] && !s.record_raw[20+FL_CAPPED] &&
+                   s.record_stop() == s.record_raw[53:48] - 1,
+                   $sformatf("%s: iterations %0d, stop_pos %0d of R %0d, status %h", s.describe(),
+                             s.record_iters(), s.record_stop(), s.record_raw[53:48],
+                             s.record_raw[31:16]));
+        end
+        tb_check(sk_model_job_iters(first.handle) == 1 && first.recorded &&
+                 first.record_raw[20+FL_EARLY_TERM],
+                 $sformatf("stimulus: %s ran %0d iterations", first.describe(),
+                           sk_model_job_iters(first.handle)));
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Deadlines, time loads and pairing
+    // -------------------------------------------------------------------------
+    // Stored jobs whose minimum iterations cannot fit, between stream jobs:
+    // half jobs of one geometry behind a leader, where the skipped stored job
+    // may pair, and full jobs, one deadline in the past and one ahead but
+    // too close.
+    task t_stored_deadline_between();
+      tb_job w, v, lead, a, s, b, x, t, u, z;
+      pair_setup();
+      w = half_job(1, 8);
+      v = full_job(2, 6);
+      pair_submit(w);
+      pair_submit(v);
+      wait_records(300000);
+
+      lead = leader_job();
+      a = partner(w);
+      s = stored_job(w);
+      s.deadline = timer.time_at(sys.cycle) + 300;
+      s.name = "stored, deadline too close";
+      b = partner(w);
+      pair_submit(lead);
+      pair_submit(a);
+      pair_submit(s);
+      pair_submit(b);
+      x = full_job(2, 4);
+      t = stored_job(v);
+      t.deadline = 100;
+      t.name = "stored, deadline past";
+      u = stored_job(v);
+      u.deadline = timer.time_at(sys.cycle) + 3000;
+      u.min_iter = 20;
+      u.max_iter = 24;
+      u.name = "stored, min_iter too long for the deadline";
+      z = full_job(1, 4);
+      pair_submit(x);
+      pair_submit(t);
+      pair_submit(u);
+      pair_submit(z);
+      wait_records(400000);
+      expect_seen_code(s, ST_DEADLINE);
+      expect_seen_code(t, ST_DEADLINE);
+      expect_seen_code(u, ST_DEADLINE);
+      expect_seen_code(a, ST_DECODED);
+      expect_seen_code(b, ST_DECODED);
+      expect_seen_code(x, ST_DECODED);
+      expect_seen_code(z, ST_DECODED);
+      tb_note($sformatf("%s paired %0b, %s paired %0b", a.describe(), a.paired, s.describe(),
+                        s.paired));
+    endtask
+
+    // CTRL.pair_disable toggled at random while matching stored half jobs
+    // are queued and loaded behind leaders
+    task t_stored_pair_toggle();
+      tb_job wa, wb;
+      tb_job jobs[$];
+      bit    off = 0;
+      int    toggles = 0;
+      int    alone = 0;
+      pair_setup();
+      wa = half_job(1, 8);
+      wb = partner(wa);
+      pair_submit(wa);
+      pair_submit(wb);
+      wait_records(300000);
+      for (int g = 0; g < 4; g++) begin
+        pair_submit(leader_job(rng.range(3, 8)));
+        for (int k = 0; k < 2; k++) begin
+          tb_job s = stored_job(k == 0 ? wa : wb);
+          s.name = $sformatf("stored half, group %0d", g);
+          pair_submit(s);
+          jobs.push_back(s);
+        end
+        if (g == 2) begin
+          tb_job p = partner(wa);
+          pair_submit(p);
+          pair_submit(stored_job(wb));
+        end
+      end
+      while (sb.outstanding() > 0 && toggles < 200) begin
+        cycles(rng.range(150, 1500));
+        off = !off;
+        pair_disable(off);
+        toggles++;
+      end
+      wait_records(400000);
+      pair_disable(0);
+      foreach (jobs[i]) expect_seen_code(jobs[i], ST_DECODED);
+      tb_note($sformatf("pair_disable toggled %0d times, %0d paired records", toggles,
+                        sb.paired_count()));
+      foreach (jobs[i]) if (!jobs[i].paired) alone++;
+      tb_check(toggles >= 4 && sb.paired_count() > 0 && alone > 0,
+               $sformatf("stimulus: pair_disable toggled %0d times, %0d paired records, %0d stored jobs alone",
+                         toggles, sb.paired_count(), alone));
+    endtask
+
+    // Time loads during stored decodes: forward so that a later boundary no
+    // longer fits, forward past the deadline in the last iteration, and back
+    task t_stored_time_load();
+      tb_job  w;
+      tb_job  runs[3];
+      longint start, load_cycle;
+      int     period;
+      host.init();
+      load_table(0, "zero");
+      w = process_first(1, layout_zc());
+      submit_and_send(w);
+      wait_records();
+      for (int c = 0; c < 3; c++) begin
+        tb_job s = stored_job(w);
+        s.et_enable = 0;
+        s.min_iter = 1;
+        s.max_iter = 10;
+        s.deadline = timer.time_at(sys.cycle) + 400000;
+        s.name = c == 0 ? "stored, stopped by a time load" :
+                 c == 1 ? "stored, late after a time load" : "stored, time loaded back";
+        host.submit(s);
+        runs[c] = s;
+        period = sk_model_period(s.bg - 1, sk_model_job_rows(s.handle));
+        wait_decoding(s, start);
+        case (c)
+          0: begin
+            load_cycle = start + decode_time(s, 3);
+            timer.request_load(load_cycle, s.deadline - 2 * period - 10);
+          end
+          1: begin
+            load_cycle = start + decode_time(s, s.max_iter - 1) + period / 2;
+            timer.request_load(load_cycle, s.deadline - period / 4);
+          end
+          default: begin
+            load_cycle = start + decode_time(s, 2);
+            timer.request_load(load_cycle, 64'd1000);
+          end
+        endcase
+        while (sys.cycle <= load_cycle + 1) @(posedge sys.clk);
+        check_time_load_any(load_cycle, start, start + decode_time(s, s.max_iter));
+        wait_records();
+      end
+      tb_check(runs[0].recorded && runs[0].record_iters() < runs[0].max_iter &&
+               !runs[0].record_raw[20+FL_LATE],
+               $sformatf("stimulus: %s ran %0d iterations", runs[0].describe(),
+                         runs[0].record_iters()));
+      tb_check(runs[1].recorded && runs[1].record_raw[20+FL_LATE] &&
+               runs[1].record_iters() == runs[1].max_iter,
+               $sformatf("%s: status %h, iterations %0d, expected LATE after %0d", runs[1].describe(),
+                         runs[1].record_raw[31:16], runs[1].record_iters(), runs[1].max_iter));
+      tb_check(runs[2].recorded && runs[2].record_iters() == runs[2].max_iter &&
+               !runs[2].record_raw[20+FL_LATE] && runs[2].record_raw[19:16] == ST_DECODED,
+               $sformatf("%s: status %h, iterations %0d", runs[2].describe(),
+                         runs[2].record_raw[31:16], runs[2].record_iters()));
+    endtask
+
+    // a time load that lands inside the decode, in either direction
+    function void check_time_load_any(longint load_cycle, longint start, longint finish);
+      tb_note($sformatf("time load in cycle %0d: time %0d to %0d, decode from cycle %0d to %0d",
+                        load_cycle, timer.time_at(load_cycle), timer.time_at(load_cycle + 1),
+                        start, finish));
+      tb_check(timer.loaded_between(load_cycle, load_cycle + 1) && load_cycle > start &&
+               load_cycle < finish,
+               $sformatf("stimulus: time load in cycle %0d outside the decode, cycles %0d to %0d",
+                         load_cycle, start, finish));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Buffers the host wrote, and extreme level tables
+    // -------------------------------------------------------------------------
+    // header beat of a buffer, Interface Specification section 10.2
+    function logic [255:0] host_header(tb_job j, logic [67:0] coverage, bit zero_old);
+      logic [255:0] h = '0;
+      h[15:0] = HDR_MAGIC;
+      h[16] = j.bg == 2;
+      h[19] = zero_old;
+      h[20] = j.nibbles();
+      h[40:32] = j.zc;
+      h[63:48] = j.ncb;
+      h[79:64] = j.filler;
+      h[111:96] = 16'hBEEF;
+      h[195:128] = coverage;
+      for (int i = 1; i < SB_LEVELS; i++) h[192+8*i+:MAG_W] = j.sb_levels[i];
+      return h;
+    endfunction
+
+    // Every byte of a buffer of the job's span from the testbench, with the
+    // model told each one
+    function void host_buffer(tb_job j, logic [255:0] header, ref logic [7:0] data[$]);
+      int span = j.byte_span();
+      for (int b = 0; b < span; b++) begin
+        logic [7:0] value = b < 32 ? header[8*b+:8] : b - 32 < data.size() ? data[b-32] : 8'h00;
+        dram.write_byte(j.sb_addr + b, value);
+        sk_model_sb_set(j.sb_addr, b, value);
+      end
+      dram.add_buffer(j.sb_addr, span);
+      sb.adopt_buffer(j.sb_addr, span);
+    endfunction
+
+    // R = max(4, c_max - Kb + 1), at most the graph's rows
+    function int rows_of(tb_job j, logic [67:0] coverage);
+      int c_max = -1;
+      int rows;
+      for (int c = 0; c < 68; c++) if (coverage[c]) c_max = c;
+      rows = c_max - (j.bg == 1 ? 22 : 10) + 1;
+      if (rows < 4) rows = 4;
+      if (rows > (j.bg == 1 ? 46 : 42)) rows = j.bg == 1 ? 46 : 42;
+      return rows;
+    endfunction
+
+    // Byte buffers written by the host: every byte value, fillers and the
+    // tail past Ncb written with junk, zero_old set, level bits in a byte
+    // header, and coverage empty, full, random or with a gap. 4-bit buffers
+    // with every nibble, 0x8 included. Last, a BG2 coverage with a bit above
+    // the graph's 52 columns, which gives R = 42.
+    task t_stored_host_buffer();
+      logic [67:0] coverages[4];
+      tb_job       jobs[$];
+      logic [67:0] used[$];
+      int          outside = 0;
+      int          negative_zero = 0;
+      host.init();
+      load_table(0, "uniform", 1);
+      for (int n = 0; n < 9; n++) begin
+        tb_job        j = new(next_id++, 1 + n % 2, pick_small_zc());
+        logic [7:0]   data[$];
+        logic [255:0] h;
+        logic [67:0]  coverage;
+        int           count;
+        j.stored = 1;
+        j.new_data = 0;
+        j.send_packet = 0;
+        j.filler = rng.chance(50) ? rng.range(1, j.zc) : 0;
+        j.ncb = rng.chance(50) ? j.ncb : j.k_full() - 2 * j.zc + 1 + rng.range(0, 3 * j.zc);
+        j.crc_type = rng.range(0, 3);
+        j.max_iter = rng.range(2, 6);
+        j.sb_addr = new_buffer();
+        j.name = "host buffer";
+        if (n >= 4) set_sb4(j, n % 2 == 0 ? "low" : "high");
+        else level_table("random", j.sb_levels);
+        coverages[0] = '0;
+        coverages[1] = '0;
+        coverages[2] = '0;
+        coverages[2][(j.bg == 1 ? 22 : 10) + rng.range(4, 12)] = 1'b1;
+        coverages[2][rng.range(0, 10)] = 1'b1;
+        coverages[3] = '0;
+        for (int c = 0; c < (j.bg == 1 ? 68 : 52); c++) begin
+          coverages[1][c] = 1'b1;
+          coverages[3][c] = rng.chance(50);
+        end
+        coverage = coverages[n % 4];
+        if (n == 8) begin
+          j.bg = 2;
+          j.ncb = 50 * j.zc;
+          j.filler = 0;
+          coverage = '0;
+          coverage[rng.range(52, 67)] = 1'b1;
+          coverage[rng.range(0, 51)] = 1'b1;
+          j.name = "host buffer, coverage above the BG2 columns";
+        end
+        count = j.nibbles() ? 32 * ((j.ncb + 63) / 64) : 32 * ((j.ncb + 31) / 32);
+        for (int b = 0; b < count; b++) begin
+          logic [7:0] value = 8'(rng.range(0, 255));
+          data.push_back(value);
+          if (!j.nibbles() && b < j.ncb && !j.filler_at(b) &&
+              (int'(byte'(value)) > MAG_MAX || int'(byte'(value)) < -MAG_MAX))
+            outside++;
+          if (j.nibbles() && value[3:0] == 4'h8 && 2 * b < j.ncb) negative_zero++;
+          if (j.nibbles() && value[7:4] == 4'h8 && 2 * b + 1 < j.ncb) negative_zero++;
+        end
+        if (!j.nibbles()) j.sb_levels[3] = 5'(rng.range(0, 31));
+        h = host_header(j, coverage, n % 3 == 0);
+        if (!j.nibbles()) for (int i = 1; i < SB_LEVELS; i++) h[192+8*i+:MAG_W] = 5'(rng.range(0, 31));
+        host_buffer(j, h, data);
+        // the last case goes in alone, after the others have their records
+        if (n == 8) wait_records();
+        host.submit(j);
+        jobs.push_back(j);
+        used.push_back(coverage);
+      end
+      wait_records();
+      foreach (jobs[i]) begin
+        expect_seen_code(jobs[i], ST_DECODED);
+        tb_check(jobs[i].recorded && jobs[i].record_raw[53:48] == rows_of(jobs[i], used[i]),
+                 $sformatf("%s: rows %0d, coverage %h gives R = %0d", jobs[i].describe(),
+                           jobs[i].record_raw[53:48], used[i], rows_of(jobs[i], used[i])));
+      end
+      tb_note($sformatf("host buffers: %0d bytes beyond +-31, %0d nibbles 0x8", outside,
+                        negative_zero));
+      tb_check(outside > 0 && negative_zero > 0,
+               "stimulus: no byte beyond +-31 or no nibble 0x8 in the host buffers");
+    endtask
+
+    // 4-bit HARQ processes with the lowest and the highest level tables, then
+    // stored jobs on them in both termination modes
+    task t_stored_sb4_extreme();
+      string shapes[2] = '{"low", "high"};
+      host.init();
+      load_table(0, "uniform", 1);
+      load_weighted(1, "random");
+      foreach (shapes[f]) begin
+        for (int p = 0; p < 2; p++) begin
+          tb_job first, r, s1, s2;
+          r = writer_process(1, first, shapes[f]);
+          submit_and_send(first);
+          submit_and_send(r);
+          s1 = stored_job(r);
+          s2 = stored_job(r);
+          s2.ofs_bank = 1;
+          set_termination(s2, 2);
+          s2.max_iter = 12;
+          host.submit(s1);
+          host.submit(s2);
+          wait_records();
+          expect_combined(r);
+          expect_seen_code(s1, ST_DECODED);
+          expect_seen_code(s2, ST_DECODED);
+          tb_note($sformatf("%s: %0d positions load other values than the writer's", s1.describe(),
+                            loads_differing(r, s1)));
+        end
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Packet order, latency and backpressure
+    // -------------------------------------------------------------------------
+    // A stored job at the head while packets of later stream jobs arrive out
+    // of order: C's packet ends A and B, a late packet of A is drained as a
+    // stray, D's packet is taken. Then stored jobs between every stream job
+    // and a packet that skips one.
+    task t_stored_out_of_order();
+      tb_job w, s, a, b, c, d, s1, e, s2, g, s3, h;
+      logic [31:0] value;
+      host.dring_size = 16;
+      host.init();
+      load_table(0, "zero");
+      w = from_vector(V_HARQ_RV0);
+      submit_and_send(w);
+      wait_records();
+
+      s = stored_job(w);
+      a = from_vector(V_SMOKE_BG2);
+      b = from_vector(V_BG2_ZC32);
+      c = from_vector(V_SMOKE_BG1);
+      d = from_vector(V_SMOKE_BG2);
+      a.send_packet = 0;
+      a.packet_outcome = PKT_NONE;
+      b.send_packet = 0;
+      b.packet_outcome = PKT_NONE;
+      host.submit(s);
+      host.submit(a);
+      host.submit(b);
+      host.submit(c);
+      host.submit(d);
+      wait_head(host.tail);
+      source.send(c);
+      stored_packet(a.job_id, a.beats());
+      source.send(d);
+      wait_records();
+      expect_seen_code(s, ST_DECODED);
+      expect_seen_code(a, ST_NO_DATA);
+      expect_seen_code(b, ST_NO_DATA);
+      expect_seen_code(c, ST_DECODED);
+      expect_seen_code(d, ST_DECODED);
+      host.read(REG_STRAY_COUNT, value);
+      tb_check(value == 1, $sformatf("STRAY_COUNT %0d, expected 1", value));
+
+      s1 = stored_job(w);
+      e = from_vector(V_SMOKE_BG2);
+      s2 = stored_job(w);
+      g = from_vector(V_BG2_ZC32);
+      s3 = stored_job(w);
+      h = from_vector(V_SMOKE_BG1);
+      e.send_packet = 0;
+      e.packet_outcome = PKT_NONE;
+      host.submit(s1);
+      host.submit(e);
+      host.submit(s2);
+      host.submit(g);
+      host.submit(s3);
+      host.submit(h);
+      wait_head(host.tail);
+      source.send(g);
+      source.send(h);
+      wait_records();
+      expect_seen_code(e, ST_NO_DATA);
+      expect_seen_code(s1, ST_DECODED);
+      expect_seen_code(s2, ST_DECODED);
+      expect_seen_code(s3, ST_DECODED);
+      expect_seen_code(g, ST_DECODED);
+      expect_seen_code(h, ST_DECODED);
+      if (s1.recorded && e.recorded) cover_hit("stored_passed_over");
+    endtask
+
+    // Read latency fixed at the DRAM model's largest, 200 cycles, and an
+    // output sink ready one cycle in ten, with stored jobs of both formats,
+    // half stored pairs and retransmissions between them
+    task t_stored_slow_axi();
+      tb_job writers[$];
+      pair_setup();
+      dram.lat_min = 200;
+      dram.lat_max = 200;
+      sink.ready_pct = 10;
+      for (int p = 0; p < 4; p++) begin
+        tb_job first, r;
+        if (p == 3) begin
+          first = process_first(1, ZC_MAX, "recommended");
+          r = process_retx(first);
+        end else begin
+          r = writer_process(1, first, p % 2 == 1 ? "recommended" : "");
+        end
+        submit_and_send(first);
+        submit_and_send(r);
+        writers.push_back(r);
+      end
+      wait_records(600000);
+      for (int round = 0; round < 2; round++) begin
+        foreach (writers[i]) begin
+          tb_job s = stored_job(writers[i]);
+          host.submit(s);
+          if (round == 1 && i == 2) submit_and_send(process_retx(writers[i]));
+        end
+        begin
+          tb_job a = half_job(1, 8);
+          pair_submit(a);
+          wait_records(600000);
+          pair_submit(leader_job(4));
+          pair_submit(stored_job(a));
+          pair_submit(stored_job(a));
+        end
+      end
+      wait_records(800000);
+      sink.ready_pct = 70;
+      dram.lat_min = 60;
+      dram.lat_max = 200;
     endtask
 
     // -------------------------------------------------------------------------
