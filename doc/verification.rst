@@ -2008,10 +2008,10 @@ The checks and tests of this section cover stored jobs (Skerryn-LDPC
 Interface Specification, section 19, with the sections it amends, and
 Numerics Specification, section 3.10). They were written from the
 specification ahead of the RTL and run in ``make test`` like those above. On
-this branch's tree make test passed in full (220 tests and script checks,
-none listed as known failures), and throughput_stored and
-throughput_stored_sb4 gave completions 2,916 cycles apart against the limit
-of 2,972 (T + 64).
+this branch's tree, before the tests from stored_after_flush on were added,
+make test passed in full (220 tests and script checks, none listed as known
+failures), and throughput_stored and throughput_stored_sb4 gave completions
+2,916 cycles apart against the limit of 2,972 (T + 64).
 
 20.1 Checks
 -----------
@@ -2126,6 +2126,46 @@ stored_tb                a marked transport block decoded by stream jobs, then  
 stored_reset_mid         a reset in the middle of a stored job's walk in each     buffer untouched,
                          format, an APB access in the first cycle after reset,    reset, first-cycle
                          then the stored job posted again                         access, model
+stored_after_flush       a stored job behind a length-error flush, and one        NO_BUFFER with
+                         behind a flush whose header write fails, both formats    HDR_REJECT, then DECODED
+                                                                                  as the writer, model
+stored_write_error       stored jobs behind retransmissions with a data write     NO_BUFFER with
+                         error and with a final header error, both formats, then  HDR_REJECT, the
+                         a retransmission                                         retransmission rejects
+stored_run_then_retx     three stored jobs on one buffer with reads at 200        first write after every
+                         cycles, then a retransmission or a new-data job, also    stored read beat, the
+                         on the product build at Zc = 384                         same settings agree,
+                                                                                  model
+stored_odd_fields        stored jobs with qm 0, 3, 5, 7, 9 and 15, e of 0, 7,     DECODED exactly as the
+                         65,535 and E_MAX + 1, any rv and llr_scale 0 and 255,    plain stored job
+                         both formats
+stored_min_max_iter      stored jobs with min_iter = max_iter (1, 2, 5, 32) and   max_iter iterations,
+                         early termination at both levels on a buffer that        stop_pos R - 1, no
+                         passes at once                                           EARLY_TERM, model
+stored_deadline_between  a stored half job with a deadline too close between two  DEADLINE_SKIP, pairing,
+                         stream half jobs, and stored full jobs with a past       model
+                         deadline and a minimum that cannot fit between stream
+                         full jobs
+stored_pair_toggle       CTRL.pair_disable toggled at random while stored half    no pair started with the
+                         pairs are queued behind leaders                          bit set, model
+stored_time_load         time loads during stored decodes: forward so a boundary  boundary stop, LATE,
+                         no longer fits, forward past the deadline in the last    model
+                         iteration, and back
+stored_host_buffer       buffers written by the host: bytes beyond +-31, junk in  DECODED, R from the
+                         fillers and past Ncb, zero_old set, level bits in a      coverage, model
+                         byte header, empty, full and random coverage, 4-bit
+                         buffers with every nibble and the low and high tables,
+                         and a BG2 coverage bit above column 51
+stored_sb4_extreme       4-bit HARQ processes with the levels 1 to 7 and 25 to    model, buffer untouched
+                         31, then stored jobs in both termination modes and on
+                         both banks
+stored_out_of_order      a stored job at the head while packets of later jobs     NO_DATA, stray count,
+                         arrive out of order, a late packet of an ended job, and  stored jobs decoded
+                         stored jobs between every stream job
+stored_slow_axi          read latency fixed at 200 cycles and an output sink      model
+                         ready one cycle in ten, stored jobs of both formats,
+                         stored half pairs and a retransmission, also on the
+                         product build
 throughput_stored        product build: back-to-back stored jobs at BG1,          throughput
                          Zc = 384, 8 iterations, byte format
 throughput_stored_sb4    product build: the same with 4-bit buffers               throughput
@@ -2144,37 +2184,57 @@ descriptor read to its record, while the stream job awaits data, from its own
 descriptor read to its record. In stored_reject_header the reset must follow
 a landed data write of the write-back and leave a pending header.
 
+In stored_run_then_retx the new-data job must be ready before the last
+stored read beat. In stored_min_max_iter the writer must pass its
+termination test in its first iteration. In stored_time_load the first job
+must stop before max_iter and the second must run it whole. In
+stored_pair_toggle at least one pair must form and one stored half job must
+decode alone. In stored_host_buffer at least one stored byte must lie beyond
++-31 and one nibble must be 0x8.
+
+The tests from stored_after_flush to stored_slow_axi were run on seeds 1 and
+2, and stored_run_then_retx and stored_slow_axi also on the product build.
+All of them pass except the last case of stored_host_buffer, which fails on
+both seeds and is listed in ``dv/known_failures.txt``. A BG2 stored job whose
+header coverage has a bit above column 51 must take R = 42 (Numerics
+Specification, section 3.7), as the model does. The block takes R = c_max - 9
+instead (58 for a bit at column 67), and the decode runs on far past
+T(BG2, 42, k), 65,544 cycles in one run and without a record in another. A
+stream retransmission on such a header was seen to do the same.
+
 The write-after-read rule is tried by a deliberate test bug in rows c50 to
 c53 of the checker fault table (``dv/checker_faults.tsv``), one for each of
 stored_then_retx, stored_then_flush, stored_flush_order and
-stored_newdata_order, which must fire ``a_write_after_stored_read`` of the
-soft-buffer DMA checker. Dropping only the DMA's wait for an idle reader at
+stored_newdata_order. Rows c51 and c52 must fire
+``a_write_after_stored_read`` of the soft-buffer DMA checker, and rows c50 and
+c53 ``a_stored_reads_in_job``, which states that a job is handed on only with
+its stored reads in. Dropping only the DMA's wait for an idle reader at
 the end of a stored walk changes nothing, because the walk takes in every
 read beat before it ends, and the four tests pass with that fault. The rows
 therefore let a stored walk end as soon as it stalls for a read beat, which
 hands the job on with reads open. A later new-data job still waits for an
 idle reader before its claim, and a retransmission's header beat returns
 behind the stored job's beats on the same read ID, so no one-line fault lets
-their first write overtake a read. The results are listed below. The
-testbench checks were seen in runs of the same fault with the DMA checker
-left out.
+their first write overtake a read. Every row fires its assertion. The
+testbench checks below were seen in runs of the same fault with the DMA
+checker left out.
 
 ====  ====================  =============  =============================================
 Row   Test                  Result         Testbench checks that failed
 ====  ====================  =============  =============================================
-c50   stored_then_retx      other failure  APP writes against the model; no order check
+c50   stored_then_retx      fired          APP writes against the model; no order check
 c51   stored_then_flush     fired          DRAM model write after read, the test's first
                                            write after the last read beat, APP writes
 c52   stored_flush_order    fired          DRAM model write after read, the test's first
                                            write after the last read beat, APP writes
                                            and packet
-c53   stored_newdata_order  other failure  APP writes against the model; no order check
+c53   stored_newdata_order  fired          APP writes against the model; no order check
 ====  ====================  =============  =============================================
 
 The byte compare of the stored job's buffer failed in none of them. In c50 and
 c53 the planted fault fails the tests through the stored job's short load and
-the rate-recovery checker's ``a_handoff_gather_idle``, and both rows stay in
-the table as known failures of ``make checker-faults``. The test's own order
+the rate-recovery checker's ``a_handoff_gather_idle``, beside the DMA
+checker's report of a job handed on with reads open. The test's own order
 check of stored_flush_order and stored_newdata_order took the last read beat
 from before the first write, so it could not fail. It now takes the last beat
 of every burst of the stored job, and stored_flush_order returns the stored
