@@ -2194,13 +2194,14 @@ decode alone. In stored_host_buffer at least one stored byte must lie beyond
 
 The tests from stored_after_flush to stored_slow_axi were run on seeds 1 and
 2, and stored_run_then_retx and stored_slow_axi also on the product build.
-All of them pass except the last case of stored_host_buffer, which fails on
-both seeds and is listed in ``dv/known_failures.txt``. A BG2 stored job whose
-header coverage has a bit above column 51 must take R = 42 (Numerics
-Specification, section 3.7), as the model does. The block takes R = c_max - 9
-instead (58 for a bit at column 67), and the decode runs on far past
-T(BG2, 42, k), 65,544 cycles in one run and without a record in another. A
-stream retransmission on such a header was seen to do the same.
+The last case of stored_host_buffer found a fault in the soft-buffer DMA,
+present since release 1.0 and shared by stream retransmissions. A BG2 job
+whose header coverage has a bit above column 51 must take R = 42 (Numerics
+Specification, section 3.7), as the model does, but the block took
+R = c_max - 9 (58 for a bit at column 67), and the decode ran far past
+T(BG2, 42, k). The DMA now limits R to the graph's row count, the HARQ unit
+test's reference does the same, and stored_host_buffer passes on seeds 1 and
+2. All the other tests pass.
 
 The write-after-read rule is tried by a deliberate test bug in rows c50 to
 c53 of the checker fault table (``dv/checker_faults.tsv``), one for each of

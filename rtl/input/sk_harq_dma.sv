@@ -264,6 +264,8 @@ module sk_harq_dma
   assign cov_final = (old_zero ? '0 : old_cov) | (job_q.desc.stored ? '0 : cov_new);
 
   // active rows from the highest covered column
+  // A host-written header can cover columns past the graph, and those take
+  // the graph's full row count.
   always_ff @(posedge clk) begin
     logic [COL_W-1:0] highest;
     highest = '0;
@@ -274,6 +276,8 @@ module sk_harq_dma
     end
     if (highest < kb + COL_W'(ROWS_MIN - 1)) begin
       rows <= ROW_W'(ROWS_MIN);
+    end else if (highest >= columns) begin
+      rows <= ROW_W'(columns - kb);
     end else begin
       rows <= ROW_W'(highest - kb + COL_W'(1));
     end

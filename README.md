@@ -255,10 +255,6 @@ takes each job's storage format and level table as free inputs.
 
 ## Known issues
 
-- stored_host_buffer fails: a BG2 job whose soft-buffer header has a
-  coverage bit above column 51 takes more than 42 active rows and decodes far
-  past its published time, where 42 rows are specified. Headers that the
-  block writes never carry such a bit.
 - Decode of a stored soft buffer is built and passes its tests on this
   branch, but its closure is not finished: make pnr, make gatesim, make
   coverage, make soak and make accuracy have not been rerun with it, and the
