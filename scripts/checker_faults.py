@@ -38,6 +38,8 @@ OPTIONAL_CHECKERS = {
     "rtl/dec/sk_dec_ctrl_chk.sv": "u_ctrl.u_chk",
     "rtl/dec/sk_dec_slot_chk.sv": "u_ctrl.g_slot.u_slot.u_chk",
     "rtl/input/sk_harq_dma_chk.sv": "u_chk",
+    "rtl/front/sk_front_end_chk.sv": "u_chk",
+    "rtl/input/sk_rate_recovery_chk.sv": "u_chk",
 }
 
 HEADER = """\
@@ -75,7 +77,8 @@ def foreign(rows):
     """Rows whose assertion belongs to no checker of either map.
 
     A scope may sit below the instance that the run reports, as in a unit
-    testbench (dut.u_chk) or the top level (u_dec_core.u_ctrl.u_chk).
+    testbench (dut.u_chk) or the top level (u_dec_core.u_ctrl.u_chk). A
+    generate block inside the checker, such as g_no_buffer[0], is left out.
     """
     known = [f"{scope}.{label}"
              for path, scope in {**CHECKERS, **OPTIONAL_CHECKERS}.items()
@@ -83,6 +86,7 @@ def foreign(rows):
 
     def listed(assertion):
         path = re.sub(r"\[\d+\]", "", assertion)
+        path = re.sub(r"\.g_\w+\.(?=\w+$)", ".", path)
         return any(path == name or path.endswith("." + name) for name in known)
 
     return [row for row in rows if not listed(row["assertion"])]
