@@ -2058,6 +2058,16 @@ The write-after-read check joins the soft-buffer order checks of the DRAM
 model (section 2.1), so every run makes it. With no stored job in a run none
 of these checks can fire, and the existing tests keep their expected results.
 
+The bound checkers of the front end, rate recovery, the soft-buffer DMA, the
+decode control and the output stage carry the same rules as concurrent
+assertions at their own ports. The DMA issues no write while a stored job is
+in hand, no write reaches a buffer while a read of a stored job at that
+address is open, and a later job's first write to the buffer follows the last
+data beat of every read of the stored job. NO_BUFFER comes only on a stored
+job, with exactly one of HDR_REJECT and READ_ERROR, and a stored job never
+leaves the front end NO_DATA or LENGTH_ERROR. Each of these assertions has a
+planted fault in the checker fault table (section 20.7).
+
 20.2 Top-level tests
 --------------------
 
@@ -2299,3 +2309,82 @@ The short stored load case of section 20.3 was added while m104 was studied.
 Even that shortest stored load outlasts the scan, so the case does not kill
 the mutant, but it checks that the job behind a stored job takes a scan of
 its own.
+
+20.7 Checker assertions
+-----------------------
+
+Every assertion that stored jobs added to a bound checker has a planted fault,
+rows c29 to c56 of the checker fault table (``dv/checker_faults.tsv``), run by
+``make checker-faults`` in the named test on a copy of the tree. A row passes
+when its run fails and the log names the row's assertion. The rows and their
+results are listed below. With them the table holds 56 rows, and all 56
+fired on this branch's tree. Row c27 now names line 598 of the soft-buffer
+DMA, the stream branch of the header read error, because the lines that
+stored jobs added above it had left its old line number on another line.
+Its fault is unchanged.
+
+=====  ===================================  ==============================  =========================  ======
+Row    Assertion                            Fault line                      Test                       Result
+=====  ===================================  ==============================  =========================  ======
+c29    a_stored_new_data_checked            sk_fe_desc_check.sv:155         unit front_end             fired
+c30    a_stored_new_data_invalid            sk_fe_matcher.sv:161            unit front_end             fired
+c31    a_stored_not_ended_at_ingest         sk_fe_matcher.sv:161            unit front_end             fired
+c32    a_stored_takes_no_packet             sk_fe_matcher.sv:162            unit front_end             fired
+c33    a_stored_no_beat (front end)         sk_fe_matcher.sv:157            unit front_end             fired
+c34    a_stored_no_beat (rate recovery)     sk_rate_recovery.sv:102         unit rate_recovery         fired
+c35    a_stored_no_store                    sk_rate_recovery.sv:163         unit rate_recovery         fired
+c36    a_stored_zero                        sk_rr_gather.sv:125             unit rate_recovery         fired
+c37    a_stored_no_read                     sk_rr_gather.sv:304             unit rate_recovery         fired
+c38    a_handoff_gather_idle                sk_harq_dma.sv:349              stored_reject_header 1     fired
+c39    a_stored_no_write                    sk_harq_dma.sv:566              unit harq_dma              fired
+c40    a_stored_read_no_write               sk_harq_dma.sv:413              unit harq_dma              fired
+c41    a_write_after_stored_read            sk_harq_dma.sv:500              unit harq_dma              fired
+c42    a_stored_reads_in_job                sk_harq_dma.sv:704              unit harq_dma              fired
+c43    a_stored_out_reader_idle             sk_harq_dma.sv:510              unit harq_dma              fired
+c44    a_stored_no_read_after_event         sk_harq_dma.sv:502              stored_read_error 1        fired
+c45    a_no_buffer_stored                   sk_harq_dma.sv:729              unit harq_dma              fired
+c46    a_no_buffer_first_event              sk_harq_dma.sv:611              unit harq_dma              fired
+c47    a_no_buffer_cause                    sk_harq_dma.sv:646              unit harq_dma              fired
+c48    a_stored_decoded_clean               sk_harq_dma.sv:726              unit harq_dma              fired
+c49    a_stored_walk_values                 sk_rate_recovery.sv:381         stored_compare 1           fired
+c50    a_no_buffer_flags                    sk_harq_dma.sv:726              final_header_error 1       fired
+c51    a_no_buffer_no_start                 sk_dec_ctrl.sv:155              unit dec_core              fired
+c52    a_no_buffer_no_claim                 sk_dec_ctrl.sv:137              unit dec_core              fired
+c53    a_no_buffer_no_wait                  sk_dec_ctrl.sv:137              unit dec_core              fired
+c54    a_no_buffer_out                      sk_dec_ctrl.sv:205              unit dec_core              fired
+c55    a_no_buffer_no_packet                sk_out_stage.sv:326             unit out_stage             fired
+c56    a_tb_not_decoded_incomplete          sk_tb_check.sv:172              unit out_stage             fired
+=====  ===================================  ==============================  =========================  ======
+
+The faults of the write rules are these. In c39 the DMA leaves data writes on
+for a stored job, and in c40 it writes a pending header for one while the
+job's reads are open. In c41 a NO_BUFFER job ends its drain before its read
+bursts are in, so the job behind it writes its header over reads still open,
+and in c42 the drain state ends at once. In c43 the drain no longer stops the
+reader, which is left active when the job is handed on, and in c44 the DMA
+starts the reader again once a stored job's header is rejected or a read
+fails. The NO_BUFFER rules are broken at the source: c45 sets ZERO_OLD on a
+NO_BUFFER record, c46 reports a rejected header as a read error, c47 ends a
+stored job NO_BUFFER while it only waits for a beat, c48 decodes a stored job
+after a read error, and c50 ends a stream job NO_BUFFER after a header read
+error, which the decode control sees at its input. Rows c51 to c54 let a
+NO_BUFFER job pair as the second job, start a decode, wait for a
+hard-decision buffer or keep its decode fields. Row c31 ends a stored job
+NO_DATA at the ingest head, and c30 passes on a stored job with new_data as
+DECODED.
+
+A rule that holds by construction can only be broken where something else
+breaks as well, so several rows name more than their own assertion. A write
+that meets an open stored read is either the stored job's own, which
+``a_stored_no_write`` sees, or a later job's, which comes only after
+``a_stored_reads_in_job`` has failed, and c40 and c41 fire those assertions
+too. Row c49 lets a stored job's requests read the deinterleave store, which
+``a_stored_no_read`` and ``a_stored_zero`` see first, and c55 sends a packet
+for every job without hard decisions, not only a NO_BUFFER job. A line that would name
+the assertion alone was not found for these rows. Removing the DMA's own
+guard that a stored job leaves its walk with the reader idle fired nothing,
+because the last walk beat already has its read beat in. Clearing the read
+halt of a stored job did not fire ``a_stored_no_read_after_event`` in the
+HARQ unit test or in stored_read_error on either build. The walk stops at the error beat and the
+DMA aborts the reader a few cycles later, so a read slot seldom frees in
+between, and row c44 breaks the rule by starting the reader again instead.
