@@ -987,6 +987,24 @@ package sk_tb_xfeat;
       plan(j, t);
       submit(j, t.code);
       if (slot >= 0) pool_stored[slot] = 1;
+      if (t.code == ST_NO_BUFFER) events_while_queued(j);
+    endtask
+
+    // A NO_BUFFER job has no decode of its own, so a time load or a bank load
+    // meets it only while an earlier decode runs on. Wait for such a decode
+    // while the job has no record, then try both events once.
+    task events_while_queued(tb_job j);
+      int waited = 0;
+      while (!j.recorded && !j.dropped && waited < 20000) begin
+        tb_job running = env.sb.decode_job;
+        if (running != null && surely_running(running, 40)) begin
+          time_backward();
+          busy_reload();
+          return;
+        end
+        env.cycles(20);
+        waited += 20;
+      end
     endtask
 
     // -------------------------------------------------------------------------
