@@ -2226,6 +2226,32 @@ the other format, other levels or a planted read error on a usable header. The
 option ``+stored=0`` builds the stream job of each bin instead, for a tree
 whose block does not yet take stored jobs.
 
+A NO_BUFFER job has no decode of its own, so a backward time load or a load
+into the bank in use can meet it only while an earlier decode runs on. After
+posting a NO_BUFFER target the test waits, while the job has no record, for a
+decode that surely runs on (section 18.3), and then tries both events once.
+Without this wait the twelve runs of ``make test`` reached the NO_BUFFER bins
+of these two events on one seed each (seed 7 and seed 1). With it the
+backward time load reaches its bin on all twelve seeds and the load into the
+bank in use on four (seeds 2, 4, 6 and 11), every one of the 409 bins is
+still hit by the ten walk runs, and the twelve runs took 3.8 minutes, two at
+a time, against 3.7 minutes before. The write error on the pending header of
+a DECODED job is now reached by seed 10 alone.
+
+The soak (``make soak -j3``) passed on all 50 seeds, 300 jobs each with
+``+walk=0``, with stored jobs drawn. It gave 18,300 records in all, 3,059 of
+them stored jobs and 603 of those NO_BUFFER, and 366 records and 443,000
+cycles a seed on average. It took 22.3 minutes with three runs at a time on a
+machine that other runs shared. Its summary line was as follows::
+
+   soak: 50 passed, 0 failed of 50 seeds, 300 jobs each, independent draws reached job bins 360 of 360, event bins 49 of 49
+
+Independent draws thus reach all 409 required bins over 50 seeds, each job
+bin at least twice and each event bin at least 16 times. The fewest job hits
+fall on the paired DEADLINE_SKIP bins of stored jobs, and the fewest event
+hits on a stray packet met by a NO_BUFFER job. A single seed reaches 170 to
+198 of the 360 job bins and 41 to 49 of the 49 event bins.
+
 20.5 Cover points
 -----------------
 
