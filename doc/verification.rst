@@ -566,7 +566,7 @@ only (``a_read_committed``).
 11. Mutants
 ===========
 
-``make mutants`` applies the 105 one-line faults of ``dv/mutants.tsv`` to
+``make mutants`` applies the 103 one-line faults of ``dv/mutants.tsv`` to
 copies of the tree and runs the test named for each, ``MUTANT_JOBS`` rows at
 once. The first 30 rows were drawn once with ``shuf`` across the units, half
 in control logic, and the table says that they are deliberate test bugs. Rows m31 to m40 were drawn the same
@@ -707,6 +707,10 @@ Rows m103 to m110 were drawn the same way over the lines that stored jobs
 added or changed (``--add 8``, with ``--since`` at the last commit before the
 feature) and committed before any run. Row m108 left the table because its
 fault did not build. The rows and their results are given in section 20.6.
+Rows m08 and m61 left the table because stored jobs changed their lines (the
+packet matcher's idle test now follows the stray-packet branch, and the
+descriptor check's field rule takes qm and e through the stored job's mode
+check).
 
 12. Gate-Level Simulation
 =========================
