@@ -15,6 +15,13 @@
 #       in formal/mutants/ is proved equivalent, and every other listed row is
 #       a waiver, two at most.
 # proved prints the rows with a proof, for formal/mutants/run.sh.
+# selftest checks the drop-term operator on fixed cases and every table row
+#       against the operators, without writing the table.
+#
+# The drop-term operator removes the operator and right-hand term of the
+# last binary &&, ||, &, |, ^, ~^, + or - outside an index. An operator
+# counts as binary only after an operand, so a unary reduction (|mask, &a,
+# ~|a, ~&a, ^a), a sign or an update such as += is never taken for one.
 
 import argparse
 import concurrent.futures
@@ -154,18 +161,34 @@ def op_constant(text):
     return None
 
 
+# Tokens that hold |, &, ^, + or -, longest first, so that a reduction
+# (~&, ~|), an implication or an update (|=, ++) is one token
+OPERATOR_TOKEN = re.compile(
+    r"\|->|\|=>|<->|->|\+:|-:|\+\+|--|[-+|&^]=|~\^|\^~|~&|~\||&&|\|\||[-+|&^]")
+DROP_TOKENS = ("&&", "||", "&", "|", "^", "~^", "^~", "+", "-")
+OPERAND_END = re.compile(r"[\w)\]}'\"]\s*$")
+KEYWORD_END = re.compile(r"\b(?:assign|begin|case|else|inside|return)\s*$")
+
+
+def binary_operator(code, token):
+    """True when the token follows an operand, so it is not a unary reduction or sign."""
+    before = code[:token.start()]
+    return (token.group() in DROP_TOKENS and before.count("[") <= before.count("]")
+            and OPERAND_END.search(before) is not None and KEYWORD_END.search(before) is None)
+
+
 def op_drop_term(text):
     code = code_part(text)
     match = None
-    for found in re.finditer(r"\s*(&&|\|\||\+|-|\^|\|(?!\|)|&(?!&))\s*", code):
-        before = code[:found.start()]
-        if before.count("[") > before.count("]") or not before.strip():
-            continue
-        match = found
+    for token in OPERATOR_TOKEN.finditer(code):
+        if binary_operator(code, token):
+            match = token
     if not match:
         return None
+    start = len(code[:match.start()].rstrip())
+    term = len(code) - len(code[match.end():].lstrip())
     depth = 0
-    end = match.end()
+    end = term
     while end < len(code):
         char = code[end]
         if char in "([{":
@@ -179,11 +202,11 @@ def op_drop_term(text):
         elif char == " " and depth == 0 and code[end:end + 3] in (" &&", " ||"):
             break
         end += 1
-    while end > match.end() and code[end - 1] == " ":
+    while end > term and code[end - 1] == " ":
         end -= 1
-    if end == match.end():
+    if end == term:
         return None
-    return text[:match.start()] + text[end:]
+    return text[:start] + text[end:]
 
 
 def op_stuck_bit(text):
@@ -215,6 +238,48 @@ def faults_of(text):
         if new is not None and new != text:
             faults.append((name, new))
     return faults
+
+
+# -----------------------------------------------------------------------------
+# Self-test
+# -----------------------------------------------------------------------------
+DROP_TERM_CASES = (
+    ("assign any = |mask;", None),
+    ("x = |y;", None),
+    ("assign odd = ^data;", None),
+    ("value = -offset;", None),
+    ("total += 4'(part);", None),
+    ("assign pick = (|live) ? a : b;", None),
+    ("assign hit = (|a) & b;", "assign hit = (|a);"),
+    ("assign hit = a & (|b);", "assign hit = a;"),
+    ("assign busy = run || (|pending);", "assign busy = run;"),
+    ("assign low = ~&a | b;", "assign low = ~&a;"),
+    ("assign none = a & ~|b;", "assign none = a;"),
+    ("assign same = a ~^ b;", "assign same = a;"),
+    ("assign ok = a && b[3] && !c;", "assign ok = a && b[3];"),
+    ("count <= count + 1'b1;", "count <= count;"),
+)
+BROKEN = re.compile(r"[|&^~!?]\s*[;),?:]|[-+]\s*[;),?]|=\s*;|\(\s*\)")
+
+
+def selftest(args):
+    """Drop-term cases, then every table row against the operators, read only."""
+    failures = []
+    for text, expected in DROP_TERM_CASES:
+        seen = op_drop_term(text)
+        if seen != expected:
+            failures.append(f"drop-term of '{text}' gives {seen!r}, not {expected!r}")
+    rows = read_table(os.path.join(REPO, TABLE))
+    for row in rows:
+        if (row["operator"], row["new"]) not in faults_of(row["old"]):
+            failures.append(f"{row['id']}: {row['operator']} no longer turns its old text into its new text")
+        if BROKEN.search(code_part(row["new"])):
+            failures.append(f"{row['id']}: new text '{row['new']}' leaves an operator without its term")
+    for failure in failures:
+        print(f"mutants: selftest, {failure}")
+    print(f"mutants: selftest, {len(DROP_TERM_CASES)} drop-term cases and {len(rows)} rows of {TABLE}, "
+          f"{len(failures)} failures")
+    return 1 if failures else 0
 
 
 # -----------------------------------------------------------------------------
@@ -522,9 +587,10 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=1, help="rows run at once, each in its own copy")
     run_parser.add_argument("ids", nargs="*")
     commands.add_parser("proved")
+    commands.add_parser("selftest")
     args = parser.parse_args()
     os.chdir(REPO)
-    return {"draw": draw, "run": run, "proved": proved}[args.command](args)
+    return {"draw": draw, "run": run, "proved": proved, "selftest": selftest}[args.command](args)
 
 
 if __name__ == "__main__":
