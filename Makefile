@@ -131,9 +131,12 @@ test: $(TEST_RESULTS) $(CHECK_RESULTS) $(TOP_RESULTS)
 	$(call summarize,$(addprefix $(BUILD_DIR)/test/,$(UNITS)) $(addprefix $(BUILD_DIR)/check/,$(CHECKS)) \
 	  $(addprefix $(BUILD_DIR)/top/,$(TOP_RUN_LINES)),test)
 
-# The same testbenches built by Verilator, one build per unit
-VERILATOR_TB_OPTIONS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-initial unique --x-assign unique -j $(JOBS)
+# The same testbenches built by Verilator, one build per unit. Under make -j
+# the build takes no -j of its own, so its compiler jobs share make's job
+# slots instead of starting JOBS more on every build at once.
+verilator_jobs        = $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
+VERILATOR_TB_OPTIONS  = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-initial unique --x-assign unique $(verilator_jobs)
 
 $(BUILD_DIR)/vtest/%/obj/tb: FORCE
 	@mkdir -p $(@D)
@@ -271,14 +274,20 @@ formal: $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_DIR)/$(proof)/result)
 # -----------------------------------------------------------------------------
 # Mutation runs
 # -----------------------------------------------------------------------------
-# scripts/mutants.py runs the rows of dv/mutants.tsv whose test is listed in
-# dv/mutants_enabled.txt (MUTANT_IDS picks rows by id), each in its own copy
-# of the tree, MUTANT_JOBS rows at once. A row that survives, does not build
-# or lost its line fails the target, unless dv/mutants_waivers.txt lists the
-# survivor. The proofs of the rows proved equivalent then run. The compile
-# rules below tell a build error from a kill.
-MUTANT_IDS  ?=
-MUTANT_JOBS ?= 1
+# Every row of dv/mutants.tsv whose test is listed in dv/mutants_enabled.txt
+# (MUTANT_IDS picks rows by id) is a target of its own, run by
+# scripts/mutants.py in its own copy of the tree, so make -j spreads the rows
+# over the job slots and each row holds one. So does the equivalence proof of
+# each picked row proved equivalent. The report then fails a row that
+# survives, does not build, lost its line or left no outcome, unless
+# dv/mutants_waivers.txt lists the survivor, and a proof that did not pass.
+# The compile rules below tell a build error from a kill.
+MUTANT_IDS     ?=
+MUTANT_DIR     := $(BUILD_DIR)/mutants
+MUTANT_ROWS    := $(shell python3 scripts/mutants.py list $(MUTANT_IDS))
+MUTANT_PROOFS  := $(if $(MUTANT_ROWS),$(shell python3 scripts/mutants.py proved $(MUTANT_ROWS)))
+MUTANT_RESULTS := $(foreach proof,$(MUTANT_PROOFS),$(MUTANT_DIR)/$(proof).proof) \
+	$(foreach row,$(MUTANT_ROWS),$(MUTANT_DIR)/$(row).status)
 
 $(BUILD_DIR)/compile/unit/%/result: FORCE
 	@mkdir -p $(@D)
@@ -290,21 +299,40 @@ $(BUILD_DIR)/compile/top/%/result: FORCE
 	@$(call sim_compile,tb_top,$(call top_sources,$*)) > $(@D)/compile.log 2>&1; \
 	  if [[ $$? == 0 ]]; then echo pass; else echo fail; fi > $@
 
-mutants:
+$(MUTANT_DIR)/%.status: FORCE
+	@mkdir -p $(@D)
+	@python3 scripts/mutants.py row --build $(BUILD_DIR) $*
+
+$(MUTANT_DIR)/%.proof: FORCE
+	@mkdir -p $(@D)
+	@formal/mutants/run.sh $* > $(MUTANT_DIR)/$*.proof.log 2>&1; \
+	  if [[ $$? == 0 ]]; then echo pass; else echo fail; fi > $@
+
+mutants: $(MUTANT_RESULTS)
 	@command -v $(SIM_TOOL) > /dev/null || { echo "mutants: the simulator is not installed"; exit 1; }
-	python3 scripts/mutants.py run --build $(BUILD_DIR) --jobs $(MUTANT_JOBS) $(MUTANT_IDS)
-	formal/mutants/run.sh $$(python3 scripts/mutants.py proved)
+	@[[ -n "$(MUTANT_ROWS)" ]] || { echo "mutants: no rows picked"; exit 1; }
+	@python3 scripts/mutants.py selftest
+	@python3 scripts/mutants.py report --proofs --build $(BUILD_DIR) $(MUTANT_IDS)
 
 # Each row of dv/checker_faults.tsv plants a one-line fault in its own copy of
 # the tree and runs its test there, which must fail and name the row's
-# assertion. A row that does not, a row whose assertion belongs to no checker
-# listed in scripts/checker_faults.py, or an assertion that no row targets
-# in a checker listed there as fully covered, fails the target.
-CHECKER_FAULT_IDS ?=
+# assertion. Rows are targets of their own, as the mutant rows are. A row that
+# does not fire or left no outcome, a row whose assertion belongs to no
+# checker listed in scripts/checker_faults.py, or an assertion that no row
+# targets in a checker listed there as fully covered, fails the target.
+CHECKER_FAULT_IDS     ?=
+CHECKER_FAULT_DIR     := $(BUILD_DIR)/checker_faults
+CHECKER_FAULT_ROWS    := $(or $(CHECKER_FAULT_IDS),$(shell awk -F'\t' \
+	'!/^\#/ && NF && $$1 != "id" {print $$1}' dv/checker_faults.tsv))
+CHECKER_FAULT_RESULTS := $(foreach row,$(CHECKER_FAULT_ROWS),$(CHECKER_FAULT_DIR)/$(row).status)
 
-checker-faults:
+$(CHECKER_FAULT_DIR)/%.status: FORCE
+	@mkdir -p $(@D)
+	@python3 scripts/checker_faults.py --row --build $(BUILD_DIR) $*
+
+checker-faults: $(CHECKER_FAULT_RESULTS)
 	@command -v $(SIM_TOOL) > /dev/null || { echo "checker-faults: the simulator is not installed"; exit 1; }
-	python3 scripts/checker_faults.py --build $(BUILD_DIR) --jobs $(JOBS) $(CHECKER_FAULT_IDS)
+	@python3 scripts/checker_faults.py --report --build $(BUILD_DIR) $(CHECKER_FAULT_IDS)
 
 # -----------------------------------------------------------------------------
 # Accuracy (outside CI)

@@ -567,8 +567,9 @@ only (``a_read_committed``).
 ===========
 
 ``make mutants`` applies the 105 one-line faults of ``dv/mutants.tsv`` to
-copies of the tree and runs the test named for each, ``MUTANT_JOBS`` rows at
-once. The first 30 rows were drawn once with ``shuf`` across the units, half
+copies of the tree and runs the test named for each. Every row, and the
+equivalence proof of every row proved equivalent, is a make target of its
+own, so ``make -j`` runs them side by side, each in one job slot. The first 30 rows were drawn once with ``shuf`` across the units, half
 in control logic, and the table says that they are deliberate test bugs. Rows m31 to m40 were drawn the same
 way over the lines added or changed for pair decoding
 (``scripts/mutants.py draw --add 10 --since v1.0``). Rows m41 to m48 were
@@ -2279,7 +2280,12 @@ ZERO_OLD on a stored job's NO_BUFFER record, and m107 makes every stream
 job in the queue match every packet, so the front-end testbench's cycle
 watchdog expires. Row m108 did not build, because the drop-term operator
 took the reduction OR of its line for a binary operator and left the
-assignment without an expression. It left the table.
+assignment without an expression. It left the table. The operator now takes
+an operator for binary only where it follows an operand, so it no longer cuts
+a reduction, a sign or an update such as ``+=``. ``make mutants`` first runs
+``scripts/mutants.py selftest``, which checks the operator on fixed lines and
+that every row of the table is still the fault that the operators give its
+old text.
 
 Row m104 survived. Its fault starts the coverage scan on a stored job's claim
 as well. A stored job takes its coverage from the header alone and never

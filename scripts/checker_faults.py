@@ -11,6 +11,10 @@
 # a checker in CHECKERS that no row targets fails the run as well. Checkers in
 # OPTIONAL_CHECKERS may have rows without one for each assertion, and a row
 # that names an assertion of neither map fails before any copy is made.
+#
+# With --row the script only runs the given rows and writes each outcome to
+# build/checker_faults/ID.status, so that make can schedule rows as targets,
+# and --report then reads them. A row without an outcome fails.
 
 import argparse
 import concurrent.futures
@@ -122,38 +126,73 @@ def run_row(row, build, limit):
 # -----------------------------------------------------------------------------
 # Run
 # -----------------------------------------------------------------------------
-def run(args):
-    table = os.path.join(REPO, TABLE)
-    rows = mutants.read_table(table, COLUMNS)
+def status_path(build, fault):
+    return os.path.join(REPO, build, "checker_faults", f"{fault}.status")
+
+
+def record(build, row, limit):
+    """Runs one row and writes its outcome beside its copy, whole or not at all."""
+    path = status_path(build, row["id"])
+    if os.path.exists(path):
+        os.remove(path)
+    status = run_row(row, build, limit)
+    with open(path + ".part", "w", encoding="utf-8") as handle:
+        handle.write(status + "\n")
+    os.replace(path + ".part", path)
+
+
+def chosen_rows(args):
+    """The rows of the given ids, or every row; None after a refusal."""
+    rows = mutants.read_table(os.path.join(REPO, TABLE), COLUMNS)
     chosen = [row for row in rows if not args.ids or row["id"] in args.ids]
     unknown = sorted(set(args.ids) - {row["id"] for row in rows})
     if unknown or not chosen:
         print(f"checker-faults: no row {' '.join(unknown)} in {TABLE}")
-        return 1
+        return rows, None
     strays = foreign(chosen)
     for row in strays:
         print(f"checker-faults: row {row['id']} names {row['assertion']}, "
               f"an assertion of no listed checker")
-    if strays:
-        return 1
-    started = time.time()
+    return rows, None if strays else chosen
+
+
+def report(args, rows, chosen, started):
+    """Outcome of every chosen row into the table; a row without one fails."""
     failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_row, row, args.build, args.limit): row for row in chosen}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            row["status"] = future.result()
-            print(f"{row['id']}  {row['assertion']:40} {row['file']}:{row['line']:4} "
-                  f"{row['test']:22} {row['status']}", flush=True)
-            if row["status"] != "fired":
-                failed += 1
-    mutants.write_table(table, rows, COLUMNS, HEADER)
+    for row in chosen:
+        path = status_path(args.build, row["id"])
+        status = open(path, encoding="utf-8").read().strip() if os.path.exists(path) else "no-result"
+        print(f"{row['id']}  {row['assertion']:40} {row['file']}:{row['line']:4} "
+              f"{row['test']:22} {status}", flush=True)
+        if status != "no-result":
+            row["status"] = status
+        if status != "fired":
+            failed += 1
+    mutants.write_table(os.path.join(REPO, TABLE), rows, COLUMNS, HEADER)
     missing = untargeted(rows) if not args.ids else []
     for assertion in missing:
         print(f"checker-faults: no row targets {assertion}")
     fired = sum(row["status"] == "fired" for row in chosen)
-    print(f"checker-faults: {fired} of {len(chosen)} fired in {time.time() - started:.0f} s")
+    elapsed = f" in {time.time() - started:.0f} s" if started else ""
+    print(f"checker-faults: {fired} of {len(chosen)} fired{elapsed}")
     return 1 if failed or missing else 0
+
+
+def run(args):
+    rows, chosen = chosen_rows(args)
+    if chosen is None:
+        return 1
+    if args.report:
+        return report(args, rows, chosen, None)
+    os.makedirs(os.path.join(REPO, args.build, "checker_faults"), exist_ok=True)
+    if args.row:
+        for row in chosen:
+            record(args.build, row, args.limit)
+        return 0
+    started = time.time()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        list(pool.map(lambda row: record(args.build, row, args.limit), chosen))
+    return report(args, rows, chosen, started)
 
 
 def main():
@@ -161,6 +200,10 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--jobs", type=int, default=2, help="rows run at once")
     parser.add_argument("--limit", type=int, default=600, help="wall-clock seconds a step")
+    parser.add_argument("--row", action="store_true",
+                        help="only run the given rows, one after another, and write their outcomes")
+    parser.add_argument("--report", action="store_true",
+                        help="only report the outcomes that --row wrote")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
     os.chdir(REPO)

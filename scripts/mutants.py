@@ -9,11 +9,16 @@
 #       A table that exists only grows (--add), and --since REV limits the
 #       draw to lines added or changed after commit REV.
 # run   applies each row to a copy of the tree in build/mutants/ID/, builds
-#       and runs the row's test there and records the outcome in the table.
-#       A survivor passes only when dv/mutants_waivers.txt lists it. A
-#       listed row whose reason begins with "equivalent" and that has a proof
-#       in formal/mutants/ is proved equivalent, and every other listed row is
-#       a waiver, two at most.
+#       and runs the row's test there, --jobs rows at once, then reports.
+# row   does the same for one row and writes its outcome to
+#       build/mutants/ID.status, so that make can schedule rows as targets.
+# list  prints the ids of the rows that run and report take.
+# report prints the outcome of each row and records it in the table. A row
+#       without an outcome fails. A survivor passes only when
+#       dv/mutants_waivers.txt lists it. A listed row whose reason begins with
+#       "equivalent" and that has a proof in formal/mutants/ is proved
+#       equivalent (with --proofs, only when build/mutants/ID.proof holds
+#       pass), and every other listed row is a waiver, two at most.
 # proved prints the rows with a proof, for formal/mutants/run.sh.
 # selftest checks the drop-term operator on fixed cases and every table row
 #       against the operators, without writing the table.
@@ -28,9 +33,9 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
-import threading
 
 REPO = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = "dv/mutants.tsv"
@@ -488,10 +493,22 @@ def test_targets(test):
 
 
 def make(folder, targets, limit):
+    """Runs make on the copy alone, False on a time-out.
+
+    The environment drops the caller's make flags, so a row run under make -j
+    keeps to the one job slot that started it instead of joining the caller's
+    job server. A time-out ends the whole process group, simulations included.
+    """
+    environment = {key: value for key, value in os.environ.items()
+                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    process = subprocess.Popen(["make", "-k", "-C", folder, "BUILD_DIR=build", *targets],
+                               stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
+                               env=environment, start_new_session=True)
     try:
-        subprocess.run(["make", "-k", "-C", folder, "BUILD_DIR=build", *targets],
-                       stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, timeout=limit)
+        process.wait(timeout=limit)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
         return False
     return True
 
@@ -523,54 +540,114 @@ def has_proof(mutant, reason):
 
 
 def proved(args):
-    print(" ".join(mutant for mutant, reason in listed_survivors().items() if has_proof(mutant, reason)))
+    """Rows with a proof, of the rows given or of every listed survivor."""
+    print(" ".join(mutant for mutant, reason in listed_survivors().items()
+                   if has_proof(mutant, reason) and (not args.ids or mutant in args.ids)))
     return 0
 
 
-def run(args):
+def picked_rows(rows, ids, every):
+    """Rows of the given ids, else every row whose test is enabled."""
+    enabled = set()
+    with open(os.path.join(REPO, ENABLED), encoding="utf-8") as handle:
+        for text in handle:
+            enabled.update(text.split("#", 1)[0].split())
+    return [row for row in rows if (not ids or row["id"] in ids)
+            and (every or row["test"].split(":")[1] in enabled)]
+
+
+def status_path(build, mutant, kind="status"):
+    return os.path.join(REPO, build, "mutants", f"{mutant}.{kind}")
+
+
+def run_row(row, build, limit):
+    """Outcome of one row in its own copy of the tree."""
+    folder = os.path.join(REPO, build, "mutants", row["id"])
+    copy_tree(folder)
+    if not apply_fault(folder, row):
+        return "line-gone"
+    build_targets, runs = test_targets(row["test"])
+    if not make(folder, build_targets, limit) or "pass" not in results(folder, build_targets):
+        return "did-not-build"
+    if not make(folder, runs, limit):
+        return "survived"
+    return "killed" if "fail" in results(folder, runs) else "survived"
+
+
+def record(build, row, status):
+    """Writes the outcome beside the row's copy, whole or not at all."""
+    path = status_path(build, row["id"])
+    with open(path + ".part", "w", encoding="utf-8") as handle:
+        handle.write(status + "\n")
+    os.replace(path + ".part", path)
+
+
+def list_rows(args):
+    print(" ".join(row["id"] for row in picked_rows(read_table(os.path.join(REPO, TABLE)), args.ids, args.all)))
+    return 0
+
+
+def one_row(args):
+    rows = {row["id"]: row for row in read_table(os.path.join(REPO, TABLE))}
+    if args.id not in rows:
+        print(f"mutants: no row {args.id} in {TABLE}")
+        return 1
+    path = status_path(args.build, args.id)
+    if os.path.exists(path):
+        os.remove(path)
+    record(args.build, rows[args.id], run_row(rows[args.id], args.build, args.limit))
+    return 0
+
+
+def report(args):
+    """Outcomes of the picked rows and of their proofs, into the table.
+
+    A row without an outcome fails, and so does a proof that did not pass.
+    """
     table = os.path.join(REPO, TABLE)
     rows = read_table(table)
-    enabled = None
-    if not args.all:
-        enabled = set()
-        with open(os.path.join(REPO, ENABLED), encoding="utf-8") as handle:
-            for text in handle:
-                enabled.update(text.split("#", 1)[0].split())
     waivers = listed_survivors()
     proofs = {mutant for mutant, reason in waivers.items() if has_proof(mutant, reason)}
     if len(set(waivers) - proofs) > WAIVERS_MAX or not all(waivers.values()):
         print(f"mutants: {WAIVERS} holds more than {WAIVERS_MAX} waivers without a proof or one without a reason")
         return 1
-    picked = [row for row in rows if (not args.ids or row["id"] in args.ids)
-              and (enabled is None or row["test"].split(":")[1] in enabled)]
-    lock = threading.Lock()
-
-    def run_row(row):
-        folder = os.path.join(REPO, args.build, "mutants", row["id"])
-        copy_tree(folder)
-        if not apply_fault(folder, row):
-            status = "line-gone"
-        else:
-            build, runs = test_targets(row["test"])
-            if not make(folder, build, args.limit) or "pass" not in results(folder, build):
-                status = "did-not-build"
-            elif not make(folder, runs, args.limit):
-                status = "survived"
-            else:
-                status = "killed" if "fail" in results(folder, runs) else "survived"
+    failed = 0
+    for row in picked_rows(rows, args.ids, args.all):
+        path = status_path(args.build, row["id"])
+        status = open(path, encoding="utf-8").read().strip() if os.path.exists(path) else "no-result"
         waived = status == "survived" and row["id"] in waivers
         kind = "proved equivalent" if row["id"] in proofs else "waived"
         note = f" ({kind})" if waived else ""
-        with lock:
+        print(f"{row['id']}  {row['file']}:{row['line']}  {row['operator']:17} {row['test']:24} {status}{note}")
+        if status != "no-result":
             row["status"] = status
-            print(f"{row['id']}  {row['file']}:{row['line']}  {row['operator']:17} {row['test']:24} {status}{note}",
-                  flush=True)
-            write_table(table, rows)
-        return status == "killed" or waived
+        if not (status == "killed" or waived):
+            failed += 1
+        if args.proofs and row["id"] in proofs:
+            path = status_path(args.build, row["id"], "proof")
+            proof = open(path, encoding="utf-8").read().strip() if os.path.exists(path) else "no result"
+            if proof != "pass":
+                print(f"mutants: the proof of {row['id']} did not pass ({proof}), see formal/mutants/{row['id']}.log")
+                failed += 1
+    write_table(table, rows)
+    return 1 if failed else 0
+
+
+def run(args):
+    """Every picked row, --jobs at once, then the report without proofs."""
+    picked = picked_rows(read_table(os.path.join(REPO, TABLE)), args.ids, args.all)
+    os.makedirs(os.path.join(REPO, args.build, "mutants"), exist_ok=True)
+
+    def run_one(row):
+        path = status_path(args.build, row["id"])
+        if os.path.exists(path):
+            os.remove(path)
+        record(args.build, row, run_row(row, args.build, args.limit))
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        outcomes = list(pool.map(run_row, picked))
-    return 0 if all(outcomes) else 1
+        list(pool.map(run_one, picked))
+    args.proofs = False
+    return report(args)
 
 
 def main():
@@ -580,17 +657,27 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--add", type=int, default=0, help="rows to add to a drawn table")
     draw_parser.add_argument("--since", help="draw only lines added or changed after this commit")
-    run_parser = commands.add_parser("run")
-    run_parser.add_argument("--all", action="store_true", help="every row, not only enabled tests")
-    run_parser.add_argument("--build", default="build")
-    run_parser.add_argument("--limit", type=int, default=900, help="wall-clock seconds a step")
-    run_parser.add_argument("--jobs", type=int, default=1, help="rows run at once, each in its own copy")
-    run_parser.add_argument("ids", nargs="*")
-    commands.add_parser("proved")
+    for name in ("run", "list", "report"):
+        sub = commands.add_parser(name)
+        sub.add_argument("--all", action="store_true", help="every row, not only enabled tests")
+        sub.add_argument("--build", default="build")
+        sub.add_argument("ids", nargs="*")
+        if name == "run":
+            sub.add_argument("--limit", type=int, default=900, help="wall-clock seconds a step")
+            sub.add_argument("--jobs", type=int, default=1, help="rows run at once, each in its own copy")
+        if name == "report":
+            sub.add_argument("--proofs", action="store_true", help="also require a passed proof of each proved row")
+    row_parser = commands.add_parser("row")
+    row_parser.add_argument("--build", default="build")
+    row_parser.add_argument("--limit", type=int, default=900, help="wall-clock seconds a step")
+    row_parser.add_argument("id")
+    proved_parser = commands.add_parser("proved")
+    proved_parser.add_argument("ids", nargs="*")
     commands.add_parser("selftest")
     args = parser.parse_args()
     os.chdir(REPO)
-    return {"draw": draw, "run": run, "proved": proved, "selftest": selftest}[args.command](args)
+    return {"draw": draw, "run": run, "list": list_rows, "row": one_row, "report": report,
+            "proved": proved, "selftest": selftest}[args.command](args)
 
 
 if __name__ == "__main__":

@@ -128,7 +128,7 @@ also when a descriptor lets it stop after any row of its schedule.
 The test command is
 
 ```
-make lint test elab coverage formal mutants checker-faults
+make lint mutants coverage formal checker-faults test elab
 ```
 
 `.ci/run` installs what the checks use and runs that command, in about 22
