@@ -23,12 +23,19 @@ SIM_ERROR_PATTERN := ^(ERROR|FATAL):
 # modules, with all below it, runs in two states and starts from register and
 # memory values drawn from the seed, so a design that relies on initial values
 # fails on some seed. The testbench itself stays in four states.
-sim_run = poppy sim $(3) --top $(1) --seed $(2) +seed=$(2) \
+sim_run = poppy sim $(3) --top $(1) --seed $(2) +seed=$(2) $(sim_threads) \
 	$(if $(strip $(4)),--two-state=random:$(2) $(addprefix --two-state-module ,$(4)))
 
 # $(call sim_compile,TOP,SOURCES): compile and elaborate without a run, exit 1
 # on any error
-sim_compile = poppy sim $(2) --top $(1) --lint-only
+sim_compile = poppy sim $(2) --top $(1) --lint-only $(sim_threads)
+
+# Under make -j every simulation holds one job slot, so it builds and runs on
+# one thread instead of one a core. SIM_THREADS on the command line sets the
+# count in either case.
+SIM_THREADS ?=
+sim_threads = $(if $(or $(SIM_THREADS),$(findstring jobserver-auth,$(MAKEFLAGS))), \
+	--threads $(or $(SIM_THREADS),1) --build-threads $(or $(SIM_THREADS),1))
 
 # -----------------------------------------------------------------------------
 # Gate-level simulation (gatesim)
