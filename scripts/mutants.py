@@ -497,11 +497,13 @@ def make(folder, targets, limit):
 
     The environment drops the caller's make flags, so a row run under make -j
     keeps to the one job slot that started it instead of joining the caller's
-    job server. A time-out ends the whole process group, simulations included.
+    job server, and its simulations then take one thread (SIM_THREADS). A
+    time-out ends the whole process group, simulations included.
     """
     environment = {key: value for key, value in os.environ.items()
                    if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
-    process = subprocess.Popen(["make", "-k", "-C", folder, "BUILD_DIR=build", *targets],
+    single = ["SIM_THREADS=1"] if "jobserver-auth" in os.environ.get("MAKEFLAGS", "") else []
+    process = subprocess.Popen(["make", "-k", "-C", folder, "BUILD_DIR=build", *single, *targets],
                                stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
                                env=environment, start_new_session=True)
     try:
