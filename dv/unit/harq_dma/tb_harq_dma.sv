@@ -23,6 +23,7 @@ module tb_harq_dma;
     bit slow_reads;
     bit fast_reads;
     logic [255:0] corrupt;
+    logic [NCOL_MAX-1:0] host_cover;
     int stall_bursts[$];
     int pos_sum[];
     bit pos_hit[];
@@ -850,6 +851,7 @@ module tb_harq_dma;
     c.rd_error_first  = rd_error_first;
     c.wr_error_burst  = wr_error_burst;
     c.ties            = 0;
+    c.host_cover      = '0;
     ref_new(c.job, c.pos_sum, c.pos_hit);
     return c;
   endfunction
@@ -1171,6 +1173,60 @@ module tb_harq_dma;
     end
   endtask
 
+  // 64 positions from rv 0
+  function automatic case_t short_case(input int buffer, input bit new_data);
+    case_t c;
+    fixed_e       = 64;
+    c             = make_case(case_id++, buffer, new_data, ST_DECODED, -1, 0, -1, 0);
+    c.job.desc.rv = 2'd0;
+    c.job.k0      = '0;
+    ref_new(c.job, c.pos_sum, c.pos_hit);
+    fixed_e = 0;
+    return c;
+  endfunction
+
+  // Old headers set by the host with coverage past the graph's last column,
+  // behind a first transmission that covers columns 2 to 5 at most. Each gives
+  // the graph's full row count, 42 on buffer 1 (BG2) and 46 on buffer 0
+  // (BG1). A stream job writes the bits past the graph back into its header,
+  // so the stored job behind it still gives 42 without help from the host.
+  task automatic add_host_cover_cases();
+    case_t c;
+    for (int n = 0; n < 2; n++) begin
+      set_process(1, n, LEVELS_SPREAD);
+      cases.push_back(short_case(1, 1));
+      c = stored_case(1);
+      c.host_cover[52] = 1'b1;
+      cases.push_back(c);
+      c = short_case(1, 0);
+      c.host_cover[47] = 1'b1;
+      c.host_cover[67] = 1'b1;
+      cases.push_back(c);
+      cases.push_back(stored_case(1));
+
+      cases.push_back(short_case(1, 1));
+      c = short_case(1, 0);
+      c.host_cover[52] = 1'b1;
+      cases.push_back(c);
+      c = stored_case(1);
+      c.host_cover[47] = 1'b1;
+      c.host_cover[67] = 1'b1;
+      cases.push_back(c);
+      cases.push_back(make_case(case_id++, 1, 1, ST_DECODED, -1, 0, -1, 0));
+    end
+
+    // column 67 is the last of BG1
+    cases.push_back(short_case(0, 1));
+    c = short_case(0, 0);
+    c.host_cover[67] = 1'b1;
+    cases.push_back(c);
+    cases.push_back(short_case(0, 1));
+    c = stored_case(0);
+    c.host_cover[67] = 1'b1;
+    cases.push_back(c);
+    cases.push_back(make_case(case_id++, 0, 1, ST_DECODED, -1, 0, -1, 0));
+  endtask
+
   task automatic build_cases();
     int zc_list[8] = '{2, 5, 8, 13, 16, 24, 30, 32};
     for (int b = 0; b < BUFFERS; b++) begin
@@ -1286,6 +1342,7 @@ module tb_harq_dma;
     add_stored_cases(0);
     add_stored_cases(1);
     add_short_stored_cases();
+    add_host_cover_cases();
 
     // walks that fill the read buffer, split by stalls
     if (ZC_MAX >= 384) add_read_ahead_cases();
@@ -1325,6 +1382,14 @@ module tb_harq_dma;
         longint header_beat;
         header_beat = longint'(cases[index].job.desc.sb_addr) >> 5;
         mem[header_beat] = mem_read(header_beat) ^ cases[index].corrupt;
+      end
+      if (cases[index].host_cover != '0) begin
+        longint         header_beat;
+        logic   [255:0] header;
+        header_beat = longint'(cases[index].job.desc.sb_addr) >> 5;
+        header = mem_read(header_beat);
+        header[128+:NCOL_MAX] |= cases[index].host_cover;
+        mem[header_beat] = header;
       end
       if (cases[index].ties) set_ties(cases[index].job, cases[index].pos_sum, cases[index].pos_hit);
       job_in.valid <= 1'b1;
@@ -1508,6 +1573,8 @@ module tb_harq_dma;
     KIND_NO_BUFFER_DATA_ERROR,
     KIND_STORED_SLOW_THEN_WRITE,
     KIND_STORED_FAST_THEN_LOAD,
+    KIND_STREAM_PAST_GRAPH,
+    KIND_STORED_PAST_GRAPH,
     KINDS
   } kind_e;
 
@@ -1520,6 +1587,9 @@ module tb_harq_dma;
     old_header     = mem_read(longint'(c.job.desc.sb_addr) >> 5);
     nibble         = c.job.desc.sb_format;
     nonzero_levels = c.job.desc.sb_levels != '0;
+    if (x.status.code == ST_DECODED && !c.job.desc.new_data && !x.status.flags[FL_ZERO_OLD]
+        && (old_header[128+:NCOL_MAX] >> (c.job.desc.bg ? 52 : 68)) != '0)
+      kind_count[c.job.desc.stored?KIND_STORED_PAST_GRAPH : KIND_STREAM_PAST_GRAPH]++;
     if (c.job.desc.stored && c.job.status.code == ST_DECODED) begin
       if (x.status.code == ST_DECODED) kind_count[nibble?KIND_STORED_NIBBLE : KIND_STORED_BYTE]++;
       if (x.status.flags[FL_HDR_REJECT]) kind_count[KIND_NO_BUFFER_REJECT]++;
