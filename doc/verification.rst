@@ -2266,8 +2266,9 @@ with ``THROUGHPUT``.
 20.3 Unit tests
 ---------------
 
-The HARQ unit test (harq_dma) adds the stored cases below, checked against its
-own reference of the Interface Specification, sections 10 and 19.
+The HARQ unit test (harq_dma) adds the cases below, checked against its own
+reference of the Interface Specification, sections 10 and 19, and of the
+Numerics Specification, section 3.7.
 
 =======================  =============================================================
 Case                     Checks
@@ -2289,6 +2290,12 @@ short stored load        a stored job at Zc = 2 whose header read fails two cycl
                          after its address, with a new-data job at once behind it,
                          in both formats: NO_BUFFER, and the later job's header
                          coverage from its own e
+coverage past the graph  old headers that the host sets with coverage past column 51
+                         (bits 47 and 67, or 52 alone) on BG2 retransmissions and
+                         stored jobs, in both formats, and with bit 67 on BG1,
+                         after a first transmission of 64 positions at rv 0: R = 42
+                         for BG2 and 46 for BG1, and the bits kept in the header
+                         that a retransmission writes
 =======================  =============================================================
 
 The soft-buffer order proof of section 10 takes the stored bit of each job as
@@ -2415,6 +2422,7 @@ m107   sk_fe_matcher.sv:98          datapath  drop-term         killed
 m108   sk_fe_matcher.sv:106         datapath  drop-term         did not build
 m109   sk_harq_dma.sv:629           datapath  invert-condition  killed
 m110   sk_harq_dma.sv:729           datapath  drop-term         killed
+m111   sk_harq_dma.sv:280           datapath  drop-term         killed
 =====  ===========================  ========  ================  =================
 
 The bound checkers kill m103, m106 and m109. The rate-recovery testbench
@@ -2448,6 +2456,14 @@ The short stored load case of section 20.3 was added while m104 was studied.
 Even that shortest stored load outlasts the scan, so the case does not kill
 the mutant, but it checks that the job behind a stored job takes a scan of
 its own.
+
+Row m111 was drawn later over the row-count limit for a header that covers
+columns past the graph (Numerics Specification, section 3.7). Its fault
+gives such a header 52 rows instead of the 42 of BG2. It survived the HARQ
+unit test at first, because no unit case had such a header, and only the
+top-level test stored_host_buffer reached the line. The coverage past the
+graph case of section 20.3 was then added, and it kills m111 on all three
+seeds, each seeing 52 rows where 42 are expected.
 
 20.7 Checker assertions
 -----------------------
