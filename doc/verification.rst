@@ -2415,13 +2415,13 @@ and their results are listed below.
 Row    Line                         Class     Operator          Result
 =====  ===========================  ========  ================  =================
 m103   sk_fe_matcher.sv:157         control   swap-and-or       killed
-m104   sk_harq_dma.sv:503           control   drop-term         proved equivalent
+m104   sk_harq_dma.sv:507           control   drop-term         proved equivalent
 m105   sk_rate_recovery.sv:197      control   drop-term         killed
 m106   sk_rr_gather.sv:304          control   swap-and-or       killed
 m107   sk_fe_matcher.sv:98          datapath  drop-term         killed
 m108   sk_fe_matcher.sv:106         datapath  drop-term         did not build
-m109   sk_harq_dma.sv:629           datapath  invert-condition  killed
-m110   sk_harq_dma.sv:729           datapath  drop-term         killed
+m109   sk_harq_dma.sv:636           datapath  invert-condition  killed
+m110   sk_harq_dma.sv:736           datapath  drop-term         killed
 m111   sk_harq_dma.sv:280           datapath  drop-term         killed
 =====  ===========================  ========  ================  =================
 
