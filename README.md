@@ -225,13 +225,13 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | one check-node lane of the product build at 2,500 ps, slow corner | no negative setup slack | +935.8 ps worst setup slack with the SDC's port delays, 660 cells | make synth TOP=sk_cnu_lane |
 | synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +232.3 ps worst setup slack, 0 total negative slack, 566,027 cells (102,425 registers) | make synth |
 | layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 443,108 of 443,108 nets routed, 0 DRC violations, setup +67.5 ps (WC) and +825.9 ps (BC), hold +35.3 ps (WC) and +10.2 ps (BC) | make pnr |
-| routed netlist against the RTL | equivalent | equivalent, in 1,483 s; the first run of the step, on a machine loaded by other runs, used up its 3,600 s budget undecided, and the step was run again alone on the same routed netlist | make pnr |
+| routed netlist against the RTL | equivalent | equivalent, in 908 s | make pnr |
 | synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 348 checks, every control output known | make gatesim |
 | line and branch coverage of rtl/ | at least 90% | 98.9% of lines, 99.3% of branches (layout-build runs) | make coverage |
 | mutants killed | 104 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 8 over the 4-bit storage lines, 8 over the layer-termination lines, 30 over the whole shipped RTL with all five features in, 8 over the stored-buffer lines and 1 over the two DMA fixes of its tests, 7 gone with their lines or not built), each killed or proved equivalent, at most 2 waived | 97 killed, 6 proved equivalent (m16 by eqy, m58, m79, m87, m89 and m104 by SymbiYosys miters), 1 waived (m75) | make mutants |
 | checker assertions seen to fire on a planted fault | every output-stage assertion, every stored-job assertion, and every other row of the table | 60 of 60 fired (22 output stage, 6 on the decode control, decode slot and soft-buffer DMA checkers, 28 on the stored-job assertions of five checkers, 4 on the write-after-read tests) | make checker-faults |
 | cross-feature regression, bins of its job cross and of status against each error event | every run passes, every required bin hit | 12 of 12 runs pass (10 walking the bins, 2 drawing every choice independently), 409 of 409 bins hit (360 job bins with stored jobs in the cross, 49 event bins) | make test (xfeat_random) |
-| cross-feature regression, 50 seeds of 300 jobs, every choice drawn independently | every seed passes | 50 of 50 seeds passed, 15,831 records; independent draws reached 192 of 192 job bins and 43 of 43 event bins | make soak |
+| cross-feature regression, 50 seeds of 300 jobs, every choice drawn independently | every seed passes | 50 of 50 seeds passed, 18,300 records; independent draws reached 360 of 360 job bins and 49 of 49 event bins, stored jobs and NO_BUFFER included | make soak |
 
 ## Verification
 
@@ -380,9 +380,10 @@ open beside the order of reads after writes.
 - A half job handed on by the load stage in the very cycle in which the job
   before it starts is not taken along as its partner (Interface
   Specification, section 17.3). No test places that cycle.
-- The equivalence step of make pnr takes about 25 minutes on the whole
+- The equivalence step of make pnr takes 15 to 25 minutes on the whole
   layout build and can use up its 3,600 s budget, undecided, on a machine
-  loaded by other runs. It did so once on this tree and passed when run again
-  alone (tools/README.rst, section 5).
+  loaded by other runs. It did so once on the tree of the cross-feature
+  regression (tools/README.rst, section 5). On this tree it passed at the
+  first run, with few other runs beside it.
 - The formatter does not align the values of package constants in columns,
   so rtl/sk_pkg.sv follows the formatter rather than the aligned style.
