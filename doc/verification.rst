@@ -113,8 +113,9 @@ out_stage       output stage: packets, CRC check, shares and TB CRC, split
                 interface
 rate_recovery   rate recovery
 check schedule  cycle re-simulation of the committed schedule tables
-check regs      software register header against the RTL register map and the
-                descriptor and header fields of the package
+check regs      software register header against the RTL register map, the
+                descriptor and header fields and the status codes of the
+                package
 ==============  ================================================================
 
 3.1 Decoder-Core Cases
@@ -373,15 +374,36 @@ write_port_short_row      a short row after a longer one with no shared column (
                           for the write window
 rotation_commit           early termination with the next iteration's first row already   dec_core
                           read: the rotation registers and APP match the model
+stored_flush_order        a stored job on a written buffer whose read bursts the DRAM     top level
+                          model returns 600 cycles after their addresses and the last
+                          one 1,200 cycles after it, followed by a new-data job that
+                          ends NO_DATA on the same buffer: the flush's pending header
+                          address must follow the stored job's last read beat, and the
+                          stored job decodes (not NO_BUFFER)
+stored_newdata_order      as stored_flush_order with a new-data job that has its packet   top level
+                          in place of the flush, the stored job's header beat returned
+                          at once and its data beats 600 cycles later, and write
+                          responses in one cycle: no write address before the stored
+                          job's last read beat, and the stored job's APP writes match
+                          the model
 ========================  ==============================================================  ==========
 
 7. Protocol Models
 ==================
 
 ``make model`` runs the two Murphi models in ``model/`` outside CI: the
-soft-buffer protocol and the decode pipeline. Both finish in under a minute.
-What they cover and leave out is given in the Skerryn-LDPC Interface
-Specification, section 16.
+soft-buffer protocol and the decode pipeline. Their last run is listed below.
+
+================  ==============  ===========
+Model             States          Run time
+================  ==============  ===========
+soft_buffer       5,968,607       243 s
+layer_pipe        35,842          1 s
+================  ==============  ===========
+
+The soft-buffer model's run time depends on the load of the machine, and it
+must stay under five minutes. What the models cover and leave out is given in
+the Skerryn-LDPC Interface Specification, section 16.
 
 8. Accuracy
 ===========
@@ -544,9 +566,11 @@ only (``a_read_committed``).
 11. Mutants
 ===========
 
-``make mutants`` applies the 98 one-line faults of ``dv/mutants.tsv`` to
-copies of the tree and runs the test named for each, ``MUTANT_JOBS`` rows at
-once. The first 30 rows were drawn once with ``shuf`` across the units, half
+``make mutants`` applies the 103 one-line faults of ``dv/mutants.tsv`` to
+copies of the tree and runs the test named for each. Every row, and the
+equivalence proof of every row proved equivalent, is a make target of its
+own, so ``make -j`` runs them side by side, each in one job slot. The first
+30 rows were drawn once with ``shuf`` across the units, half
 in control logic, and the table says that they are deliberate test bugs. Rows m31 to m40 were drawn the same
 way over the lines added or changed for pair decoding
 (``scripts/mutants.py draw --add 10 --since v1.0``). Rows m41 to m48 were
@@ -660,9 +684,9 @@ row whose reason begins with "equivalent" and that has its own eqy script or
 SymbiYosys miter in ``formal/mutants/`` is proved equivalent, and
 ``make mutants`` runs its proof through ``formal/mutants/run.sh``. Every
 other listed row is a waiver, and at most two are allowed, so a third
-survivor without a proof fails the target. Of the 98 rows, 92 are killed,
-five are proved equivalent (m16, m58, m79, m87 and m89) and one is waived
-(m75).
+survivor without a proof fails the target. Of the 105 rows, 98 are killed,
+six are proved equivalent (m16, m58, m79, m87, m89 and m104) and one is
+waived (m75).
 
 Mutant m16 survives and is proved equivalent to the shipped RTL with eqy
 (``formal/mutants/run.sh m16``). Mutant m58 survives as well. It
@@ -680,6 +704,15 @@ takes about 11 minutes, and those of m79 and m89 under a minute each.
 The HARQ unit test moved to the 384-lane build with its read ahead case
 (section 16.3). The thirteen rows that name it were run again there with the
 same outcome: twelve are killed and m58 survives.
+
+Rows m103 to m110 were drawn the same way over the lines that stored jobs
+added or changed (``--add 8``, with ``--since`` at the last commit before the
+feature) and committed before any run. Row m108 left the table because its
+fault did not build. The rows and their results are given in section 20.6.
+Rows m08 and m61 left the table because stored jobs changed their lines (the
+packet matcher's idle test now follows the stray-packet branch, and the
+descriptor check's field rule takes qm and e through the stored job's mode
+check).
 
 12. Gate-Level Simulation
 =========================
@@ -1973,3 +2006,540 @@ feature_mix           marked half jobs of the pair group in pairs behind       e
                       format-1 table on bank 0, time loads while they run,
                       random stream and output backpressure, two runs
 ====================  =======================================================  ======================
+
+20. Decode of a Stored Soft Buffer
+==================================
+
+The checks and tests of this section cover stored jobs (Skerryn-LDPC
+Interface Specification, section 19, with the sections it amends, and
+Numerics Specification, section 3.10). They were written from the
+specification ahead of the RTL and run in ``make test`` like those above. On
+this branch's tree, before the tests from stored_after_flush on were added,
+make test passed in full (220 tests and script checks, none listed as known
+failures), and throughput_stored and throughput_stored_sb4 gave completions
+2,916 cycles apart against the limit of 2,972 (T + 64).
+
+20.1 Checks
+-----------
+
+The bit-true model takes the stored bit with the rest of the descriptor. For
+a stored job it checks the header by the rule of the Interface Specification,
+section 10.3, loads the APP bank with the stored values by the Numerics
+Specification, section 3.10, takes R from the header's coverage and decodes
+as for any job. It gives the NO_BUFFER record, with HDR_REJECT or READ_ERROR
+and the fields of the Interface Specification, section 7, when the header is
+not usable or a planted read error falls on a beat of the stored job. The
+compare of section 2 then covers a stored job's APP writes, packet and record
+like those of a stream job, and the scoreboard adds the checks below.
+
+=============================  ==================================================
+Item                           Check
+=============================  ==================================================
+buffer untouched               every byte of a stored job's buffer, header
+                               included, equals its value before the job, at
+                               the job's record and after any reset
+no write                       no AW of ID 2 addresses a stored job's buffer
+                               during the job
+reads                          a stored job with a usable header reads exactly
+                               1 + ceil(Ncb / 32) beats (byte format) or
+                               1 + ceil(Ncb / 64) beats (4-bit format)
+drain                          a NO_BUFFER job's record follows the last data
+                               beat of every read burst it issued, and no burst
+                               of the job is issued after the beat that ended it
+write after read               no write to an address is issued while a read of
+                               an earlier stored job at that address lacks its
+                               last data beat, the flush header included
+flags                          a stored job never carries ZERO_OLD or
+                               WRITE_ERROR, and a NO_BUFFER job carries exactly
+                               one of HDR_REJECT and READ_ERROR
+matching                       no packet beat is accepted for a stored job, and
+                               every packet is expected by the rows of the
+                               Interface Specification, section 9.2, among the
+                               stream jobs that await data
+no hard-decision buffer        a NO_BUFFER job's record carries t_start and
+                               t_finish 0, and no decode start is counted for it
+=============================  ==================================================
+
+The write-after-read check joins the soft-buffer order checks of the DRAM
+model (section 2.1), so every run makes it. With no stored job in a run none
+of these checks can fire, and the existing tests keep their expected results.
+
+The bound checkers of the front end, rate recovery, the soft-buffer DMA, the
+decode control and the output stage carry the same rules as concurrent
+assertions at their own ports. The DMA issues no write while a stored job is
+in hand, no write reaches a buffer while a read of a stored job at that
+address is open, and a later job's first write to the buffer follows the last
+data beat of every read of the stored job. NO_BUFFER comes only on a stored
+job, with exactly one of HDR_REJECT and READ_ERROR, and a stored job never
+leaves the front end NO_DATA or LENGTH_ERROR. Each of these assertions has a
+planted fault in the checker fault table (section 20.7).
+
+20.2 Top-level tests
+--------------------
+
+The top-level tests of stored jobs are listed below. They run on the layout
+build unless marked as product runs.
+
+=======================  =======================================================  ========================
+Test                     Stimulus                                                 Checks
+=======================  =======================================================  ========================
+stored_writer_repeat     byte-format HARQ processes of two transmissions, each    APP writes, iterations,
+                         followed by a stored job with the writer's bank,         stop_pos, packet and
+                         limits, termination settings and a deadline that gives   record fields equal to
+                         the same cap, in each termination mode, seeds 1 and 2    the writer's (S1)
+stored_sb4_repeat        a 4-bit process with the recommended levels in which     the two stored jobs
+                         a combined value differs from the value of its code,     agree exactly, model
+                         then two stored jobs with the same settings
+stored_compare           a HARQ process in each format, then stored jobs with     model, buffer untouched
+                         the other offset bank (format-0 and format-1 images,
+                         random per-edge offsets and weights), other iteration
+                         limits and each termination mode
+stored_behind_writeback  a stored job directly behind the job that writes its     header read after the
+                         buffer, with slow write responses                        final header response,
+                                                                                  model
+stored_then_retx         a stored job followed at once by a retransmission on     pending header after the
+                         the same buffer, read latency 200 and write latency 60   stored job's last read
+                         cycles                                                   beat, model
+stored_then_flush        a stored job followed at once by a new-data job on the   flush header after the
+                         same buffer that ends NO_DATA, read latency 200 and      stored job's last read
+                         write latency 60 cycles                                  beat
+stored_skipped_writers   stored jobs on buffers written by DEADLINE_SKIP and      model
+                         BANK_INVALID stream jobs, both formats
+stored_skip              stored jobs that end DEADLINE_SKIP (deadline past) and   no write, record fields,
+                         BANK_INVALID, both formats                               buffer untouched
+stored_reject_header     stored jobs on a pending header (a flush, and a reset    NO_BUFFER with
+                         in mid write-back), a write-error header, another bg,    HDR_REJECT, no packet,
+                         zc, ncb and filler, and a never-written buffer (zero     record fields, buffer
+                         bytes and random bytes)                                  untouched
+stored_reject_format     a byte-format stored job on a 4-bit buffer and a 4-bit   NO_BUFFER with
+                         one on a byte buffer, each followed by a retransmission  HDR_REJECT, buffer
+                         in the buffer's own format                               untouched, the
+                                                                                  retransmission combines
+                                                                                  (S2)
+stored_reject_levels     a 4-bit stored job whose levels differ from the          NO_BUFFER with
+                         header's, one case by a single level by one              HDR_REJECT
+stored_read_error        read errors on the header beat, on a data beat of the    NO_BUFFER with
+                         first burst and on a later burst, both formats, with     READ_ERROR, drain, half
+                         a job following on the same buffer                       banks free, buffer
+                                                                                  untouched
+stored_new_data          stored jobs with new_data 1, with and without a packet   INVALID, buffer
+                         carrying their ID                                        untouched, packet
+                                                                                  matching
+stored_matching          a stored job between the ingest head, whose packet is    head NO_DATA, stored
+                         dropped, and a later job whose packet arrives            job decoded (S2)
+stored_timeout           a stored job at the head of the queue while the no-data  stream job NO_DATA,
+                         timeout runs for the stream job behind it                stored job decoded (S2)
+stored_packet_id         packets carrying a stored job's ID, with a later         packet matching, stray
+                         stream job of that ID queued and with none               count
+stored_pairs             half stored jobs with stored and with stream partners,   pairing, model
+                         in both orders
+stored_no_buffer_pair    a NO_BUFFER half job between two matching half jobs,     no pair across it,
+                         with both hard-decision buffers held by an output sink   record fields, model
+                         that is not ready
+stored_tb                a marked transport block decoded by stream jobs, then    shares, TB flags,
+                         again by stored jobs with another table, and once with   TB_INCOMPLETE, model
+                         one codeblock ending NO_BUFFER
+stored_reset_mid         a reset in the middle of a stored job's walk in each     buffer untouched,
+                         format, an APB access in the first cycle after reset,    reset, first-cycle
+                         then the stored job posted again                         access, model
+stored_after_flush       a stored job behind a length-error flush, and one        NO_BUFFER with
+                         behind a flush whose header write fails, both formats    HDR_REJECT, then DECODED
+                                                                                  as the writer, model
+stored_write_error       stored jobs behind retransmissions with a data write     NO_BUFFER with
+                         error and with a final header error, both formats, then  HDR_REJECT, the
+                         a retransmission                                         retransmission rejects
+stored_run_then_retx     three stored jobs on one buffer with reads at 200        first write after every
+                         cycles, then a retransmission or a new-data job, also    stored read beat, the
+                         on the product build at Zc = 384                         same settings agree,
+                                                                                  model
+stored_odd_fields        stored jobs with qm 0, 3, 5, 7, 9 and 15, e of 0, 7,     DECODED exactly as the
+                         65,535 and E_MAX + 1, any rv and llr_scale 0 and 255,    plain stored job
+                         both formats
+stored_min_max_iter      stored jobs with min_iter = max_iter (1, 2, 5, 32) and   max_iter iterations,
+                         early termination at both levels on a buffer that        stop_pos R - 1, no
+                         passes at once                                           EARLY_TERM, model
+stored_deadline_between  a stored half job with a deadline too close between two  DEADLINE_SKIP, pairing,
+                         stream half jobs, and stored full jobs with a past       model
+                         deadline and a minimum that cannot fit between stream
+                         full jobs
+stored_pair_toggle       CTRL.pair_disable toggled at random while stored half    no pair started with the
+                         pairs are queued behind leaders                          bit set, model
+stored_time_load         time loads during stored decodes: forward so a boundary  boundary stop, LATE,
+                         no longer fits, forward past the deadline in the last    model
+                         iteration, and back
+stored_host_buffer       buffers written by the host: bytes beyond +-31, junk in  DECODED, R from the
+                         fillers and past Ncb, zero_old set, level bits in a      coverage, model
+                         byte header, empty, full and random coverage, 4-bit
+                         buffers with every nibble and the low and high tables,
+                         and a BG2 coverage bit above column 51
+stored_sb4_extreme       4-bit HARQ processes with the levels 1 to 7 and 25 to    model, buffer untouched
+                         31, then stored jobs in both termination modes and on
+                         both banks
+stored_out_of_order      a stored job at the head while packets of later jobs     NO_DATA, stray count,
+                         arrive out of order, a late packet of an ended job, and  stored jobs decoded
+                         stored jobs between every stream job
+stored_slow_axi          read latency fixed at 200 cycles and an output sink      model
+                         ready one cycle in ten, stored jobs of both formats,
+                         stored half pairs and a retransmission, also on the
+                         product build
+throughput_stored        product build: back-to-back stored jobs at BG1,          throughput
+                         Zc = 384, 8 iterations, byte format
+throughput_stored_sb4    product build: the same with 4-bit buffers               throughput
+=======================  =======================================================  ========================
+
+Each test checks its premise on the model. In stored_sb4_repeat at least one
+loaded value must differ from the writer's combined value, so that finding S1
+is visible. In stored_then_retx and stored_then_flush the later job's first
+write must be ready to issue before the stored job's last read beat, so that
+a write overtaking a read would be seen. In stored_read_error the error on a
+later burst must come after at least one earlier burst has delivered its
+data, and reads must still be outstanding at the error, counted from the
+AXI log as bursts whose last beat comes after the first error beat. In
+stored_matching and stored_timeout the stored job must be queued, from its
+descriptor read to its record, while the stream job awaits data, from its own
+descriptor read to its record. In stored_reject_header the reset must follow
+a landed data write of the write-back and leave a pending header.
+
+In stored_run_then_retx the new-data job must be ready before the last
+stored read beat. In stored_min_max_iter the writer must pass its
+termination test in its first iteration. In stored_time_load the first job
+must stop before max_iter and the second must run it whole. In
+stored_pair_toggle at least one pair must form and one stored half job must
+decode alone. In stored_host_buffer at least one stored byte must lie beyond
++-31 and one nibble must be 0x8.
+
+The tests from stored_after_flush to stored_slow_axi were run on seeds 1 and
+2, and stored_run_then_retx and stored_slow_axi also on the product build.
+The last case of stored_host_buffer found a fault in the soft-buffer DMA,
+present since release 1.0 and shared by stream retransmissions. A BG2 job
+whose header coverage has a bit above column 51 must take R = 42 (Numerics
+Specification, section 3.7), as the model does, but the block took
+R = c_max - 9 (58 for a bit at column 67), and the decode ran far past
+T(BG2, 42, k). The DMA now limits R to the graph's row count, the HARQ unit
+test's reference does the same, and stored_host_buffer passes on seeds 1 and
+2. All the other tests pass.
+
+The write-after-read rule is tried by a deliberate test bug in rows c57 to
+c60 of the checker fault table (``dv/checker_faults.tsv``), one for each of
+stored_then_retx, stored_then_flush, stored_flush_order and
+stored_newdata_order. Rows c58 and c59 must fire
+``a_write_after_stored_read`` of the soft-buffer DMA checker, and rows c57 and
+c60 ``a_stored_reads_in_job``, which states that a job is handed on only with
+its stored reads in. Dropping only the DMA's wait for an idle reader at
+the end of a stored walk changes nothing, because the walk takes in every
+read beat before it ends, and the four tests pass with that fault. The rows
+therefore let a stored walk end as soon as it stalls for a read beat, which
+hands the job on with reads open. A later new-data job still waits for an
+idle reader before its claim, and a retransmission's header beat returns
+behind the stored job's beats on the same read ID, so no one-line fault lets
+their first write overtake a read. Every row fires its assertion. The
+testbench checks below were seen in runs of the same fault with the DMA
+checker left out.
+
+====  ====================  =============  =============================================
+Row   Test                  Result         Testbench checks that failed
+====  ====================  =============  =============================================
+c57   stored_then_retx      fired          APP writes against the model; no order check
+c58   stored_then_flush     fired          DRAM model write after read, the test's first
+                                           write after the last read beat, APP writes
+c59   stored_flush_order    fired          DRAM model write after read, the test's first
+                                           write after the last read beat, APP writes
+                                           and packet
+c60   stored_newdata_order  fired          APP writes against the model; no order check
+====  ====================  =============  =============================================
+
+The byte compare of the stored job's buffer failed in none of them. In c57 and
+c60 the planted fault fails the tests through the stored job's short load and
+the rate-recovery checker's ``a_handoff_gather_idle``, beside the DMA
+checker's report of a job handed on with reads open. The test's own order
+check of stored_flush_order and stored_newdata_order took the last read beat
+from before the first write, so it could not fail. It now takes the last beat
+of every burst of the stored job, and stored_flush_order returns the stored
+job's last burst 1,200 cycles after its address, so that the walk stalls with
+a read open.
+
+throughput_stored and throughput_stored_sb4 keep the limit of throughput.
+Completions must come no further apart than T + 64 cycles, which is 2,972
+cycles at T(BG1, 46, 8) = 2,908. Both print their figures on lines starting
+with ``THROUGHPUT``.
+
+20.3 Unit tests
+---------------
+
+The HARQ unit test (harq_dma) adds the cases below, checked against its own
+reference of the Interface Specification, sections 10 and 19, and of the
+Numerics Specification, section 3.7.
+
+=======================  =============================================================
+Case                     Checks
+=======================  =============================================================
+stored walks             usable headers in both formats up to the build's largest
+                         Ncb: the beats read, no beat written, and APP columns
+                         loaded with the stored values, fillers at +31
+stored headers           every reason for a rejected header, alone: NO_BUFFER with
+                         HDR_REJECT, the bursts already issued drained, no further
+                         burst, also when fast reads return the header before the
+                         later bursts are issued
+stored read errors       an error on the header beat and on data beats of the first
+                         and a later burst: READ_ERROR, the drain, and later error
+                         responses ignored
+write after read         a pending header and a flush header of a later job held
+                         until the stored job's last read beat, with reads held for
+                         up to 600 cycles
+short stored load        a stored job at Zc = 2 whose header read fails two cycles
+                         after its address, with a new-data job at once behind it,
+                         in both formats: NO_BUFFER, and the later job's header
+                         coverage from its own e
+coverage past the graph  old headers that the host sets with coverage past column 51
+                         (bits 47 and 67, or 52 alone) on BG2 retransmissions and
+                         stored jobs, in both formats, and with bit 67 on BG1,
+                         after a first transmission of 64 positions at rv 0: R = 42
+                         for BG2 and 46 for BG1, and the bits kept in the header
+                         that a retransmission writes
+=======================  =============================================================
+
+The soft-buffer order proof of section 10 takes the stored bit of each job as
+a free input and gains the property that no write to an address is issued
+while a read of an earlier stored job at that address is outstanding.
+
+20.4 Cross-feature regression
+-----------------------------
+
+xfeat_random draws stored jobs on the buffers of its pool, one unmarked job in
+five, with the buffer's geometry, format and levels for the DECODED,
+DEADLINE_SKIP and BANK_INVALID targets, and with another format, other levels
+or a planted read error for the NO_BUFFER target. A stored job is posted only
+when the last job on its buffer is a stream job. The job cross of section
+18.4 gains a seventh feature, the job kind (stream or stored), and the status
+code NO_BUFFER, so it has 672 combinations. Its bins are listed below.
+
+==============================================  =======  ========================================
+Bins                                            Count    Status
+==============================================  =======  ========================================
+stream, alone, every code but NO_BUFFER, every  144      required
+value of the other four features
+stream, paired, DECODED or DEADLINE_SKIP        48       required
+stored, alone, DECODED, INVALID,                120      required
+DEADLINE_SKIP, BANK_INVALID or NO_BUFFER
+stored, paired, DECODED or DEADLINE_SKIP        48       required
+stream, NO_BUFFER, alone or paired              48       ruled out: only a stored job ends
+                                                         NO_BUFFER (Interface Specification,
+                                                         section 13.1)
+stored, NO_DATA or LENGTH_ERROR, alone          48       ruled out: a stored job never awaits
+                                                         data (section 9.2)
+paired, INVALID, NO_DATA or LENGTH_ERROR,       144      ruled out as in section 18.4
+either kind
+paired, BANK_INVALID, either kind               48       ruled out as in section 18.4
+stored, paired, NO_BUFFER                       24       ruled out: a NO_BUFFER job never pairs
+                                                         (section 19.3)
+==============================================  =======  ========================================
+
+The event cross gains the code NO_BUFFER. A read error requires it, and it is
+required with the five events that require every code. It is ruled out with a
+write error, because a stored job writes nothing, and with the no-data
+timeout, because a stored job never awaits data. The event cross then has 49
+required bins, so ``cover_summary`` will require 409 bins of this test.
+
+The walk of section 18.1 then runs over the 360 required job bins, and step n
+takes bin (181 n) modulo 360. A stored target is built on a buffer whose last
+job is a stream job. When no such buffer holds a usable header of the target's
+format, or when the target is marked, an unmarked writer is posted first, and
+its own record counts in the stream bins. Such a writer takes the other
+offset bank when that one is valid, because a half job with the stored job's
+bank right ahead of it would pair with it. A NO_BUFFER target gets a writer of
+the other format, other levels or a planted read error on a usable header. The
+option ``+stored=0`` builds the stream job of each bin instead, for a tree
+whose block does not yet take stored jobs.
+
+A NO_BUFFER job has no decode of its own, so a backward time load or a load
+into the bank in use can meet it only while an earlier decode runs on. After
+posting a NO_BUFFER target the test waits, while the job has no record, for a
+decode that surely runs on (section 18.3), and then tries both events once.
+Without this wait the twelve runs of ``make test`` reached the NO_BUFFER bins
+of these two events on one seed each (seed 7 and seed 1). With it the
+backward time load reaches its bin on all twelve seeds and the load into the
+bank in use on four (seeds 2, 4, 6 and 11), every one of the 409 bins is
+still hit by the ten walk runs, and the twelve runs took 3.8 minutes, two at
+a time, against 3.7 minutes before. The write error on the pending header of
+a DECODED job is now reached by seed 10 alone.
+
+The soak (``make soak -j3``) passed on all 50 seeds, 300 jobs each with
+``+walk=0``, with stored jobs drawn. It gave 18,300 records in all, 3,059 of
+them stored jobs and 603 of those NO_BUFFER, and 366 records and 443,000
+cycles a seed on average. It took 22.3 minutes with three runs at a time on a
+machine that other runs shared. Its summary line was as follows::
+
+   soak: 50 passed, 0 failed of 50 seeds, 300 jobs each, independent draws reached job bins 360 of 360, event bins 49 of 49
+
+Independent draws thus reach all 409 required bins over 50 seeds, each job
+bin at least twice and each event bin at least 16 times. The fewest job hits
+fall on the paired DEADLINE_SKIP bins of stored jobs, and the fewest event
+hits on a stray packet met by a NO_BUFFER job. A single seed reaches 170 to
+198 of the 360 job bins and 41 to 49 of the 49 event bins.
+
+20.5 Cover points
+-----------------
+
+The cover points below join the list of section 5 and gate ``cover_summary``
+like the others.
+
+================================  =================================================
+Cover point                       Counted when
+================================  =================================================
+stored_decoded                    a stored job is decoded
+stored_sb4                        a stored job of the 4-bit format is decoded
+stored_skip                       a stored job ends DEADLINE_SKIP or BANK_INVALID
+stored_reject                     a stored job ends NO_BUFFER with HDR_REJECT
+stored_read_error                 a stored job ends NO_BUFFER with READ_ERROR
+stored_drain                      a NO_BUFFER job has read bursts outstanding at
+                                  the beat that ended it
+stored_write_waits_read           a later job's first write follows the last read
+                                  beat of a stored job on that buffer within 32
+                                  cycles
+stored_passed_over                a stored job lies between the ingest head and a
+                                  job whose packet ends the head NO_DATA
+stored_pair                       a stored job decodes as one job of a pair
+================================  =================================================
+
+20.6 Mutants
+------------
+
+Rows m103 to m110 of ``dv/mutants.tsv`` were drawn over the lines of the
+shipped RTL that stored jobs added or changed, and the table was committed
+before any run (section 11). The draw put three rows in the packet matcher,
+three in the soft-buffer DMA and two in rate recovery, four in control logic
+and four in the data path. Each row runs the unit test of its unit. The rows
+and their results are listed below.
+
+=====  ===========================  ========  ================  =================
+Row    Line                         Class     Operator          Result
+=====  ===========================  ========  ================  =================
+m103   sk_fe_matcher.sv:157         control   swap-and-or       killed
+m104   sk_harq_dma.sv:507           control   drop-term         proved equivalent
+m105   sk_rate_recovery.sv:197      control   drop-term         killed
+m106   sk_rr_gather.sv:304          control   swap-and-or       killed
+m107   sk_fe_matcher.sv:98          datapath  drop-term         killed
+m108   sk_fe_matcher.sv:106         datapath  drop-term         did not build
+m109   sk_harq_dma.sv:636           datapath  invert-condition  killed
+m110   sk_harq_dma.sv:736           datapath  drop-term         killed
+m111   sk_harq_dma.sv:280           datapath  drop-term         killed
+=====  ===========================  ========  ================  =================
+
+The bound checkers kill m103, m106 and m109. The rate-recovery testbench
+sees m105 hand on jobs out of order, the HARQ testbench sees m110 set
+ZERO_OLD on a stored job's NO_BUFFER record, and m107 makes every stream
+job in the queue match every packet, so the front-end testbench's cycle
+watchdog expires. Row m108 did not build, because the drop-term operator
+took the reduction OR of its line for a binary operator and left the
+assignment without an expression. It left the table. The operator now takes
+an operator for binary only where it follows an operand, so it no longer cuts
+a reduction, a sign or an update such as ``+=``. ``make mutants`` first runs
+``scripts/mutants.py selftest``, which checks the operator on fixed lines and
+that every row of the table is still the fault that the operators give its
+old text.
+
+Row m104 survived. Its fault starts the coverage scan on a stored job's claim
+as well. A stored job takes its coverage from the header alone and never
+waits for the scan, and the scan ends before the next claim. The job leaves
+only after the APP column loader has stepped through every column, at most
+one a cycle, and the loader starts after the claim. ``formal/mutants/m104.sby``
+proves it equivalent, unbounded by k-induction of depth 4, in a few seconds.
+Its miter runs the scan twice on the same inputs, once started as the
+shipped line starts it and once as the mutated line does, beside the APP
+column loader under the DMA's job order. It shows that every claim finds the
+mutated scan idle and that both scans give the same done and coverage
+throughout every stream job. The proof takes stored jobs with new_data low,
+because the descriptor check marks any other stored job INVALID and the DMA
+loads no INVALID job.
+
+The short stored load case of section 20.3 was added while m104 was studied.
+Even that shortest stored load outlasts the scan, so the case does not kill
+the mutant, but it checks that the job behind a stored job takes a scan of
+its own.
+
+Row m111 was drawn later over the row-count limit for a header that covers
+columns past the graph (Numerics Specification, section 3.7). Its fault
+gives such a header 52 rows instead of the 42 of BG2. It survived the HARQ
+unit test at first, because no unit case had such a header, and only the
+top-level test stored_host_buffer reached the line. The coverage past the
+graph case of section 20.3 was then added, and it kills m111 on all three
+seeds, each seeing 52 rows where 42 are expected.
+
+20.7 Checker assertions
+-----------------------
+
+Every assertion that stored jobs added to a bound checker has a planted fault,
+rows c29 to c56 of the checker fault table (``dv/checker_faults.tsv``), run by
+``make checker-faults`` in the named test on a copy of the tree. A row passes
+when its run fails and the log names the row's assertion. The rows and their
+results are listed below. With them the table holds 56 rows, and all 56
+fired on this branch's tree. Row c27 now names line 598 of the soft-buffer
+DMA, the stream branch of the header read error, because the lines that
+stored jobs added above it had left its old line number on another line.
+Its fault is unchanged.
+
+=====  ===================================  ==============================  =========================  ======
+Row    Assertion                            Fault line                      Test                       Result
+=====  ===================================  ==============================  =========================  ======
+c29    a_stored_new_data_checked            sk_fe_desc_check.sv:155         unit front_end             fired
+c30    a_stored_new_data_invalid            sk_fe_matcher.sv:161            unit front_end             fired
+c31    a_stored_not_ended_at_ingest         sk_fe_matcher.sv:161            unit front_end             fired
+c32    a_stored_takes_no_packet             sk_fe_matcher.sv:162            unit front_end             fired
+c33    a_stored_no_beat (front end)         sk_fe_matcher.sv:157            unit front_end             fired
+c34    a_stored_no_beat (rate recovery)     sk_rate_recovery.sv:102         unit rate_recovery         fired
+c35    a_stored_no_store                    sk_rate_recovery.sv:163         unit rate_recovery         fired
+c36    a_stored_zero                        sk_rr_gather.sv:125             unit rate_recovery         fired
+c37    a_stored_no_read                     sk_rr_gather.sv:304             unit rate_recovery         fired
+c38    a_handoff_gather_idle                sk_harq_dma.sv:349              stored_reject_header 1     fired
+c39    a_stored_no_write                    sk_harq_dma.sv:566              unit harq_dma              fired
+c40    a_stored_read_no_write               sk_harq_dma.sv:413              unit harq_dma              fired
+c41    a_write_after_stored_read            sk_harq_dma.sv:500              unit harq_dma              fired
+c42    a_stored_reads_in_job                sk_harq_dma.sv:704              unit harq_dma              fired
+c43    a_stored_out_reader_idle             sk_harq_dma.sv:510              unit harq_dma              fired
+c44    a_stored_no_read_after_event         sk_harq_dma.sv:502              stored_read_error 1        fired
+c45    a_no_buffer_stored                   sk_harq_dma.sv:729              unit harq_dma              fired
+c46    a_no_buffer_first_event              sk_harq_dma.sv:611              unit harq_dma              fired
+c47    a_no_buffer_cause                    sk_harq_dma.sv:646              unit harq_dma              fired
+c48    a_stored_decoded_clean               sk_harq_dma.sv:726              unit harq_dma              fired
+c49    a_stored_walk_values                 sk_rate_recovery.sv:381         stored_compare 1           fired
+c50    a_no_buffer_flags                    sk_harq_dma.sv:726              final_header_error 1       fired
+c51    a_no_buffer_no_start                 sk_dec_ctrl.sv:155              unit dec_core              fired
+c52    a_no_buffer_no_claim                 sk_dec_ctrl.sv:137              unit dec_core              fired
+c53    a_no_buffer_no_wait                  sk_dec_ctrl.sv:137              unit dec_core              fired
+c54    a_no_buffer_out                      sk_dec_ctrl.sv:205              unit dec_core              fired
+c55    a_no_buffer_no_packet                sk_out_stage.sv:326             unit out_stage             fired
+c56    a_tb_not_decoded_incomplete          sk_tb_check.sv:172              unit out_stage             fired
+=====  ===================================  ==============================  =========================  ======
+
+The faults of the write rules are these. In c39 the DMA leaves data writes on
+for a stored job, and in c40 it writes a pending header for one while the
+job's reads are open. In c41 a NO_BUFFER job ends its drain before its read
+bursts are in, so the job behind it writes its header over reads still open,
+and in c42 the drain state ends at once. In c43 the drain no longer stops the
+reader, which is left active when the job is handed on, and in c44 the DMA
+starts the reader again once a stored job's header is rejected or a read
+fails. The NO_BUFFER rules are broken at the source: c45 sets ZERO_OLD on a
+NO_BUFFER record, c46 reports a rejected header as a read error, c47 ends a
+stored job NO_BUFFER while it only waits for a beat, c48 decodes a stored job
+after a read error, and c50 ends a stream job NO_BUFFER after a header read
+error, which the decode control sees at its input. Rows c51 to c54 let a
+NO_BUFFER job pair as the second job, start a decode, wait for a
+hard-decision buffer or keep its decode fields. Row c31 ends a stored job
+NO_DATA at the ingest head, and c30 passes on a stored job with new_data as
+DECODED.
+
+A rule that holds by construction can only be broken where something else
+breaks as well, so several rows name more than their own assertion. A write
+that meets an open stored read is either the stored job's own, which
+``a_stored_no_write`` sees, or a later job's, which comes only after
+``a_stored_reads_in_job`` has failed, and c40 and c41 fire those assertions
+too. Row c49 lets a stored job's requests read the deinterleave store, which
+``a_stored_no_read`` and ``a_stored_zero`` see first, and c55 sends a packet
+for every job without hard decisions, not only a NO_BUFFER job. A line that would name
+the assertion alone was not found for these rows. Removing the DMA's own
+guard that a stored job leaves its walk with the reader idle fired nothing,
+because the last walk beat already has its read beat in. Clearing the read
+halt of a stored job did not fire ``a_stored_no_read_after_event`` in the
+HARQ unit test or in stored_read_error on either build. The walk stops at the error beat and the
+DMA aborts the reader a few cycles later, so a read slot seldom frees in
+between, and row c44 breaks the rule by starting the reader again instead.

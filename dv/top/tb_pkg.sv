@@ -79,7 +79,9 @@ package sk_tb_pkg;
       "sb4_reject_levels", "sb4_restart", "sb4_flush", "sb4_pair", "sb4_write_error",
       "et_layer_stop_first_bg1", "et_layer_stop_first_bg2", "et_layer_stop_last_bg1",
       "et_layer_stop_last_bg2", "et_layer_stop_between_bg1", "et_layer_stop_between_bg2",
-      "et_layer_stop_deferred", "et_layer_pair_split"
+      "et_layer_stop_deferred", "et_layer_pair_split",
+      "stored_decoded", "stored_sb4", "stored_skip", "stored_reject", "stored_read_error",
+      "stored_drain", "stored_write_waits_read", "stored_passed_over", "stored_pair"
   };
   int unsigned cover_hits[string];
 
@@ -96,12 +98,12 @@ package sk_tb_pkg;
 
   // status code names and flag names by bit, for the status cover
   function automatic void cover_status(int status);
-    string codes[6] = '{"code_decoded", "code_invalid", "code_no_data", "code_length_error",
-                        "code_deadline_skip", "code_bank_invalid"};
+    string codes[7] = '{"code_decoded", "code_invalid", "code_no_data", "code_length_error",
+                        "code_deadline_skip", "code_bank_invalid", "code_no_buffer"};
     string flags[9] = '{"flag_crc_fail", "flag_not_confirmed", "flag_early_term", "flag_capped",
                         "flag_zero_old", "flag_read_error", "flag_write_error", "flag_late",
                         "flag_hdr_reject"};
-    if ((status & 15) < 6) cover_hit(codes[status & 15]);
+    if ((status & 15) < 7) cover_hit(codes[status & 15]);
     for (int b = 0; b < 9; b++) if (status[4+b]) cover_hit(flags[b]);
   endfunction
 
@@ -354,6 +356,7 @@ package sk_tb_pkg;
     int              max_iter;
     int              ofs_bank;
     longint unsigned deadline;
+    bit              stored = 0;
 
     byte             llr[$];
     bit              send_packet = 1;
@@ -404,6 +407,11 @@ package sk_tb_pkg;
     longint          tlast_cycle = -1;
     longint          accept_cycle = -1;
 
+    // soft-buffer read bursts of a stored job, charged by the DRAM model
+    int              stored_beats = 0;
+    int              stored_bursts = 0;
+    int              stored_outside = 0;
+
     // second model run with the table of a load requested on the job's bank,
     // taken if the load was requested before the decode start
     int              alt_handle = -1;
@@ -417,6 +425,10 @@ package sk_tb_pkg;
     logic [15:0]     alt_table_codes[OFS_ITERS];
     int              first_entries[$];
     int              alt_first_entries[$];
+
+    // buffer bytes of a stored job before it, from the header on
+    logic [7:0]      sb_before[$];
+    bit              sb_before_known = 0;
 
     // what the block returned, for tests that compare two runs
     logic [255:0]    record_raw;
@@ -509,6 +521,18 @@ package sk_tb_pkg;
       return int'(record_raw[85:80]);
     endfunction
 
+    // bytes of the buffer in the byte format, the most that either format spans
+    function int byte_span();
+      return 32 * (1 + (ncb + 31) / 32);
+    endfunction
+
+    // the job reads the buffer header: a valid stored job, or a stream job
+    // without new data whose packet arrives whole
+    function bit reads_header();
+      if (handle < 0 || !sk_model_job_valid(handle) || new_data) return 0;
+      return stored || packet_outcome == PKT_OK;
+    endfunction
+
     // soft-buffer beats, the header included, Interface Specification 10.1
     function int sb_span();
       return 32 * (1 + (nibbles() ? (ncb + 63) / 64 : (ncb + 31) / 32));
@@ -553,6 +577,7 @@ package sk_tb_pkg;
       raw[18]      = et_enable;
       raw[19]      = et_layer;
       raw[21:20]   = crc_type[1:0];
+      raw[22]      = stored;
       raw[27:24]   = qm[3:0];
       raw[29:28]   = rv[1:0];
       raw[31]      = ofs_bank[0];
@@ -589,6 +614,7 @@ package sk_tb_pkg;
       sk_model_job_packet(handle, packet_outcome);
       sk_model_job_inject(handle, read_error, write_error);
       sk_model_job_et_layer(handle, et_layer);
+      if (stored) sk_model_job_stored(handle, 1);
       void'(sk_model_job_prepare(handle));
       note_table();
     endfunction
@@ -636,6 +662,7 @@ package sk_tb_pkg;
       string marking = "";
       if (tb_mark) marking = $sformatf(" TB context %0d r %0d C %0d", tb_context, cb_index, cb_count);
       if (nibbles()) marking = {marking, " 4-bit ", sb_table_text(sb_levels)};
+      if (stored) marking = {marking, " stored"};
       return $sformatf("job %0d (%s BG%0d Zc %0d Qm %0d E %0d rv %0d Ncb %0d F %0d%s)", job_id,
                        name, bg, zc, qm, e, rv, ncb, filler, marking);
     endfunction
@@ -666,6 +693,8 @@ package sk_tb_pkg;
     int              prior_data;
     bit              prior_open;
     bit              flush;
+    bit              stored_read;
+    longint unsigned base;
   } tb_txn_t;
 
   typedef struct {
@@ -700,6 +729,7 @@ package sk_tb_pkg;
     int              len;
     bit              err;
     logic [31:0]     word0;
+    bit              stored;
   } tb_axi_event_t;
 
   typedef struct {
@@ -755,6 +785,22 @@ package sk_tb_pkg;
     longint              wr_stall_from = 0;
     longint              wr_stall_until = 0;
     int                  wr_stalls = 0;
+
+    // Header readers of each buffer in job order, 1 for a stored job. A read
+    // burst belongs to the job whose header read at that buffer came last.
+    bit                  header_readers[longint unsigned][$];
+    bit                  reader_stored[longint unsigned];
+    tb_job               header_jobs[longint unsigned][$];
+    tb_job               reader_job[longint unsigned];
+    int                  stored_reads_out[longint unsigned];
+    longint              stored_read_done[longint unsigned];
+    int                  stored_bursts = 0;
+
+    // a stored job's walk at its header beat and at its first error response:
+    // read bursts still lacking their last beat
+    bit                  stored_drain_header[longint unsigned];
+    bit                  stored_drain_error[longint unsigned];
+    bit                  stored_error_seen[longint unsigned];
 
     function new(virtual sk_tb_axi_if vif, virtual sk_tb_sys_if sys, tb_rng rng);
       this.vif = vif;
@@ -834,8 +880,18 @@ package sk_tb_pkg;
       return 0;
     endfunction
 
+    function void expect_header_read(longint unsigned base, bit stored, tb_job job = null);
+      header_readers[base].push_back(stored);
+      header_jobs[base].push_back(job);
+    endfunction
+
     // in-flight state is dropped, memory contents stay
     function void reset();
+      header_readers.delete();
+      reader_stored.delete();
+      header_jobs.delete();
+      reader_job.delete();
+      stored_reads_out.delete();
       rd_q.delete();
       aw_q.delete();
       b_q.delete();
@@ -942,6 +998,63 @@ package sk_tb_pkg;
       check_count++;
     endfunction
 
+    // A stored job's reads are ordered ahead of every later write to its
+    // buffer, the flush header included.
+    function void check_write_after_read(longint unsigned addr);
+      longint unsigned base;
+      if (!buffer_of(addr, base) || !stored_reads_out.exists(base)) return;
+      if (stored_reads_out[base] > 0)
+        tb_error($sformatf("soft-buffer write at %h issued while %0d read bursts of a stored job at %h lack their last beat",
+                           addr, stored_reads_out[base], base));
+      else if (stored_read_done.exists(base) && sys.cycle - stored_read_done[base] <= 32)
+        cover_hit("stored_write_waits_read");
+      check_count++;
+    endfunction
+
+    // The burst's job by its buffer's last header read. The DMA takes one
+    // job at a time, so every burst up to the next header read at the buffer
+    // is charged to that job, and a stored job's bursts to the job itself.
+    function void claim_read(ref tb_txn_t t);
+      longint unsigned base;
+      tb_job           job;
+      t.stored_read = 0;
+      if (!buffer_of(t.addr, base)) return;
+      t.base = base;
+      if (t.addr == base) begin
+        bit stored = 0;
+        job = null;
+        if (header_readers.exists(base) && header_readers[base].size() > 0) begin
+          stored = header_readers[base].pop_front();
+          job = header_jobs[base].pop_front();
+        end
+        reader_stored[base] = stored;
+        reader_job[base] = job;
+      end
+      if (!reader_stored.exists(base) || !reader_stored[base]) return;
+      t.stored_read = 1;
+      if (!stored_reads_out.exists(base)) stored_reads_out[base] = 0;
+      stored_reads_out[base]++;
+      stored_bursts++;
+      job = reader_job.exists(base) ? reader_job[base] : null;
+      if (job == null) return;
+      job.stored_bursts++;
+      job.stored_beats += t.len + 1;
+      if (t.addr < base || t.addr + 32 * (t.len + 1) > base + job.sb_span()) job.stored_outside++;
+    endfunction
+
+    function void note_stored_beat(tb_txn_t t, bit err);
+      bit more = t.beat < t.len || stored_reads_out[t.base] > 1;
+      if (t.addr == t.base && t.beat == 0) begin
+        stored_drain_header[t.base] = more;
+        stored_drain_error[t.base] = 0;
+        stored_error_seen[t.base] = 0;
+      end
+      if (err && !stored_error_seen[t.base]) begin
+        stored_error_seen[t.base] = 1;
+        stored_drain_error[t.base] = more;
+      end
+    endfunction
+
     function void check_addr(string channel, int id, longint unsigned addr, int len,
                              logic [2:0] size, logic [1:0] burst, logic [3:0] cache,
                              logic [2:0] prot);
@@ -1006,8 +1119,10 @@ package sk_tb_pkg;
         t.beat = 0;
         rd_count[t.id]++;
         t.err = (txn_err_id == t.id && !txn_err_write && txn_err_nth == rd_count[t.id]);
+        t.stored_read = 0;
         if (t.id == AXI_ID_SOFT) begin
           check_read_order(t.addr, t.len);
+          claim_read(t);
           if (buffer_span.exists(t.addr))
             tb_check(headers_out[t.addr] == 0 && data_out[t.addr] == 0 && !data_open[t.addr],
                      $sformatf("header read at %h during a write-back (%0d header and %0d data writes open, data phase %0b)",
@@ -1016,6 +1131,7 @@ package sk_tb_pkg;
             cover_hit("header_read_waits");
         end
         log_event(LOG_AR, t.id, t.addr, t.len, 0, '0);
+        log[log.size() - 1].stored = t.stored_read;
         rd_q.push_back(t);
         reads_accepted++;
       end
@@ -1033,6 +1149,7 @@ package sk_tb_pkg;
         t.err = (txn_err_id == t.id && txn_err_write && txn_err_nth == wr_count[t.id]);
         if (t.id == AXI_ID_SOFT) begin
           longint unsigned base;
+          check_write_after_read(t.addr);
           if (buffer_span.exists(t.addr)) begin
             data_writes_since_header[t.addr] = 0;
             t.prior_headers = headers_out[t.addr];
@@ -1086,9 +1203,15 @@ package sk_tb_pkg;
               data_writes_since_header[base] > 0)
             cover_hit("read_error_after_writes");
         end
+        if (rd_q[r_sel].stored_read) note_stored_beat(rd_q[r_sel], vif.rresp != 0);
         if (vif.rlast) begin
           log_event(LOG_R_LAST, rd_q[r_sel].id, rd_q[r_sel].addr, rd_q[r_sel].len, 0, '0);
           if (rd_q[r_sel].id == AXI_ID_DESC) desc_done[rd_q[r_sel].addr] = sys.cycle;
+          if (rd_q[r_sel].stored_read) begin
+            stored_reads_out[rd_q[r_sel].base]--;
+            if (stored_reads_out[rd_q[r_sel].base] == 0)
+              stored_read_done[rd_q[r_sel].base] = sys.cycle;
+          end
         end
         rd_q[r_sel].beat++;
         if (rd_q[r_sel].beat > rd_q[r_sel].len) rd_q.delete(r_sel);
@@ -1237,6 +1360,7 @@ package sk_tb_pkg;
     endfunction
 
     function void send(tb_job j);
+      if (j.stored) return;
       queue.push_back(build(j));
     endfunction
 
@@ -1422,11 +1546,136 @@ package sk_tb_pkg;
     function void add(tb_job j);
       j.order = next_order++;
       pending.push_back(j);
+      if (j.stored) take_snapshots();
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Stored jobs: the buffer before and after
+    // -------------------------------------------------------------------------
+    function bit writes_buffer(tb_job j);
+      return j.handle >= 0 && sk_model_job_sb_mode(j.handle) != SB_UNTOUCHED;
+    endfunction
+
+    function int untouched_span(tb_job j);
+      int span = j.byte_span();
+      if (dram.buffer_span.exists(j.sb_addr) && dram.buffer_span[j.sb_addr] > span)
+        span = dram.buffer_span[j.sb_addr];
+      return span;
+    endfunction
+
+    // buffers of two jobs overlap, so that one can write what the other reads
+    function bit overlaps(tb_job a, tb_job b);
+      return a.sb_addr < b.sb_addr + untouched_span(b) && b.sb_addr < a.sb_addr + untouched_span(a);
+    endfunction
+
+    // Once no earlier job on its buffer lacks its record, a stored job's
+    // buffer is the one it reads. An invalid stored job may name an address
+    // inside another job's buffer.
+    function void take_snapshots();
+      foreach (pending[i]) begin
+        tb_job j = pending[i];
+        bit    earlier = 0;
+        if (!j.stored || j.sb_before_known) continue;
+        for (int k = 0; k < i; k++)
+          if (overlaps(pending[k], j) && writes_buffer(pending[k])) earlier = 1;
+        if (earlier) continue;
+        j.sb_before.delete();
+        for (int b = 0; b < untouched_span(j); b++)
+          j.sb_before.push_back(dram.read_byte(j.sb_addr + b));
+        j.sb_before_known = 1;
+      end
+    endfunction
+
+    // Every byte of the buffer as before the job, unless a later job on the
+    // buffer may already have written it.
+    function void check_untouched(tb_job j, string when);
+      int differ = 0;
+      int first = -1;
+      if (!j.sb_before_known) return;
+      foreach (pending[i])
+        if (pending[i] != j && pending[i].order > j.order && overlaps(pending[i], j) &&
+            writes_buffer(pending[i]))
+          return;
+      foreach (j.sb_before[b]) begin
+        if (dram.read_byte(j.sb_addr + b) === j.sb_before[b]) continue;
+        if (first < 0) first = b;
+        differ++;
+      end
+      tb_check(differ == 0, $sformatf("%s %s: %0d soft-buffer bytes changed, the first at byte %0d (%02h, before %02h)",
+                                      j.describe(), when, differ, first,
+                                      first < 0 ? 8'h00 : dram.read_byte(j.sb_addr + first),
+                                      first < 0 ? 8'h00 : j.sb_before[first]));
+      cover_hit("stored_untouched_checked");
+    endfunction
+
+    // flags and codes a stored job may carry, Interface Specification 13.1
+    function void check_stored_status(tb_job j, logic [15:0] seen);
+      int code = seen[3:0];
+      bit reject = seen[4+FL_HDR_REJECT];
+      bit read = seen[4+FL_READ_ERROR];
+      tb_check(!seen[4+FL_ZERO_OLD] && !seen[4+FL_WRITE_ERROR],
+               $sformatf("%s stored job status %h carries ZERO_OLD or WRITE_ERROR", j.describe(), seen));
+      tb_check(!(code inside {ST_NO_DATA, ST_LENGTH_ERROR}),
+               $sformatf("%s stored job ended with code %0d", j.describe(), code));
+      if (code == ST_NO_BUFFER)
+        tb_check(reject != read, $sformatf("%s NO_BUFFER status %h, expected exactly one of HDR_REJECT and READ_ERROR",
+                                           j.describe(), seen));
+      else
+        tb_check(!reject && !read, $sformatf("%s stored job status %h carries a buffer flag",
+                                             j.describe(), seen));
+      case (code)
+        ST_DECODED: cover_hit(j.nibbles() ? "stored_sb4" : "stored_decoded");
+        ST_DEADLINE, ST_BANK_INVALID: cover_hit("stored_skip");
+        ST_NO_BUFFER: cover_hit(reject ? "stored_reject" : "stored_read_error");
+        default: ;
+      endcase
+    endfunction
+
+    // Beats read by a stored job, Interface Specification sections 10.3, 19.3
+    // and 19.5: the whole buffer of its format once the header is usable, and
+    // after a rejected header or a read error the bursts already issued, at
+    // least the header's and never past the buffer. A header event comes
+    // while the header's burst is still open, and read bursts of one ID
+    // return in order, so at most eight bursts are then issued.
+    function void check_stored_reads(tb_job j, logic [15:0] seen);
+      int    data = j.nibbles() ? (j.walk_beats() + 1) / 2 : j.walk_beats();
+      int    code = seen[3:0];
+      string name = j.describe();
+      if (!j.reads_header()) begin
+        tb_check(j.stored_bursts == 0,
+                 $sformatf("%s read %0d soft-buffer beats without a header read", name,
+                           j.stored_beats));
+        return;
+      end
+      tb_check(j.stored_outside == 0,
+               $sformatf("%s %0d read bursts reach past its %0d beats", name, j.stored_outside,
+                         j.sb_span() / 32));
+      if (code != ST_NO_BUFFER) begin
+        tb_check(j.stored_beats == 1 + data,
+                 $sformatf("%s read %0d beats, expected %0d", name, j.stored_beats, 1 + data));
+        return;
+      end
+      tb_check(j.stored_beats >= 1 && j.stored_beats <= 1 + data,
+               $sformatf("%s NO_BUFFER read %0d beats, expected 1 to %0d", name, j.stored_beats,
+                         1 + data));
+      if (seen[4+FL_HDR_REJECT])
+        tb_check(j.stored_bursts <= 8,
+                 $sformatf("%s read %0d bursts after a rejected header, at most 8", name,
+                           j.stored_bursts));
+    endfunction
+
+    // Bursts were out at the beat that ended a NO_BUFFER job: its header beat
+    // for a rejected header, or its first error response.
+    function void cover_drain(tb_job j, bit read_error);
+      if (read_error ? dram.stored_drain_error.exists(j.sb_addr) && dram.stored_drain_error[j.sb_addr] :
+          dram.stored_drain_header.exists(j.sb_addr) && dram.stored_drain_header[j.sb_addr])
+        cover_hit("stored_drain");
     endfunction
 
     // A reset drops every job in flight. The first job of a pair may already
     // have its record, and its partner then never gets one.
     function void drop_all();
+      foreach (pending[i]) if (pending[i].stored) check_untouched(pending[i], "after reset");
       foreach (pending[i]) begin
         if (pending[i].handle >= 0) sk_model_job_close(pending[i].handle);
         sk_model_sb_forget(pending[i].sb_addr);
@@ -1854,7 +2103,8 @@ package sk_tb_pkg;
     // Beats read and written since the previous job's last header response on
     // the buffer, Interface Specification sections 10.3 to 10.6: none outside
     // the job's own span, the counts of a walk without error responses, none
-    // read by a new-data job, and a flush as one header write
+    // read by a new-data job, and a flush as one header write. Bursts of a
+    // stored job are charged to it, not to the stream job after it.
     function void check_walk(tb_job j, int mode);
       longint unsigned base = j.sb_addr;
       longint unsigned top = base + j.sb_span();
@@ -1868,8 +2118,9 @@ package sk_tb_pkg;
         limit = base + dram.buffer_span[base];
       while (last >= 0 && !(dram.log[last].kind == LOG_B && dram.log[last].addr == base)) last--;
       for (int i = log_mark.exists(base) ? log_mark[base] + 1 : j.log_start; i <= last; i++) begin
+        // reads of stored jobs between the write-backs belong to no stream job
         if (dram.log[i].id != AXI_ID_SOFT || dram.log[i].addr < base || dram.log[i].addr >= limit ||
-            !(dram.log[i].kind inside {LOG_AR, LOG_AW}))
+            !(dram.log[i].kind inside {LOG_AR, LOG_AW}) || dram.log[i].stored)
           continue;
         if (dram.log[i].addr + 32 * (dram.log[i].len + 1) > top) outside++;
         if (dram.log[i].kind == LOG_AR) reads += dram.log[i].len + 1;
@@ -2003,6 +2254,7 @@ package sk_tb_pkg;
       end
       j = pending.pop_front();
       while (!j.expect_record && pending.size() > 0) j = pending.pop_front();
+      take_snapshots();
       j.recorded = 1;
       j.record_raw = raw;
       finished.push_back(j);
@@ -2037,6 +2289,13 @@ package sk_tb_pkg;
       tb_check(raw[56] == (j.bg == 2), $sformatf("%s record bg bit", j.describe()));
       check_record_marking(j, raw);
       check_record_stop(j, raw);
+      if (j.stored) begin
+        check_stored_status(j, raw[31:16]);
+        check_stored_reads(j, raw[31:16]);
+        check_untouched(j, "at its record");
+        if (raw[57]) cover_hit("stored_pair");
+        if (raw[19:16] == ST_NO_BUFFER) cover_drain(j, raw[20+FL_READ_ERROR]);
+      end
 
       // a decode start lies between the submission and the record
       if ((status & 15) inside {ST_DECODED, ST_DEADLINE, ST_BANK_INVALID} &&
@@ -2883,6 +3142,7 @@ package sk_tb_pkg;
       dram.write_bytes(dring_base + 64 * tail, j.pack(), 64);
       if (j.sb_addr % 512 == 0) dram.add_buffer(j.sb_addr, j.sb_span());
       if (j.handle < 0) j.prepare();
+      if (j.reads_header()) dram.expect_header_read(j.sb_addr, j.stored, j);
       sb.add(j);
       tail = (tail + 1) % dring_size;
       if (ring_doorbell) write(REG_DRING_TAIL, tail);

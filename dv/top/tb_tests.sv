@@ -140,7 +140,7 @@ package sk_tb_tests;
       if (sys.cycle - p.held_run - dram.desc_done[desc_addr] < 16) return;
       foreach (sb.pending[i]) begin
         if (sb.pending[i] == j) break;
-        if (!sb.pending[i].send_packet) return;
+        if (!sb.pending[i].send_packet && !sb.pending[i].stored) return;
       end
       p.held_seen = 1;
       cover_hit("stores_full_packet_waits");
@@ -417,6 +417,8 @@ package sk_tb_tests;
         "pending_header_error": t_pending_header_error();
         "writeback_order":    t_writeback_order();
         "pending_header_order": t_pending_header_order();
+        "stored_flush_order": t_stored_flush_order();
+        "stored_newdata_order": t_stored_newdata_order();
         "reset_writeback":    t_reset_writeback();
         "err_sb_read_late":   t_err_sb_read_late();
         "hdr_read_error":     t_hdr_read_error();
@@ -531,6 +533,40 @@ package sk_tb_tests;
         "et_time_load_at_cap": t_et_time_load_at_cap();
         "bank_invalid_hd_wait": t_bank_invalid_hd_wait();
         "feature_mix":        t_feature_mix();
+        "stored_writer_repeat": t_stored_writer_repeat();
+        "stored_sb4_repeat":  t_stored_sb4_repeat();
+        "stored_compare":     t_stored_compare();
+        "stored_new_data":    t_stored_new_data();
+        "stored_reject_header": t_stored_reject_header();
+        "stored_reject_format": t_stored_reject_format();
+        "stored_reject_levels": t_stored_reject_levels();
+        "stored_read_error":  t_stored_read_error();
+        "stored_matching":    t_stored_matching();
+        "stored_timeout":     t_stored_timeout();
+        "stored_packet_id":   t_stored_packet_id();
+        "stored_behind_writeback": t_stored_behind_writeback();
+        "stored_then_retx":   t_stored_then("retx");
+        "stored_then_flush":  t_stored_then("flush");
+        "stored_skipped_writers": t_stored_skipped_writers();
+        "stored_skip":        t_stored_skip();
+        "stored_pairs":       t_stored_pairs();
+        "stored_no_buffer_pair": t_stored_no_buffer_pair();
+        "stored_tb":          t_stored_tb();
+        "stored_reset_mid":   t_stored_reset_mid();
+        "stored_after_flush": t_stored_after_flush();
+        "stored_write_error": t_stored_write_error();
+        "stored_run_then_retx": t_stored_run_then_retx();
+        "stored_odd_fields":  t_stored_odd_fields();
+        "stored_min_max_iter": t_stored_min_max_iter();
+        "stored_deadline_between": t_stored_deadline_between();
+        "stored_pair_toggle": t_stored_pair_toggle();
+        "stored_time_load":   t_stored_time_load();
+        "stored_host_buffer": t_stored_host_buffer();
+        "stored_sb4_extreme": t_stored_sb4_extreme();
+        "stored_out_of_order": t_stored_out_of_order();
+        "stored_slow_axi":    t_stored_slow_axi();
+        "throughput_stored":  t_throughput_stored();
+        "throughput_stored_sb4": t_throughput_stored("recommended");
         default: tb_error($sformatf("unknown test %s", name));
       endcase
       finish_test();
@@ -1371,6 +1407,124 @@ package sk_tb_tests;
                           headers[k].cycle, responses[k].cycle));
         tb_check(data_writes_between(a, headers[k].cycle, responses[k].cycle) == 0,
                  "data write issued before the pending header's response");
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Write after a stored job's reads
+    // -------------------------------------------------------------------------
+    // Cycles of a stored job's header read, of the last data beat of its
+    // bursts and of the first write address to its buffer after the header
+    // read. The last beat is taken from every burst, also one that a write
+    // overtook.
+    function void stored_read_span(tb_job s, output longint header_read, output longint last_beat,
+                                   output longint first_write);
+      longint unsigned x = s.sb_addr;
+      longint unsigned top = x + s.sb_span();
+      void'(stored_reads(s, header_read, last_beat));
+      first_write = -1;
+      foreach (dram.log[i]) begin
+        tb_axi_event_t ev = dram.log[i];
+        if (ev.id != AXI_ID_SOFT || ev.addr < x || ev.addr >= top || ev.cycle < header_read) continue;
+        if (ev.kind == LOG_AW && header_read >= 0) begin
+          first_write = ev.cycle;
+          break;
+        end
+      end
+    endfunction
+
+    // The stored job S and the new-data job N after it on one buffer, with
+    // the cycle from which N could have written and S's reads held late.
+    // Without the write-after-read rule N's first write would reach memory
+    // before S's last read beat. S must decode the old buffer, N must follow.
+    function void check_write_after_stored(tb_job s, tb_job n, longint n_ready, string ready_what);
+      longint header_read, last_beat, first_write;
+      stored_read_span(s, header_read, last_beat, first_write);
+      tb_note($sformatf("%s header read in cycle %0d, last read beat in cycle %0d; %s in cycle %0d; first write in cycle %0d",
+                        s.describe(), header_read, last_beat, ready_what, n_ready, first_write));
+      tb_check(header_read >= 0 && last_beat > header_read && first_write >= 0,
+               "stored job's reads or the next job's write missing from the AXI log");
+      tb_check(n_ready >= 0 && n_ready + 200 < last_beat,
+               $sformatf("premise: %s in cycle %0d, not 200 cycles before the stored job's last read beat in cycle %0d",
+                         ready_what, n_ready, last_beat));
+      tb_check(first_write > last_beat,
+               $sformatf("first write in cycle %0d, before the stored job's last read beat in cycle %0d",
+                         first_write, last_beat));
+      expect_seen_code(s, ST_DECODED);
+      tb_check(s.writes_seen > 0, $sformatf("%s decoded without APP writes", s.describe()));
+      tb_check(n.sb_checked, $sformatf("%s buffer not checked after its write-back", n.describe()));
+    endfunction
+
+    // every read burst of the stored job returned 600 cycles after its
+    // address and the last one 1,200 cycles after it, a flush on the buffer
+    // behind it, in each format. The late last burst stalls the stored walk
+    // with a read still open, so a flush that did not wait would be seen.
+    task t_stored_flush_order();
+      string shapes[2] = '{"", "recommended"};
+      int    timeout = 100;
+      host.init(timeout);
+      load_table(0, "zero");
+      foreach (shapes[f]) begin
+        tb_job           w, s, n;
+        longint unsigned x;
+        longint unsigned last_burst;
+        longint unsigned desc_addr;
+        longint          n_ready = -1;
+        w = from_vector(V_HARQ_RV0);
+        if (shapes[f] != "") set_sb4(w, shapes[f]);
+        x = w.sb_addr;
+        submit_and_send(w);
+        wait_records();
+        s = stored_job(w);
+        n = from_vector(V_HARQ_RV2);
+        n.sb_addr = x;
+        same_table(n, w);
+        n.send_packet = 0;
+        n.packet_outcome = PKT_NONE;
+        n.name = "flush";
+        last_burst = x + 512 * ((s.sb_span() - 1) / 512);
+        tb_check(last_burst > x, $sformatf("stimulus: %s reads one burst", s.describe()));
+        dram.latency_at(last_burst, last_burst + 31, 0, 1200, 1);
+        dram.latency_at(x, x + s.sb_span() - 1, 0, 600, (s.sb_span() - 1) / 512);
+        host.submit(s);
+        host.submit(n);
+        wait_records();
+        expect_seen_code(n, ST_NO_DATA);
+        desc_addr = host.dring_base + 64 * n.ring_index;
+        if (dram.desc_done.exists(desc_addr)) n_ready = dram.desc_done[desc_addr] + timeout;
+        check_write_after_stored(s, n, n_ready, "flush's descriptor read and timeout over");
+      end
+    endtask
+
+    // the stored job's header burst returned at once and its later bursts
+    // 600 cycles after their addresses, write responses in one cycle, and
+    // a new-data job with its packet on the buffer behind it, in each format
+    task t_stored_newdata_order();
+      string shapes[2] = '{"", "recommended"};
+      host.init();
+      load_table(0, "zero");
+      foreach (shapes[f]) begin
+        tb_job           w, s, n;
+        longint unsigned x;
+        w = from_vector(V_HARQ_RV0);
+        if (shapes[f] != "") set_sb4(w, shapes[f]);
+        x = w.sb_addr;
+        submit_and_send(w);
+        wait_records();
+        s = stored_job(w);
+        tb_check(s.sb_span() > 512, $sformatf("stimulus: %s reads one burst", s.describe()));
+        n = from_vector(V_HARQ_RV2);
+        n.sb_addr = x;
+        same_table(n, w);
+        n.name = "new data";
+        dram.latency_at(x, x + 31, 0, 1, 1);
+        dram.latency_at(x + 512, x + s.sb_span() - 1, 0, 600, (s.sb_span() - 1) / 512);
+        dram.latency_at(x, x + w.byte_span() - 1, 1, 1, 64);
+        host.submit(s);
+        submit_and_send(n);
+        wait_records();
+        expect_seen_code(n, ST_DECODED);
+        check_write_after_stored(s, n, n.accept_cycle + n.beats(), "new-data packet accepted");
       end
     endtask
 
@@ -6956,6 +7110,1971 @@ package sk_tb_tests;
       end
       wait_records(600000);
       tb_note($sformatf("FEATURE_MIX %0d rounds, %0d paired records", rounds, sb.paired_count()));
+    endtask
+
+
+    // =========================================================================
+    // Decode of a stored soft buffer
+    // =========================================================================
+    // status flags that only a stream job's buffer access sets
+    localparam int BUFFER_FLAGS = (1 << FL_ZERO_OLD) | (1 << FL_READ_ERROR) |
+                                  (1 << FL_WRITE_ERROR) | (1 << FL_HDR_REJECT);
+
+    // A stored job on the writer's buffer with the writer's geometry, table,
+    // bank, limits, termination settings and deadline. Its qm, e, rv and
+    // llr_scale are copied too, although they have no effect.
+    function tb_job stored_job(tb_job writer);
+      tb_job s = new(next_id++, writer.bg, writer.zc);
+      s.stored = 1;
+      s.new_data = 0;
+      s.send_packet = 0;
+      s.qm = writer.qm;
+      s.e = writer.e;
+      s.rv = writer.rv;
+      s.llr_scale = writer.llr_scale;
+      s.ncb = writer.ncb;
+      s.filler = writer.filler;
+      s.crc_type = writer.crc_type;
+      s.min_iter = writer.min_iter;
+      s.max_iter = writer.max_iter;
+      s.et_enable = writer.et_enable;
+      s.et_layer = writer.et_layer;
+      s.ofs_bank = writer.ofs_bank;
+      s.deadline = writer.deadline;
+      s.sb_addr = writer.sb_addr;
+      same_table(s, writer);
+      s.name = "stored";
+      return s;
+    endfunction
+
+    // a stored job whose stream-only fields break their rules
+    function tb_job stored_odd(tb_job writer);
+      tb_job s = stored_job(writer);
+      s.qm = 3;
+      s.e = 0;
+      s.rv = rng.range(0, 3);
+      s.llr_scale = 0;
+      return s;
+    endfunction
+
+    // first transmission of a HARQ process over all Ncb positions, a noisy
+    // all-zero codeword
+    function tb_job process_first(int bg, int zc, string shape = "");
+      tb_job j = new(next_id++, bg, zc);
+      j.qm = 2;
+      j.filler = rng.chance(50) ? 0 : rng.range(1, zc);
+      j.e = qm_multiple(j.ncb - j.filler);
+      j.crc_type = rng.range(0, 3);
+      j.max_iter = rng.range(3, 8);
+      j.min_iter = rng.range(1, 2);
+      j.sb_addr = new_buffer();
+      noisy_zero_codeword(j);
+      if (shape != "") set_sb4(j, shape);
+      j.name = "process";
+      return j;
+    endfunction
+
+    function tb_job process_retx(tb_job first);
+      tb_job r = retx_of(first);
+      r.e = qm_multiple((first.ncb - first.filler) / 2);
+      noisy_zero_codeword(r);
+      r.et_layer = first.et_layer;
+      r.ofs_bank = first.ofs_bank;
+      return r;
+    endfunction
+
+    function void set_termination(tb_job j, int mode);
+      j.et_enable = mode > 0;
+      j.et_layer = mode > 1;
+    endfunction
+
+    // the code in the record and in the model
+    function void expect_seen_code(tb_job j, int code);
+      tb_check(j.recorded && j.record_raw[19:16] == code && (j.final_status & 15) == code,
+               $sformatf("%s: recorded %0b, status %h, expected code %0d", j.describe(),
+                         j.recorded, j.record_raw[31:16], code));
+    endfunction
+
+    // NO_BUFFER with the one flag, no packet, no decode start
+    function void expect_no_buffer(tb_job j, int flag);
+      logic [11:0] flags = j.record_raw[31:20];
+      expect_seen_code(j, ST_NO_BUFFER);
+      tb_check((flags & 12'h1FF) == (1 << flag),
+               $sformatf("%s: flags %h, expected only flag %0d", j.describe(), flags, flag));
+      tb_check(j.out_packet == null, $sformatf("%s: output packet of a NO_BUFFER job",
+                                                j.describe()));
+      tb_check(sk_model_job_status(j.handle) == (ST_NO_BUFFER | (1 << (4 + flag))),
+               $sformatf("stimulus: the model gives %s status %h", j.describe(),
+                         sk_model_job_status(j.handle)));
+    endfunction
+
+    // The second job repeats the first: the model's APP writes and results,
+    // and the block's write cycles, record fields and packet. With exact 0
+    // the buffer flags and the times of the first are left out.
+    function void compare_repeat(tb_job a, tb_job b, bit exact);
+      int           mask = exact ? 16'hFFFF : 16'hFFFF & ~(BUFFER_FLAGS << 4);
+      logic [255:0] ra = a.record_raw;
+      logic [255:0] rb = b.record_raw;
+      string        names = $sformatf("%s and %s", a.describe(), b.describe());
+      if (!a.recorded || !b.recorded) begin
+        tb_error($sformatf("%s: records %0b and %0b", names, a.recorded, b.recorded));
+        return;
+      end
+      tb_check((sk_model_job_status(a.handle) & mask) == (sk_model_job_status(b.handle) & mask) &&
+               sk_model_job_iters(a.handle) == sk_model_job_iters(b.handle) &&
+               sk_model_job_stop_pos(a.handle) == sk_model_job_stop_pos(b.handle),
+               $sformatf("%s: the model gives status %h and %h, iterations %0d and %0d", names,
+                         sk_model_job_status(a.handle), sk_model_job_status(b.handle),
+                         sk_model_job_iters(a.handle), sk_model_job_iters(b.handle)));
+      if (!same_writes(a, b)) return;
+      tb_check((ra[31:16] & mask) == (rb[31:16] & mask) && ra[53:32] == rb[53:32] &&
+               ra[56] == rb[56] && ra[85:80] == rb[85:80],
+               $sformatf("%s: records %h and %h", names, ra[127:0], rb[127:0]));
+      tb_check(ra[255:192] - ra[191:128] == rb[255:192] - rb[191:128],
+               $sformatf("%s: decode times %0d and %0d", names, ra[255:192] - ra[191:128],
+                         rb[255:192] - rb[191:128]));
+      if ((a.out_packet == null) != (b.out_packet == null)) begin
+        tb_error($sformatf("%s: output packet of one job only", names));
+        return;
+      end
+      if (a.out_packet == null) return;
+      tb_check(a.out_packet.data.size() == b.out_packet.data.size() &&
+               (a.out_packet.status & mask) == (b.out_packet.status & mask),
+               $sformatf("%s: packets of %0d and %0d beats, status %h and %h", names,
+                         a.out_packet.data.size(), b.out_packet.data.size(), a.out_packet.status,
+                         b.out_packet.status));
+      foreach (a.out_packet.data[n]) begin
+        if (n >= b.out_packet.data.size()) break;
+        if (a.out_packet.data[n] !== b.out_packet.data[n]) begin
+          tb_error($sformatf("%s: output beat %0d is %h and %h", names, n, a.out_packet.data[n],
+                             b.out_packet.data[n]));
+          break;
+        end
+      end
+      check_count++;
+    endfunction
+
+    // positions whose stored value differs from the value the writer loaded
+    function int loads_differing(tb_job writer, tb_job s);
+      int n = 0;
+      for (int p = 0; p < writer.ncb; p++)
+        if (sk_model_job_app_load(s.handle, 2 + p / writer.zc, p % writer.zc) !=
+            sk_model_job_combined(writer.handle, p))
+          n++;
+      return n;
+    endfunction
+
+    function tb_job writer_process(int index, ref tb_job first, input string shape = "");
+      tb_job r;
+      if (index == 0) begin
+        first = from_vector(V_HARQ_RV0);
+        if (shape != "") set_sb4(first, shape);
+        r = retransmission(first, V_HARQ_RV2);
+      end else begin
+        int bg = rng.range(1, 2);
+        first = process_first(bg, pick_small_zc(), shape);
+        r = process_retx(first);
+      end
+      return r;
+    endfunction
+
+    function int pick_small_zc();
+      int zc;
+      do zc = pick_zc(); while (zc > 32 || zc < 4);
+      return zc;
+    endfunction
+
+    task stored_packet(int tid, int beats = 3);
+      tb_packet p = new();
+      p.tid = tid;
+      for (int b = 0; b < beats; b++) begin
+        p.data.push_back({8{32'h5A5A_A5A5}});
+        p.last.push_back(b == beats - 1);
+      end
+      source.send_raw(p);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Tests
+    // -------------------------------------------------------------------------
+    task t_stored_writer_repeat();
+      tb_job writers[$], stored[$];
+      host.init();
+      load_table(0, "uniform", 1);
+      for (int mode = 0; mode < 3; mode++) begin
+        for (int p = 0; p < 3; p++) begin
+          tb_job first, r, s;
+          r = writer_process(p, first);
+          set_termination(first, mode);
+          set_termination(r, mode);
+          r.max_iter = rng.range(2, 10);
+          r.min_iter = rng.range(1, r.max_iter);
+          s = stored_job(r);
+          submit_and_send(first);
+          submit_and_send(r);
+          host.submit(s);
+          writers.push_back(r);
+          stored.push_back(s);
+        end
+      end
+      wait_records(400000);
+      foreach (writers[i]) begin
+        tb_check(loads_differing(writers[i], stored[i]) == 0,
+                 $sformatf("stimulus: the model loads %s with other values than its writer",
+                           stored[i].describe()));
+        compare_repeat(writers[i], stored[i], 0);
+      end
+    endtask
+
+    task t_stored_sb4_repeat();
+      tb_job pairs[$];
+      int    differing = 0;
+      host.init();
+      load_table(0, "uniform", 1);
+      for (int p = 0; p < 3; p++) begin
+        tb_job first, r, s1, s2;
+        r = writer_process(p % 2, first, "recommended");
+        set_termination(first, p);
+        set_termination(r, p);
+        s1 = stored_job(r);
+        s2 = stored_job(r);
+        submit_and_send(first);
+        submit_and_send(r);
+        host.submit(s1);
+        host.submit(s2);
+        pairs.push_back(r);
+        pairs.push_back(s1);
+        pairs.push_back(s2);
+      end
+      wait_records(400000);
+      for (int i = 0; i < pairs.size(); i += 3) begin
+        differing += loads_differing(pairs[i], pairs[i+1]);
+        compare_repeat(pairs[i+1], pairs[i+2], 1);
+      end
+      tb_note($sformatf("stored 4-bit loads: %0d positions differ from the writers' values",
+                        differing));
+      tb_check(differing > 0, "stimulus: no stored level differs from its writer's value");
+    endtask
+
+    // bank 0 and 1 in each format in turn, stored jobs on the other bank and
+    // with other limits and termination modes
+    task t_stored_compare();
+      tb_job writers[$];
+      host.init();
+      load_table(0, "uniform", 1);
+      load_weighted(1, "random");
+      for (int p = 0; p < 4; p++) begin
+        tb_job first, r;
+        r = writer_process(p % 2, first, p < 2 ? "" : "recommended");
+        submit_and_send(first);
+        submit_and_send(r);
+        writers.push_back(r);
+      end
+      wait_records(400000);
+      for (int round = 0; round < 2; round++) begin
+        if (round == 1) begin
+          load_weighted(0, "mild");
+          load_table(1, "random");
+        end
+        foreach (writers[i]) begin
+          for (int v = 0; v < 4; v++) begin
+            tb_job s = v == 3 ? stored_odd(writers[i]) : stored_job(writers[i]);
+            s.ofs_bank = v == 2 ? writers[i].ofs_bank : 1 - writers[i].ofs_bank;
+            set_termination(s, v % 3);
+            s.max_iter = rng.range(1, 12);
+            s.min_iter = rng.range(1, s.max_iter);
+            host.submit(s);
+          end
+        end
+        wait_records(400000);
+      end
+    endtask
+
+    task t_stored_new_data();
+      tb_job w, s1, s2, y, r;
+      logic [31:0] value;
+      host.init();
+      load_table(0, "zero");
+      w = from_vector(V_HARQ_RV0);
+      submit_and_send(w);
+      s1 = stored_job(w);
+      s1.new_data = 1;
+      host.submit(s1);
+      s2 = stored_job(w);
+      s2.new_data = 1;
+      y = from_vector(V_SMOKE_BG2);
+      host.submit(s2);
+      host.submit(y);
+      wait_head(host.tail);
+      stored_packet(s2.job_id);
+      source.send(y);
+      r = retransmission(w, V_HARQ_RV2);
+      submit_and_send(r);
+      wait_records();
+      expect_seen_code(s1, ST_INVALID);
+      expect_seen_code(s2, ST_INVALID);
+      expect_seen_code(y, ST_DECODED);
+      expect_combined(r);
+      host.read(REG_STRAY_COUNT, value);
+      tb_check(value == 1, $sformatf("STRAY_COUNT %0d, expected 1", value));
+    endtask
+
+    task t_stored_reject_header();
+      tb_job w, f, e, r, s, b;
+      tb_job rejected[$];
+      int    sizes[$];
+      longint unsigned random_addr;
+      longint unsigned span;
+      logic [255:0] header;
+      int    waited = 0;
+      host.init(3000);
+      load_table(0, "uniform", 1);
+      w = from_vector(V_HARQ_RV0);
+      submit_and_send(w);
+
+      // another bg, zc, ncb and filler
+      s = stored_job(w);
+      s.bg = 3 - w.bg;
+      s.ncb = (s.bg == 1 ? 66 : 50) * s.zc;
+      s.filler = 0;
+      s.name = "other bg";
+      rejected.push_back(s);
+      s = stored_job(w);
+      for (int z = 2; z <= ZC_MAX; z++) if (z != w.zc && sk_model_zc_set(z) >= 0) sizes.push_back(z);
+      s.zc = sizes[rng.range(0, sizes.size() - 1)];
+      s.ncb = (s.bg == 1 ? 66 : 50) * s.zc;
+      s.filler = 0;
+      s.name = "other zc";
+      rejected.push_back(s);
+      s = stored_job(w);
+      s.ncb = w.ncb - 1 > w.k_full() - 2 * w.zc ? w.ncb - 1 : w.ncb + 1;
+      s.name = "other ncb";
+      rejected.push_back(s);
+      s = stored_job(w);
+      s.filler = w.filler + 1;
+      s.name = "other filler";
+      rejected.push_back(s);
+      foreach (rejected[i]) host.submit(rejected[i]);
+
+      // a flush, then a stored job on its pending header
+      f = from_vector(V_SMOKE_BG2);
+      f.send_packet = 0;
+      f.packet_outcome = PKT_NONE;
+      host.submit(f);
+      s = stored_job(f);
+      s.name = "pending header";
+      host.submit(s);
+      rejected.push_back(s);
+
+      // a failed pending header leaves write_error in the final header
+      e = from_vector(V_SMOKE_BG1);
+      e.write_error = WERR_HEADER;
+      dram.error_at(e.sb_addr, e.sb_addr + 31, 1, 1);
+      submit_and_send(e);
+      s = stored_job(e);
+      s.name = "write-error header";
+      host.submit(s);
+      rejected.push_back(s);
+
+      // buffers never written: zero bytes and random bytes
+      s = stored_job(w);
+      s.sb_addr = new_buffer();
+      s.name = "zero buffer";
+      host.submit(s);
+      rejected.push_back(s);
+      random_addr = new_buffer();
+      for (int b = 0; b < w.byte_span(); b++) begin
+        byte value = byte'(rng.range(0, 255));
+        if (b == 0 && value == 8'h42) value = 8'h43;
+        dram.write_byte(random_addr + b, value);
+        sk_model_sb_set(random_addr, b, value);
+      end
+      s = stored_job(w);
+      s.sb_addr = random_addr;
+      s.name = "random buffer";
+      host.submit(s);
+      rejected.push_back(s);
+
+      // the next job on the first buffer combines as if none came between
+      r = retransmission(w, V_HARQ_RV2);
+      submit_and_send(r);
+      wait_records();
+      foreach (rejected[i]) expect_no_buffer(rejected[i], FL_HDR_REJECT);
+      expect_seen_code(f, ST_NO_DATA);
+      expect_combined(r);
+
+      // a reset after the first data write of a write-back leaves its
+      // pending header, and the stored job after it is rejected
+      b = from_vector(V_HARQ_RV0);
+      span = buffer_span(b);
+      dram.watch_lo = b.sb_addr + 32;
+      dram.watch_hi = b.sb_addr + span;
+      dram.watch_hits = 0;
+      submit_and_send(b);
+      while (dram.watch_hits == 0 && waited < 100000) begin
+        @(posedge sys.clk);
+        waited++;
+      end
+      tb_check(dram.watch_hits > 0, $sformatf("stimulus: no data write of %s landed", b.describe()));
+      apply_reset();
+      header = dram.read_beat(b.sb_addr);
+      tb_note($sformatf("reset in cycle %0d, header word %h left at %h", sys.cycle, header[31:0],
+                        b.sb_addr));
+      tb_check(header[15:0] == HDR_MAGIC && header[17],
+               $sformatf("stimulus: no pending header at %h after the reset", b.sb_addr));
+
+      // the model takes the buffer as left in memory
+      for (int i = 0; i < span; i++) sk_model_sb_set(b.sb_addr, i, dram.read_byte(b.sb_addr + i));
+      sb.adopt_buffer(b.sb_addr, span);
+      host.init(3000);
+      load_table(0, "uniform", 1);
+      s = stored_job(b);
+      s.name = "reset write-back";
+      host.submit(s);
+      wait_records();
+      expect_no_buffer(s, FL_HDR_REJECT);
+    endtask
+
+    task t_stored_reject_format();
+      tb_job a, b, s4, s8, ra, rb;
+      host.init();
+      load_table(0, "zero");
+      a = from_vector(V_HARQ_RV0);
+      s4 = stored_job(a);
+      set_sb4(s4, "spread");
+      s4.name = "4-bit on byte";
+      ra = retransmission(a, V_HARQ_RV2);
+      b = from_vector(V_HARQ_RV0);
+      set_sb4(b, "wide");
+      s8 = stored_job(b);
+      s8.sb_format = SB_FORMAT_BYTE;
+      s8.name = "byte on 4-bit";
+      rb = retransmission(b, V_HARQ_RV2);
+      submit_and_send(a);
+      host.submit(s4);
+      submit_and_send(ra);
+      submit_and_send(b);
+      host.submit(s8);
+      submit_and_send(rb);
+      wait_records();
+      expect_no_buffer(s4, FL_HDR_REJECT);
+      expect_no_buffer(s8, FL_HDR_REJECT);
+      expect_combined(ra);
+      expect_combined(rb);
+    endtask
+
+    task t_stored_reject_levels();
+      tb_job w, s, same, r;
+      tb_job changed[$];
+      host.init();
+      load_table(0, "zero");
+      w = from_vector(V_HARQ_RV0);
+      set_sb4(w, "spread");
+      submit_and_send(w);
+      for (int i = 1; i < SB_LEVELS; i++) begin
+        int above = i == SB_LEVELS - 1 ? MAG_MAX + 1 : w.sb_levels[i+1];
+        s = stored_job(w);
+        s.sb_levels[i] = s.sb_levels[i] + 1 < above ? s.sb_levels[i] + 1 : s.sb_levels[i] - 1;
+        s.name = $sformatf("stored L%0d changed", i);
+        tb_check(sb_table_valid(s.sb_levels),
+                 $sformatf("stimulus: changed table %s", sb_table_text(s.sb_levels)));
+        changed.push_back(s);
+      end
+      s = stored_job(w);
+      level_table("wide", s.sb_levels);
+      s.name = "stored other table";
+      changed.push_back(s);
+      foreach (changed[i]) host.submit(changed[i]);
+      same = stored_job(w);
+      host.submit(same);
+      r = retransmission(w, V_HARQ_RV2);
+      submit_and_send(r);
+      wait_records();
+      foreach (changed[i]) expect_no_buffer(changed[i], FL_HDR_REJECT);
+      expect_seen_code(same, ST_DECODED);
+      expect_combined(r);
+    endtask
+
+    // Read bursts of the stored job s still lacking beats at its first error
+    // beat. A burst whose last beat is the error beat counts as done.
+    function void expect_reads_open_at_error(tb_job s);
+      longint unsigned lo = s.sb_addr;
+      longint unsigned hi = s.sb_addr + s.sb_span() - 1;
+      longint          error_cycle = -1;
+      longint          header_read = -1;
+      int              open = 0;
+      int              issued[$];
+      for (int i = s.log_start; i < dram.log.size(); i++) begin
+        tb_axi_event_t ev = dram.log[i];
+        if (ev.id != AXI_ID_SOFT || ev.addr < lo || ev.addr > hi) continue;
+        if (ev.kind == LOG_AR && ev.addr == lo) begin
+          if (header_read >= 0) break;
+          header_read = ev.cycle;
+        end
+        if (header_read < 0) continue;
+        if (ev.kind == LOG_AR && error_cycle < 0) issued.push_back(i);
+        if (ev.kind == LOG_R_ERROR && error_cycle < 0) error_cycle = ev.cycle;
+      end
+      foreach (issued[k]) begin
+        for (int i = issued[k] + 1; i < dram.log.size(); i++) begin
+          if (dram.log[i].kind == LOG_R_LAST && dram.log[i].id == AXI_ID_SOFT &&
+              dram.log[i].addr == dram.log[issued[k]].addr) begin
+            if (dram.log[i].cycle > error_cycle) open++;
+            break;
+          end
+        end
+      end
+      tb_note($sformatf("%s: first error beat in cycle %0d with %0d of %0d read bursts open",
+                        s.describe(), error_cycle, open, issued.size()));
+      tb_check(error_cycle >= 0 && open > 0,
+               $sformatf("stimulus: %s: no read burst open at the error beat in cycle %0d",
+                         s.describe(), error_cycle));
+    endfunction
+
+    // errors on the header beat, a data beat of the first burst and one of a
+    // later burst, each with a stored job behind it on the same buffer
+    task t_stored_read_error();
+      string shapes[2] = '{"", "recommended"};
+      host.init();
+      load_table(0, "uniform", 1);
+      foreach (shapes[f]) begin
+        tb_job w, r;
+        int    zc = ZC_MAX >= 32 ? 32 : ZC_MAX;
+        int    data;
+        w = process_first(1, zc, shapes[f]);
+        w.filler = 0;
+        data = w.nibbles() ? (w.ncb + 63) / 64 : (w.ncb + 31) / 32;
+        submit_and_send(w);
+        wait_records();
+        for (int c = 0; c < 3; c++) begin
+          tb_job s = stored_job(w);
+          tb_job after = stored_job(w);
+          longint unsigned beat = c == 0 ? 0 : c == 1 ? rng.range(1, 15) : rng.range(17, data);
+          tb_check(data >= 17, $sformatf("stimulus: %s has %0d data beats, no later burst",
+                                         w.describe(), data));
+          s.read_error = c == 0 ? RERR_HEADER : RERR_DATA;
+          s.name = $sformatf("read error on beat %0d", beat);
+          dram.error_at(w.sb_addr + 32 * beat, w.sb_addr + 32 * beat + 31, 0, 1);
+          host.submit(s);
+          host.submit(after);
+          wait_records();
+          expect_no_buffer(s, FL_READ_ERROR);
+          expect_seen_code(after, ST_DECODED);
+          expect_reads_open_at_error(s);
+        end
+        r = process_retx(w);
+        submit_and_send(r);
+        wait_records();
+        expect_combined(r);
+      end
+    endtask
+
+    // The stored job s is queued from its descriptor read to its record, and
+    // the stream job w awaits data from its own descriptor read to its end.
+    function void expect_queued_with(tb_job s, tb_job w);
+      longint s_fetched = descriptor_read(s);
+      longint w_fetched = descriptor_read(w);
+      tb_note($sformatf("%s queued from cycle %0d to cycle %0d; %s awaited data from cycle %0d to cycle %0d",
+                        s.describe(), s_fetched, s.record_cycle, w.describe(), w_fetched,
+                        w.record_cycle));
+      tb_check(s_fetched >= 0 && w_fetched >= 0 && s.record_cycle >= 0 && w.record_cycle >= 0 &&
+               s_fetched < w.record_cycle && w_fetched < s.record_cycle,
+               $sformatf("stimulus: %s not queued while %s awaited data", s.describe(), w.describe()));
+    endfunction
+
+    function longint descriptor_read(tb_job j);
+      longint unsigned desc_addr = host.dring_base + 64 * j.ring_index;
+      if (!dram.desc_done.exists(desc_addr) || dram.desc_done[desc_addr] < j.submit_cycle) return -1;
+      return dram.desc_done[desc_addr];
+    endfunction
+
+    // a stored job between the ingest head, whose packet never comes, and a
+    // later job whose packet arrives
+    task t_stored_matching();
+      tb_job w, h, s, l;
+      host.init();
+      load_table(0, "zero");
+      w = from_vector(V_HARQ_RV0);
+      submit_and_send(w);
+      wait_records();
+      h = from_vector(V_SMOKE_BG2);
+      h.send_packet = 0;
+      h.packet_outcome = PKT_NONE;
+      s = stored_job(w);
+      l = from_vector(V_BG2_ZC32);
+      host.submit(h);
+      host.submit(s);
+      host.submit(l);
+      wait_head(host.tail);
+      source.send(l);
+      wait_records();
+      expect_seen_code(h, ST_NO_DATA);
+      expect_seen_code(s, ST_DECODED);
+      expect_seen_code(l, ST_DECODED);
+      expect_queued_with(s, h);
+      if (s.recorded && h.recorded) cover_hit("stored_passed_over");
+    endtask
+
+    // a stored job at the head while the timeout runs for the job behind it
+    task t_stored_timeout();
+      tb_job w, s, t, u;
+      host.init(3000);
+      load_table(0, "zero");
+      w = from_vector(V_HARQ_RV0);
+      submit_and_send(w);
+      wait_records();
+      s = stored_job(w);
+      t = from_vector(V_SMOKE_BG1);
+      t.send_packet = 0;
+      t.packet_outcome = PKT_NONE;
+      host.submit(s);
+      host.submit(t);
+      cycles(8000);
+      u = from_vector(V_SMOKE_BG2);
+      submit_and_send(u);
+      wait_records();
+      expect_seen_code(s, ST_DECODED);
+      expect_seen_code(t, ST_NO_DATA);
+      expect_seen_code(u, ST_DECODED);
+      expect_queued_with(s, t);
+    endtask
+
+    // packets with a stored job's ID: stray with another job queued, taken
+    // by a later stream job of that ID, and held while only stored jobs wait
+    task t_stored_packet_id();
+      tb_job w, s, x, y, z;
+      logic [31:0] value;
+      host.init();
+      load_table(0, "zero");
+      w = from_vector(V_HARQ_RV0);
+      submit_and_send(w);
+      wait_records();
+
+      s = stored_job(w);
+      x = from_vector(V_SMOKE_BG2);
+      host.submit(s);
+      host.submit(x);
+      wait_head(host.tail);
+      stored_packet(s.job_id);
+      source.send(x);
+      wait_records();
+      expect_seen_code(s, ST_DECODED);
+      expect_seen_code(x, ST_DECODED);
+      host.read(REG_STRAY_COUNT, value);
+      tb_check(value == 1, $sformatf("STRAY_COUNT %0d after the first case, expected 1", value));
+
+      s = stored_job(w);
+      y = from_vector(V_BG2_ZC32);
+      y.job_id = s.job_id;
+      y.tid = s.job_id;
+      host.submit(s);
+      host.submit(y);
+      source.send(y);
+      wait_records();
+      expect_seen_code(s, ST_DECODED);
+      expect_seen_code(y, ST_DECODED);
+
+      s = stored_job(w);
+      host.submit(s);
+      stored_packet(s.job_id);
+      wait_records();
+      tb_check(source.queue.size() == 1, "packet with a stored job's ID not held while only stored jobs were queued");
+      z = from_vector(V_SMOKE_BG1);
+      host.submit(z);
+      source.send(z);
+      wait_records();
+      expect_seen_code(s, ST_DECODED);
+      expect_seen_code(z, ST_DECODED);
+      host.read(REG_STRAY_COUNT, value);
+      tb_check(value == 2, $sformatf("STRAY_COUNT %0d, expected 2", value));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Stored jobs and the write-backs around them
+    // -------------------------------------------------------------------------
+    function int layout_zc();
+      return ZC_MAX >= 32 ? 32 : ZC_MAX;
+    endfunction
+
+    // Read bursts of a stored job, from its header read up to the next header
+    // read at the buffer, with the cycles of its header read and of the last
+    // data beat of its bursts
+    function int stored_reads(tb_job s, output longint header_read, output longint last_beat);
+      longint unsigned lo = s.sb_addr;
+      longint unsigned hi = s.sb_addr + s.sb_span() - 1;
+      int              at[$];
+      header_read = -1;
+      last_beat = -1;
+      for (int i = s.log_start; i < dram.log.size(); i++) begin
+        if (dram.log[i].kind != LOG_AR || dram.log[i].id != AXI_ID_SOFT || dram.log[i].addr < lo ||
+            dram.log[i].addr > hi)
+          continue;
+        if (dram.log[i].addr == lo) begin
+          if (header_read >= 0) break;
+          header_read = dram.log[i].cycle;
+        end
+        if (header_read >= 0) at.push_back(i);
+      end
+      foreach (at[k]) begin
+        for (int i = at[k] + 1; i < dram.log.size(); i++) begin
+          if (dram.log[i].kind == LOG_R_LAST && dram.log[i].id == AXI_ID_SOFT &&
+              dram.log[i].addr == dram.log[at[k]].addr) begin
+            if (dram.log[i].cycle > last_beat) last_beat = dram.log[i].cycle;
+            break;
+          end
+        end
+      end
+      return at.size();
+    endfunction
+
+    // nth soft-buffer read or write at addresses lo to hi from log entry from on
+    function longint nth_access(int kind, longint unsigned lo, longint unsigned hi, int from,
+                                int nth = 0);
+      for (int i = from; i < dram.log.size(); i++) begin
+        if (dram.log[i].kind != kind || dram.log[i].id != AXI_ID_SOFT || dram.log[i].addr < lo ||
+            dram.log[i].addr > hi)
+          continue;
+        if (nth == 0) return dram.log[i].cycle;
+        nth--;
+      end
+      return -1;
+    endfunction
+
+    // read bursts at the buffer with their last beat, from log entry from on
+    function int bursts_done(longint unsigned base, int span, int from);
+      int n = 0;
+      for (int i = from; i < dram.log.size(); i++)
+        if (dram.log[i].kind == LOG_R_LAST && dram.log[i].id == AXI_ID_SOFT &&
+            dram.log[i].addr >= base && dram.log[i].addr < base + span)
+          n++;
+      return n;
+    endfunction
+
+    // A stored job queued behind the write-back of its buffer, whose write
+    // responses come slowly, in each format
+    task t_stored_behind_writeback();
+      string shapes[2] = '{"", "recommended"};
+      host.init();
+      load_table(0, "uniform", 1);
+      foreach (shapes[f]) begin
+        tb_job           w, s;
+        tb_axi_event_t   responses[$];
+        longint          final_response = -1;
+        longint          fetched = -1;
+        longint          header_read, last_beat;
+        longint unsigned desc_addr;
+        w = process_first(1, layout_zc(), shapes[f]);
+        dram.latency_at(w.sb_addr, w.sb_addr + w.sb_span() - 1, 1, 400, 1000);
+        s = stored_job(w);
+        s.name = "behind its writer";
+        submit_and_send(w);
+        host.submit(s);
+        wait_records();
+        dram.lat_rules.delete();
+
+        log_at(LOG_B, w.sb_addr, w.sb_addr, responses);
+        foreach (responses[i])
+          if (final_response < 0 && !responses[i].word0[17] && responses[i].cycle >= w.submit_cycle)
+            final_response = responses[i].cycle;
+        void'(stored_reads(s, header_read, last_beat));
+        desc_addr = host.dring_base + 64 * s.ring_index;
+        if (dram.desc_done.exists(desc_addr)) fetched = dram.desc_done[desc_addr];
+        tb_note($sformatf("%s: descriptor read in cycle %0d, writer's final header response in cycle %0d, header read in cycle %0d",
+                          s.describe(), fetched, final_response, header_read));
+        expect_seen_code(w, ST_DECODED);
+        expect_seen_code(s, ST_DECODED);
+        tb_check(final_response >= 0 && header_read > final_response,
+                 $sformatf("%s header read in cycle %0d, writer's final header response in cycle %0d",
+                           s.describe(), header_read, final_response));
+        tb_check(fetched >= 0 && fetched < final_response && header_read - final_response <= 64,
+                 $sformatf("stimulus: %s not waiting for the write-back (descriptor in cycle %0d, final header response %0d, header read %0d)",
+                           s.describe(), fetched, final_response, header_read));
+        if (shapes[f] == "") compare_repeat(w, s, 0);
+      end
+    endtask
+
+    // A stored job with slow reads, followed at once on its buffer by a job
+    // with fast writes: a retransmission or a new transmission (what "retx"),
+    // or a new-data job whose packet never comes (what "flush"). The later
+    // job's first write must follow the stored job's last read beat. A job
+    // without new data writes only after its own header beat, which the one
+    // read ID returns after the stored job's beats, so there the run shows
+    // that its header read went out with the stored job's reads or right
+    // after them. A new-data job or a flush must have its data or its end
+    // before the last read beat, and its write must come right after it.
+    task t_stored_then(string what);
+      string cases[$];
+      host.init();
+      load_table(0, "uniform", 1);
+      if (what == "retx") cases = '{"retx", "retx 4-bit", "new data"};
+      else cases = '{"flush", "flush 4-bit"};
+      foreach (cases[c]) begin
+        tb_job           w, s, y, later;
+        string           shape = cases[c] inside {"retx 4-bit", "flush 4-bit"} ? "recommended" : "";
+        longint unsigned base;
+        int              span, bursts;
+        longint          header_read, last_beat, write, ready;
+        w = process_first(1, layout_zc(), shape);
+        base = w.sb_addr;
+        span = w.byte_span();
+        submit_and_send(w);
+        wait_records();
+
+        dram.latency_at(base, base + span - 1, 0, 200, 1000);
+        dram.latency_at(base, base + span - 1, 1, 60, 1000);
+        dram.gap_pct = 40;
+        s = stored_job(w);
+        if (cases[c] inside {"retx", "retx 4-bit"}) begin
+          y = process_retx(w);
+        end else begin
+          y = process_first(1, w.zc, shape);
+          y.sb_addr = base;
+          y.name = "new data";
+        end
+        host.submit(s);
+        if (what == "flush") begin
+          y.send_packet = 0;
+          y.packet_outcome = PKT_NONE;
+          y.name = "flush";
+          later = from_vector(V_SMOKE_BG2);
+          host.submit(y);
+          submit_and_send(later);
+        end else begin
+          submit_and_send(y);
+        end
+        wait_records();
+        dram.lat_rules.delete();
+        dram.gap_pct = 10;
+
+        expect_seen_code(s, ST_DECODED);
+        if (what == "flush") begin
+          expect_seen_code(y, ST_NO_DATA);
+          expect_seen_code(later, ST_DECODED);
+        end else if (y.new_data) begin
+          expect_seen_code(y, ST_DECODED);
+        end else begin
+          expect_combined(y);
+        end
+
+        // what readied the later job's first write: its own header read, its
+        // packet, or the packet that ended it
+        bursts = stored_reads(s, header_read, last_beat);
+        write = nth_access(LOG_AW, base, base + span - 1, s.log_start);
+        if (!y.new_data) ready = nth_access(LOG_AR, base, base, s.log_start, 1);
+        else if (what == "flush") ready = later.accept_cycle;
+        else ready = y.accept_cycle;
+        tb_note($sformatf("%s: %0d read bursts from cycle %0d, last read beat in cycle %0d; %s %s in cycle %0d, first write in cycle %0d, %0d cycles after the last read beat",
+                          cases[c], bursts, header_read, last_beat, y.describe(),
+                          y.new_data ? "ready" : "header read", ready, write, write - last_beat));
+        tb_check(bursts > 1 && write > last_beat,
+                 $sformatf("%s: first write of %s in cycle %0d, last read beat of %s in cycle %0d",
+                           cases[c], y.describe(), write, s.describe(), last_beat));
+        if (!y.new_data) begin
+          tb_check(ready >= 0 && ready - last_beat <= 64,
+                   $sformatf("stimulus: %s: header read of %s in cycle %0d, not with the reads ending in cycle %0d",
+                             cases[c], y.describe(), ready, last_beat));
+        end else begin
+          tb_check(ready >= 0 && ready < last_beat,
+                   $sformatf("stimulus: %s: %s ready in cycle %0d, not before the last read beat in cycle %0d",
+                             cases[c], y.describe(), ready, last_beat));
+          tb_check(write - last_beat <= 128,
+                   $sformatf("stimulus: %s: first write %0d cycles after the last read beat, not held by the reads",
+                             cases[c], write - last_beat));
+        end
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Skipped writers and skipped stored jobs
+    // -------------------------------------------------------------------------
+    task invalidate_bank_1();
+      byte image[];
+      table_image("uniform", 2, image);
+      host.load_offsets(1, image, OFS_IMAGE_ADDR + 64'h2000, 1, 1);
+    endtask
+
+    // Retransmissions that end DEADLINE_SKIP and BANK_INVALID still write
+    // back, and stored jobs then decode their buffers.
+    task t_stored_skipped_writers();
+      string shapes[2] = '{"", "recommended"};
+      tb_job writers[$], stored[$];
+      host.init();
+      load_table(0, "uniform", 1);
+      invalidate_bank_1();
+      foreach (shapes[f]) begin
+        for (int k = 0; k < 2; k++) begin
+          tb_job first = process_first(1 + k, pick_small_zc(), shapes[f]);
+          tb_job r = process_retx(first);
+          if (k == 0) begin
+            r.deadline = timer.time_at(sys.cycle);
+            r.name = "writer, deadline past";
+          end else begin
+            r.ofs_bank = 1;
+            r.name = "writer, invalid bank";
+          end
+          submit_and_send(first);
+          submit_and_send(r);
+          writers.push_back(r);
+        end
+      end
+      wait_records();
+      foreach (writers[i]) begin
+        tb_job s = stored_job(writers[i]);
+        s.ofs_bank = 0;
+        s.deadline = 64'hFFFF_FFFF_FFFF_FFFF;
+        host.submit(s);
+        stored.push_back(s);
+      end
+      wait_records();
+      foreach (writers[i]) begin
+        expect_seen_code(writers[i], i % 2 == 0 ? ST_DEADLINE : ST_BANK_INVALID);
+        expect_flags(writers[i], 0, (1 << FL_HDR_REJECT) | (1 << FL_WRITE_ERROR));
+        expect_seen_code(stored[i], ST_DECODED);
+        if (!writers[i].nibbles())
+          tb_check(loads_differing(writers[i], stored[i]) == 0,
+                   $sformatf("%s loads other values than its skipped writer combined",
+                             stored[i].describe()));
+      end
+    endtask
+
+    // Stored jobs that end DEADLINE_SKIP and BANK_INVALID write nothing, and
+    // the stored job and retransmission behind them find the buffer as it was.
+    task t_stored_skip();
+      string shapes[2] = '{"", "recommended"};
+      host.init();
+      load_table(0, "uniform", 1);
+      invalidate_bank_1();
+      foreach (shapes[f]) begin
+        tb_job first, w, late, no_bank, after, r;
+        tb_job skipped[2];
+        first = process_first(1, pick_small_zc(), shapes[f]);
+        w = process_retx(first);
+        submit_and_send(first);
+        submit_and_send(w);
+        wait_records();
+
+        late = stored_job(w);
+        late.deadline = timer.time_at(sys.cycle);
+        late.name = "stored, deadline past";
+        no_bank = stored_job(w);
+        no_bank.ofs_bank = 1;
+        no_bank.name = "stored, invalid bank";
+        after = stored_job(w);
+        host.submit(late);
+        host.submit(no_bank);
+        host.submit(after);
+        wait_records();
+        skipped = '{late, no_bank};
+        expect_seen_code(late, ST_DEADLINE);
+        expect_seen_code(no_bank, ST_BANK_INVALID);
+        expect_seen_code(after, ST_DECODED);
+        foreach (skipped[i])
+          tb_check(skipped[i].recorded && skipped[i].record_raw[37:32] == 0 &&
+                   !skipped[i].record_raw[57] && skipped[i].out_packet == null,
+                   $sformatf("%s: iterations %0d, paired %0b, packet %0b", skipped[i].describe(),
+                             skipped[i].record_raw[37:32], skipped[i].record_raw[57],
+                             skipped[i].out_packet != null));
+        tb_check(nth_access(LOG_AW, w.sb_addr, w.sb_addr + w.byte_span() - 1, late.log_start) < 0,
+                 $sformatf("soft-buffer write at %h during the stored jobs", w.sb_addr));
+        if (!w.nibbles()) compare_repeat(w, after, 0);
+
+        r = process_retx(first);
+        submit_and_send(r);
+        wait_records();
+        expect_combined(r);
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Pairs
+    // -------------------------------------------------------------------------
+    // Half stored jobs pair with stored and with stream partners, in both
+    // orders, behind a leader. The writers of each group have equal coverage,
+    // so every job of the group takes the same R.
+    task t_stored_pairs();
+      tb_job writers[$];
+      int    zcs[3] = '{8, HALF_LANES, 4};
+      pair_setup();
+      for (int g = 0; g < 3; g++) begin
+        tb_job a = half_job(g == 1 ? 2 : 1, zcs[g], g == 2 ? 1 : 0);
+        tb_job b = partner(a);
+        if (g == 1) begin
+          set_sb4(a, "recommended");
+          set_sb4(b, "spread");
+        end
+        pair_submit(a);
+        pair_submit(b);
+        writers.push_back(a);
+        writers.push_back(b);
+      end
+      wait_records(300000);
+      for (int g = 0; g < 3; g++) begin
+        tb_job wa = writers[2*g];
+        tb_job wb = writers[2*g+1];
+        tb_job firsts[3], seconds[3];
+        firsts = '{stored_job(wa), stored_job(wa), partner(wa)};
+        seconds = '{stored_job(wb), partner(wa), stored_job(wb)};
+        for (int k = 0; k < 3; k++) begin
+          pair_submit(leader_job());
+          pair_submit(firsts[k]);
+          pair_submit(seconds[k]);
+          expect_pair(firsts[k], seconds[k]);
+        end
+      end
+      wait_records(400000);
+    endtask
+
+    // A NO_BUFFER half job between two half jobs that match it and each
+    // other, while a held output sink keeps both hard-decision buffers. The
+    // jobs around it are not adjacent, and the two behind it pair.
+    task t_stored_no_buffer_pair();
+      tb_job  w, lead, a, n, c, d;
+      longint release_cycle;
+      pair_setup();
+      w = half_job(1, 8);
+      pair_submit(w);
+      wait_records(300000);
+
+      release_cycle = sys.cycle + 20000;
+      sink.hold_until = release_cycle;
+      lead = leader_job();
+      a = partner(w);
+      n = stored_job(w);
+      set_sb4(n, "spread");
+      n.name = "stored, other format";
+      c = partner(w);
+      d = stored_job(w);
+      pair_submit(lead);
+      pair_submit(a);
+      pair_submit(n);
+      pair_submit(c);
+      pair_submit(d);
+      expect_alone(a);
+      expect_pair(c, d);
+      wait_records(300000);
+
+      expect_no_buffer(n, FL_HDR_REJECT);
+      tb_check(n.recorded && n.record_raw[191:128] == 0 && n.record_raw[255:192] == 0 &&
+               n.record_raw[37:32] == 0 && !n.record_raw[57],
+               $sformatf("%s: t_start %0d, t_finish %0d, iterations %0d, paired %0b", n.describe(),
+                         n.record_raw[191:128], n.record_raw[255:192], n.record_raw[37:32],
+                         n.record_raw[57]));
+      tb_note($sformatf("%s finished in cycle %0d, leader's TLAST in cycle %0d, sink released in cycle %0d",
+                        a.describe(), a.finish_cycle, lead.tlast_cycle, release_cycle));
+      tb_check(a.finish_cycle >= 0 && a.finish_cycle < release_cycle && lead.tlast_cycle > a.finish_cycle,
+               "stimulus: both hard-decision buffers not held when the job ahead of the NO_BUFFER job finished");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Transport blocks
+    // -------------------------------------------------------------------------
+    function tb_job stored_codeblock(tb_job writer, int context_id);
+      tb_job s = stored_job(writer);
+      s.tb_mark = 1;
+      s.tb_context = context_id;
+      s.cb_index = writer.cb_index;
+      s.cb_count = writer.cb_count;
+      s.transport = writer.transport;
+      s.part_index = writer.part_index;
+      s.name = {writer.name, " stored"};
+      return s;
+    endfunction
+
+    // A TB decoded by stream jobs, then twice more by stored jobs with
+    // another table, the second time with codeblock 1 on a header of the
+    // other format
+    task t_stored_tb();
+      tb_transport x;
+      tb_job       xs[$], ys[$], zs[$];
+      tb_setup();
+      load_table(1, "uniform", 1, 1, 1);
+      for (int n = 0; n < group_size(TBG_GENERAL); n++) begin
+        x = transport(TBG_GENERAL, n);
+        if (x.count >= 3 && !x.altered) break;
+      end
+      if (!(x.count >= 3 && !x.altered)) begin
+        tb_error("stimulus: no general TB of three codeblocks or more that passes its CRC");
+        return;
+      end
+      post_tb(x, 0, xs);
+      wait_records();
+
+      foreach (xs[r]) begin
+        tb_job s = stored_codeblock(xs[r], 1);
+        s.ofs_bank = 1;
+        s.want_tb_flags = r == x.count - 1 ? TBF_CLOSED : 0;
+        ys.push_back(s);
+      end
+      sb.add_posting(ys);
+      foreach (ys[r]) host.submit(ys[r]);
+      wait_records();
+
+      foreach (xs[r]) begin
+        tb_job s = stored_codeblock(xs[r], 1);
+        s.ofs_bank = 1;
+        if (r == 1) begin
+          set_sb4(s, "spread");
+          s.name = {s.name, ", other format"};
+        end
+        s.want_tb_flags = r == x.count - 1 ? TBF_CLOSED | TBF_INCOMPLETE : 0;
+        zs.push_back(s);
+      end
+      foreach (zs[r]) host.submit(zs[r]);
+      wait_records();
+
+      foreach (ys[r]) expect_tb(ys[r], ST_DECODED, r == x.count - 1 ? TBF_CLOSED : 0);
+      foreach (ys[r])
+        tb_check(ys[r].recorded && !ys[r].final_status[4+FL_CRC_FAIL],
+                 $sformatf("stimulus: %s failed its codeblock CRC", ys[r].describe()));
+      expect_no_buffer(zs[1], FL_HDR_REJECT);
+      foreach (zs[r])
+        if (r != 1) expect_tb(zs[r], ST_DECODED, r == x.count - 1 ? TBF_CLOSED | TBF_INCOMPLETE : 0);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Reset
+    // -------------------------------------------------------------------------
+    // A reset while a stored job's reads are out, once a burst has its last
+    // beat, with a STATUS read in the first cycle after it. The buffer keeps
+    // its bytes, and the stored job posted again decodes it.
+    task t_stored_reset_mid();
+      string shapes[2] = '{"", "spread"};
+      host.init();
+      load_table(0, "uniform", 1);
+      foreach (shapes[f]) begin
+        tb_job           w, s, again;
+        logic [7:0]      old_bytes[$];
+        longint unsigned base;
+        int              span, done, out;
+        int              changed = 0;
+        int              waited = 0;
+        w = process_first(1, layout_zc(), shapes[f]);
+        base = w.sb_addr;
+        span = w.sb_span();
+        submit_and_send(w);
+        wait_records();
+        for (int i = 0; i < span; i++) old_bytes.push_back(dram.read_byte(base + i));
+
+        dram.latency_at(base, base + span - 1, 0, 150, 1000);
+        s = stored_job(w);
+        host.submit(s);
+        do begin
+          @(posedge sys.clk);
+          waited++;
+          done = bursts_done(base, span, s.log_start);
+          out = dram.stored_reads_out.exists(base) ? dram.stored_reads_out[base] : 0;
+        end while (!(done > 0 && out > 0 && !host.apb_busy) && waited < 100000);
+        tb_note($sformatf("reset in cycle %0d with %0d bursts of %s done and %0d out", sys.cycle,
+                          done, s.describe(), out));
+        tb_check(done > 0 && out > 0, "stimulus: no stored job's walk under way at the reset");
+        host.apb_busy = 1;
+        assert_reset();
+        repeat (7) @(negedge sys.clk);
+        first_cycle_status_read();
+        host.service_on = 1;
+        dram.lat_rules.delete();
+
+        for (int i = 0; i < span; i++) if (dram.read_byte(base + i) !== old_bytes[i]) changed++;
+        tb_check(changed == 0, $sformatf("%0d bytes of the buffer at %h changed by the reset stored job",
+                                         changed, base));
+        tb_check(!s.recorded, $sformatf("%s recorded although reset", s.describe()));
+
+        // the model takes the buffer as memory holds it
+        for (int i = 0; i < span; i++) sk_model_sb_set(base, i, dram.read_byte(base + i));
+        sb.adopt_buffer(base, span);
+        host.init();
+        load_table(0, "uniform", 1);
+        again = stored_job(w);
+        again.name = "stored again";
+        host.submit(again);
+        wait_records();
+        expect_seen_code(again, ST_DECODED);
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Buffers left by flushes and failed writes
+    // -------------------------------------------------------------------------
+    // A stored job behind a length-error flush meets its pending header. A
+    // stored job behind a flush whose header write failed meets the buffer
+    // the flush could not cover and decodes it as its writer did.
+    task t_stored_after_flush();
+      string shapes[2] = '{"", "recommended"};
+      host.init(3000);
+      load_table(0, "uniform", 1);
+      foreach (shapes[f]) begin
+        tb_job           p, l, s1, q, a, s2, later, r;
+        longint unsigned x;
+        p = from_vector(V_HARQ_RV0);
+        if (shapes[f] != "") set_sb4(p, shapes[f]);
+        submit_and_send(p);
+        wait_records();
+        l = from_vector(V_HARQ_RV0);
+        same_table(l, p);
+        l.sb_addr = p.sb_addr;
+        l.beat_delta = -1;
+        l.packet_outcome = PKT_LENGTH;
+        l.name = "new data, short packet";
+        s1 = stored_job(p);
+        s1.name = "stored on a length-error flush";
+        submit_and_send(l);
+        host.submit(s1);
+        wait_records();
+
+        q = from_vector(V_HARQ_RV0);
+        if (shapes[f] != "") set_sb4(q, shapes[f]);
+        x = q.sb_addr;
+        submit_and_send(q);
+        wait_records();
+        dram.error_at(x, x + 31, 1, 1);
+        a = from_vector(V_HARQ_RV0);
+        same_table(a, q);
+        a.sb_addr = x;
+        a.send_packet = 0;
+        a.packet_outcome = PKT_NONE;
+        a.write_error = WERR_HEADER;
+        a.name = "new data, no packet, flush header error";
+        s2 = stored_job(q);
+        s2.name = "stored on a failed flush";
+        later = from_vector(V_SMOKE_BG2);
+        host.submit(a);
+        host.submit(s2);
+        submit_and_send(later);
+        wait_records();
+        r = retransmission(q, V_HARQ_RV2);
+        submit_and_send(r);
+        wait_records();
+
+        expect_seen_code(l, ST_LENGTH_ERROR);
+        expect_no_buffer(s1, FL_HDR_REJECT);
+        expect_seen_code(a, ST_NO_DATA);
+        expect_flags(a, 1 << FL_WRITE_ERROR, 0);
+        expect_seen_code(s2, ST_DECODED);
+        expect_seen_code(later, ST_DECODED);
+        expect_combined(r);
+        if (shapes[f] == "") compare_repeat(q, s2, 0);
+      end
+    endtask
+
+    // Stored jobs behind retransmissions whose data write or final header
+    // write had an error response. Both headers are rejected, and the
+    // retransmission after the stored job rejects them too.
+    task t_stored_write_error();
+      string shapes[2] = '{"", "spread"};
+      int    kinds[2] = '{WERR_DATA, WERR_FINAL};
+      host.init();
+      load_table(0, "uniform", 1);
+      foreach (shapes[f]) begin
+        foreach (kinds[k]) begin
+          tb_job           w, r, s, y;
+          longint unsigned x;
+          w = process_first(1, pick_small_zc(), shapes[f]);
+          x = w.sb_addr;
+          submit_and_send(w);
+          wait_records();
+          r = process_retx(w);
+          r.write_error = kinds[k];
+          r.name = kinds[k] == WERR_DATA ? "retx, data write error" : "retx, final header error";
+          if (kinds[k] == WERR_DATA) dram.error_at(x + 64, x + 95, 1, 1);
+          else dram.error_at(x, x + 31, 1, 1, 1);
+          s = stored_job(r);
+          s.name = {"stored behind ", r.name};
+          y = process_retx(w);
+          submit_and_send(r);
+          host.submit(s);
+          submit_and_send(y);
+          wait_records();
+          expect_flags(r, 1 << FL_WRITE_ERROR, 0);
+          expect_no_buffer(s, FL_HDR_REJECT);
+          expect_rejected(y);
+        end
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Several stored jobs ahead of a write on their buffer
+    // -------------------------------------------------------------------------
+    // last data beat of every stored read burst at the buffer from log entry
+    // from up to cycle upto
+    function longint stored_last_beat(longint unsigned base, int span, int from, longint upto,
+                                      output int bursts);
+      longint last_beat = -1;
+      bursts = 0;
+      for (int i = from; i < dram.log.size(); i++) begin
+        if (dram.log[i].cycle >= upto) break;
+        if (dram.log[i].kind != LOG_AR || dram.log[i].id != AXI_ID_SOFT ||
+            !dram.log[i].stored || dram.log[i].addr < base || dram.log[i].addr >= base + span)
+          continue;
+        bursts++;
+        for (int n = i + 1; n < dram.log.size(); n++) begin
+          if (dram.log[n].kind == LOG_R_LAST && dram.log[n].id == AXI_ID_SOFT &&
+              dram.log[n].addr == dram.log[i].addr) begin
+            if (dram.log[n].cycle > last_beat) last_beat = dram.log[n].cycle;
+            break;
+          end
+        end
+      end
+      return last_beat;
+    endfunction
+
+    // Three stored jobs on one buffer with slow reads, then a retransmission
+    // or a new-data job at once behind them with fast writes. Its first write
+    // follows the last read beat of all three. The first and the third have
+    // the same settings and agree exactly.
+    task t_stored_run_then_retx();
+      string cases[3] = '{"retx", "retx 4-bit", "new data"};
+      host.init();
+      load_table(0, "uniform", 1);
+      load_weighted(1, "random");
+      foreach (cases[c]) begin
+        tb_job           w, y;
+        tb_job           run[3];
+        string           shape = cases[c] == "retx 4-bit" ? "recommended" : "";
+        longint unsigned base;
+        int              span, bursts;
+        longint          write, last_beat, ready;
+        w = process_first(1, ZC_MAX, shape);
+        base = w.sb_addr;
+        span = w.byte_span();
+        submit_and_send(w);
+        wait_records();
+
+        dram.latency_at(base, base + span - 1, 0, 200, 1000);
+        dram.latency_at(base, base + span - 1, 1, 60, 1000);
+        dram.gap_pct = 40;
+        foreach (run[i]) begin
+          run[i] = stored_job(w);
+          run[i].name = $sformatf("stored %0d of 3", i + 1);
+        end
+        run[1].ofs_bank = 1;
+        set_termination(run[1], 2);
+        run[1].max_iter = 12;
+        if (cases[c] == "new data") begin
+          y = process_first(1, w.zc, shape);
+          y.sb_addr = base;
+          y.name = "new data";
+        end else begin
+          y = process_retx(w);
+        end
+        foreach (run[i]) host.submit(run[i]);
+        submit_and_send(y);
+        wait_records();
+        dram.lat_rules.delete();
+        dram.gap_pct = 10;
+
+        foreach (run[i]) expect_seen_code(run[i], ST_DECODED);
+        if (y.new_data) expect_seen_code(y, ST_DECODED);
+        else expect_combined(y);
+        compare_repeat(run[0], run[2], 1);
+
+        write = nth_access(LOG_AW, base, base + span - 1, run[0].log_start);
+        last_beat = stored_last_beat(base, span, run[0].log_start, write < 0 ? 64'h7FFF_FFFF : write,
+                                     bursts);
+        ready = y.new_data ? y.accept_cycle : nth_access(LOG_AR, base, base, run[0].log_start, 3);
+        tb_note($sformatf("%s: %0d stored read bursts before the first write, last read beat in cycle %0d; %s %s in cycle %0d, first write in cycle %0d",
+                          cases[c], bursts, last_beat, y.describe(),
+                          y.new_data ? "ready" : "header read", ready, write));
+        tb_check(write > last_beat && bursts >= 3,
+                 $sformatf("%s: first write of %s in cycle %0d, last stored read beat in cycle %0d, %0d bursts",
+                           cases[c], y.describe(), write, last_beat, bursts));
+        tb_check(stored_last_beat(base, span, run[0].log_start, 64'h7FFF_FFFF, bursts) == last_beat,
+                 $sformatf("%s: a stored read burst of the buffer ends after the first write in cycle %0d",
+                           cases[c], write));
+        if (y.new_data)
+          tb_check(ready >= 0 && ready < last_beat,
+                   $sformatf("stimulus: %s: %s ready in cycle %0d, not before the last read beat in cycle %0d",
+                             cases[c], y.describe(), ready, last_beat));
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Descriptor fields of a stored job
+    // -------------------------------------------------------------------------
+    // qm, e, rv and llr_scale that break the stream rules have no effect on
+    // a stored job, which decodes exactly as the plain stored job on the
+    // same buffer.
+    task t_stored_odd_fields();
+      string shapes[2] = '{"", "recommended"};
+      int    qms[6] = '{0, 3, 5, 7, 9, 15};
+      int    es[4];
+      es = '{0, E_MAX + 1, 65535, 7};
+      host.init();
+      load_table(0, "uniform", 1);
+      foreach (shapes[f]) begin
+        tb_job first, w, plain;
+        tb_job odd[$];
+        w = writer_process(1, first, shapes[f]);
+        submit_and_send(first);
+        submit_and_send(w);
+        wait_records();
+        plain = stored_job(w);
+        host.submit(plain);
+        for (int i = 0; i < 6; i++) begin
+          tb_job s = stored_job(w);
+          s.qm = qms[i];
+          s.e = es[i % 4];
+          s.rv = rng.range(0, 3);
+          s.llr_scale = i % 2 == 0 ? 0 : 255;
+          s.name = $sformatf("stored, qm %0d e %0d llr_scale %0d", s.qm, s.e, s.llr_scale);
+          host.submit(s);
+          odd.push_back(s);
+        end
+        wait_records();
+        expect_seen_code(plain, ST_DECODED);
+        foreach (odd[i]) begin
+          expect_seen_code(odd[i], ST_DECODED);
+          compare_repeat(plain, odd[i], 1);
+        end
+      end
+    endtask
+
+    // Stored jobs with min_iter equal to max_iter and early termination on,
+    // at the iteration and the layer level, on buffers whose codeword passes
+    // the termination test at once. No stop comes before max_iter.
+    task t_stored_min_max_iter();
+      int limits[4] = '{1, 2, 5, 32};
+      host.init();
+      load_table(0, "uniform", 1);
+      for (int p = 0; p < 2; p++) begin
+        tb_job first, w;
+        tb_job runs[$];
+        first = process_first(1 + p, pick_small_zc(), p == 1 ? "recommended" : "");
+        clean_codeword(first);
+        first.crc_type = 1 + p;
+        first.et_enable = 1;
+        first.min_iter = 1;
+        first.max_iter = 4;
+        submit_and_send(first);
+        wait_records();
+        w = first;
+        foreach (limits[i]) begin
+          for (int layer = 0; layer < 2; layer++) begin
+            tb_job s = stored_job(w);
+            s.min_iter = limits[i];
+            s.max_iter = limits[i];
+            s.et_enable = 1;
+            s.et_layer = layer;
+            s.name = $sformatf("stored, min = max = %0d, et_layer %0d", limits[i], layer);
+            host.submit(s);
+            runs.push_back(s);
+          end
+        end
+        wait_records();
+        foreach (runs[i]) begin
+          tb_job s = runs[i];
+          expect_seen_code(s, ST_DECODED);
+          tb_check(s.recorded && s.record_iters() == s.max_iter &&
+                   !s.record_raw[20+FL_EARLY_TERM] && !s.record_raw[20+FL_CAPPED] &&
+                   s.record_stop() == s.record_raw[53:48] - 1,
+                   $sformatf("%s: iterations %0d, stop_pos %0d of R %0d, status %h", s.describe(),
+                             s.record_iters(), s.record_stop(), s.record_raw[53:48],
+                             s.record_raw[31:16]));
+        end
+        tb_check(sk_model_job_iters(first.handle) == 1 && first.recorded &&
+                 first.record_raw[20+FL_EARLY_TERM],
+                 $sformatf("stimulus: %s ran %0d iterations", first.describe(),
+                           sk_model_job_iters(first.handle)));
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Deadlines, time loads and pairing
+    // -------------------------------------------------------------------------
+    // Stored jobs whose minimum iterations cannot fit, between stream jobs:
+    // half jobs of one geometry behind a leader, where the skipped stored job
+    // may pair, and full jobs, one deadline in the past and one ahead but
+    // too close.
+    task t_stored_deadline_between();
+      tb_job w, v, lead, a, s, b, x, t, u, z;
+      pair_setup();
+      w = half_job(1, 8);
+      v = full_job(2, 6);
+      pair_submit(w);
+      pair_submit(v);
+      wait_records(300000);
+
+      lead = leader_job();
+      a = partner(w);
+      s = stored_job(w);
+      s.deadline = timer.time_at(sys.cycle) + 300;
+      s.name = "stored, deadline too close";
+      b = partner(w);
+      pair_submit(lead);
+      pair_submit(a);
+      pair_submit(s);
+      pair_submit(b);
+      x = full_job(2, 4);
+      t = stored_job(v);
+      t.deadline = 100;
+      t.name = "stored, deadline past";
+      u = stored_job(v);
+      u.deadline = timer.time_at(sys.cycle) + 3000;
+      u.min_iter = 20;
+      u.max_iter = 24;
+      u.name = "stored, min_iter too long for the deadline";
+      z = full_job(1, 4);
+      pair_submit(x);
+      pair_submit(t);
+      pair_submit(u);
+      pair_submit(z);
+      wait_records(400000);
+      expect_seen_code(s, ST_DEADLINE);
+      expect_seen_code(t, ST_DEADLINE);
+      expect_seen_code(u, ST_DEADLINE);
+      expect_seen_code(a, ST_DECODED);
+      expect_seen_code(b, ST_DECODED);
+      expect_seen_code(x, ST_DECODED);
+      expect_seen_code(z, ST_DECODED);
+      tb_note($sformatf("%s paired %0b, %s paired %0b", a.describe(), a.paired, s.describe(),
+                        s.paired));
+    endtask
+
+    // CTRL.pair_disable toggled at random while matching stored half jobs
+    // are queued and loaded behind leaders
+    task t_stored_pair_toggle();
+      tb_job wa, wb;
+      tb_job jobs[$];
+      bit    off = 0;
+      int    toggles = 0;
+      int    alone = 0;
+      pair_setup();
+      wa = half_job(1, 8);
+      wb = partner(wa);
+      pair_submit(wa);
+      pair_submit(wb);
+      wait_records(300000);
+      for (int g = 0; g < 4; g++) begin
+        pair_submit(leader_job(rng.range(3, 8)));
+        for (int k = 0; k < 2; k++) begin
+          tb_job s = stored_job(k == 0 ? wa : wb);
+          s.name = $sformatf("stored half, group %0d", g);
+          pair_submit(s);
+          jobs.push_back(s);
+        end
+        if (g == 2) begin
+          tb_job p = partner(wa);
+          pair_submit(p);
+          pair_submit(stored_job(wb));
+        end
+      end
+      while (sb.outstanding() > 0 && toggles < 200) begin
+        cycles(rng.range(150, 1500));
+        off = !off;
+        pair_disable(off);
+        toggles++;
+      end
+      wait_records(400000);
+      pair_disable(0);
+      foreach (jobs[i]) expect_seen_code(jobs[i], ST_DECODED);
+      tb_note($sformatf("pair_disable toggled %0d times, %0d paired records", toggles,
+                        sb.paired_count()));
+      foreach (jobs[i]) if (!jobs[i].paired) alone++;
+      tb_check(toggles >= 4 && sb.paired_count() > 0 && alone > 0,
+               $sformatf("stimulus: pair_disable toggled %0d times, %0d paired records, %0d stored jobs alone",
+                         toggles, sb.paired_count(), alone));
+    endtask
+
+    // Time loads during stored decodes: forward so that a later boundary no
+    // longer fits, forward past the deadline in the last iteration, and back
+    task t_stored_time_load();
+      tb_job  w;
+      tb_job  runs[3];
+      longint start, load_cycle;
+      int     period;
+      host.init();
+      load_table(0, "zero");
+      w = process_first(1, layout_zc());
+      submit_and_send(w);
+      wait_records();
+      for (int c = 0; c < 3; c++) begin
+        tb_job s = stored_job(w);
+        s.et_enable = 0;
+        s.min_iter = 1;
+        s.max_iter = 10;
+        s.deadline = timer.time_at(sys.cycle) + 400000;
+        s.name = c == 0 ? "stored, stopped by a time load" :
+                 c == 1 ? "stored, late after a time load" : "stored, time loaded back";
+        host.submit(s);
+        runs[c] = s;
+        period = sk_model_period(s.bg - 1, sk_model_job_rows(s.handle));
+        wait_decoding(s, start);
+        case (c)
+          0: begin
+            load_cycle = start + decode_time(s, 3);
+            timer.request_load(load_cycle, s.deadline - 2 * period - 10);
+          end
+          1: begin
+            load_cycle = start + decode_time(s, s.max_iter - 1) + period / 2;
+            timer.request_load(load_cycle, s.deadline - period / 4);
+          end
+          default: begin
+            load_cycle = start + decode_time(s, 2);
+            timer.request_load(load_cycle, 64'd1000);
+          end
+        endcase
+        while (sys.cycle <= load_cycle + 1) @(posedge sys.clk);
+        check_time_load_any(load_cycle, start, start + decode_time(s, s.max_iter));
+        wait_records();
+      end
+      tb_check(runs[0].recorded && runs[0].record_iters() < runs[0].max_iter &&
+               !runs[0].record_raw[20+FL_LATE],
+               $sformatf("stimulus: %s ran %0d iterations", runs[0].describe(),
+                         runs[0].record_iters()));
+      tb_check(runs[1].recorded && runs[1].record_raw[20+FL_LATE] &&
+               runs[1].record_iters() == runs[1].max_iter,
+               $sformatf("%s: status %h, iterations %0d, expected LATE after %0d", runs[1].describe(),
+                         runs[1].record_raw[31:16], runs[1].record_iters(), runs[1].max_iter));
+      tb_check(runs[2].recorded && runs[2].record_iters() == runs[2].max_iter &&
+               !runs[2].record_raw[20+FL_LATE] && runs[2].record_raw[19:16] == ST_DECODED,
+               $sformatf("%s: status %h, iterations %0d", runs[2].describe(),
+                         runs[2].record_raw[31:16], runs[2].record_iters()));
+    endtask
+
+    // a time load that lands inside the decode, in either direction
+    function void check_time_load_any(longint load_cycle, longint start, longint finish);
+      tb_note($sformatf("time load in cycle %0d: time %0d to %0d, decode from cycle %0d to %0d",
+                        load_cycle, timer.time_at(load_cycle), timer.time_at(load_cycle + 1),
+                        start, finish));
+      tb_check(timer.loaded_between(load_cycle, load_cycle + 1) && load_cycle > start &&
+               load_cycle < finish,
+               $sformatf("stimulus: time load in cycle %0d outside the decode, cycles %0d to %0d",
+                         load_cycle, start, finish));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Buffers the host wrote, and extreme level tables
+    // -------------------------------------------------------------------------
+    // header beat of a buffer, Interface Specification section 10.2
+    function logic [255:0] host_header(tb_job j, logic [67:0] coverage, bit zero_old);
+      logic [255:0] h = '0;
+      h[15:0] = HDR_MAGIC;
+      h[16] = j.bg == 2;
+      h[19] = zero_old;
+      h[20] = j.nibbles();
+      h[40:32] = j.zc;
+      h[63:48] = j.ncb;
+      h[79:64] = j.filler;
+      h[111:96] = 16'hBEEF;
+      h[195:128] = coverage;
+      for (int i = 1; i < SB_LEVELS; i++) h[192+8*i+:MAG_W] = j.sb_levels[i];
+      return h;
+    endfunction
+
+    // Every byte of a buffer of the job's span from the testbench, with the
+    // model told each one
+    function void host_buffer(tb_job j, logic [255:0] header, ref logic [7:0] data[$]);
+      int span = j.byte_span();
+      for (int b = 0; b < span; b++) begin
+        logic [7:0] value = b < 32 ? header[8*b+:8] : b - 32 < data.size() ? data[b-32] : 8'h00;
+        dram.write_byte(j.sb_addr + b, value);
+        sk_model_sb_set(j.sb_addr, b, value);
+      end
+      dram.add_buffer(j.sb_addr, span);
+      sb.adopt_buffer(j.sb_addr, span);
+    endfunction
+
+    // R = max(4, c_max - Kb + 1), at most the graph's rows
+    function int rows_of(tb_job j, logic [67:0] coverage);
+      int c_max = -1;
+      int rows;
+      for (int c = 0; c < 68; c++) if (coverage[c]) c_max = c;
+      rows = c_max - (j.bg == 1 ? 22 : 10) + 1;
+      if (rows < 4) rows = 4;
+      if (rows > (j.bg == 1 ? 46 : 42)) rows = j.bg == 1 ? 46 : 42;
+      return rows;
+    endfunction
+
+    // Byte buffers written by the host: every byte value, fillers and the
+    // tail past Ncb written with junk, zero_old set, level bits in a byte
+    // header, and coverage empty, full, random or with a gap. 4-bit buffers
+    // with every nibble, 0x8 included. Last, a BG2 coverage with a bit above
+    // the graph's 52 columns, which gives R = 42.
+    task t_stored_host_buffer();
+      logic [67:0] coverages[4];
+      tb_job       jobs[$];
+      logic [67:0] used[$];
+      int          outside = 0;
+      int          negative_zero = 0;
+      host.init();
+      load_table(0, "uniform", 1);
+      for (int n = 0; n < 9; n++) begin
+        tb_job        j = new(next_id++, 1 + n % 2, pick_small_zc());
+        logic [7:0]   data[$];
+        logic [255:0] h;
+        logic [67:0]  coverage;
+        int           count;
+        j.stored = 1;
+        j.new_data = 0;
+        j.send_packet = 0;
+        j.filler = rng.chance(50) ? rng.range(1, j.zc) : 0;
+        j.ncb = rng.chance(50) ? j.ncb : j.k_full() - 2 * j.zc + 1 + rng.range(0, 3 * j.zc);
+        j.crc_type = rng.range(0, 3);
+        j.max_iter = rng.range(2, 6);
+        j.sb_addr = new_buffer();
+        j.name = "host buffer";
+        if (n >= 4) set_sb4(j, n % 2 == 0 ? "low" : "high");
+        else level_table("random", j.sb_levels);
+        coverages[0] = '0;
+        coverages[1] = '0;
+        coverages[2] = '0;
+        coverages[2][(j.bg == 1 ? 22 : 10) + rng.range(4, 12)] = 1'b1;
+        coverages[2][rng.range(0, 10)] = 1'b1;
+        coverages[3] = '0;
+        for (int c = 0; c < (j.bg == 1 ? 68 : 52); c++) begin
+          coverages[1][c] = 1'b1;
+          coverages[3][c] = rng.chance(50);
+        end
+        coverage = coverages[n % 4];
+        if (n == 8) begin
+          j.bg = 2;
+          j.ncb = 50 * j.zc;
+          j.filler = 0;
+          coverage = '0;
+          coverage[rng.range(52, 67)] = 1'b1;
+          coverage[rng.range(0, 51)] = 1'b1;
+          j.name = "host buffer, coverage above the BG2 columns";
+        end
+        count = j.nibbles() ? 32 * ((j.ncb + 63) / 64) : 32 * ((j.ncb + 31) / 32);
+        for (int b = 0; b < count; b++) begin
+          logic [7:0] value = 8'(rng.range(0, 255));
+          data.push_back(value);
+          if (!j.nibbles() && b < j.ncb && !j.filler_at(b) &&
+              (int'(byte'(value)) > MAG_MAX || int'(byte'(value)) < -MAG_MAX))
+            outside++;
+          if (j.nibbles() && value[3:0] == 4'h8 && 2 * b < j.ncb) negative_zero++;
+          if (j.nibbles() && value[7:4] == 4'h8 && 2 * b + 1 < j.ncb) negative_zero++;
+        end
+        if (!j.nibbles()) j.sb_levels[3] = 5'(rng.range(0, 31));
+        h = host_header(j, coverage, n % 3 == 0);
+        if (!j.nibbles()) for (int i = 1; i < SB_LEVELS; i++) h[192+8*i+:MAG_W] = 5'(rng.range(0, 31));
+        host_buffer(j, h, data);
+        // the last case goes in alone, after the others have their records
+        if (n == 8) wait_records();
+        host.submit(j);
+        jobs.push_back(j);
+        used.push_back(coverage);
+      end
+      wait_records();
+      foreach (jobs[i]) begin
+        expect_seen_code(jobs[i], ST_DECODED);
+        tb_check(jobs[i].recorded && jobs[i].record_raw[53:48] == rows_of(jobs[i], used[i]),
+                 $sformatf("%s: rows %0d, coverage %h gives R = %0d", jobs[i].describe(),
+                           jobs[i].record_raw[53:48], used[i], rows_of(jobs[i], used[i])));
+      end
+      tb_note($sformatf("host buffers: %0d bytes beyond +-31, %0d nibbles 0x8", outside,
+                        negative_zero));
+      tb_check(outside > 0 && negative_zero > 0,
+               "stimulus: no byte beyond +-31 or no nibble 0x8 in the host buffers");
+    endtask
+
+    // 4-bit HARQ processes with the lowest and the highest level tables, then
+    // stored jobs on them in both termination modes
+    task t_stored_sb4_extreme();
+      string shapes[2] = '{"low", "high"};
+      host.init();
+      load_table(0, "uniform", 1);
+      load_weighted(1, "random");
+      foreach (shapes[f]) begin
+        for (int p = 0; p < 2; p++) begin
+          tb_job first, r, s1, s2;
+          r = writer_process(1, first, shapes[f]);
+          submit_and_send(first);
+          submit_and_send(r);
+          s1 = stored_job(r);
+          s2 = stored_job(r);
+          s2.ofs_bank = 1;
+          set_termination(s2, 2);
+          s2.max_iter = 12;
+          host.submit(s1);
+          host.submit(s2);
+          wait_records();
+          expect_combined(r);
+          expect_seen_code(s1, ST_DECODED);
+          expect_seen_code(s2, ST_DECODED);
+          tb_note($sformatf("%s: %0d positions load other values than the writer's", s1.describe(),
+                            loads_differing(r, s1)));
+        end
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Packet order, latency and backpressure
+    // -------------------------------------------------------------------------
+    // A stored job at the head while packets of later stream jobs arrive out
+    // of order: C's packet ends A and B, a late packet of A is drained as a
+    // stray, D's packet is taken. Then stored jobs between every stream job
+    // and a packet that skips one.
+    task t_stored_out_of_order();
+      tb_job w, s, a, b, c, d, s1, e, s2, g, s3, h;
+      logic [31:0] value;
+      host.dring_size = 16;
+      host.init();
+      load_table(0, "zero");
+      w = from_vector(V_HARQ_RV0);
+      submit_and_send(w);
+      wait_records();
+
+      s = stored_job(w);
+      a = from_vector(V_SMOKE_BG2);
+      b = from_vector(V_BG2_ZC32);
+      c = from_vector(V_SMOKE_BG1);
+      d = from_vector(V_SMOKE_BG2);
+      a.send_packet = 0;
+      a.packet_outcome = PKT_NONE;
+      b.send_packet = 0;
+      b.packet_outcome = PKT_NONE;
+      host.submit(s);
+      host.submit(a);
+      host.submit(b);
+      host.submit(c);
+      host.submit(d);
+      wait_head(host.tail);
+      source.send(c);
+      stored_packet(a.job_id, a.beats());
+      source.send(d);
+      wait_records();
+      expect_seen_code(s, ST_DECODED);
+      expect_seen_code(a, ST_NO_DATA);
+      expect_seen_code(b, ST_NO_DATA);
+      expect_seen_code(c, ST_DECODED);
+      expect_seen_code(d, ST_DECODED);
+      host.read(REG_STRAY_COUNT, value);
+      tb_check(value == 1, $sformatf("STRAY_COUNT %0d, expected 1", value));
+
+      s1 = stored_job(w);
+      e = from_vector(V_SMOKE_BG2);
+      s2 = stored_job(w);
+      g = from_vector(V_BG2_ZC32);
+      s3 = stored_job(w);
+      h = from_vector(V_SMOKE_BG1);
+      e.send_packet = 0;
+      e.packet_outcome = PKT_NONE;
+      host.submit(s1);
+      host.submit(e);
+      host.submit(s2);
+      host.submit(g);
+      host.submit(s3);
+      host.submit(h);
+      wait_head(host.tail);
+      source.send(g);
+      source.send(h);
+      wait_records();
+      expect_seen_code(e, ST_NO_DATA);
+      expect_seen_code(s1, ST_DECODED);
+      expect_seen_code(s2, ST_DECODED);
+      expect_seen_code(s3, ST_DECODED);
+      expect_seen_code(g, ST_DECODED);
+      expect_seen_code(h, ST_DECODED);
+      if (s1.recorded && e.recorded) cover_hit("stored_passed_over");
+    endtask
+
+    // Read latency fixed at the DRAM model's largest, 200 cycles, and an
+    // output sink ready one cycle in ten, with stored jobs of both formats,
+    // half stored pairs and retransmissions between them
+    task t_stored_slow_axi();
+      tb_job writers[$];
+      pair_setup();
+      dram.lat_min = 200;
+      dram.lat_max = 200;
+      sink.ready_pct = 10;
+      for (int p = 0; p < 4; p++) begin
+        tb_job first, r;
+        if (p == 3) begin
+          first = process_first(1, ZC_MAX, "recommended");
+          r = process_retx(first);
+        end else begin
+          r = writer_process(1, first, p % 2 == 1 ? "recommended" : "");
+        end
+        submit_and_send(first);
+        submit_and_send(r);
+        writers.push_back(r);
+      end
+      wait_records(600000);
+      for (int round = 0; round < 2; round++) begin
+        foreach (writers[i]) begin
+          tb_job s = stored_job(writers[i]);
+          host.submit(s);
+          if (round == 1 && i == 2) submit_and_send(process_retx(writers[i]));
+        end
+        begin
+          tb_job a = half_job(1, 8);
+          pair_submit(a);
+          wait_records(600000);
+          pair_submit(leader_job(4));
+          pair_submit(stored_job(a));
+          pair_submit(stored_job(a));
+        end
+      end
+      wait_records(800000);
+      sink.ready_pct = 70;
+      dram.lat_min = 60;
+      dram.lat_max = 200;
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Throughput
+    // -------------------------------------------------------------------------
+    // Back-to-back stored jobs at BG1, Zc 384 and 8 iterations on buffers that
+    // HARQ processes wrote first
+    task t_throughput_stored(string shape = "");
+      tb_job  writers[$], jobs[$];
+      int     count = 6;
+      longint gap_max = 0;
+      if (ZC_MAX < 384) begin
+        tb_error("throughput_stored runs on the product build");
+        return;
+      end
+      void'($value$plusargs("jobs=%d", count));
+      host.init();
+      load_table(0, "uniform", 1);
+      source.gap_pct = 0;
+      sink.ready_pct = 100;
+      for (int i = 0; i < count; i++) begin
+        tb_job first = large_job(1, 2, 25344, 0, 66 * 384, 0, 0);
+        tb_job r;
+        if (shape != "") set_sb4(first, shape);
+        first.et_enable = 0;
+        first.min_iter = 1;
+        first.max_iter = 8;
+        r = process_retx(first);
+        r.qm = 8;
+        r.e = 8 * 2000;
+        noisy_zero_codeword(r);
+        submit_and_send(first);
+        submit_and_send(r);
+        writers.push_back(r);
+      end
+      wait_records();
+      foreach (writers[i]) begin
+        tb_job s = stored_job(writers[i]);
+        s.et_enable = 0;
+        s.min_iter = 1;
+        s.max_iter = 8;
+        jobs.push_back(s);
+        host.submit(s);
+      end
+      wait_records();
+
+      foreach (jobs[i]) begin
+        expect_seen_code(jobs[i], ST_DECODED);
+        tb_check(sk_model_job_rows(jobs[i].handle) == 46,
+                 $sformatf("stimulus: %s has R = %0d", jobs[i].describe(),
+                           sk_model_job_rows(jobs[i].handle)));
+      end
+      for (int i = 1; i < jobs.size(); i++) begin
+        longint gap = jobs[i].finish_cycle - jobs[i-1].finish_cycle;
+        int decode_time = sk_model_job_cycles(jobs[i].handle);
+        tb_note($sformatf("THROUGHPUT stored job %0d: finish %0d cycles after the previous, T = %0d, start %0d cycles after the previous finish",
+                          jobs[i].job_id, gap, decode_time,
+                          jobs[i].decode_cycle - jobs[i-1].finish_cycle));
+        tb_check(jobs[i].finish_cycle >= 0 && gap <= decode_time + 64,
+                 $sformatf("stored job %0d finished %0d cycles after the previous, limit T + 64 = %0d",
+                           jobs[i].job_id, gap, decode_time + 64));
+        if (gap > gap_max) gap_max = gap;
+      end
+      tb_note($sformatf("THROUGHPUT stored jobs (%s format): largest completion spacing %0d cycles, limit T + 64 = %0d",
+                        shape == "" ? "byte" : "4-bit", gap_max,
+                        sk_model_decode_time(0, 46, 8) + 64));
     endtask
 
   endclass

@@ -14,14 +14,19 @@ module tb_harq_dma;
 
   typedef struct {
     job_t job;
-    int   rd_error_burst;
-    bit   rd_error_first;
-    int   wr_error_burst;
-    bit   hold_second_read;
-    bit   ties;
-    int   stall_bursts[$];
-    int   pos_sum[];
-    bit   pos_hit[];
+    int rd_error_burst;
+    bit rd_error_first;
+    int wr_error_burst;
+    bit hold_second_read;
+    bit ties;
+    bit at_once;
+    bit slow_reads;
+    bit fast_reads;
+    logic [255:0] corrupt;
+    logic [NCOL_MAX-1:0] host_cover;
+    int stall_bursts[$];
+    int pos_sum[];
+    bit pos_hit[];
   } case_t;
 
   logic clk;
@@ -89,6 +94,7 @@ module tb_harq_dma;
     int     ready_at;
     bit     error;
     bit     error_first;
+    bit     stored;
   } burst_t;
 
   burst_t         rd_queue           [$];
@@ -131,9 +137,11 @@ module tb_harq_dma;
       burst_t burst;
       burst.beat        = longint'(axi.araddr) >> 5;
       burst.len         = int'(axi.arlen) + 1;
-      burst.ready_at    = cycle + latency();
+      burst.ready_at    = cycle + (current.slow_reads ? 4 : 1) * latency();
       burst.error       = have_current && (ar_of_job == current.rd_error_burst);
       burst.error_first = current.rd_error_first;
+      burst.stored      = have_current && current.job.desc.stored;
+      if (current.fast_reads) burst.ready_at = cycle + 2;
       if (rd_queue.size() != 0 && burst.ready_at < rd_queue[$].ready_at)
         burst.ready_at = rd_queue[$].ready_at;
       if (axi.arid != AXI_ID_SOFT) fail("read with a wrong ID");
@@ -165,6 +173,17 @@ module tb_harq_dma;
         if (pending_write_beats.exists(burst.beat + b)) pending_write_beats[burst.beat+b]++;
         else pending_write_beats[burst.beat+b] = 1;
       end
+      foreach (rd_queue[r]) begin
+        if (rd_queue[r].stored && burst.beat < rd_queue[r].beat + rd_queue[r].len
+            && rd_queue[r].beat < burst.beat + burst.len) begin
+          fail($sformatf(
+               "write of beat %0h overtakes a stored job's read of beat %0h",
+               burst.beat,
+               rd_queue[r].beat
+               ));
+        end
+      end
+      if (have_current && current.job.desc.stored) fail("write issued for a stored job");
       aw_of_job++;
       wr_queue.push_back(burst);
     end
@@ -248,6 +267,35 @@ module tb_harq_dma;
         axi.bresp  <= b_queue[0].error ? 2'b10 : 2'b00;
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // No read burst after a stored job's first event
+  // ---------------------------------------------------------------------------
+  // The event is the header beat when it has an error response or is not
+  // usable, or any later beat with an error response. A burst decided in the
+  // cycle of the event shows as ARVALID rising one cycle later, so it counts.
+  bit   stored_event = 0;
+  bit   stored_header_in = 0;
+  logic arvalid_before = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && have_current && current.job.desc.stored) begin
+      if (stored_event && axi.arvalid && !arvalid_before) begin
+        fail($sformatf(
+             "stored job %0d issues a read burst at %h after its first event",
+             current.job.desc.job_id,
+             axi.araddr
+             ));
+      end
+      if (axi.rvalid && axi.rready) begin
+        if (axi.rresp != 2'b00 || (!stored_header_in && !ref_usable(current.job, axi.rdata))) begin
+          stored_event = 1;
+        end
+        stored_header_in = 1;
+      end
+    end
+    arvalid_before = axi.arvalid;
   end
 
   // ---------------------------------------------------------------------------
@@ -609,6 +657,26 @@ module tb_harq_dma;
     zero = 0;
     reject = 0;
     rd_error = 0;
+
+    // A stored job leaves its buffer as it was, and ends NO_BUFFER on the
+    // first event of its walk instead of taking the old buffer as zero.
+    if (job.desc.stored) begin
+      x.touched = 1;
+      x.header  = old_header;
+      x.beats   = new[stored];
+      foreach (x.beats[j]) x.beats[j] = mem_read(base + 1 + j);
+      if (c.rd_error_burst == 0 && c.rd_error_first) begin
+        x.status.code = ST_NO_BUFFER;
+        x.status.flags[FL_READ_ERROR] = 1;
+      end else if (!ref_usable(job, old_header)) begin
+        x.status.code = ST_NO_BUFFER;
+        x.status.flags[FL_HDR_REJECT] = 1;
+      end else if (c.rd_error_burst >= 0 && c.rd_error_burst < bursts) begin
+        x.status.code = ST_NO_BUFFER;
+        x.status.flags[FL_READ_ERROR] = 1;
+      end
+      if (x.status.code == ST_NO_BUFFER) return x;
+    end
     if (job.desc.new_data) begin
       zero = 1;
     end else if (c.rd_error_burst == 0 && c.rd_error_first) begin
@@ -660,6 +728,7 @@ module tb_harq_dma;
     highest = 0;
     for (int col = 0; col < 68; col++) if (coverage[col]) highest = col;
     x.rows = (highest - kb + 1 < 4) ? 4 : highest - kb + 1;
+    if (x.rows > 68 - kb - (kb == 10 ? 16 : 0)) x.rows = 68 - kb - (kb == 10 ? 16 : 0);
 
     // write errors: the pending header is burst 0, the final header comes last
     if (c.wr_error_burst >= 0 && c.wr_error_burst <= bursts + 1) x.status.flags[FL_WRITE_ERROR] = 1;
@@ -678,9 +747,10 @@ module tb_harq_dma;
     end
 
     // an error on the pending header leaves the old data in place
-    if (c.wr_error_burst == 0) begin
+    if (c.wr_error_burst == 0 || job.desc.stored) begin
       foreach (x.beats[j]) x.beats[j] = mem_read(base + 1 + j);
     end
+    if (job.desc.stored) x.header = old_header;
     return x;
   endfunction
 
@@ -781,6 +851,7 @@ module tb_harq_dma;
     c.rd_error_first  = rd_error_first;
     c.wr_error_burst  = wr_error_burst;
     c.ties            = 0;
+    c.host_cover      = '0;
     ref_new(c.job, c.pos_sum, c.pos_hit);
     return c;
   endfunction
@@ -863,6 +934,20 @@ module tb_harq_dma;
     c.stall_bursts = '{3, 11};
     cases.push_back(c);
     fixed_e = 0;
+
+    // Full-size stored jobs read more bursts than can be open at once, so a
+    // read error or a rejected header stops bursts not yet issued.
+    cases.push_back(stored_case(FULL_BUFFER));
+    cases.push_back(stored_case(FULL_BUFFER, 0, 1));
+    cases.push_back(stored_case(FULL_BUFFER, 4, 1));
+    cases.push_back(stored_case(FULL_BUFFER, 6, 0));
+    cases.push_back(stored_case(FULL_BUFFER, 11, 0));
+    c = stored_case(FULL_BUFFER);
+    c.job.desc.ncb = c.job.desc.ncb - 1;
+    cases.push_back(c);
+    c = stored_case(FULL_BUFFER);
+    c.at_once = 1;
+    cases.push_back(c);
   endtask
 
   // back-to-back full-size jobs for the load-time budget
@@ -921,6 +1006,225 @@ module tb_harq_dma;
       c.ties = 1;
       cases.push_back(c);
     end
+  endtask
+
+  // A stored job takes zero sums from rate recovery, whatever its e, qm and rv.
+  function automatic case_t stored_case(input int buffer, input int rd_error_burst = -1,
+                                        input bit rd_error_first = 0);
+    case_t c;
+    c = make_case(case_id++, buffer, 0, ST_DECODED, rd_error_burst, rd_error_first, -1, 0);
+    c.job.desc.stored = 1'b1;
+    foreach (c.pos_sum[p]) begin
+      c.pos_sum[p] = 0;
+      c.pos_hit[p] = 0;
+    end
+    return c;
+  endfunction
+
+  // Stored jobs on buffer 0 (five read bursts in the byte format, three in the
+  // 4-bit format): usable headers, every reason to reject one, read errors on
+  // the header, the first and a later burst, and the jobs that follow them at
+  // once on the same buffer while their reads are slow.
+  task automatic add_stored_cases(input bit nibble);
+    case_t c;
+    set_process(0, nibble, nibble ? LEVELS_SPREAD : LEVELS_LOW);
+    cases.push_back(make_case(case_id++, 0, 1, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(case_id++, 0, 0, ST_DECODED, -1, 0, -1, 0));
+
+    // back to back, the last two at once
+    for (int n = 0; n < 3; n++) begin
+      c = stored_case(0);
+      c.at_once = n > 0;
+      cases.push_back(c);
+    end
+
+    // A short first transmission at rv 0, then a stored job whose own e
+    // would cover every column: R comes from the header alone.
+    fixed_e       = 64;
+    c             = make_case(case_id++, 0, 1, ST_DECODED, -1, 0, -1, 0);
+    c.job.desc.rv = 2'd0;
+    c.job.k0      = '0;
+    ref_new(c.job, c.pos_sum, c.pos_hit);
+    cases.push_back(c);
+    fixed_e = 0;
+    cases.push_back(make_case(case_id++, 1, 1, ST_DECODED, -1, 0, -1, 0));
+    c = stored_case(0);
+    c.job.desc.e = E_W'(E_MAX);
+    cases.push_back(c);
+
+    // read errors, then the first event deciding against a rejected header
+    cases.push_back(stored_case(0, 0, 1));
+    cases.push_back(stored_case(0, 0, 0));
+    cases.push_back(stored_case(0, 2, 1));
+    c = stored_case(0, 1, 0);
+    c.job.desc.ncb = c.job.desc.ncb - 1;
+    cases.push_back(c);
+
+    // headers of another geometry or format
+    c = stored_case(0);
+    c.job.desc.bg = !c.job.desc.bg;
+    cases.push_back(c);
+    c = stored_case(0);
+    c.job.desc.zc = ZC_W'(16);
+    cases.push_back(c);
+    c = stored_case(0);
+    c.job.desc.ncb = c.job.desc.ncb - 1;
+    cases.push_back(c);
+    c = stored_case(0);
+    c.job.desc.filler = c.job.desc.filler + 16'd1;
+    cases.push_back(c);
+    c = stored_case(0);
+    c.job.desc.sb_format = !c.job.desc.sb_format;
+    cases.push_back(c);
+    if (nibble) begin
+      c = stored_case(0);
+      c.job.desc.sb_levels[7] = MAG_W'(30);
+      cases.push_back(c);
+    end
+
+    // Rejected headers that arrive while later bursts are still to be issued.
+    // The bursts issued up to the header beat are drained, and no more follow.
+    c = stored_case(0);
+    c.job.desc.ncb = c.job.desc.ncb - 1;
+    c.fast_reads = 1;
+    cases.push_back(c);
+    c = stored_case(0);
+    c.corrupt = 256'h1;
+    c.fast_reads = 1;
+    cases.push_back(c);
+    cases.push_back(make_case(case_id++, 0, 1, ST_DECODED, -1, 0, -1, 0));
+
+    // bad magic, then new data to restore the buffer
+    c = stored_case(0);
+    c.corrupt = 256'h1;
+    cases.push_back(c);
+    cases.push_back(make_case(case_id++, 0, 1, ST_DECODED, -1, 0, -1, 0));
+
+    // slow reads: a usable one and a read error, each with a retransmission
+    // at once behind it
+    c = stored_case(0);
+    c.slow_reads = 1;
+    cases.push_back(c);
+    c = make_case(case_id++, 0, 0, ST_DECODED, -1, 0, -1, 0);
+    c.at_once = 1;
+    cases.push_back(c);
+    c = stored_case(0, 3, 0);
+    c.slow_reads = 1;
+    cases.push_back(c);
+    c = make_case(case_id++, 0, 0, ST_DECODED, -1, 0, -1, 0);
+    c.at_once = 1;
+    cases.push_back(c);
+
+    // a rejected header that drains its slow reads, a flush at once behind
+    // it, and the pending header that the flush leaves
+    c = stored_case(0);
+    c.job.desc.ncb = c.job.desc.ncb - 1;
+    c.slow_reads = 1;
+    cases.push_back(c);
+    c = make_case(case_id++, 0, 1, ST_NO_DATA, -1, 0, -1, 0);
+    c.at_once = 1;
+    cases.push_back(c);
+    cases.push_back(stored_case(0));
+
+    // a usable stored job with a flush at once behind it
+    cases.push_back(make_case(case_id++, 0, 1, ST_DECODED, -1, 0, -1, 0));
+    c = stored_case(0);
+    c.slow_reads = 1;
+    cases.push_back(c);
+    c = make_case(case_id++, 0, 1, ST_NO_DATA, -1, 0, -1, 0);
+    c.at_once = 1;
+    cases.push_back(c);
+
+    // a data write error leaves a header with write_error
+    cases.push_back(make_case(case_id++, 0, 1, ST_DECODED, -1, 0, -1, 0));
+    cases.push_back(make_case(case_id++, 0, 0, ST_DECODED, -1, 0, 2, 0));
+    cases.push_back(stored_case(0));
+
+    // a stored job with new data ends INVALID upstream and is passed on
+    c = stored_case(0);
+    c.job.desc.new_data = 1'b1;
+    c.job.status.code = ST_INVALID;
+    cases.push_back(c);
+    cases.push_back(make_case(case_id++, 0, 1, ST_DECODED, -1, 0, -1, 0));
+  endtask
+
+  // A stored job whose header read fails at once has the shortest load, and
+  // the stream job at once behind it must take a coverage scan of its own.
+  // Its header then holds the few columns of its own e, not every column as
+  // the stored job's e would give. Buffer 3 is set to the smallest lifting
+  // size for these cases alone, after every other case on it.
+  task automatic add_short_stored_cases();
+    case_t c;
+    geometry_zc[3]     = 2;
+    geometry_bg[3]     = 0;
+    geometry_ncb[3]    = 66 * 2;
+    geometry_filler[3] = 0;
+    for (int n = 0; n < 2; n++) begin
+      set_process(3, n, LEVELS_SPREAD);
+      c = stored_case(3, 0, 1);
+      c.job.desc.e = E_W'(E_MAX);
+      c.fast_reads = 1;
+      cases.push_back(c);
+      fixed_e   = 8;
+      c         = make_case(case_id++, 3, 1, ST_DECODED, -1, 0, -1, 0);
+      c.at_once = 1;
+      cases.push_back(c);
+      fixed_e = 0;
+    end
+  endtask
+
+  // 64 positions from rv 0
+  function automatic case_t short_case(input int buffer, input bit new_data);
+    case_t c;
+    fixed_e       = 64;
+    c             = make_case(case_id++, buffer, new_data, ST_DECODED, -1, 0, -1, 0);
+    c.job.desc.rv = 2'd0;
+    c.job.k0      = '0;
+    ref_new(c.job, c.pos_sum, c.pos_hit);
+    fixed_e = 0;
+    return c;
+  endfunction
+
+  // Old headers set by the host with coverage past the graph's last column,
+  // behind a first transmission that covers columns 2 to 5 at most. Each gives
+  // the graph's full row count, 42 on buffer 1 (BG2) and 46 on buffer 0
+  // (BG1). A stream job writes the bits past the graph back into its header,
+  // so the stored job behind it still gives 42 without help from the host.
+  task automatic add_host_cover_cases();
+    case_t c;
+    for (int n = 0; n < 2; n++) begin
+      set_process(1, n, LEVELS_SPREAD);
+      cases.push_back(short_case(1, 1));
+      c = stored_case(1);
+      c.host_cover[52] = 1'b1;
+      cases.push_back(c);
+      c = short_case(1, 0);
+      c.host_cover[47] = 1'b1;
+      c.host_cover[67] = 1'b1;
+      cases.push_back(c);
+      cases.push_back(stored_case(1));
+
+      cases.push_back(short_case(1, 1));
+      c = short_case(1, 0);
+      c.host_cover[52] = 1'b1;
+      cases.push_back(c);
+      c = stored_case(1);
+      c.host_cover[47] = 1'b1;
+      c.host_cover[67] = 1'b1;
+      cases.push_back(c);
+      cases.push_back(make_case(case_id++, 1, 1, ST_DECODED, -1, 0, -1, 0));
+    end
+
+    // column 67 is the last of BG1
+    cases.push_back(short_case(0, 1));
+    c = short_case(0, 0);
+    c.host_cover[67] = 1'b1;
+    cases.push_back(c);
+    cases.push_back(short_case(0, 1));
+    c = stored_case(0);
+    c.host_cover[67] = 1'b1;
+    cases.push_back(c);
+    cases.push_back(make_case(case_id++, 0, 1, ST_DECODED, -1, 0, -1, 0));
   endtask
 
   task automatic build_cases();
@@ -1034,6 +1338,12 @@ module tb_harq_dma;
                       ));
     end
 
+    // stored jobs in both formats
+    add_stored_cases(0);
+    add_stored_cases(1);
+    add_short_stored_cases();
+    add_host_cover_cases();
+
     // walks that fill the read buffer, split by stalls
     if (ZC_MAX >= 384) add_read_ahead_cases();
   endtask
@@ -1042,6 +1352,9 @@ module tb_harq_dma;
   // Drive and check
   // ---------------------------------------------------------------------------
   int jobs_done = 0;
+  bit previous_slow_stored = 0;
+  bit previous_fast_stored = 0;
+  logic [ADDR_W-1:0] previous_addr;
   int load_cycles[$];
   int load_start;
 
@@ -1064,7 +1377,20 @@ module tb_harq_dma;
     rst_n <= 1'b1;
     @(posedge clk);
     foreach (cases[index]) begin
-      repeat ($urandom_range(5)) @(posedge clk);
+      if (!cases[index].at_once) repeat ($urandom_range(5)) @(posedge clk);
+      if (cases[index].corrupt != '0) begin
+        longint header_beat;
+        header_beat = longint'(cases[index].job.desc.sb_addr) >> 5;
+        mem[header_beat] = mem_read(header_beat) ^ cases[index].corrupt;
+      end
+      if (cases[index].host_cover != '0) begin
+        longint         header_beat;
+        logic   [255:0] header;
+        header_beat = longint'(cases[index].job.desc.sb_addr) >> 5;
+        header = mem_read(header_beat);
+        header[128+:NCOL_MAX] |= cases[index].host_cover;
+        mem[header_beat] = header;
+      end
       if (cases[index].ties) set_ties(cases[index].job, cases[index].pos_sum, cases[index].pos_hit);
       job_in.valid <= 1'b1;
       job_in.job   <= cases[index].job;
@@ -1086,6 +1412,11 @@ module tb_harq_dma;
       load_start      = cycle;
       expected        = reference(cases[index]);
       note_case(cases[index], expected);
+      previous_slow_stored = cases[index].job.desc.stored && cases[index].slow_reads;
+      previous_fast_stored = cases[index].job.desc.stored && cases[index].fast_reads;
+      previous_addr        = cases[index].job.desc.sb_addr;
+      stored_event         = 0;
+      stored_header_in     = 0;
       while (!(job_out.valid && job_out.ready) && cycle < WATCHDOG) @(posedge clk);
       if (cycle >= WATCHDOG) break;
       check_job(cases[index], job_out.job);
@@ -1127,7 +1458,25 @@ module tb_harq_dma;
            c.stall_bursts.size()
            ));
     end
-    if (c.job.status.code == ST_DECODED) begin
+    if (c.job.desc.stored) begin
+      if (aw_of_job != 0)
+        fail($sformatf("stored job %0d issued %0d writes", c.job.desc.job_id, aw_of_job));
+      if (rd_queue.size() != 0)
+        fail($sformatf(
+             "stored job %0d handed on with %0d reads open", c.job.desc.job_id, rd_queue.size()));
+      if (rsp_tags.size() != 0)
+        fail($sformatf(
+             "stored job %0d handed on with %0d beat requests open",
+             c.job.desc.job_id,
+             rsp_tags.size()
+             ));
+    end
+    if (expected.status.code == ST_NO_BUFFER) begin
+      if (!released) fail($sformatf("job %0d did not release its store", c.job.desc.job_id));
+      if (done_of_job != 1) begin
+        fail($sformatf("job %0d load done seen %0d times", c.job.desc.job_id, done_of_job));
+      end
+    end else if (c.job.status.code == ST_DECODED) begin
       load_cycles.push_back(cycle - load_start);
       if (got.rows != ROW_W'(expected.rows)) begin
         fail($sformatf("job %0d rows %0d, expected %0d", c.job.desc.job_id, got.rows, expected.rows
@@ -1217,6 +1566,15 @@ module tb_harq_dma;
     KIND_REJECT_LEVELS,
     KIND_BYTE_LEVELS_COMBINED,
     KIND_READ_AHEAD_STALL,
+    KIND_STORED_BYTE,
+    KIND_STORED_NIBBLE,
+    KIND_NO_BUFFER_REJECT,
+    KIND_NO_BUFFER_HEADER_ERROR,
+    KIND_NO_BUFFER_DATA_ERROR,
+    KIND_STORED_SLOW_THEN_WRITE,
+    KIND_STORED_FAST_THEN_LOAD,
+    KIND_STREAM_PAST_GRAPH,
+    KIND_STORED_PAST_GRAPH,
     KINDS
   } kind_e;
 
@@ -1229,6 +1587,22 @@ module tb_harq_dma;
     old_header     = mem_read(longint'(c.job.desc.sb_addr) >> 5);
     nibble         = c.job.desc.sb_format;
     nonzero_levels = c.job.desc.sb_levels != '0;
+    if (x.status.code == ST_DECODED && !c.job.desc.new_data && !x.status.flags[FL_ZERO_OLD]
+        && (old_header[128+:NCOL_MAX] >> (c.job.desc.bg ? 52 : 68)) != '0)
+      kind_count[c.job.desc.stored?KIND_STORED_PAST_GRAPH : KIND_STREAM_PAST_GRAPH]++;
+    if (c.job.desc.stored && c.job.status.code == ST_DECODED) begin
+      if (x.status.code == ST_DECODED) kind_count[nibble?KIND_STORED_NIBBLE : KIND_STORED_BYTE]++;
+      if (x.status.flags[FL_HDR_REJECT]) kind_count[KIND_NO_BUFFER_REJECT]++;
+      if (x.status.flags[FL_READ_ERROR] && c.rd_error_burst == 0 && c.rd_error_first)
+        kind_count[KIND_NO_BUFFER_HEADER_ERROR]++;
+      else if (x.status.flags[FL_READ_ERROR]) kind_count[KIND_NO_BUFFER_DATA_ERROR]++;
+      return;
+    end
+    if (c.at_once && previous_slow_stored && c.job.desc.sb_addr == previous_addr
+        && (c.job.status.code == ST_DECODED || x.touched))
+      kind_count[KIND_STORED_SLOW_THEN_WRITE]++;
+    if (c.at_once && previous_fast_stored && c.job.status.code == ST_DECODED)
+      kind_count[KIND_STORED_FAST_THEN_LOAD]++;
     if (c.job.status.code != ST_DECODED) begin
       if (nibble && x.touched) kind_count[KIND_FLUSH]++;
       return;
