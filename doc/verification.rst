@@ -2014,10 +2014,10 @@ The checks and tests of this section cover stored jobs (Skerryn-LDPC
 Interface Specification, section 19, with the sections it amends, and
 Numerics Specification, section 3.10). They were written from the
 specification ahead of the RTL and run in ``make test`` like those above. On
-this branch's tree, before the tests from stored_after_flush on were added,
-make test passed in full (220 tests and script checks, none listed as known
-failures), and throughput_stored and throughput_stored_sb4 gave completions
-2,916 cycles apart against the limit of 2,972 (T + 64).
+the final tree of the feature, .ci/run passed with make test in full (235
+tests and script checks, none listed as known failures), and
+throughput_stored and throughput_stored_sb4 gave completions 2,916 cycles
+apart against the limit of 2,972 (T + 64).
 
 20.1 Checks
 -----------
@@ -2472,11 +2472,12 @@ Every assertion that stored jobs added to a bound checker has a planted fault,
 rows c29 to c56 of the checker fault table (``dv/checker_faults.tsv``), run by
 ``make checker-faults`` in the named test on a copy of the tree. A row passes
 when its run fails and the log names the row's assertion. The rows and their
-results are listed below. With them the table holds 56 rows, and all 56
-fired on this branch's tree. Row c27 now names line 598 of the soft-buffer
-DMA, the stream branch of the header read error, because the lines that
-stored jobs added above it had left its old line number on another line.
-Its fault is unchanged.
+results are listed below. With them and rows c57 to c60 (section 20.2) the
+table holds 60 rows, and all 60 fired in make checker-faults on the final
+tree of the feature. Row c27 now names line 605 of the soft-buffer DMA, the
+stream branch of the header read error, because the lines that stored jobs
+added above it had left its old line number on another line. Its fault is
+unchanged.
 
 =====  ===================================  ==============================  =========================  ======
 Row    Assertion                            Fault line                      Test                       Result
@@ -2490,19 +2491,19 @@ c34    a_stored_no_beat (rate recovery)     sk_rate_recovery.sv:102         unit
 c35    a_stored_no_store                    sk_rate_recovery.sv:163         unit rate_recovery         fired
 c36    a_stored_zero                        sk_rr_gather.sv:125             unit rate_recovery         fired
 c37    a_stored_no_read                     sk_rr_gather.sv:304             unit rate_recovery         fired
-c38    a_handoff_gather_idle                sk_harq_dma.sv:349              stored_reject_header 1     fired
-c39    a_stored_no_write                    sk_harq_dma.sv:566              unit harq_dma              fired
-c40    a_stored_read_no_write               sk_harq_dma.sv:413              unit harq_dma              fired
-c41    a_write_after_stored_read            sk_harq_dma.sv:500              unit harq_dma              fired
-c42    a_stored_reads_in_job                sk_harq_dma.sv:704              unit harq_dma              fired
-c43    a_stored_out_reader_idle             sk_harq_dma.sv:510              unit harq_dma              fired
-c44    a_stored_no_read_after_event         sk_harq_dma.sv:502              stored_read_error 1        fired
-c45    a_no_buffer_stored                   sk_harq_dma.sv:729              unit harq_dma              fired
-c46    a_no_buffer_first_event              sk_harq_dma.sv:611              unit harq_dma              fired
-c47    a_no_buffer_cause                    sk_harq_dma.sv:646              unit harq_dma              fired
-c48    a_stored_decoded_clean               sk_harq_dma.sv:726              unit harq_dma              fired
+c38    a_handoff_gather_idle                sk_harq_dma.sv:353              stored_reject_header 1     fired
+c39    a_stored_no_write                    sk_harq_dma.sv:573              unit harq_dma              fired
+c40    a_stored_read_no_write               sk_harq_dma.sv:417              unit harq_dma              fired
+c41    a_write_after_stored_read            sk_harq_dma.sv:504              unit harq_dma              fired
+c42    a_stored_reads_in_job                sk_harq_dma.sv:711              unit harq_dma              fired
+c43    a_stored_out_reader_idle             sk_harq_dma.sv:514              unit harq_dma              fired
+c44    a_stored_no_read_after_event         sk_harq_dma.sv:506              stored_read_error 1        fired
+c45    a_no_buffer_stored                   sk_harq_dma.sv:736              unit harq_dma              fired
+c46    a_no_buffer_first_event              sk_harq_dma.sv:618              unit harq_dma              fired
+c47    a_no_buffer_cause                    sk_harq_dma.sv:653              unit harq_dma              fired
+c48    a_stored_decoded_clean               sk_harq_dma.sv:733              unit harq_dma              fired
 c49    a_stored_walk_values                 sk_rate_recovery.sv:381         stored_compare 1           fired
-c50    a_no_buffer_flags                    sk_harq_dma.sv:726              final_header_error 1       fired
+c50    a_no_buffer_flags                    sk_harq_dma.sv:733              final_header_error 1       fired
 c51    a_no_buffer_no_start                 sk_dec_ctrl.sv:155              unit dec_core              fired
 c52    a_no_buffer_no_claim                 sk_dec_ctrl.sv:137              unit dec_core              fired
 c53    a_no_buffer_no_wait                  sk_dec_ctrl.sv:137              unit dec_core              fired

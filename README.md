@@ -132,9 +132,12 @@ The test command is
 make lint mutants coverage formal checker-faults test elab
 ```
 
-`.ci/run` installs what the checks use and runs that command, in about 22
-minutes on eight cores that other runs shared. `make model`, `make synth`, `make pnr`, `make gatesim`
-and `make accuracy` run outside CI. The targets and the tools behind them are
+`.ci/run` installs what the checks use and runs that command. On a clean
+clone of this tree with an empty HOME it passed in 34 minutes (2,049 s) on
+eight cores, alone on the machine. Every mutant row, proof of a row and
+checker-fault row is a make target of its own, so they run beside the tests.
+`make model`, `make synth`, `make pnr`, `make gatesim` and `make accuracy` run
+outside CI. The targets and the tools behind them are
 listed in tools/README.rst.
 
 | target | what it does |
@@ -212,6 +215,8 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | completion spacing, back-to-back BG1 at Zc 384, 8 iterations | at most T + 64 (T = 2,908) | T + 8 (2,916) | make test (throughput, 384-lane build) |
 | the same with the jobs marked as one transport block | at most T + 64 | T + 8 (2,916) | make test (throughput_tb, 384-lane build) |
 | the same with 4-bit soft buffers, retransmissions from the third job on | at most T + 64 | T + 8 (2,916) | make test (throughput_sb4, 384-lane build) |
+| the same with back-to-back stored jobs on buffers that earlier retransmissions wrote, byte format | at most T + 64 | T + 8 (2,916) | make test (throughput_stored, 384-lane build) |
+| the same with stored jobs on 4-bit buffers | at most T + 64 | T + 8 (2,916) | make test (throughput_stored_sb4, 384-lane build) |
 | pair completion spacing, back-to-back BG1 pairs at Zc 192, 8 iterations | at most T + 64 (T = 2,908) | T + 9 (2,917), every job after the first paired | make test (pair_throughput, 384-lane build) |
 | pair completion spacing at Zc 16 | at most T + 64 | T + 9 (2,917) | make test (pair_throughput, layout build) |
 | pair completion spacing at Zc 192 with the jobs marked as one transport block | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_tb, 384-lane build) |
@@ -227,7 +232,7 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 443,108 of 443,108 nets routed, 0 DRC violations, setup +67.5 ps (WC) and +825.9 ps (BC), hold +35.3 ps (WC) and +10.2 ps (BC) | make pnr |
 | routed netlist against the RTL | equivalent | equivalent, in 908 s | make pnr |
 | synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 348 checks, every control output known | make gatesim |
-| line and branch coverage of rtl/ | at least 90% | 98.9% of lines, 99.3% of branches (layout-build runs) | make coverage |
+| line and branch coverage of rtl/ | at least 90% | 99.0% of lines (2,742 of 2,770), 99.3% of branches (872 of 878), layout-build runs | make coverage |
 | mutants killed | 104 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 8 over the 4-bit storage lines, 8 over the layer-termination lines, 30 over the whole shipped RTL with all five features in, 8 over the stored-buffer lines and 1 over the two DMA fixes of its tests, 7 gone with their lines or not built), each killed or proved equivalent, at most 2 waived | 97 killed, 6 proved equivalent (m16 by eqy, m58, m79, m87, m89 and m104 by SymbiYosys miters), 1 waived (m75) | make mutants |
 | checker assertions seen to fire on a planted fault | every output-stage assertion, every stored-job assertion, and every other row of the table | 60 of 60 fired (22 output stage, 6 on the decode control, decode slot and soft-buffer DMA checkers, 28 on the stored-job assertions of five checkers, 4 on the write-after-read tests) | make checker-faults |
 | cross-feature regression, bins of its job cross and of status against each error event | every run passes, every required bin hit | 12 of 12 runs pass (10 walking the bins, 2 drawing every choice independently), 409 of 409 bins hit (360 job bins with stored jobs in the cross, 49 event bins) | make test (xfeat_random) |
