@@ -412,6 +412,11 @@ package sk_tb_pkg;
     int              stored_bursts = 0;
     int              stored_outside = 0;
 
+    // a stored job's window without writes, and the posting of the first
+    // later job on its buffer
+    int              quiet_window = -1;
+    longint          later_posted = -1;
+
     // second model run with the table of a load requested on the job's bank,
     // taken if the load was requested before the decode start
     int              alt_handle = -1;
@@ -695,6 +700,7 @@ package sk_tb_pkg;
     bit              flush;
     bit              stored_read;
     longint unsigned base;
+    int              window;
   } tb_txn_t;
 
   typedef struct {
@@ -739,6 +745,13 @@ package sk_tb_pkg;
     bit              err;
     bit              pending;
   } tb_wr_event_t;
+
+  typedef struct {
+    longint          cycle;
+    longint unsigned addr;
+    int              len;
+    int              id;
+  } tb_aw_seen_t;
 
   class tb_dram;
     virtual sk_tb_axi_if vif;
@@ -801,6 +814,19 @@ package sk_tb_pkg;
     bit                  stored_drain_header[longint unsigned];
     bit                  stored_drain_error[longint unsigned];
     bit                  stored_error_seen[longint unsigned];
+
+    // Windows without writes, one a stored job from its header read. A
+    // write that comes once every burst of the job has its last beat, with a
+    // later job on the buffer posted, is held until the job issues another
+    // burst or takes its record.
+    tb_job               window_job[int];
+    int                  window_reads[int];
+    bit                  window_recorded[int];
+    tb_aw_seen_t         window_held[int][$];
+    int                  reader_window[longint unsigned];
+    int                  window_next = 0;
+    int                  windows_opened = 0;
+    int                  window_writes = 0;
 
     function new(virtual sk_tb_axi_if vif, virtual sk_tb_sys_if sys, tb_rng rng);
       this.vif = vif;
@@ -892,6 +918,7 @@ package sk_tb_pkg;
       header_jobs.delete();
       reader_job.delete();
       stored_reads_out.delete();
+      drop_windows();
       rd_q.delete();
       aw_q.delete();
       b_q.delete();
@@ -1018,6 +1045,7 @@ package sk_tb_pkg;
       longint unsigned base;
       tb_job           job;
       t.stored_read = 0;
+      t.window = -1;
       if (!buffer_of(t.addr, base)) return;
       t.base = base;
       if (t.addr == base) begin
@@ -1029,17 +1057,113 @@ package sk_tb_pkg;
         end
         reader_stored[base] = stored;
         reader_job[base] = job;
+        reader_window[base] = stored && job != null ? open_window(job) : -1;
       end
       if (!reader_stored.exists(base) || !reader_stored[base]) return;
       t.stored_read = 1;
       if (!stored_reads_out.exists(base)) stored_reads_out[base] = 0;
       stored_reads_out[base]++;
       stored_bursts++;
+      if (reader_window.exists(base) && reader_window[base] >= 0 &&
+          window_job.exists(reader_window[base])) begin
+        t.window = reader_window[base];
+        window_burst(t);
+      end
       job = reader_job.exists(base) ? reader_job[base] : null;
       if (job == null) return;
       job.stored_bursts++;
       job.stored_beats += t.len + 1;
       if (t.addr < base || t.addr + 32 * (t.len + 1) > base + job.sb_span()) job.stored_outside++;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // No write to a stored job's buffer, Interface Specification 10.4 and 19
+    // -------------------------------------------------------------------------
+    function int open_window(tb_job job);
+      int w = window_next++;
+      window_job[w] = job;
+      window_reads[w] = 0;
+      window_recorded[w] = 0;
+      window_held[w] = {};
+      job.quiet_window = w;
+      windows_opened++;
+      return w;
+    endfunction
+
+    function void drop_window(int w);
+      window_job.delete(w);
+      window_reads.delete(w);
+      window_recorded.delete(w);
+      window_held.delete(w);
+    endfunction
+
+    // a reset abandons the reads and leaves the jobs without a record
+    function void drop_windows();
+      window_job.delete();
+      window_reads.delete();
+      window_recorded.delete();
+      window_held.delete();
+      reader_window.delete();
+    endfunction
+
+    function void window_error(int w, tb_aw_seen_t s, string when);
+      tb_error($sformatf("%s: write at %h (ID %0d, %0d beats) in cycle %0d %s",
+                         window_job[w].describe(), s.addr, s.id, s.len + 1, s.cycle, when));
+    endfunction
+
+    // every write address, whatever its ID, against the buffer in the
+    // stored job's format
+    function void check_window_write(int id, longint unsigned addr, int len);
+      tb_aw_seen_t s;
+      s.cycle = sys.cycle;
+      s.addr = addr;
+      s.len = len;
+      s.id = id;
+      foreach (window_job[w]) begin
+        tb_job job = window_job[w];
+        if (addr >= job.sb_addr + job.sb_span() || addr + 32 * (len + 1) <= job.sb_addr) continue;
+        window_writes++;
+        if (window_reads[w] > 0) begin
+          window_error(w, s, "while its read bursts lack their last beat");
+          check_count++;
+        end else if (window_recorded[w]) begin
+          check_count++;
+        end else if (job.later_posted < 0 || job.later_posted > s.cycle) begin
+          window_error(w, s, "after its last read beat, with no later job on the buffer posted");
+          check_count++;
+        end else begin
+          window_held[w].push_back(s);
+        end
+      end
+    endfunction
+
+    // a burst of the job: every write held so far came before its last read
+    // beat
+    function void window_burst(tb_txn_t t);
+      int w = t.window;
+      foreach (window_held[w][i])
+        window_error(w, window_held[w][i],
+                     $sformatf("before its read burst at %h in cycle %0d", t.addr, sys.cycle));
+      check_count += window_held[w].size();
+      window_held[w].delete();
+      window_reads[w]++;
+    endfunction
+
+    function void window_last_beat(int w);
+      if (w < 0 || !window_job.exists(w)) return;
+      window_reads[w]--;
+      if (window_reads[w] == 0 && window_recorded[w]) drop_window(w);
+    endfunction
+
+    // The record ends the window. Writes held since the job's last read beat
+    // came from a later job posted before them.
+    function void window_record(tb_job job);
+      int w = job.quiet_window;
+      if (w < 0 || !window_job.exists(w) || window_job[w] != job) return;
+      check_count += window_held[w].size();
+      window_held[w].delete();
+      if (window_reads[w] == 0) drop_window(w);
+      else window_recorded[w] = 1;
     endfunction
 
     function void note_stored_beat(tb_txn_t t, bit err);
@@ -1147,6 +1271,7 @@ package sk_tb_pkg;
         t.flush = 0;
         wr_count[t.id]++;
         t.err = (txn_err_id == t.id && txn_err_write && txn_err_nth == wr_count[t.id]);
+        check_window_write(t.id, t.addr, t.len);
         if (t.id == AXI_ID_SOFT) begin
           longint unsigned base;
           check_write_after_read(t.addr);
@@ -1211,6 +1336,7 @@ package sk_tb_pkg;
             stored_reads_out[rd_q[r_sel].base]--;
             if (stored_reads_out[rd_q[r_sel].base] == 0)
               stored_read_done[rd_q[r_sel].base] = sys.cycle;
+            window_last_beat(rd_q[r_sel].window);
           end
         end
         rd_q[r_sel].beat++;
@@ -1545,6 +1671,10 @@ package sk_tb_pkg;
 
     function void add(tb_job j);
       j.order = next_order++;
+      j.later_posted = -1;
+      foreach (pending[i])
+        if (pending[i].stored && pending[i].later_posted < 0 && overlaps(pending[i], j))
+          pending[i].later_posted = j.submit_cycle;
       pending.push_back(j);
       if (j.stored) take_snapshots();
     endfunction
@@ -2253,7 +2383,11 @@ package sk_tb_pkg;
         return;
       end
       j = pending.pop_front();
-      while (!j.expect_record && pending.size() > 0) j = pending.pop_front();
+      dram.window_record(j);
+      while (!j.expect_record && pending.size() > 0) begin
+        j = pending.pop_front();
+        dram.window_record(j);
+      end
       take_snapshots();
       j.recorded = 1;
       j.record_raw = raw;
@@ -2817,6 +2951,9 @@ package sk_tb_pkg;
 
     function void final_check();
       drain_write_events();
+      if (dram.windows_opened > 0)
+        tb_note($sformatf("stored jobs: %0d windows without writes, %0d writes to their buffers checked",
+                          dram.windows_opened, dram.window_writes));
       if (sb4_checked > 0) begin
         tb_note($sformatf("4-bit buffers: %0d checked, %0d of them without the second reference",
                           sb4_checked, sb4_reference_skipped));
