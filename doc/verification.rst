@@ -2038,8 +2038,11 @@ Item                           Check
 buffer untouched               every byte of a stored job's buffer, header
                                included, equals its value before the job, at
                                the job's record and after any reset
-no write                       no AW of ID 2 addresses a stored job's buffer
-                               during the job
+no write                       no AW of any ID overlaps a stored job's buffer
+                               (header and data beats of its format) from its
+                               header read until its last read beat, and after
+                               that beat until its record while no later job
+                               on the buffer has been posted
 reads                          a stored job with a usable header reads exactly
                                1 + ceil(Ncb / 32) beats (byte format) or
                                1 + ceil(Ncb / 64) beats (4-bit format)
@@ -2063,6 +2066,54 @@ no hard-decision buffer        a NO_BUFFER job's record carries t_start and
 The write-after-read check joins the soft-buffer order checks of the DRAM
 model (section 2.1), so every run makes it. With no stored job in a run none
 of these checks can fire, and the existing tests keep their expected results.
+
+The no-write check is also made by the DRAM model on every run. It opens a
+window for a stored job at the job's header read and charges the job's read
+bursts to it as the read counts above do, so the window knows which bursts
+lack their last beat. The earlier write-backs on the buffer have ended by the
+header read (Interface Specification, section 10.4), so from then on a write
+to the buffer can only come from a later job, and only after the stored job's
+last read beat. A write address that overlaps the buffer therefore fails at
+once while a read burst of the job lacks its last beat, a write in the cycle
+of that beat included. After the beat it fails at once when no later job on
+an overlapping buffer has been posted. Otherwise it is held, and it fails if
+the job issues a further read burst after it, because the last read beat then
+comes after the write. The record ends the window and passes the held writes.
+A later job counts as posted from the cycle in which the test starts to write
+its descriptor, which can only be earlier than the block sees it. A reset
+abandons the stored job's reads and ends the window without a record. The
+byte compare of the buffer cannot see a write of the bytes already there, and
+this check does not depend on the bytes written. Each failure names the stored
+job, the write's address, ID and length, and its cycle.
+
+With the check in place, every stored_* run of make test, throughput_stored
+and throughput_stored_sb4 (39 runs on their listed seeds and builds) and
+xfeat_random seeds 1 to 12 passed. stored_then_retx, stored_run_then_retx and
+stored_write_error, among others, held a later job's writes after the last
+read beat and passed them at the record.
+
+The check was tried on a copy of the tree with the fault of row c39 of the
+checker fault table (the DMA leaves data writes on for a stored job) and with
+the soft-buffer DMA checker left out of the copy's checker list, so that no
+assertion could report the fault. The results of seed 1 are listed below.
+
+====================  ===========================  ===========================================
+Test                  No-write check               Other testbench checks that failed
+====================  ===========================  ===========================================
+stored_writer_repeat  26 writes failed, 19 with    write after read (19), data write before
+                      reads open and 7 after the   the pending header's response (26)
+                      last read beat
+stored_compare        48 writes failed, 43 with    write after read (43), data write before
+                      reads open and 5 after the   the pending header's response (64), read
+                      last read beat               overtaking a write (24), header read during
+                                                   a write-back (13)
+====================  ===========================  ===========================================
+
+The byte compare of the buffer failed in neither, because the fault writes
+the stored values back. The write-after-read check saw only the writes issued
+while reads were open. The writes issued after the last read beat were also
+failed by the check of data writes against the pending header's response,
+but only because the fault writes no pending header ahead of them.
 
 The bound checkers of the front end, rate recovery, the soft-buffer DMA, the
 decode control and the output stage carry the same rules as concurrent

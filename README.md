@@ -274,10 +274,12 @@ open beside the order of reads after writes.
 
 ## Known issues
 
-- The testbench has no check of its own that no write reaches a stored job's
-  buffer during the job, so a write of the bytes already there would pass its
-  byte compare. The soft-buffer DMA checker asserts it in every simulation,
-  and the soft-buffer order proof proves it at two lanes.
+- The testbench's own check that no write reaches a stored job's buffer
+  starts at the job's header read, because earlier write-backs on the buffer
+  may run until then. A write of the bytes already there between the job's
+  posting and its header read would pass the byte compare, and only the
+  soft-buffer DMA checker, which asserts that the DMA issues no write while a
+  stored job is in hand, would catch it.
 - In mixed traffic, rate recovery keeps its flag of a stored job in the load
   stage until the next hand-off, so the stream job after a stored job can be
   taken a cycle earlier than after a stream job. No rule covers that cycle,
