@@ -133,7 +133,7 @@ make lint mutants coverage formal checker-faults test elab
 ```
 
 `.ci/run` installs what the checks use and runs that command. On a clean
-clone of this tree with an empty HOME it passed in 34 minutes (2,049 s) on
+clone of this tree with an empty HOME it passed in 29 minutes (1,757 s) on
 eight cores, alone on the machine. Every mutant row, proof of a row and
 checker-fault row is a make target of its own, so they run beside the tests.
 `make model`, `make synth`, `make pnr`, `make gatesim` and `make accuracy` run
