@@ -590,23 +590,7 @@ package sk_tb_xfeat;
     function void realize(tb_job j, int code);
       case (code)
         ST_INVALID: begin
-          int rule = rng.range(0, j.tb_mark ? 6 : 5);
-          if (rule == 5 && j.sb_format != SB_FORMAT_NIBBLE) rule = 4;
-          case (rule)
-            0: j.zc = 17;
-            1: begin
-              j.qm = 4;
-              j.e = 4 * (j.e / 4 > 0 ? j.e / 4 : 1) + 2;
-            end
-            2: begin
-              if (j.max_iter > 30) j.max_iter = 30;
-              j.min_iter = j.max_iter + 1;
-            end
-            3: j.max_iter = 33 + rng.range(0, 30);
-            4: j.sb_addr = j.sb_addr + 64 * rng.range(1, 7);
-            5: j.sb_levels[3] = j.sb_levels[2];
-            default: j.cb_index = j.cb_count + rng.range(0, 3);
-          endcase
+          break_rule(j);
           if (rng.chance(30)) begin
             j.send_packet = 0;
             j.packet_outcome = PKT_NONE;
@@ -897,13 +881,21 @@ package sk_tb_xfeat;
       count("stored_writer");
     endtask
 
-    // the descriptor rules that apply to a stored job
-    function void stored_invalid(tb_job j);
+    // One descriptor rule broken. A stored job asks for new data in place of
+    // the qm and e rule, which does not apply to it.
+    function void break_rule(tb_job j);
       int rule = rng.range(0, j.tb_mark ? 6 : 5);
-      if (rule == 5 && !j.nibbles()) rule = 1;
+      if (rule == 5 && !j.nibbles()) rule = j.stored ? 1 : 4;
       case (rule)
         0: j.zc = 17;
-        1: j.new_data = 1;
+        1: begin
+          if (j.stored) begin
+            j.new_data = 1;
+          end else begin
+            j.qm = 4;
+            j.e  = 4 * (j.e / 4 > 0 ? j.e / 4 : 1) + 2;
+          end
+        end
         2: begin
           if (j.max_iter > 30) j.max_iter = 30;
           j.min_iter = j.max_iter + 1;
@@ -913,7 +905,6 @@ package sk_tb_xfeat;
         5: j.sb_levels[3] = j.sb_levels[2];
         default: j.cb_index = j.cb_count + rng.range(0, 3);
       endcase
-      j.name = {j.name, " invalid"};
     endfunction
 
     // A buffer that the stored job cannot use: a read error on a beat of a
@@ -982,7 +973,10 @@ package sk_tb_xfeat;
       draw_termination(j, t.term);
       j.ofs_bank = bank;
       draw_deadline(j, t.code);
-      if (t.code == ST_INVALID) stored_invalid(j);
+      if (t.code == ST_INVALID) begin
+        break_rule(j);
+        j.name = {j.name, " invalid"};
+      end
       if (t.code == ST_NO_BUFFER) no_buffer(j, cause, t.format);
       plan(j, t);
       submit(j, t.code);

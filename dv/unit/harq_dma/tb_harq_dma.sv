@@ -728,7 +728,7 @@ module tb_harq_dma;
     highest = 0;
     for (int col = 0; col < 68; col++) if (coverage[col]) highest = col;
     x.rows = (highest - kb + 1 < 4) ? 4 : highest - kb + 1;
-    if (x.rows > 68 - kb - (kb == 10 ? 16 : 0)) x.rows = 68 - kb - (kb == 10 ? 16 : 0);
+    if (x.rows > (job.desc.bg ? 42 : 46)) x.rows = job.desc.bg ? 42 : 46;
 
     // write errors: the pending header is burst 0, the final header comes last
     if (c.wr_error_burst >= 0 && c.wr_error_burst <= bursts + 1) x.status.flags[FL_WRITE_ERROR] = 1;
