@@ -10,6 +10,7 @@ rtl/if/sk_cap_if.sv
 rtl/if/sk_cbuf_if.sv
 rtl/if/sk_hd_if.sv
 rtl/if/sk_job_if.sv
+rtl/if/sk_trace_if.sv
 rtl/if/sk_ofs_load_if.sv
 rtl/ram/sk_ram_1p_macro.sv
 rtl/ram/sk_ram_1r1w_macro.sv

@@ -160,6 +160,11 @@ module sk_ldpc_top
       .rst_n(rst_n)
   );
 
+  sk_trace_if done_trace (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   logic   [          TIME_W-1:0]               time_now;
   logic                                        time_loaded;
   logic                                        axi_outstanding;
@@ -167,6 +172,7 @@ module sk_ldpc_top
   logic   [JOBS_IN_FLIGHT_W-1:0]               jobs_in_flight;
   logic                                        out_busy;
   logic                                        pair_disable;
+  logic                                        decode_busy;
 
   // APP-write observation points
   sides_t                                      mon_app_wr_valid;
@@ -246,6 +252,8 @@ module sk_ldpc_top
       .job_out        (ingest_job),
       .beat_out       (ingest_beat),
       .done_in        (done_job),
+      .done_trace     (done_trace),
+      .decode_busy    (decode_busy),
       .ofs_load       (ofs_load),
       .pair_disable   (pair_disable),
       .irq            (irq)
@@ -286,6 +294,7 @@ module sk_ldpc_top
       .cap_link    (cap_link),
       .hd          (hd),
       .pair_disable(pair_disable),
+      .decode_busy (decode_busy),
       .mon_wr_valid(mon_app_wr_valid),
       .mon_wr_job  (mon_app_wr_job),
       .mon_wr_col  (mon_app_wr_col),
@@ -304,6 +313,7 @@ module sk_ldpc_top
       .hd         (hd),
       .job_in     (output_job),
       .job_out    (done_job),
+      .trace_out  (done_trace),
       .m_hd_tvalid(m_hd_tvalid),
       .m_hd_tready(m_hd_tready),
       .m_hd_tdata (m_hd_tdata),

@@ -210,6 +210,9 @@ package sk_pkg;
   localparam logic [AXI_ID_W-1:0] AXI_ID_SOFT = 4'd2;
   localparam logic [AXI_ID_W-1:0] AXI_ID_CPL = 4'd3;
 
+  // a trace is one burst on the record writer's ID
+  localparam logic [AXI_LEN_W-1:0] AXI_LEN_TRACE = 8'd3;
+
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [2:0] AXI_SIZE_32B = 3'd5;
@@ -289,6 +292,8 @@ package sk_pkg;
     logic [CB_W-1:0]     cb_count;
     logic                sb_format;
     sb_levels_t          sb_levels;
+    logic                trace;
+    logic [ADDR_W-1:0]   trace_addr;
   } desc_t;
 
   localparam logic [1:0] CRC_NONE = 2'd0;
@@ -345,8 +350,46 @@ package sk_pkg;
     for (int i = 1; i < SB_LEVELS; i++) begin
       d.sb_levels[i] = raw[320+8*i+:MAG_W];
     end
+    d.trace      = raw[23];
+    d.trace_addr = {raw[416+:8], raw[384+:32]};
     return d;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Convergence trace
+  // ---------------------------------------------------------------------------
+  // Word i - 1 of a trace holds iteration i: flips(i) in bits 31:15 and
+  // unsat(i) in bits 14:0, summed over the job's own lanes.
+  localparam int TRACE_WORDS = ITER_MAX;
+  localparam int TRACE_INDEX_W = $clog2(TRACE_WORDS);
+  localparam int TRACE_WORD_W = 32;
+  localparam int TRACE_BYTES = TRACE_WORDS * TRACE_WORD_W / 8;
+  localparam int TRACE_BEATS = TRACE_BYTES / BEAT_BYTES;
+  localparam int TRACE_WORDS_PER_BEAT = TRACE_WORDS / TRACE_BEATS;
+  localparam int TRACE_ALIGN_W = $clog2(TRACE_BYTES);
+  localparam int TRACE_UNSAT_W = 15;
+  localparam int TRACE_FLIPS_W = 17;
+
+  // count bounds of one side and of a whole job
+  localparam int SIDE_UNSAT_MAX = NROW_MAX * HALF_LANES;
+  localparam int SIDE_FLIPS_MAX = EDGES_BG1 * HALF_LANES;
+  localparam int JOB_UNSAT_MAX = NROW_MAX * LANES;
+  localparam int JOB_FLIPS_MAX = EDGES_BG1 * LANES;
+  localparam int SIDE_UNSAT_W = $clog2(SIDE_UNSAT_MAX + 1);
+  localparam int SIDE_FLIPS_W = $clog2(SIDE_FLIPS_MAX + 1);
+
+  typedef struct packed {
+    logic [TRACE_FLIPS_W-1:0] flips;
+    logic [TRACE_UNSAT_W-1:0] unsat;
+  } trace_word_t;
+
+  typedef trace_word_t [TRACE_WORDS-1:0] trace_t;
+
+  // Cycles from a row's last APP write to its word in the trace slot
+  localparam int TRACE_LATENCY = 6;
+
+  // Record writer queue of handed-on jobs, traced or not
+  localparam int TRACE_QUEUE_DEPTH = 4;
 
   // ---------------------------------------------------------------------------
   // Job token, carried from stage to stage
@@ -378,6 +421,9 @@ package sk_pkg;
   // ---------------------------------------------------------------------------
   localparam int CPL_BYTES = 32;
   localparam int CPL_W = CPL_BYTES * 8;
+
+  // dw1 bit 26, set by the record writer after a trace write error
+  localparam int CPL_TRACE_ERROR = 58;
 
   function automatic logic [CPL_W-1:0] cpl_pack(input job_t job);
     logic [CPL_W-1:0] raw;
@@ -513,6 +559,13 @@ package sk_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_JOB_COUNT = 12'h084;
   localparam logic [APB_ADDR_W-1:0] REG_TIME_LO = 12'h088;
   localparam logic [APB_ADDR_W-1:0] REG_TIME_HI = 12'h08C;
+  localparam logic [APB_ADDR_W-1:0] REG_DECODE_COUNT = 12'h090;
+  localparam logic [APB_ADDR_W-1:0] REG_ITER_COUNT = 12'h094;
+  localparam logic [APB_ADDR_W-1:0] REG_ET_COUNT = 12'h098;
+  localparam logic [APB_ADDR_W-1:0] REG_CRC_FAIL_COUNT = 12'h09C;
+  localparam logic [APB_ADDR_W-1:0] REG_SKIP_COUNT = 12'h0A0;
+  localparam logic [APB_ADDR_W-1:0] REG_CAPPED_COUNT = 12'h0A4;
+  localparam logic [APB_ADDR_W-1:0] REG_BUSY_CYCLES = 12'h0A8;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h534B_4C44;
 
@@ -520,6 +573,7 @@ package sk_pkg;
   localparam int CTRL_ENABLE = 0;
   localparam int CTRL_RING_RESET = 1;
   localparam int CTRL_PAIR_DISABLE = 2;
+  localparam int CTRL_COUNT_CLEAR = 3;
 
   // STATUS bits
   localparam int STAT_IDLE = 0;

@@ -20,6 +20,9 @@ module sk_dec_core
     // pairing off (CTRL.pair_disable)
     input logic pair_disable,
 
+    // a decode runs on either side
+    output logic decode_busy,
+
     // APP write monitor, per side
     output sides_t                            mon_wr_valid,
     output logic   [ SIDES-1:0][JOB_ID_W-1:0] mon_wr_job,
@@ -404,5 +407,15 @@ module sk_dec_core
   assign mon_wr_row = commit_row;
   assign mon_wr_iter = commit_iter;
   assign mon_wr_data = app_new;
+
+  // ===========================================================================
+  // Trace statistics (not built yet)
+  // ===========================================================================
+  assign decode_busy = 1'b0;
+  assign hd.trace_valid = SIDES_NONE;
+  assign hd.trace_buf = 1'b0;
+  assign hd.trace_index = '0;
+  assign hd.trace_word = '0;
+  assign hd.trace_done = SIDES_NONE;
 
 endmodule

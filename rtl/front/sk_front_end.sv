@@ -38,6 +38,8 @@ module sk_front_end (
     sk_job_if.src         job_out,
     sk_beat_if.src        beat_out,
     sk_job_if.dst         done_in,
+    sk_trace_if.dst       done_trace,
+    input logic           decode_busy,
     sk_ofs_load_if.loader ofs_load,
 
     output logic pair_disable,
@@ -243,5 +245,9 @@ module sk_front_end (
   // pprot carries no meaning for this block
   logic unused_pprot;
   assign unused_pprot = ^pprot;
+
+  // trace queue and counters not built yet
+  logic unused_trace;
+  assign unused_trace = ^{done_trace.words, decode_busy};
 
 endmodule

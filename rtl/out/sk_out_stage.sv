@@ -11,6 +11,7 @@ module sk_out_stage
     sk_hd_if.output_stage hd,
     sk_job_if.dst         job_in,
     sk_job_if.src         job_out,
+    sk_trace_if.src       trace_out,
 
     output logic                  m_hd_tvalid,
     input  logic                  m_hd_tready,
@@ -424,5 +425,8 @@ module sk_out_stage
   assign release_buf   = head.hd_buf;
 
   assign busy          = (|token_valid) || o_valid;
+
+  // trace store not built yet
+  assign trace_out.words = '0;
 
 endmodule
