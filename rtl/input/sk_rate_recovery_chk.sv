@@ -17,7 +17,7 @@ module sk_rate_recovery_chk
     input logic                          rsp_valid,
     input logic                          rsp_ready,
     input logic [LLR_PER_BEAT*SUM_W-1:0] rsp_sum,
-    input logic [       LLR_PER_BEAT-1:0] rsp_hit,
+    input logic [      LLR_PER_BEAT-1:0] rsp_hit,
     input logic                          release_valid,
     input logic                          release_store,
     input logic [                   1:0] store_busy,
