@@ -47,11 +47,22 @@ REQUIRED = (
     "stored_write_waits_read",
     "stored_passed_over",
     "stored_pair",
+    "trace_decoded",
+    "trace_invalid",
+    "trace_no_data",
+    "trace_length_error",
+    "trace_deadline_skip",
+    "trace_bank_invalid",
+    "trace_no_buffer",
+    "trace_error",
+    "trace_queue_full",
+    "count_clear_record",
+    "count_clear_busy",
 )
 
-# Bins of the cross-feature regression: the job cross and the status code with
-# each event, less the bins that the specification rules out (Verification
-# Plan, sections 18 and 20.4)
+# Bins of the cross-feature regression: the job cross, the status code with
+# each event and the trace bins, less the bins that the specification rules
+# out (Verification Plan, sections 18, 20.4 and 21.4)
 XFEAT_CODES = ("decoded", "invalid", "no_data", "length_error", "deadline_skip", "bank_invalid",
                "no_buffer")
 XFEAT_EVERY_CODE = XFEAT_CODES
@@ -65,6 +76,8 @@ XFEAT_EVENT_CODES = {
     "reload_idle_bank": XFEAT_EVERY_CODE,
     "reload_busy_bank": XFEAT_EVERY_CODE,
     "stray": XFEAT_EVERY_CODE,
+    "trace_error_first": tuple(code for code in XFEAT_CODES if code != "invalid"),
+    "trace_error_last": tuple(code for code in XFEAT_CODES if code != "invalid"),
 }
 
 
@@ -90,6 +103,13 @@ def xfeat_bins():
                                 bins.append(f"xf_{kind}_{storage}_{term}_{paired}_{marked}_ofs{image}_{code}")
     for event, codes in XFEAT_EVENT_CODES.items():
         bins.extend(f"xfe_{event}_{code}" for code in codes)
+    for kind in ("stream", "stored"):
+        bins.extend(f"xft_{kind}_{code}" for code in XFEAT_CODES
+                    if xfeat_job_bin_allowed(kind, "alone", code))
+        bins.extend((f"xft_{kind}_unaligned", f"xft_{kind}_ignored_addr"))
+    bins.extend(f"xft_alone_{side}" for side in ("lower", "upper", "full"))
+    bins.extend(f"xft_pair_{side}" for side in ("lower", "upper"))
+    bins.extend(("xft_pair_one_traced", "xft_pair_both_traced", "xft_shared_area"))
     return bins
 
 

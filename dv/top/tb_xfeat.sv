@@ -30,11 +30,14 @@ package sk_tb_xfeat;
   localparam int EV_RELOAD_IDLE = 6;
   localparam int EV_RELOAD_BUSY = 7;
   localparam int EV_STRAY = 8;
-  localparam int EVENTS = 9;
+  localparam int EV_TRACE_FIRST = 9;
+  localparam int EV_TRACE_LAST = 10;
+  localparam int EVENTS = 11;
 
   localparam string EVENT_NAMES[EVENTS] = '{
       "read_error", "write_error_data", "write_error_header", "nodata_timeout", "time_forward",
-      "time_backward", "reload_idle_bank", "reload_busy_bank", "stray"
+      "time_backward", "reload_idle_bank", "reload_busy_bank", "stray", "trace_error_first",
+      "trace_error_last"
   };
   localparam string CODE_NAMES[CODES] = '{
       "decoded", "invalid", "no_data", "length_error", "deadline_skip", "bank_invalid", "no_buffer"
@@ -51,13 +54,15 @@ package sk_tb_xfeat;
     return code != ST_NO_BUFFER;
   endfunction
 
-  // Interface Specification, sections 9.3, 10.3, 10.5 and 19.3
+  // Interface Specification, sections 9.3, 10.3, 10.5, 19.3 and 20: an
+  // INVALID job writes no trace
   function automatic bit event_bin_allowed(int event_id, int code);
     case (event_id)
       EV_READ_ERROR: return code inside {ST_DECODED, ST_DEADLINE, ST_BANK_INVALID, ST_NO_BUFFER};
       EV_WRITE_DATA: return code inside {ST_DECODED, ST_DEADLINE, ST_BANK_INVALID};
       EV_WRITE_HEADER: return !(code inside {ST_INVALID, ST_NO_BUFFER});
       EV_TIMEOUT: return code inside {ST_INVALID, ST_NO_DATA};
+      EV_TRACE_FIRST, EV_TRACE_LAST: return code != ST_INVALID;
       default: return 1;
     endcase
   endfunction
@@ -77,6 +82,52 @@ package sk_tb_xfeat;
   function automatic string event_bin_name(int event_id, int code);
     return $sformatf("xfe_%s_%s", EVENT_NAMES[event_id], CODE_NAMES[code]);
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Trace bins
+  // ---------------------------------------------------------------------------
+  // Traced records by kind and code, with an INVALID caused by the trace_addr
+  // rule alone counted apart; untraced records that are not INVALID although
+  // dw12 and dw13 hold an unaligned address; traced DECODED records by pairing
+  // and side, less a paired full job (Interface Specification, section
+  // 17.1); pairs with one or both jobs traced; and two traced jobs on one area.
+  localparam int TRACE_AREAS = 512;
+
+  function automatic string trace_bin_name(int kind, int code);
+    return $sformatf("xft_%s_%s", KIND_NAMES[kind], CODE_NAMES[code]);
+  endfunction
+
+  function automatic string side_bin_name(int paired, sides_t sides);
+    string pairing = paired ? "pair" : "alone";
+    string side = sides == SIDES_FULL ? "full" : sides == SIDES_UPPER ? "upper" : "lower";
+    return $sformatf("xft_%s_%s", pairing, side);
+  endfunction
+
+  function automatic void trace_bins(ref string names[$]);
+    names.delete();
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int code = 0; code < CODES; code++)
+        if (job_bin_allowed(kind, 0, code)) names.push_back(trace_bin_name(kind, code));
+      names.push_back($sformatf("xft_%s_unaligned", KIND_NAMES[kind]));
+      names.push_back($sformatf("xft_%s_ignored_addr", KIND_NAMES[kind]));
+    end
+    names.push_back(side_bin_name(0, SIDES_LOWER));
+    names.push_back(side_bin_name(0, SIDES_UPPER));
+    names.push_back(side_bin_name(0, SIDES_FULL));
+    names.push_back(side_bin_name(1, SIDES_LOWER));
+    names.push_back(side_bin_name(1, SIDES_UPPER));
+    names.push_back("xft_pair_one_traced");
+    names.push_back("xft_pair_both_traced");
+    names.push_back("xft_shared_area");
+  endfunction
+
+  // cover points of the trace feature, printed by every run of the test
+  localparam int TRACE_POINTS = 11;
+  localparam string TRACE_POINT_NAMES[TRACE_POINTS] = '{
+      "trace_decoded", "trace_invalid", "trace_no_data", "trace_length_error",
+      "trace_deadline_skip", "trace_bank_invalid", "trace_no_buffer", "trace_error",
+      "trace_queue_full", "count_clear_record", "count_clear_busy"
+  };
 
   // one bin of the job cross, which a job is built to reach
   typedef struct {
@@ -136,10 +187,28 @@ package sk_tb_xfeat;
     int              strays_since_reset = 0;
     int              reset_at = -1;
 
+    // traces and counter clears (+trace=0 leaves both out); rules are
+    // planted only on an area that one job writes
+    int              trace_jobs = 1;
+    int              next_area = 0;
+    longint unsigned last_area;
+    bit              last_area_known = 0;
+    bit              area_ruled[longint unsigned];
+    longint          last_stray = -1;
+
+    // record writer traffic since the last reset, for the queue cover
+    int              log_seen = 0;
+    int              ring_writes = 0;
+    int              records_before = 0;
+    int              traces_open = 0;
+    bit              queue_full = 0;
+
     // counts of the run
     int              counts[string];
     int unsigned     job_hits[string];
     int unsigned     event_hits[string];
+    int unsigned     trace_hits[string];
+    int unsigned     points[string];
 
     function new(tb_env env);
       this.env = env;
@@ -149,6 +218,11 @@ package sk_tb_xfeat;
     function void count(string name);
       if (!counts.exists(name)) counts[name] = 0;
       counts[name]++;
+    endfunction
+
+    function void point(string name);
+      if (!points.exists(name)) points[name] = 0;
+      points[name]++;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -284,6 +358,7 @@ package sk_tb_xfeat;
       void'($value$plusargs("seed=%d", seed));
       void'($value$plusargs("stored=%d", stored_jobs));
       void'($value$plusargs("walk=%d", walk));
+      void'($value$plusargs("trace=%d", trace_jobs));
       env.test_name = "xfeat_random";
       build_targets();
 
@@ -300,6 +375,12 @@ package sk_tb_xfeat;
       env.load_transports();
       for (int p = 0; p < 6; p++) pool.push_back(env.new_buffer());
       start_banks();
+      if (trace_jobs) begin
+        log_seen = env.dram.log.size();
+        fork
+          watch_queue();
+        join_none
+      end
 
       while (walked < job_count) begin
         xf_target_t t;
@@ -376,6 +457,7 @@ package sk_tb_xfeat;
         env.host.set_pair_disable(!env.host.pair_disable);
         count("pair_disable_toggle");
       end
+      if (trace_jobs && rng.chance(4)) count_clear();
     endtask
 
     function void tag_pending(int event_id);
@@ -882,9 +964,10 @@ package sk_tb_xfeat;
     endtask
 
     // One descriptor rule broken. A stored job asks for new data in place of
-    // the qm and e rule, which does not apply to it.
+    // the qm and e rule, which does not apply to it. Rule 7 traces the job
+    // to an unaligned address.
     function void break_rule(tb_job j);
-      int rule = rng.range(0, j.tb_mark ? 6 : 5);
+      int rule = trace_jobs && rng.chance(25) ? 7 : rng.range(0, j.tb_mark ? 6 : 5);
       if (rule == 5 && !j.nibbles()) rule = j.stored ? 1 : 4;
       case (rule)
         0: j.zc = 17;
@@ -903,6 +986,10 @@ package sk_tb_xfeat;
         3: j.max_iter = 33 + rng.range(0, 30);
         4: j.sb_addr = j.sb_addr + 64 * rng.range(1, 7);
         5: j.sb_levels[3] = j.sb_levels[2];
+        7: begin
+          j.trace = 1;
+          j.trace_addr = fresh_area() + rng.range(1, TRACE_BYTES - 1);
+        end
         default: j.cb_index = j.cb_count + rng.range(0, 3);
       endcase
     endfunction
@@ -1005,7 +1092,9 @@ package sk_tb_xfeat;
     // Submission, strays and the no-data timeout
     // -------------------------------------------------------------------------
     task submit(tb_job j, int code);
-      bit stray = j.send_packet && rng.chance(5);
+      bit stray;
+      draw_trace(j, code);
+      stray = j.send_packet && rng.chance(5);
       job_code[j.job_id] = code;
       job_image[j.job_id] = bank_format[j.ofs_bank];
       if (!job_events.exists(j.job_id)) job_events[j.job_id] = 0;
@@ -1047,6 +1136,7 @@ package sk_tb_xfeat;
       tag_pending(EV_STRAY);
       count("stray");
       strays_since_reset++;
+      last_stray = env.sys.cycle;
       waited = 0;
       do begin
         queued = 0;
@@ -1079,6 +1169,140 @@ package sk_tb_xfeat;
     endtask
 
     // -------------------------------------------------------------------------
+    // Traces
+    // -------------------------------------------------------------------------
+    function longint unsigned fresh_area();
+      longint unsigned area = trace_area(next_area);
+      next_area = (next_area + 1) % TRACE_AREAS;
+      area_ruled.delete(area);
+      return area;
+    endfunction
+
+    // About half the jobs are traced, each to an area of its own or, one in
+    // ten, to the area of the traced job before it. One untraced job in four
+    // carries junk in dw12 and dw13. A trace write error on the first or last
+    // beat, or a slow write response, is planted only on an area of its own
+    // and only for a job that writes a trace. Errors come more often for the
+    // codes that the walk reaches least.
+    function void draw_trace(tb_job j, int code);
+      bit shared;
+      if (!trace_jobs || j.trace) return;
+      if (!rng.chance(50)) begin
+        if (rng.chance(25))
+          j.trace_addr = {8'(rng.range(0, 255)), 16'(rng.range(0, 65535)), 9'(rng.range(0, 511)),
+                          7'(rng.range(1, 127))};
+        return;
+      end
+      j.trace = 1;
+      shared = last_area_known && !area_ruled.exists(last_area) && rng.chance(10);
+      j.trace_addr = shared ? last_area : fresh_area();
+      last_area = j.trace_addr;
+      last_area_known = 1;
+      if (shared || code == ST_INVALID) return;
+      if (rng.chance(code == ST_DECODED ? 15 : 40)) begin
+        bit              last = rng.chance(50);
+        longint unsigned beat = j.trace_addr + (last ? BEAT_BYTES * (TRACE_BEATS - 1) : 0);
+        env.dram.error_at(beat, beat + BEAT_BYTES - 1, 1, 1);
+        area_ruled[j.trace_addr] = 1;
+        tag_job(j, last ? EV_TRACE_LAST : EV_TRACE_FIRST);
+        count(last ? "trace_error_last" : "trace_error_first");
+      end else if (rng.chance(5)) begin
+        env.dram.latency_at(j.trace_addr, j.trace_addr + TRACE_BYTES - 1, 1,
+                            rng.range(5000, 15000));
+        area_ruled[j.trace_addr] = 1;
+        count("trace_slow_response");
+      end
+    endfunction
+
+    function bit in_ring(longint unsigned addr);
+      return addr >= env.host.cring_base && addr < env.host.cring_base + 32 * env.host.cring_size;
+    endfunction
+
+    function bit in_trace(longint unsigned addr);
+      return addr >= trace_area(0) && addr < trace_area(TRACE_AREAS);
+    endfunction
+
+    // CTRL.count_clear, aimed at the write response of a record that is due,
+    // so that a clear and a record event can meet in one cycle. The access
+    // phase comes two cycles after the wait ends. A clear never follows a
+    // stray closely, since STRAY_COUNT counts the stray when it is drained.
+    task count_clear();
+      longint unsigned lo = env.host.cring_base;
+      longint unsigned hi = lo + 32 * env.host.cring_size;
+      longint          due = -1;
+      int              waited = 0;
+      bit              busy;
+      bit              record_met = 0;
+      if (last_stray >= 0 && env.sys.cycle - last_stray < 2000) return;
+      while (due < 0 && waited < 2000) begin
+        foreach (env.dram.b_q[i]) begin
+          tb_txn_t t = env.dram.b_q[i];
+          if (t.id == AXI_ID_CPL && t.addr >= lo && t.addr < hi && !t.err &&
+              t.due > env.sys.cycle + 2 && (due < 0 || t.due < due))
+            due = t.due;
+        end
+        if (due < 0) begin
+          @(posedge env.sys.clk);
+          waited++;
+        end
+      end
+      while (due >= 0 && env.sys.cycle < due - 2) @(posedge env.sys.clk);
+      busy = env.sb.decode_job != null && surely_running(env.sb.decode_job, 4);
+      env.host.write(REG_CTRL, env.host.ctrl_value | (1 << CTRL_COUNT_CLEAR));
+      strays_since_reset = 0;
+      for (int i = env.dram.log.size() - 1;
+           i >= 0 && env.dram.log[i].cycle >= env.host.access_cycle; i--) begin
+        tb_axi_event_t e = env.dram.log[i];
+        if (e.kind == LOG_B && e.id == AXI_ID_CPL && in_ring(e.addr) && !e.err &&
+            e.cycle == env.host.access_cycle)
+          record_met = 1;
+      end
+      tb_note($sformatf("XFEAT count_clear in cycle %0d%s%s", env.host.access_cycle,
+                        record_met ? ", with a record event" : "",
+                        busy ? ", while a decode runs" : ""));
+      count("count_clear");
+      if (record_met) point("count_clear_record");
+      if (busy) point("count_clear_busy");
+    endtask
+
+    // Jobs past their TLAST whose record address is not yet issued are in
+    // the record writer's queue or wait to enter it, so four of them while a
+    // trace lacks its write response mean a full queue. Record writes count
+    // from the last reset, and a record read by the host leaves the
+    // scoreboard's pending list.
+    task watch_queue();
+      forever begin
+        @(posedge env.sys.clk);
+        while (log_seen < env.dram.log.size()) begin
+          tb_axi_event_t e = env.dram.log[log_seen];
+          log_seen++;
+          if (e.id != AXI_ID_CPL) continue;
+          if (e.kind == LOG_AW && in_ring(e.addr)) ring_writes++;
+          if (e.kind == LOG_AW && in_trace(e.addr)) traces_open++;
+          if (e.kind == LOG_B && in_trace(e.addr)) traces_open--;
+        end
+        if (traces_open > 0) check_queue();
+        else queue_full = 0;
+      end
+    endtask
+
+    function void check_queue();
+      int  issued = ring_writes - (env.sb.records - records_before);
+      int  waiting = 0;
+      bit  full;
+      foreach (env.sb.pending[i]) begin
+        tb_job j = env.sb.pending[i];
+        if (i >= issued && j.tlast_cycle >= 0 && env.sys.cycle - j.tlast_cycle >= 4) waiting++;
+      end
+      full = waiting >= TRACE_QUEUE_DEPTH;
+      if (full && !queue_full) begin
+        tb_note($sformatf("XFEAT record writer queue full, %0d jobs past their packet", waiting));
+        point("trace_queue_full");
+      end
+      queue_full = full;
+    endfunction
+
+    // -------------------------------------------------------------------------
     // Reset in mid-traffic
     // -------------------------------------------------------------------------
     task mid_reset();
@@ -1091,6 +1315,13 @@ package sk_tb_xfeat;
       // the model dropped every job, and buffers are taken as memory holds them
       foreach (env.sb.finished[i]) env.sb.finished[i].handle = -1;
       env.dram.rules.delete();
+      env.dram.lat_rules.delete();
+      area_ruled.delete();
+      log_seen = env.dram.log.size();
+      ring_writes = 0;
+      records_before = env.sb.records;
+      traces_open = 0;
+      queue_full = 0;
       trailing.delete();
       strays_since_reset = 0;
       for (int c = 0; c < TB_CONTEXTS; c++) context_tb[c] = null;
@@ -1121,6 +1352,7 @@ package sk_tb_xfeat;
     // own, so that cover_summary requires them of the walk runs alone.
     function void report();
       int    job_bins = 0, job_seen = 0, event_bins = 0, event_seen = 0;
+      int    trace_seen, trace_bins_total;
       string tag = walk ? "COVER" : "COVER_INDEPENDENT";
       string mode = walk ? "walk" : "independent draws";
       foreach (env.sb.finished[i]) begin
@@ -1159,11 +1391,60 @@ package sk_tb_xfeat;
           event_bins++;
           if (n > 0) event_seen++;
         end
+      trace_report(tag, trace_seen, trace_bins_total);
       foreach (counts[name]) tb_note($sformatf("XFEAT %s %0d", name, counts[name]));
       tb_note($sformatf({"XFEAT %0d records, %s, job bins %0d of %0d hit, ",
-                         "event bins %0d of %0d hit, %0d cycles"}, env.sb.finished.size(),
-                        mode, job_seen, job_bins, event_seen,
-                        event_bins, env.sys.cycle));
+                         "event bins %0d of %0d hit, trace bins %0d of %0d hit, %0d cycles"},
+                        env.sb.finished.size(), mode, job_seen, job_bins, event_seen,
+                        event_bins, trace_seen, trace_bins_total, env.sys.cycle));
+    endfunction
+
+    function void trace_hit(string name);
+      trace_hits[name] = trace_hits.exists(name) ? trace_hits[name] + 1 : 1;
+    endfunction
+
+    // The trace bins from the records, and the feature's cover points, which
+    // are counted in every run of the test
+    function void trace_report(string tag, output int seen, output int total);
+      string names[$];
+      int    area_jobs[longint unsigned];
+      bit    recorded[int];
+      seen = 0;
+      foreach (env.sb.finished[i]) begin
+        tb_job j = env.sb.finished[i];
+        int    code = int'(j.record_raw[19:16]);
+        bit    unaligned = j.trace_addr[TRACE_ALIGN_W-1:0] != 0;
+        if (code >= CODES) continue;
+        if (j.trace) begin
+          point({"trace_", CODE_NAMES[code]});
+          if (j.record_raw[CPL_TRACE_ERROR]) point("trace_error");
+          if (code == ST_INVALID && unaligned)
+            trace_hit($sformatf("xft_%s_unaligned", KIND_NAMES[j.stored]));
+          else trace_hit(trace_bin_name(j.stored, code));
+          if (code == ST_DECODED) trace_hit(side_bin_name(j.paired, j.app_sides));
+          if (code != ST_INVALID && !unaligned)
+            area_jobs[j.trace_addr] = area_jobs.exists(j.trace_addr) ? area_jobs[j.trace_addr] + 1 : 1;
+        end else if (unaligned && code != ST_INVALID) begin
+          trace_hit($sformatf("xft_%s_ignored_addr", KIND_NAMES[j.stored]));
+        end
+        if (j.paired && j.partner != null && recorded.exists(j.partner.job_id)) begin
+          if (j.trace && j.partner.trace) trace_hit("xft_pair_both_traced");
+          else if (j.trace || j.partner.trace) trace_hit("xft_pair_one_traced");
+        end
+        recorded[j.job_id] = 1;
+      end
+      foreach (area_jobs[area]) if (area_jobs[area] > 1) trace_hit("xft_shared_area");
+
+      trace_bins(names);
+      total = names.size();
+      foreach (names[i]) begin
+        int unsigned n = trace_hits.exists(names[i]) ? trace_hits[names[i]] : 0;
+        $display("%s %s %0d", tag, names[i], n);
+        if (n > 0) seen++;
+      end
+      foreach (TRACE_POINT_NAMES[i])
+        $display("COVER %s %0d", TRACE_POINT_NAMES[i],
+                 points.exists(TRACE_POINT_NAMES[i]) ? points[TRACE_POINT_NAMES[i]] : 0);
     endfunction
   endclass
 
