@@ -2595,3 +2595,414 @@ halt of a stored job did not fire ``a_stored_no_read_after_event`` in the
 HARQ unit test or in stored_read_error on either build. The walk stops at the error beat and the
 DMA aborts the reader a few cycles later, so a read slot seldom frees in
 between, and row c44 breaks the rule by starting the reader again instead.
+
+21. Convergence Trace and Decode Counters
+=========================================
+
+The checks and tests of this section cover the convergence trace and the
+decode counters (Skerryn-LDPC Interface Specification, sections 4.3, 4.8, 6.3
+and 20, Numerics Specification, section 7, and "Decode timing", section 10).
+They were written from the specification ahead of the RTL and run in
+``make test`` like those of the sections above. With the trace bit 0 on every
+job a test keeps its expected results, apart from trace_error, which must be
+0 in every record, and the counter check of section 21.1, which joins the end
+of every test that ends idle.
+
+21.1 Checks
+-----------
+
+The bit-true model computes the trace of every job from its own decode. For
+each row whose writes take effect it counts, over lanes 0 to Zc - 1 of the
+job, the lanes whose written APP signs have odd parity and the (edge, lane)
+pairs whose written sign differs from the sign read for that edge in that
+row, the two quantities that its termination test reads (Numerics
+Specification, sections 5.1 and 7). The counts are taken by the iteration of
+the write, so an iteration that termination cancels adds nothing, and a
+layer-level stop after position b leaves the counts of positions 0 to b in the
+last word. The model packs word i - 1 as flips(i) in bits 31:15 and unsat(i)
+in bits 14:0, sets the words past iters to 0 and every word to 0 unless the
+job is DECODED. The model has no lanes beyond the job's own, so a half job is
+counted the same on either side of the block and in a pair or alone. The
+descriptor check of the model applies the trace_addr rule to stream and
+stored jobs alike.
+
+The testbench packs trace in dw0 bit 23 and trace_addr in dw12 and dw13 bits
+7:0. Trace areas are taken from a region of DRAM that no ring, soft buffer or
+offset image of any test uses, 128 bytes an area, so area n lies at the
+region's base plus 128 n. The scoreboard adds the checks below, which every
+top-level test makes without a call from the test.
+
+=============================  ==================================================
+Item                           Check
+=============================  ==================================================
+trace burst                    every job with trace 1 that is not INVALID, while
+                               the record writer is not halted by a record
+                               write error, gets exactly one write burst on ID
+                               3 at trace_addr, with awlen 3, awsize 5, INCR
+                               and all strobes, issued before the AW of its
+                               record
+record after trace             the record's AW follows the write response of the
+                               job's trace burst
+trace words                    the four W beats of the burst, word 8j + m in bits
+                               32m + 31 to 32m of beat j, equal the model's 32
+                               words, taken as the beats cross the W channel, so
+                               a later trace to the same area cannot hide them
+trace_error                    record dw1 bit 26 is 1 exactly when the job's
+                               trace burst had a response other than OKAY, and 0
+                               in the record of every job that wrote no trace
+no trace                       no burst for a job with trace 0, an INVALID job
+                               (an unaligned trace_addr included), or any job
+                               after a record write error's response
+writes in place                no write of the block reaches a byte outside the
+                               rings, the soft buffers and the trace areas of
+                               the traced jobs that are not INVALID
+NOT_CONFIRMED                  on every DECODED record with et_layer 0 or
+                               et_enable 0, NOT_CONFIRMED is 0 exactly when the
+                               model's word of the last iteration run is 0
+counters                       at the end of every test that ends idle, the nine
+                               counters are read over APB and compared with the
+                               records whose write response came after the last
+                               reset and the last count_clear, an event in the
+                               clear's cycle counting after it
+BUSY_CYCLES                    the same read against the sum over the decode
+                               starts after that point of T(bg, R, k, b) from the
+                               published tables, the larger of the two for a
+                               pair, 0 for a skipped job and for a start that
+                               decodes nothing
+=============================  ==================================================
+
+The counter check sees count_clear through the host model, which passes every
+CTRL write with its access cycle to the scoreboard. A test can also make the
+check at any idle point by calling host.check_counters. After a record write
+error the six record counters must stop with the records, while BUSY_CYCLES
+goes on with the decodes. The counters must read 0 after every reset, and a
+write to any of them must give PSLVERR.
+
+21.2 Top-level tests
+--------------------
+
+The top-level tests of the feature are listed below. They run on the layout
+build unless marked as product runs. Every job in them is traced unless the
+stimulus says otherwise.
+
+=======================  =======================================================  ========================
+Test                     Stimulus                                                 Checks
+=======================  =======================================================  ========================
+trace_cap                decodes of both graphs that run to their cap, with       trace words, words past
+                         et_enable 0 and with early termination that never        iters 0, NOT_CONFIRMED
+                         passes, at caps of 1, 8, 31 and 32 iterations            rule
+trace_early_term         iteration-level termination with min_iter 1 to 3, on     last word 0 with
+                         codewords that pass at once and after several            EARLY_TERM, trace words
+                         iterations
+trace_layer_stop         layer-level stops after positions 0, R - 1 and one       last word of positions
+                         between, on both graphs, and a stop that min_iter        0 to b, trace words
+                         defers
+trace_time_load          time loads during decodes, forward so that a boundary    trace words up to the
+                         check ends a decode and backward, with the counter       boundary, BUSY_CYCLES
+                         check after each                                         equal to T (C3)
+trace_no_decode          traced jobs that end NO_DATA, LENGTH_ERROR,              all-zero traces written,
+                         DEADLINE_SKIP, BANK_INVALID and NO_BUFFER, and INVALID   no trace for INVALID,
+                         jobs by rules other than trace_addr                      counters
+trace_unaligned          trace 1 with trace_addr bits 6:0 of 1, 64 and 127, on    INVALID, no trace, area
+                         stream and stored jobs, and trace 0 with junk in dw12    untouched, the trace 0
+                         and dw13                                                 jobs DECODED
+trace_stored             stored jobs of both formats, decoded, skipped and        trace words, all-zero
+                         NO_BUFFER, and a stored job with its writer's settings   traces, the stored
+                                                                                  job's trace equal to
+                                                                                  the writer's
+trace_pairs              pairs with both jobs traced, with one, and with neither  each job's own trace,
+                         in both orders, pairs whose jobs stop at different       record order, model
+                         iterations and positions, and a pair with one job
+                         skipped
+trace_upper_alone        with pair_disable 1, two half jobs of the same size,     the upper job's words
+                         the second decoding alone in the upper side, on BG2      over its own lanes,
+                         and BG1                                                  NOT_CONFIRMED rule (C1)
+trace_pair_partner_rows  a half job alone in the upper side because the half job  the words of both jobs
+                         before it differs in R, and a pair behind it             (C1)
+trace_bg1_r46            product build: BG1 half jobs with R 46 and 32            trace words of every
+                         iterations, alone and in a pair, whose short packets     iteration, hand-on
+                         reach the hand-off soon after their finish               after the last word (C2)
+trace_one_beat           one-beat packets at Zc 2 on both graphs with one to      trace words, hand-on
+                         three iterations, back to back, with the output ready    after the last word (C2)
+trace_slow_response      a traced job with its trace response held 2,000 cycles,  later records wait in
+                         then untraced jobs, and the same run untraced            order, decode starts of
+                                                                                  the untraced jobs as in
+                                                                                  the untraced run until
+                                                                                  the queue is full (C4)
+trace_error_first        a write error on the first beat of a trace, with later   trace_error in that
+                         traced and untraced jobs queued                          record only, no other
+                                                                                  change
+trace_error_last         the same with the error on the last beat                 as trace_error_first
+trace_after_cpl_error    a record write error with traced jobs in the record      no trace after the
+                         writer's queue and handed on later                       error response, record
+                                                                                  counters stop,
+                                                                                  BUSY_CYCLES goes on
+count_clear_mid          count_clear in mid-traffic, in the cycle of a record     counters after each
+                         event and in a busy cycle, together with ring_reset,     clear, PSLVERR on
+                         and writes to every counter                              counter writes
+trace_reset_mid          a reset in the middle of a trace burst, an APB access    reset, first-cycle
+                         in the first cycle after it, and the job posted again    access, counters 0,
+                                                                                  trace written again
+throughput_trace         product build: the jobs of throughput, every one traced  throughput
+pair_throughput_trace    product build: back-to-back pairs at the largest half    throughput
+                         size, every job traced
+throughput_stored_trace  product build: the jobs of throughput_stored, every one  throughput
+                         traced
+trace_rate               product build: back-to-back smallest jobs (BG2, Zc 2,    run cycles within 10%
+                         R 4, one iteration), every job traced and none traced,   of the untraced run
+                         at the testbench's default memory latency
+trace_rate_stored        product build: the same with stored jobs                 run cycles within 10%
+                                                                                  of the untraced run
+=======================  =======================================================  ========================
+
+Each test checks its premise on the model and the ports. In trace_cap at
+least one job must reach 32 iterations, and in trace_early_term one job must
+end after more than one iteration. In trace_layer_stop each position listed
+must be the stop position of at least one decode, with a nonzero last word of
+fewer counts than a full iteration would give. In trace_upper_alone and
+trace_pair_partner_rows the upper job's APP writes must lie in the upper side
+with the paired bit 0 in its record, and its model words must not all be 0. In
+trace_bg1_r46 and trace_one_beat the TLAST of some job must come before its
+finish cycle plus Λ, so that a hand-off that does not wait for the last word
+would be seen. In trace_slow_response the trace response must come after the
+record of at least three later jobs would have been written in the untraced
+run. In trace_error_first and trace_error_last the error beat must be the
+first or the last beat of the burst, and in trace_reset_mid the reset must
+fall between the trace's first and last W beat. In count_clear_mid one clear
+must share its access cycle with a record event and one with a busy cycle.
+
+throughput_trace, pair_throughput_trace and throughput_stored_trace keep the
+limit of throughput, so completions come no further apart than T + 64 cycles,
+and exact timing holds on every job. trace_rate and trace_rate_stored run the
+same jobs twice, once traced and once untraced, and pass when the traced run
+ends within 10% of the cycles of the untraced run. Each prints its figures on
+lines starting with ``THROUGHPUT``.
+
+21.3 Unit tests
+---------------
+
+The decoder-core testbench adds the case trace_slots, which compares every
+trace slot write (trace_valid, trace_buf, trace_index and trace_word) with
+its layered reference in value and cycle, no earlier than Λ after the row's
+last APP write. It runs full jobs, whose sum of both sides must go to the
+lower slot, half jobs alone on either side, pairs whose jobs end at different
+iterations and positions, a pair with one job skipped, a layer-level stop, a
+boundary stop after a time load, BG1 at R = 46 at the build's largest half
+size, and Zc = 2. It also checks that trace_done pulses once per decoded job
+side, no later than the job's finish plus Λ - 1, and that decode_busy is 1 in
+exactly T(bg, R, k, b) cycles of each decode start, the larger for a pair and
+0 for a start that decodes nothing.
+
+The output-stage testbench adds the cases below.
+
+=======================  =============================================================
+Case                     Checks
+=======================  =============================================================
+trace words              the 32 words at each hand-off from the slot side of the
+                         job's buffer (lower for a full or lower job, upper for an
+                         upper job), words past iters 0, and all 0 unless DECODED
+settled slot             a traced DECODED job is handed on only once its slot is
+                         settled, with trace_done held back past TLAST, and a
+                         slot's flag clears at the claim of its buffer
+untraced hand-on         the hand-on cycles of untraced jobs equal those of the same
+                         run without the trace store
+slot reuse               a slot's next job writes its first word only after the
+                         hand-on of the job before it, with the output held
+=======================  =============================================================
+
+The front-end testbench adds the cases below.
+
+=======================  =============================================================
+Case                     Checks
+=======================  =============================================================
+trace descriptors        trace_addr aligned and unaligned with trace 1, junk in dw12
+                         and dw13 with trace 0, on stream and stored jobs, in the
+                         nine check cycles
+trace bursts             burst fields and beat layout, traces in job order, W beats
+                         in AW order with one write on the W channel at a time, a
+                         record before a trace when both are ready
+record order             a record only after its trace's response and only for the
+                         oldest job, later traces issued while an earlier record
+                         waits, at most four records and four traces outstanding
+queue acceptance         an untraced job at an empty queue taken only when its
+                         record can issue at once, any other job while the queue
+                         has room, and the queue full with hand-ons held
+trace errors             trace_error from a response other than OKAY on either
+                         burst, no effect on later jobs
+record write error       the queue dropped without trace or record, descriptor
+                         entries given back, no trace after the error response
+counters                 each counter at its event, ITER_COUNT by iters, count_clear
+                         alone and with an event in its cycle, ring_reset without
+                         effect, PSLVERR on counter writes, BUSY_CYCLES from
+                         decode_busy after a record write error
+=======================  =============================================================
+
+21.4 Cross-feature regression
+-----------------------------
+
+xfeat_random traces about half its jobs. Each traced job gets a trace area of
+its own, or, one traced job in ten, the area of the traced job before it, so
+that two jobs share an area. One untraced job in four carries junk in dw12
+and dw13, with trace_addr bits 6:0 not 0. An INVALID target breaks the
+trace_addr rule in one job of four, with trace 1 and an unaligned address on
+an area of its own and no other rule broken. Of the traced jobs that write a
+trace, 15% of those planned DECODED and 40% of the others get a write error on
+the first or the last beat of their area through the DRAM model's error rule,
+and 5% of the rest a write response held 5,000 to 15,000 cycles. Errors and
+held responses are planted only on an area that no other job uses, and a
+reset clears them with the other planted errors. In 4% of the steps
+CTRL.count_clear is written. The clear waits up to 2,000 cycles for the write
+response of a record that the DRAM model holds and is aimed at its cycle, so
+that some clears meet a record event in their access cycle. No clear comes
+within 2,000 cycles of a stray packet, because STRAY_COUNT counts a stray at
+its drain. STRAY_COUNT is then expected from the strays after the last reset
+or clear. The option ``+trace=0`` draws no trace, no junk and no clear, and
+draws the same random numbers as the test did before the feature, for a tree
+whose block does not yet take traces.
+
+The trace and its events are drawn on their own in every job, outside the
+walk, and the bins below are counted on the records of the run, printed and
+summed with the bins of section 18.4. The job cross is unchanged.
+
+==============================================  =======  ========================================
+Bins                                            Count    Status
+==============================================  =======  ========================================
+traced, stream, DECODED, INVALID by another     6        required
+rule, NO_DATA, LENGTH_ERROR, DEADLINE_SKIP or
+BANK_INVALID
+traced, stored, DECODED, INVALID by another     5        required
+rule, DEADLINE_SKIP, BANK_INVALID or NO_BUFFER
+traced, INVALID by the trace_addr rule alone,   2        required
+stream or stored
+untraced, an unaligned trace_addr, any code     2        required
+but INVALID, stream or stored
+traced, DECODED, alone, lower, upper or full    3        required
+side
+traced, DECODED, paired, lower or upper side    2        required
+pair with one job traced, pair with both        2        required
+traced
+two traced jobs that are not INVALID on one     1        required
+area
+traced, stream, NO_BUFFER                       1        ruled out as in section 20.4
+traced, stored, NO_DATA or LENGTH_ERROR         2        ruled out as in section 20.4
+traced, DECODED, paired, full job               1        ruled out: only half jobs pair
+                                                         (Interface Specification, section 17.1)
+==============================================  =======  ========================================
+
+The side is that of the job's APP writes (section 2.2), so it is counted on
+DECODED records only, which are also the only ones whose words can be other
+than 0. The event cross of section 18.4 gains two events, a trace write error
+on the first beat and one on the last beat, each required with every code but
+INVALID and ruled out with INVALID, because an INVALID job writes no trace
+(Interface Specification, section 20.1). A trace write error is counted for
+the job whose area carries the planted error. The event cross then has 61
+required bins, and ``cover_summary`` requires 444 bins of this test. The soak
+of section 18.1 counts the trace bins with the job bins in its summary line.
+
+The walk does not steer these draws. Their rates are set so that the ten walk
+runs reach every trace bin, the rarest codes taking the higher error rate. A
+half job decodes alone in the upper side whenever it is loaded behind a half
+job that is still loading or loaded and does not pair with it (Interface
+Specification, section 17.2), which the pool's random geometry gives often.
+
+A watcher of the record writer counts, at the ports, the jobs whose TLAST was
+accepted at least four cycles earlier and whose record's write address has not
+been issued. Record writes are counted from the last reset, and the jobs are
+those of the scoreboard's pending list in job order. Four such jobs while a
+trace lacks its write response can only be held by a full queue, which the
+cover point trace_queue_full counts. The held trace responses feed it.
+
+21.5 Cover points
+-----------------
+
+The cover points below belong to the list of section 5 and gate
+``cover_summary`` like the others. xfeat_random counts them in every run, the
+trace per code and trace_error from the records, and the others from the
+ports and the DRAM model.
+
+================================  =================================================
+Cover point                       Counted when
+================================  =================================================
+trace_decoded, trace_invalid,     a job with trace 1 ends with that code
+trace_no_data,
+trace_length_error,
+trace_deadline_skip,
+trace_bank_invalid,
+trace_no_buffer
+trace_error                       a record carries trace_error
+trace_queue_full                  four jobs past their TLAST lack their record's
+                                  write address while a trace lacks its write
+                                  response
+count_clear_record                a record's write response with OKAY comes in
+                                  the access cycle of a count_clear
+count_clear_busy                  a count_clear comes while a decode surely runs
+                                  on (section 18.3)
+================================  =================================================
+
+21.6 Checker assertions
+-----------------------
+
+The checkers of the statistics unit, the output stage and the front end gain
+the assertions below, which every test runs. Each gets one row of the checker
+fault table, whose fault is listed beside it and whose test must fire it under
+``make checker-faults``. The rows take their line numbers when the RTL lands.
+
+======================================  ================  ==================================  ==============
+Holds when                              Checker           Planted fault                       Test
+======================================  ================  ==================================  ==============
+each side's unsat and flips sums stay   statistics unit   a flip sum that adds the parity     unit dec_core
+within 46 and 316 times LANES/2, and                      tree as well
+the word fields within the job's
+bounds
+no slot write outside a decode          statistics unit   a slot write enable not gated by    unit dec_core
+                                                          the decode
+trace_done once per decoded job side    statistics unit   trace_done at every row end         unit dec_core
+NOT_CONFIRMED is 0 exactly when the     output stage      a last-word index one too high      unit out_stage
+last word is 0, on DECODED jobs with
+et_layer 0 or et_enable 0
+a slot is read only when settled        output stage      a hand-on that ignores the settled  unit out_stage
+                                                          flag
+words past iters are 0, and all words   output stage      the words past iters passed on      unit out_stage
+0 unless DECODED
+no write to a settled slot              output stage      the settled flag not cleared at     unit out_stage
+                                                          the claim
+a trace burst at trace_addr, awlen 3,   front end         awaddr taken from the record's      unit front_end
+aligned                                                   ring slot
+a traced record only after its trace's  front end         a record that does not wait for     unit front_end
+write response                                            the trace response
+no trace for an INVALID job             front end         the INVALID code left out of the    unit front_end
+                                                          trace condition
+no trace after a record write error     front end         the halt left out of the trace      unit front_end
+                                                          issue
+records in job order                    front end         a record issued from any job whose  unit front_end
+                                                          trace has its response
+at most four record writes and four     front end         a trace limit of five               unit front_end
+traces outstanding
+======================================  ================  ==================================  ==============
+
+21.7 Mutants
+------------
+
+About eight rows will be drawn over the lines of the shipped RTL that the
+feature adds or changes, with ``scripts/mutants.py draw`` and ``--since`` at
+the last commit before it, and committed to ``dv/mutants.tsv`` before any of
+them runs (section 11). Their table is added here when they are drawn.
+
+21.8 Design review findings
+---------------------------
+
+The findings of the design review on this feature (Skerryn-LDPC Design
+Review, findings C1 to C4) are covered by the tests below.
+
+=======  =========================================================================
+Finding  Covered by
+=======  =========================================================================
+C1       trace_upper_alone and trace_pair_partner_rows, the NOT_CONFIRMED check of
+         the scoreboard, the bins of traced DECODED jobs alone in the upper side
+         (section 21.4)
+C2       trace_bg1_r46 and trace_one_beat, the decoder-core case trace_slots at
+         R = 46 and Zc = 2
+C3       the counter check at the end of every test that ends idle, and
+         trace_time_load
+C4       trace_slow_response, trace_rate and trace_rate_stored
+=======  =========================================================================
