@@ -28,6 +28,10 @@ position or, to halve the buffer and its DRAM traffic, at 4 bits a position as
 a code into a table of levels that its descriptor carries (section 10). A
 stored job takes no packet and decodes the soft buffer as DRAM holds it, with
 its own offset bank, iteration limits and termination settings (section 19).
+A job can also ask for a convergence trace, which gives for every iteration
+the number of unsatisfied checks and of sign flips and is written to DRAM
+ahead of the job's record, and block counters give the rates of decodes,
+iterations and outcomes over all jobs (section 20).
 
 Both base graphs and every lifting size up to the build's largest are
 supported. The two builds differ only in the parameters below.
@@ -125,7 +129,8 @@ ID    Requester                        Traffic
 0     descriptor reader                reads of 2 beats
 1     offset loader                    reads of up to 16 beats
 2     soft-buffer DMA                  reads and writes of up to 16 beats
-3     completion writer                writes of 1 beat
+3     completion writer                writes of 1 beat (records) and 4
+                                       beats (traces)
 ====  ===============================  ==========================================
 
 3. Clock, Reset and Time Base
@@ -144,18 +149,21 @@ At the end of a reset cycle all state returns to its reset value. This covers
 the registers of section 4, the descriptor queue, the job stages, the
 deinterleave stores' ownership, the soft-buffer ordering table, the offset bank
 valid and format bits, the APP half banks, the loaded queue, the
-hard-decision buffers, the four transport-block contexts, every counter and
-the time counter. Queued jobs are dropped without a completion record, and a
-partly sent output packet is abandoned without TLAST. A pair in mid-decode is
-dropped like any other running job (section 17.7). Every transport-block
-context is closed, so an open transport block is dropped without a flag
-(section 18.7).
+hard-decision buffers and their trace slots, the record writer's queue, the
+four transport-block contexts, every counter and the time counter. Queued jobs
+are dropped without a completion record, and a partly sent output packet is
+abandoned without TLAST. A pair in mid-decode is dropped like any other
+running job (section 17.7). Every transport-block context is closed, so an
+open transport block is dropped without a flag (section 18.7).
 
 Outstanding AXI transactions are abandoned. A response that arrives after reset
 for a transaction issued before it would be taken for a new transaction, so
 the AXI interconnect and the memory behind it must be reset together with the
-block. The demapper stream source and the output sink are expected to restart
-their packets after a reset.
+block. A reset in the middle of a trace burst is no different. The burst is
+abandoned with the rest of the block's state, the trace area keeps whatever
+beats reached memory, and the job leaves no record (section 20.6). The
+demapper stream source and the output sink are expected to restart their
+packets after a reset.
 
 In the first cycle with ``rst_n`` high every port works normally and every
 register reads its reset value. An APB access phase in that cycle completes
@@ -198,7 +206,7 @@ Address  Name               Access  Reset        Description
 =======  =================  ======  ===========  ===================================
 0x000    ID                 RO      0x534B4C44   block identifier ("SKLD")
 0x004    CONFIG             RO      build        build parameters
-0x008    CTRL               RW/W1S  0x00000000   enable, ring reset and pairing
+0x008    CTRL               RW/W1S  0x00000000   enable, ring reset, pairing, clear
 0x00C    STATUS             RO      0x00000001   idle, fatal and offset bank state
 0x010    INT_STATUS         W1C     0x00000000   interrupt causes
 0x014    INT_ENABLE         RW      0x00000000   interrupt enables
@@ -221,6 +229,13 @@ Address  Name               Access  Reset        Description
 0x084    JOB_COUNT          RO      0x00000000   completion records written
 0x088    TIME_LO            RO      0x00000000   time counter [31:0]
 0x08C    TIME_HI            RO      0x00000000   time counter [63:32]
+0x090    DECODE_COUNT       RO      0x00000000   records with DECODED
+0x094    ITER_COUNT         RO      0x00000000   iterations of those records
+0x098    ET_COUNT           RO      0x00000000   records with EARLY_TERM
+0x09C    CRC_FAIL_COUNT     RO      0x00000000   records with CRC_FAIL
+0x0A0    SKIP_COUNT         RO      0x00000000   records with DEADLINE_SKIP
+0x0A4    CAPPED_COUNT       RO      0x00000000   records with CAPPED
+0x0A8    BUSY_CYCLES        RO      0x00000000   cycles in which a decode runs
 =======  =================  ======  ===========  ===================================
 
 Every other address in the 4 KiB space is unmapped. Bits not listed in the
@@ -243,8 +258,8 @@ Bits     Field        Access  Description
 4.3 CTRL
 --------
 
-CTRL enables descriptor fetching, resets the ring pointers and can turn pair
-decoding off.
+CTRL enables descriptor fetching, resets the ring pointers, can turn pair
+decoding off and clears the counters.
 
 =====  ============  ======  =====  ===========================================
 Bit    Field         Access  Reset  Description
@@ -252,6 +267,7 @@ Bit    Field         Access  Reset  Description
 0      enable        RW      0      1 lets the block fetch descriptors
 1      ring_reset    W1S     0      clears the four ring pointers (see below)
 2      pair_disable  RW      0      1 makes every job decode alone
+3      count_clear   W1S     0      clears the nine counters (see below)
 =====  ============  ======  =====  ===========================================
 
 Clearing enable stops the fetching of new descriptors. A descriptor read
@@ -268,6 +284,18 @@ pair_disable is sampled at every decode start (section 17.3). Setting it
 keeps later decode starts from forming a pair and leaves a running pair
 untouched. Because the bit resets to 0, pairing is on after reset, and a CTRL
 write that sets only enable leaves it on.
+
+A 1 written to count_clear sets STRAY_COUNT, JOB_COUNT and the seven counters
+of section 4.8 from DECODE_COUNT to BUSY_CYCLES to 0 at the end of the access
+cycle. An event counted in that same cycle is counted after the clear, so the
+counter then reads 1, ITER_COUNT reads the iters of the record and BUSY_CYCLES
+reads 1. The clear takes effect whether or not STATUS.idle is 1 and is never
+an error. While jobs are running, the counters then hold only the events after
+the clear: a record whose write response comes after it is counted although
+its job started before it, and a decode that runs across it adds only its
+cycles after it to BUSY_CYCLES. count_clear acts independently of the other
+bits of the same write. CTRL.ring_reset does not change the counters, and only
+count_clear and a reset clear them.
 
 4.4 STATUS
 ----------
@@ -369,15 +397,32 @@ the access cycle and copies time[63:32] of the same cycle to a holding
 register, which TIME_HI returns. A TIME_HI read without a preceding TIME_LO read
 returns the holding register as it stands (0 after reset).
 
+The record event of a job is the cycle in which its record's write response
+arrives with OKAY while STATUS.fatal_cpl is 0, the event that advances
+CRING_TAIL (section 7). JOB_COUNT and six of the counters below add at the
+record event (section 20.5). The flags CRC_FAIL, EARLY_TERM and CAPPED are set
+only with DECODED (section 13.1).
+
 ================  ======  =====================================================
 Register          Access  Description
 ================  ======  =====================================================
 NODATA_TIMEOUT    RW      no-data timeout in cycles, 0 disables it (section 9.3)
 STRAY_COUNT       RO      +1 for every stray packet drained
-JOB_COUNT         RO      +1 for every completion record written without error
+JOB_COUNT         RO      +1 at every record event
 TIME_LO           RO      time counter bits 31:0
 TIME_HI           RO      time counter bits 63:32, as held by the TIME_LO read
+DECODE_COUNT      RO      +1 at the record event of a DECODED job
+ITER_COUNT        RO      + iters at the record event of a DECODED job
+ET_COUNT          RO      +1 at a record event whose status has EARLY_TERM
+CRC_FAIL_COUNT    RO      +1 at a record event whose status has CRC_FAIL
+SKIP_COUNT        RO      +1 at the record event of a DEADLINE_SKIP job
+CAPPED_COUNT      RO      +1 at a record event whose status has CAPPED
+BUSY_CYCLES       RO      +1 in every cycle in which the decoder runs a decode
+                          (section 20.5)
 ================  ======  =====================================================
+
+STRAY_COUNT, JOB_COUNT and the seven counters from DECODE_COUNT to
+BUSY_CYCLES are cleared by CTRL.count_clear (section 4.3).
 
 5. APB Behaviour
 ================
@@ -399,8 +444,10 @@ Transfer                                           Result
 =================================================  ===============================
 read or write of an unmapped address               PSLVERR, read data 0
 write to ID, CONFIG, STATUS, DRING_HEAD,           PSLVERR, no effect
-CRING_TAIL, STRAY_COUNT, JOB_COUNT, TIME_LO or
-TIME_HI
+CRING_TAIL, STRAY_COUNT, JOB_COUNT, TIME_LO,
+TIME_HI, DECODE_COUNT, ITER_COUNT, ET_COUNT,
+CRC_FAIL_COUNT, SKIP_COUNT, CAPPED_COUNT or
+BUSY_CYCLES
 write to DRING_BASE_LO/HI, DRING_SIZE,             PSLVERR, no effect
 CRING_BASE_LO/HI or CRING_SIZE while STATUS.idle
 is 0
@@ -458,6 +505,7 @@ dw0    19      et_layer     1 = termination after any row, with et_enable 1
 dw0    21:20   crc_type     0 none, 1 CRC24A, 2 CRC24B, 3 CRC16
 dw0    22      stored       1 = decode the stored soft buffer, no packet
                             (section 19)
+dw0    23      trace        1 = write the job's convergence trace (section 20)
 dw0    27:24   qm           bits per symbol Qm
 dw0    29:28   rv           redundancy version 0 to 3
 dw0    31      ofs_bank     offset bank 0 or 1
@@ -484,6 +532,8 @@ dw11   4:0     L4           level 4
 dw11   12:8    L5           level 5
 dw11   20:16   L6           level 6
 dw11   28:24   L7           level 7
+dw12   31:0    trace_addr   trace address bits 31:0
+dw13   7:0     trace_addr   trace address bits 39:32
 =====  ======  ===========  ======================================================
 
 Level L\ :sub:`i` is held in bits 4:0 of descriptor byte 40 + i. The levels of
@@ -511,12 +561,17 @@ sb_addr        bits 8:0 are 0 (512-byte aligned)
 L1 to L7       with sb_format 1, 0 < L1 < L2 < ... < L7 (L7 <= 31 holds by
                width)
 stored         with stored 1, new_data is 0
+trace_addr     with trace 1, bits 6:0 are 0 (128-byte aligned)
 =============  ==============================================================
 
 Every value of bg, et_enable, et_layer, crc_type, rv, ofs_bank, llr_scale,
-deadline, tb_mark, tb_context and sb_format is valid, and so is every
+deadline, tb_mark, tb_context, sb_format and trace is valid, and so is every
 combination of new_data and stored other than both 1. With et_enable 0 the
 value of et_layer has no effect. Job IDs need not be unique.
+
+With trace 0, dw12 and dw13 are ignored and may hold any value. The trace_addr
+rule applies to stream and stored jobs alike, and a job that breaks it ends
+INVALID like any other invalid job and writes no trace (section 20.1).
 
 A job with stored 1 is a stored job (section 19), and a job with stored 0 is
 a stream job. The rules of qm and e are not applied to a stored job, and its
@@ -570,11 +625,28 @@ set. A job is handed from the output stage to the record writer after its
 packet. A job decoded alone frees its hard-decision buffer at that hand-off,
 and a pair frees its buffer at the hand-off of its last job that sends a
 packet (section 17.5). The output stage accepts up to two jobs from the
-decoder and sends their packets in job order. While a record waits, the record
-writer holds its job, the output stage holds the jobs behind it after the
-next packet, and the two hard-decision buffers stay claimed by them and by the
-decode start after them. Later packets and decode starts (section 11) then
-wait until the record is written. The record layout is given below.
+decoder and sends their packets in job order.
+
+The record writer keeps the jobs handed on to it in a queue of four entries,
+in job order, each with its record, its trace bit and its trace words
+(section 20). A job leaves the queue when its record is issued, and its record
+is issued only when it is the oldest job in the queue, the write response of
+its trace has arrived if it has one, and the conditions above hold. A job
+without the trace bit that is handed on while the queue is empty is taken
+only in a cycle in which its record can be issued at once. Any other job is
+taken while the queue has room. A wait for a trace response therefore holds
+the later records only, and holds packets and decode starts only while the
+queue is full. The output stage then holds the next job after its packet, the
+two hard-decision buffers stay claimed by the jobs it holds and by the decode
+start after them, and later packets and decode starts (section 11) wait until
+a record is issued and frees an entry.
+
+Without traced jobs no job waits in the queue. A waiting record then holds its
+job in the output stage, the output stage holds the jobs behind it after the
+next packet, the two hard-decision buffers stay claimed by them and by the
+decode start after them, and later packets and decode starts wait until the
+record is issued. The trace feature therefore changes no cycle of a run in
+which no job has the trace bit. The record layout is given below.
 
 =======  ======  ===========  =====================================================
 Word     Bits    Field        Description
@@ -586,6 +658,8 @@ dw1      13:8    iter_cap     iteration cap computed at decode start
 dw1      21:16   rows         active row count R
 dw1      24      bg           from the descriptor
 dw1      25      paired       1 = started as one job of a pair (section 17)
+dw1      26      trace_error  1 = the job's trace write had an error response
+                              (section 20.4)
 dw2      15:0    ring_index   descriptor ring entry of the job
 dw2      21:16   stop_pos     schedule position of the last row whose writes
                               took effect (section 11.1)
@@ -623,10 +697,13 @@ t_start.
 
 If a record write returns an error response, STATUS.fatal_cpl and
 INT_STATUS.fatal are set and CRING_TAIL stays. Later jobs run to the end and
-leave without a record, and no further descriptor is fetched. Responses that
-arrive after the error, for records issued before it, are ignored. They
-advance neither CRING_TAIL nor JOB_COUNT and set no interrupt, although their
-records may have reached memory.
+leave without a record, and no further descriptor is fetched. The jobs in the
+record writer's queue and every job handed on later are dropped without a
+trace or a record and give back their descriptor queue entries, and no trace
+is issued after the error response. Responses that arrive after the error,
+for records or traces issued before it, are ignored. They advance neither
+CRING_TAIL nor JOB_COUNT and set no interrupt, although their records and
+traces may have reached memory.
 
 8. Offset Tables
 ================
@@ -1295,13 +1372,18 @@ soft-buffer write error on data     any of above   WRITE_ERROR            yes, f
 or on the pending header
 soft-buffer write error on the      any of above   WRITE_ERROR            yes, pending header left     as code
 final header
+trace write error                   any but        none, record bit       as code                      as code
+                                    INVALID        trace_error
 descriptor read error               no record      none                   no                           no
 completion write error              record lost    none                   yes                          as code
 stray packet                        no job         none                   no                           no
 ==================================  =============  =====================  ===========================  ======
 
 A descriptor read error sets INT_STATUS.fatal, a completion write error sets
-INT_STATUS.fatal, and a stray packet sets INT_STATUS.stray. A flush header with
+INT_STATUS.fatal, and a stray packet sets INT_STATUS.stray. A trace write
+error is not fatal. It sets trace_error in the job's record and nothing else,
+no status flag, no STATUS bit and no interrupt, and later jobs are not
+affected (section 20.4). A flush header with
 an error response can leave the buffer as it was (section 10.5).
 
 The table above holds for stream jobs. A stored job never ends NO_DATA or
@@ -1318,6 +1400,8 @@ offset bank invalid                 BANK_INVALID   none                   no    
 header not usable                   NO_BUFFER      HDR_REJECT             no                           no
 soft-buffer read error              NO_BUFFER      READ_ERROR             no                           no
 marked job, transport-block cases   as above       as for a stream job    no                           as code
+trace write error                   any but        none, record bit       no                           as code
+                                    INVALID        trace_error
 completion write error              record lost    none                   no                           as code
 ==================================  =============  =====================  ===========================  ======
 
@@ -1436,6 +1520,35 @@ a context is open                        with the next marked job on its context
 transport block of more codeblocks than  no wait. Every record follows its own packet, and no
 the descriptor queue or completion ring  job waits for a later codeblock of its transport
 holds                                    block
+two jobs with the same trace_addr        the traces are issued in job order on ID 3, so the
+                                         later job's trace is written after the earlier
+                                         one's and memory holds the later trace. A job that
+                                         writes no trace (trace 0 or INVALID) leaves the
+                                         area as it was
+trace area overlapping a soft buffer, a  free order, and the content of the overlap is
+ring, an offset image, another job's     undefined. The host must not place a trace area so
+trace area at another address or any     (section 20.6)
+other memory the block reads or writes
+trace write response while the record    the traced job's record is issued first, once the
+of a later job waits                     rules of section 7 allow it, and the later record
+                                         follows. Records stay in job order
+trace write response while the record    the response is kept with its job, whose record is
+of an earlier job waits                  issued after the earlier record
+record and trace both ready to issue in  the record is issued first
+the same cycle
+trace write error while later jobs are   trace_error in that job's record only. The later
+queued                                   jobs write their traces and records as usual
+CTRL.count_clear in the cycle of a       the counter is cleared and the event counted after
+counted event                            the clear, so it reads 1, ITER_COUNT the iters of
+                                         the record and BUSY_CYCLES 1 (section 4.3)
+CTRL.count_clear while STATUS.idle is 0  the nine counters are cleared at once, no PSLVERR.
+                                         Events after the clear are counted from 0
+CTRL.count_clear and ring_reset in one   both take effect, the ring reset only while
+write                                    STATUS.idle is 1. ring_reset alone never changes a
+                                         counter
+reset in the middle of a trace burst     as any reset (section 3.1). The burst is abandoned,
+                                         the trace area keeps the beats that reached memory
+                                         and the job leaves no record
 =======================================  ======================================================
 
 16. Protocol Model Results
@@ -2242,3 +2355,179 @@ Section         Rule for stored jobs
                 hard-decision buffer
 18.4            NO_BUFFER takes the step of a job that was not decoded
 ==============  ==============================================================
+
+20. Convergence Trace and Decode Counters
+=========================================
+
+20.1 Trace request
+------------------
+
+A job with the descriptor bit trace at 1 asks for its convergence trace, 32
+words that give for every iteration the number of checks with odd parity and
+the number of sign flips over the job's own lanes (Skerryn-LDPC Numerics
+Specification, section 7). The record writer writes the trace to the job's
+128-byte trace area at trace_addr ahead of the job's record. A job with trace
+0 writes no trace, and the trace feature changes nothing else of it.
+
+Whether a job with trace 1 writes its trace depends on its code and on a
+record write error, as listed below.
+
+=========================================  ======================================
+Job with trace 1                           Trace
+=========================================  ======================================
+DECODED                                    written, the words of its decode
+NO_DATA, LENGTH_ERROR, DEADLINE_SKIP,      written, every word 0
+BANK_INVALID or NO_BUFFER
+INVALID                                    none, the area is not touched
+in the record writer's queue at a record   only if issued before the error
+write error                                response, and then without a record
+                                           (section 7)
+handed on after a record write error       none
+=========================================  ======================================
+
+Stream and stored jobs, marked jobs and the jobs of a pair follow the same
+table. Every job that asks for a trace and is not INVALID therefore writes
+one, so a record never stands in front of a stale trace left in the area by
+an earlier job.
+
+20.2 Trace layout
+-----------------
+
+The trace area holds words 0 to 31, little-endian, with word n in bytes 4n to
+4n + 3 of the area. Word i - 1 holds iteration i in the fields below. The
+words of iterations that did not run (i > iters) are 0, and every word of a
+job that is not DECODED is 0.
+
+=====  ======  ======  ====================================================
+Word   Bits    Field   Description
+=====  ======  ======  ====================================================
+i - 1  14:0    unsat   unsat(i), the (row, lane) pairs with odd parity
+i - 1  31:15   flips   flips(i), the (edge, lane) pairs whose sign flipped
+=====  ======  ======  ====================================================
+
+The trace is written as one burst of four beats. Beat j carries words 8j to
+8j + 7, with word 8j + m in bits 32m + 31 to 32m of ``m_axi_wdata``, as
+listed below.
+
+====  ==============  ==========  ==========
+Beat  Area bytes      Words       Iterations
+====  ==============  ==========  ==========
+0     0 to 31         0 to 7      1 to 8
+1     32 to 63        8 to 15     9 to 16
+2     64 to 95        16 to 23    17 to 24
+3     96 to 127       24 to 31    25 to 32
+====  ==============  ==========  ==========
+
+For example, word 1 of 0x02690038 means that iteration 2 flipped 1,234 signs
+and ended 56 rows with odd parity, counted over the job's lanes. In a decode
+that ended in iteration 3, words 3 to 31 are 0. With et_layer 1, word k - 1 of
+a decode that ended after position b of iteration k counts positions 0 to b
+of that iteration.
+
+20.3 Trace write and order
+--------------------------
+
+The record writer writes a trace with one write burst whose fields are listed
+below. The area is 128-byte aligned, so the burst never crosses a 4 KiB
+boundary.
+
+=========  ================================================
+Field      Value
+=========  ================================================
+awid       3, the ID of the completion writer
+awaddr     trace_addr
+awlen      3, four beats
+awsize     5, 32-byte beats
+awburst    INCR
+wstrb      all ones on every beat
+=========  ================================================
+
+Traces are issued in job order. The trace of a job is issued once the job is
+in the record writer's queue (section 7) and the traces of the jobs ahead of
+it have been issued, as soon as the write channel is free, also while the
+record of an earlier job waits. The record writer sends one write at a time
+on the write data channel, either the four beats of a trace or the one beat of
+a record, in the order of its write addresses. When a record and a trace can
+both be issued in the same cycle, the record goes first. The record of a
+traced job is issued only after the write response of its trace, so a record
+in the ring means that its job's trace has been written.
+
+Up to four record writes and up to four traces can be outstanding on ID 3 at
+a time, at most one trace for each traced job in the queue. Their write
+responses return in issue order, as AXI requires for one ID.
+
+The output stage hands a DECODED job with the trace bit to the record writer
+only once the last word of its decode is in its trace slot, which is no later
+than the trace latency Λ after its finish cycle ("Decode timing", section 10).
+This wait can delay the hand-off only when the job's packet ends earlier than
+that. Jobs without the trace bit, and traced jobs of other codes, never wait
+for it.
+
+20.4 Trace write errors
+-----------------------
+
+A trace write response other than OKAY sets trace_error, dw1 bit 26 of the
+job's record. The error is not fatal. The status and every other field of the
+record are unchanged, no STATUS bit and no interrupt is set, and later jobs
+write their traces and records as usual. The trace area then holds an
+undefined mix of the trace and its earlier content. trace_error is 0 in the
+record of every job that wrote no trace.
+
+After a record write error no trace is issued, and responses to traces issued
+before it are ignored (section 7).
+
+20.5 Decode counters
+--------------------
+
+The six record counters of section 4.8, from DECODE_COUNT to CAPPED_COUNT,
+add at the record event, in the same cycle as JOB_COUNT. Once the block is
+idle, each of them therefore counts the records written since the last reset
+or count_clear that meet its condition, and ITER_COUNT holds the sum of their
+iters. After a record write error they stop with the records.
+
+BUSY_CYCLES counts live, in the decoder. It adds 1 in every cycle from a
+decode start that decodes at least one job up to the cycle before the later
+finish cycle of that start. A decode start therefore adds exactly
+T(bg, R, k, b) of its job (section 11.1), and a pair adds the larger of the
+values of its two jobs, where a job skipped for its deadline counts 0. A start
+that ends BANK_INVALID or whose jobs are all skipped adds 0, and a NO_BUFFER
+job takes no decode start. Decodes never overlap, so over a run from an idle
+block after a reset or count_clear to an idle block, BUSY_CYCLES is the sum of
+these values over the decode starts of the run ("Decode timing", section 10).
+The host can form that sum from the records, because bg, rows, iters and
+stop_pos give T(bg, R, k, b), and the two records of a pair carry the paired
+bit and the same t_start.
+
+A time load during a decode changes the time, and so t_start and t_finish of
+the records, but not BUSY_CYCLES, which counts cycles. After such a load
+t_finish - t_start of a record can differ from its T, and BUSY_CYCLES still
+adds T. After a record write error decodes go on without records, and
+BUSY_CYCLES goes on counting them. At 400 MHz it wraps after about 10.7
+seconds.
+
+20.6 Host use
+-------------
+
+The host must not read a trace before its job's record is in the completion
+ring. The record in the ring means that the trace has its write response, and
+a record with trace_error means that the area holds no usable trace. A job
+that leaves no record, because of a reset or a record write error, may leave
+its trace area partly written.
+
+A trace area is 128 bytes at a 128-byte aligned address. It must not overlap a
+soft buffer, a ring, an offset image, or the trace area of another job at
+another address, because the block's accesses to an overlap come in free
+order (section 15). Two jobs may use the same trace area. The later job's
+trace is then written after the earlier one's, but it can be written before
+the earlier job's record is in the ring, so a host that needs both traces
+gives the two jobs different areas, or posts the later job only after it has
+read the earlier trace.
+
+The two jobs of a pair write separate traces, each over its own lanes. With
+stored jobs on one buffer (section 19.6), each with its own trace area, a
+host compares the convergence of two offset tables or termination modes
+iteration by iteration on the same received data.
+
+The counters are read one access at a time, so a set of counters read while
+jobs run can straddle an event. Read while STATUS.idle is 1, they agree with
+the records as section 20.5 states.
