@@ -17,7 +17,9 @@ specification says so. The arithmetic below is bit-exact. The reference model
 and the RTL must agree on every APP word of every iteration. The soft buffer in
 DRAM holds each position either as a byte or as a 4-bit code into a table of
 levels (section 3.8), and the combine, the APP load and the decode work on
-6-bit values in both formats.
+6-bit values in both formats. For every iteration the decoder can also count
+the rows with odd parity and the sign flips behind the termination test, and
+a job can ask for these counts as its convergence trace (section 7).
 
 A positive value favours bit 0. sat\ :sub:`m`\ (x) clamps x to the range
 -m to +m. The operator >>> is an arithmetic shift right (floor division by a
@@ -544,6 +546,10 @@ of 44 words that holds its half of both buffers.
 The compressed C2V word of a lane holds min1, min2 and index (5 bits each) and
 19 signs, 34 bits in all.
 
+The trace slots hold one 32-word slot for each side of each hard-decision
+buffer, 2 x 2 x 32 words of 32 bits or 4,096 bits in both builds. A slot is
+claimed with its buffer and read whole when its job is handed on (section 7).
+
 The offset side store has one entry per BG1 graph edge ID, which also covers
 the 197 edges of BG2. Word n of an offset bank holds entries 8n to 8n + 7 of
 the format-1 image order, entry i of the word in bits 8i + 7 to 8i. The
@@ -576,3 +582,110 @@ The walk forms up to one walk beat of 32 positions a cycle in both formats.
 The 4-bit format therefore halves the footprint of a buffer and the DRAM
 traffic of a load, but not the walk, which takes at least ceil(Ncb / 32)
 cycles in both.
+
+7. Convergence Trace
+====================
+
+A job that asks for a trace (Skerryn-LDPC Interface Specification, section 20)
+gets two counts for every iteration of its decode. Both are built from the
+per-row condition of section 5.1, and both are exact, with no saturation.
+
+7.1 Counts
+----------
+
+For iteration i of a decode, over the job's own lanes (section 7.2) and the
+rows of iteration i whose writes took effect, the counts are:
+
+- unsat(i), the number of (row, lane) pairs whose written APP signs have odd
+  parity, which is the parity that the termination test reads,
+- flips(i), the number of (edge, lane) pairs whose written APP sign differs
+  from the sign of the APP value read for that edge in that row.
+
+The sign of a value is 1 when the value is negative, as for the hard
+decisions of section 4.4. In one lane a row of degree d adds at most 1 to
+unsat(i) and at most d to flips(i). A row is clean (section 5.1) exactly when
+it adds 0 to both counts in every lane of the job.
+
+The counts are taken at the write side, by the iteration of the write. Reads
+of an iteration that termination cancels write nothing and count nothing. When
+a decode ends after position b of iteration k (section 5.3), unsat(k) and
+flips(k) count positions 0 to b only, and iterations 1 to k - 1 count every
+active row. In a pair, the rows after a job has stopped write nothing in its
+lanes and count nothing for it, while its partner goes on counting its own.
+
+7.2 Own lanes
+-------------
+
+The lanes that count for a job follow from where it sits in the decoder, as
+listed below, with H = LANES/2. No other lane counts, neither the lanes at and
+above Zc of the job's side nor the lanes of a partner.
+
+==========================================  ==================================
+Job                                         Lanes counted
+==========================================  ==================================
+full job (Zc > H)                           0 to Zc - 1, in both sides
+half job loaded in the lower side           0 to Zc - 1
+half job loaded in the upper side           H to H + Zc - 1
+==========================================  ==================================
+
+A half job counts the lanes of the side it was loaded in whether it decodes in
+a pair or alone. A half job that decodes alone in the upper side, because
+pair_disable is set or because the job next to it has another R, therefore
+counts lanes H to H + Zc - 1 (Skerryn-LDPC Design Review, finding C1). These
+are the lanes over which section 5.1 judges the job's rows, so a job's counts
+are the same in a pair and alone.
+
+7.3 Bounds and widths
+---------------------
+
+unsat(i) counts at most one pair per active row and lane, and flips(i) at most
+one per edge and lane. The bounds are taken at the largest graph, 46 rows and
+316 edges of BG1, which also covers the 42 rows and 197 edges of BG2. Each
+side of the decoder counts over H lanes, and a full job adds its two sides.
+The bounds are listed below.
+
+====================  ===========  ===================  ===================
+Quantity              Bound        Product build        Layout build
+====================  ===========  ===================  ===================
+unsat of one side     46 H         8,832 (14 bits)      736 (10 bits)
+flips of one side     316 H        60,672 (16 bits)     5,056 (13 bits)
+unsat(i) of a job     46 LANES     17,664 (15 bits)     1,472 (11 bits)
+flips(i) of a job     316 LANES    121,344 (17 bits)    10,112 (14 bits)
+====================  ===========  ===================  ===================
+
+The per-side sums are sized from the side bounds, which are SIDE_UNSAT_MAX and
+SIDE_FLIPS_MAX of the package sk_pkg. The fields of a trace word are 15 and 17
+bits wide in both builds, from the job bounds of the product build, which lie
+below 2\ :sup:`15` and 2\ :sup:`17`.
+
+7.4 Trace words
+---------------
+
+Word i - 1 of the trace holds iteration i:
+
+    word(i - 1) = flips(i) x 2^15 + unsat(i)
+
+so flips(i) is in bits 31:15 and unsat(i) in bits 14:0. A decode that ends
+in iteration k has words 0 to k - 1, and words k to 31 are 0. Every word of a
+job that is not DECODED is 0, including a job of a pair that was skipped for
+its deadline while its partner decodes. A word of an iteration that ran is 0
+when every row of it, or every row through the stop position, was clean, and
+the record's iters tells it from a word of an iteration that did not run.
+
+For example, flips(2) = 1,234 and unsat(2) = 56 give word 1 =
+1,234 x 32,768 + 56 = 40,435,768, which is 0x02690038.
+
+7.5 NOT_CONFIRMED
+-----------------
+
+For a DECODED job with et_layer 0 or et_enable 0, NOT_CONFIRMED is 0 exactly
+when word iters - 1 of its trace is 0. The iteration-level test of section 5.2
+asks that every row of the last iteration run was clean over the job's own
+lanes, which by section 7.1 is unsat and flips of that iteration both 0.
+
+The same holds with et_enable 1 and et_layer 1. A decode that stops on the
+test after position b of iteration k has the counter of section 5.3 at R, so
+its last R rows were clean, and they include positions 0 to b of iteration
+k, which are all that word k - 1 counts. Every other end is at an iteration
+boundary, where the counter is at R exactly when every row of the last
+iteration was clean.
