@@ -607,3 +607,91 @@ R     b     W(BG2, R, b) to W(BG2, R, b + 9)
 42    30    188  193  198  202  207  211  216  220  224  233
 42    40    244  252
 ====  ====  =================================================
+
+10 Convergence trace
+====================
+
+The check-node array counts the parity and flip bits of the job's own lanes
+(Skerryn-LDPC Numerics Specification, section 7) in four pipelined adder
+trees, a parity tree and a flip tree for each side. A row's last write brings
+a flip vector and the row's parity vector in the same cycle, and every other
+write brings a flip vector only, so each tree takes at most one vector a
+cycle. The trees sit beside the write side and feed nothing back into the
+decode. D, T_START, P, T_TAIL and W are unchanged, and so is every finish
+cycle, whether or not the job is traced.
+
+10.1 Trace latency
+------------------
+
+A statistics unit in the decoder sums the counts of each side over the
+current iteration. After every row whose writes took effect it writes the
+running word of that iteration into the job's trace slot, so a layer-level
+stop after position b leaves the word through position b in the slot. The
+latency of that path is listed in the following table.
+
+================= ===== ============================================================
+Constant          Value Meaning
+================= ===== ============================================================
+Λ (TRACE_LATENCY) 6     Cycles from a row's last APP write to its word in the trace
+                        slot
+================= ===== ============================================================
+
+A row whose last APP write is in cycle w has the word of its iteration,
+counted through that row, in the slot from cycle w + Λ. The last write of a
+decode that finishes in cycle t_f is in cycle t_f - 1, so the last word of
+the decode is in the slot from cycle t_f - 1 + Λ. Λ is the constant
+TRACE_LATENCY of the package sk_pkg and follows the built pipeline.
+
+10.2 Read window
+----------------
+
+The output stage reads a job's 32 words from its slot in the cycle in which
+it hands the job on to the record writer. For a DECODED job with the trace bit
+that cycle comes no earlier than t_f + Λ (Skerryn-LDPC Interface
+Specification, section 20.3). Words past the job's iteration count, and every
+word of a job that is not DECODED, are given as 0 and not taken from the slot.
+
+A slot belongs to one side of a hard-decision buffer and is claimed with the
+buffer at a decode start. The buffer is freed no earlier than the hand-off of
+the last job of its start that sends a packet (Skerryn-LDPC Interface
+Specification, section 17.5), so the slot's next job starts no earlier than
+the cycle of the read. Counted from that job's decode start, its writes reach
+the slot as listed below, with the smallest values over the tables of
+sections 8 and 9.
+
+============================  ===========================  ===================
+Event of the next job         Cycles after its start       Smallest
+============================  ===========================  ===================
+first write into the slot     T_START + W(bg, R, 0) + Λ    8 + 12 + Λ = 20 + Λ
+word 0 complete               T_START + W(bg, R, R - 1)    8 + 90 + Λ = 98 + Λ
+                              + Λ
+============================  ===========================  ===================
+
+W(bg, R, 0) is smallest, 12, for BG1 at R = 5 to 7 and for BG2 at R = 28 and
+38 to 42. W(bg, R, R - 1) = P(bg, R) + T_TAIL(bg, R) - 1 is smallest, 90, for
+BG2 at R = 4. A job's words are therefore read no earlier than t_f + Λ and no
+later than the first write of the slot's next job, which comes at least
+20 + Λ cycles, 26 cycles with Λ = 6, after that job's decode start.
+
+10.3 Busy cycles
+----------------
+
+BUSY_CYCLES (Skerryn-LDPC Interface Specification, section 20.5) adds 1 in
+every cycle from a decode start that decodes a job up to the cycle before the
+decode ends. Each decode start therefore adds the decode time of its job,
+T(bg, R, k, b) of section 4.1, which is T(bg, R, k) with et_layer 0. A pair
+adds the larger of the values of its two jobs, with a job skipped for its
+deadline counting 0. A few decode starts are listed below.
+
+=====================================================  ================
+Decode start                                           BUSY_CYCLES adds
+=====================================================  ================
+BG1 job at R = 46, 8 iterations                        2,908
+BG1 pair at R = 46, 2 and 32 iterations (section 7)    11,572
+BG1 job at R = 4, stop in iteration 2 at position 0    151
+pair whose second job is skipped                       T of the first
+BANK_INVALID, or every job skipped                     0
+=====================================================  ================
+
+The count depends only on the cycles run, so a time load during the decode
+changes the times in the record but not the value added.
