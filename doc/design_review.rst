@@ -418,3 +418,80 @@ place a flush right behind a stored job on its buffer.
        stored_read_error (NO_BUFFER with its flag), stored_then_retx and
        stored_then_flush (write after read), stored_no_buffer_pair (half
        banks) and stored_tb (transport-block step)
+
+2. Convergence Trace and Decode Counters
+========================================
+
+The convergence trace and the decode counters (Skerryn-LDPC Interface
+Specification, section 20, Numerics Specification, section 7, and Decode
+timing, section 10) were reviewed against the requirements, the plan and the
+specification before their RTL was written. The review worked cases through
+the feature and found two serious faults, C1 and C2, and two minor ones, C3
+and C4. Each was fixed in the plan before the specification was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - pair_disable is 1 and two BG2 half jobs at Zc 64 follow each other.
+       The second is loaded in the upper side and decodes alone in lanes 192
+       to 255. With lanes 0 to Zc - 1 counted for every job that is not
+       paired, its trace reads 0 while its record carries NOT_CONFIRMED, and
+       the checker of the NOT_CONFIRMED rule fires on a correct design.
+     - high
+     - A half job counts the first Zc lanes of the side it was loaded in,
+       paired or alone, and only a full job adds both sides (Numerics
+       Specification, section 7.2).
+     - top-level tests trace_upper_alone (a half job alone in the upper side
+       with pair_disable) and trace_pair_partner_rows (a half job in the
+       upper side next to a job of another R, so it decodes alone)
+   * - C2
+     - BG1 at R = 46 has 316 writes and 46 row ends in P = 361 cycles, so one
+       adder tree per side sees 362 vectors in 361 cycles and falls a cycle
+       behind in every iteration. Separately, a one-beat packet reaches the
+       hand-off a cycle or two after the finish, before a pipelined tree has
+       the sums of the last row.
+     - high
+     - Four trees, a flip tree and a parity tree for each side. The latency
+       Λ from a row's last write to its word in the trace slot is published,
+       a traced job is handed on no earlier than its finish plus Λ, and the
+       slot's next job writes its first word at least 20 + Λ cycles after its
+       decode start (Decode timing, section 10).
+     - top-level tests trace_bg1_r46 (a BG1 half job at R = 46 with 32
+       iterations and its short packet, product build) and trace_one_beat
+       (one-beat packets at Zc 2), each trace compared with the model
+   * - C3
+     - BUSY_CYCLES grows by t_finish - t_start at each record. The time is
+       loaded 100 cycles into a decode, so t_finish - t_start differs from
+       the cycles the decoder ran. After a record write error decodes go on
+       without records, so the count also misses them.
+     - low
+     - BUSY_CYCLES counts live and adds T(bg, R, k, b) for each decode start,
+       the larger of the two values for a pair. The record counters stop with
+       the records after a record write error, and BUSY_CYCLES goes on
+       (Interface Specification, section 20.5).
+     - the counter check at the end of every top-level test that ends idle
+       (BUSY_CYCLES against the published tables), and top-level test
+       trace_time_load
+   * - C4
+     - Smallest jobs at a write latency of 200 cycles, job n traced and jobs
+       n + 1 to n + 3 not. A record waiting for its trace response holds its
+       job in the record writer, so the output stage holds the jobs behind it
+       and their hard-decision buffers, and the decode start of job n + 3
+       moves by about ten cycles.
+     - low
+     - The record writer keeps a queue of four handed-on jobs with their
+       records and trace words, so a wait for a trace response holds later
+       records only, and holds packets and decode starts only while the queue
+       is full. Without traced jobs every hand-off, packet and decode start
+       keeps its cycle (Interface Specification, section 7).
+     - top-level tests trace_slow_response (a traced job followed by untraced
+       jobs while its trace response is slow) and trace_rate (back-to-back
+       smallest jobs, every job traced, within 10% of the cycles of the same
+       run untraced, for stream and for stored jobs, product build)
