@@ -128,6 +128,21 @@ int main(void)
     printf("desc_et_word %u\\ndesc_et_layer %u\\n",
            (unsigned)(offsetof(sk_desc_t, word0) / 4u), SK_DESC_ET_LAYER);
     printf("desc_stored %u\\n", SK_DESC_STORED);
+    printf("desc_trace %u\\n", SK_DESC_TRACE);
+    printf("desc_trace_lo %u %u\\n", (unsigned)(offsetof(sk_desc_t, trace_addr_lo) / 4u),
+           SK_DESC_TRACE_ADDR_LO(0xFFFFFFFFFFull));
+    printf("desc_trace_hi %u %u\\n", (unsigned)(offsetof(sk_desc_t, trace_addr_hi) / 4u),
+           SK_DESC_TRACE_ADDR_HI(0xFFFFFFFFFFull));
+    printf("desc_trace_split %u %u\\n", SK_DESC_TRACE_ADDR_LO(0x1234567880ull),
+           SK_DESC_TRACE_ADDR_HI(0x1234567880ull));
+    unsigned unsat_mask = 0, flips_mask = 0;
+    for (unsigned bit = 0; bit < 32; bit++) {
+        unsat_mask |= SK_TRACE_UNSAT(1u << bit) ? 1u << bit : 0u;
+        flips_mask |= SK_TRACE_FLIPS(1u << bit) ? 1u << bit : 0u;
+    }
+    printf("trace_fields %u %u %u\\n", unsat_mask, flips_mask, SK_TRACE_FLIPS(0xFFFFFFFFu));
+    printf("trace_sizes %u %u %u %u\\n", SK_TRACE_BYTES, SK_TRACE_ALIGN, SK_TRACE_WORDS,
+           SK_TRACE_BEATS);
     sk_cpl_t record = {0};
     unsigned stop_mask = 0, index_mask = 0;
     for (unsigned bit = 0; bit < 32; bit++) {
@@ -136,6 +151,13 @@ int main(void)
         index_mask |= SK_CPL_RING_INDEX(&record) ? 1u << bit : 0u;
     }
     printf("cpl_word %u\\n", (unsigned)(offsetof(sk_cpl_t, word2) / 4u));
+    unsigned trace_error_mask = 0;
+    for (unsigned bit = 0; bit < 32; bit++) {
+        record.word1 = 1u << bit;
+        trace_error_mask |= SK_CPL_TRACE_ERROR(&record) ? 1u << bit : 0u;
+    }
+    printf("cpl_trace_error %u %u\\n", (unsigned)(offsetof(sk_cpl_t, word1) / 4u),
+           trace_error_mask);
     printf("cpl_stop_pos %u\\ncpl_ring_index %u\\n", stop_mask, index_mask);
     printf("pos100 %u %u\\npos101 %u %u\\n", SK_SOFT4_BYTE(100), SK_SOFT4_SHIFT(100),
            SK_SOFT4_BYTE(101), SK_SOFT4_SHIFT(101));
@@ -212,6 +234,63 @@ for field, probe_name in record_fields.items():
     rtl_value = rtl_field(int(found.group(1)), field_width(found.group(2))) if found else None
     compare(f"field cpl {field} (word, mask)", rtl_value, (sw_value("cpl_word"), sw_value(probe_name)))
 
+# Convergence trace: descriptor trace and trace_addr, record trace_error,
+# trace word fields and sizes
+def package_value(name, depth=0):
+    found = re.search(rf"localparam (?:int|logic \[[^\]]+\]) {name}\s*=\s*([^;]+);", package)
+    if not found or depth > 8:
+        return None
+    text = re.sub(r"\d+'d(\d+)", r"\1", found.group(1)).replace("$clog2", "clog2").replace("/", "//")
+    values = {}
+    for word in set(re.findall(r"\b[A-Z][A-Z0-9_]*\b", text)):
+        values[word] = package_value(word, depth + 1)
+        if values[word] is None:
+            return None
+    return eval(text, {"clog2": lambda x: (x - 1).bit_length()}, values)
+
+trace_fields = 0
+
+def trace_compare(name, rtl_value, sw_value_seen):
+    global trace_fields
+    trace_fields += 1
+    compare(name, rtl_value, sw_value_seen)
+
+found = re.search(r"d\.trace\s*=\s*raw\[(\d+)\];", package)
+trace_compare("field desc trace (word, mask)", rtl_field(int(found.group(1)) if found else None, 1),
+              (sw_value("desc_et_word"), sw_value("desc_trace")))
+found = re.search(r"d\.trace_addr\s*=\s*\{raw\[(\d+)\+:(\d+)\],\s*raw\[(\d+)\+:(\d+)\]\};", package)
+trace_compare("field desc trace_addr low (word, mask)",
+              rtl_field(int(found.group(3)), int(found.group(4))) if found else None,
+              (sw_value("desc_trace_lo"), sw_value("desc_trace_lo", 1)))
+trace_compare("field desc trace_addr high (word, mask)",
+              rtl_field(int(found.group(1)), int(found.group(2))) if found else None,
+              (sw_value("desc_trace_hi"), sw_value("desc_trace_hi", 1)))
+trace_compare("trace_addr 0x1234567880 split", [0x34567880, 0x12], sw_soft.get("desc_trace_split"))
+trace_compare("field cpl trace_error (word, mask)", rtl_field(package_int("CPL_TRACE_ERROR"), 1),
+              (sw_value("cpl_trace_error"), sw_value("cpl_trace_error", 1)))
+
+# trace_word_t is packed, so its first field is the upper one
+found = re.search(r"typedef struct packed \{\s*logic \[(\w+)-1:0\] (\w+);\s*"
+                  r"logic \[(\w+)-1:0\] (\w+);\s*\} trace_word_t;", package)
+word_masks = {}
+if found and None not in (package_value(found.group(1)), package_value(found.group(3))):
+    lower_w = package_value(found.group(3))
+    word_masks = {found.group(4): (1 << lower_w) - 1,
+                  found.group(2): ((1 << package_value(found.group(1))) - 1) << lower_w,
+                  "flips read back": (1 << package_value(found.group(1))) - 1}
+trace_compare("trace word unsat mask", word_masks.get("unsat"), sw_value("trace_fields"))
+trace_compare("trace word flips mask", word_masks.get("flips"), sw_value("trace_fields", 1))
+trace_compare("trace word flips read back", word_masks.get("flips read back"),
+              sw_value("trace_fields", 2))
+
+sizes = [package_value(name) for name in ("TRACE_BYTES", "TRACE_ALIGN_W", "TRACE_WORDS",
+                                          "TRACE_BEATS", "AXI_LEN_TRACE")]
+if None not in sizes and sizes[4] + 1 == sizes[3]:
+    rtl_sizes = [sizes[0], 1 << sizes[1], sizes[2], sizes[3]]
+else:
+    rtl_sizes = None
+trace_compare("trace bytes, alignment, words and beats", rtl_sizes, sw_soft.get("trace_sizes"))
+
 compare("position 100 of a 4-bit buffer", (82, 0), (sw_value("pos100"), sw_value("pos100", 1)))
 compare("position 101 of a 4-bit buffer", (82, 4), (sw_value("pos101"), sw_value("pos101", 1)))
 for ncb in ncb_values:
@@ -220,5 +299,6 @@ for ncb in ncb_values:
 
 print(f"register header: {len(rtl)} registers, {len(bits)} bits, {len(flags)} flags, "
       f"{len(codes)} codes, {len(tb_fields)} TB fields, {soft_fields} soft-buffer fields, "
-      f"{2 + len(record_fields)} descriptor and record fields, {errors} errors")
+      f"{2 + len(record_fields)} descriptor and record fields, {trace_fields} trace fields, "
+      f"{errors} errors")
 sys.exit(1 if errors or not rtl or not bits or not flags or not codes else 0)

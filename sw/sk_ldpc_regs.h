@@ -34,6 +34,13 @@
 #define SK_REG_JOB_COUNT       0x084u
 #define SK_REG_TIME_LO         0x088u
 #define SK_REG_TIME_HI         0x08Cu
+#define SK_REG_DECODE_COUNT    0x090u
+#define SK_REG_ITER_COUNT      0x094u
+#define SK_REG_ET_COUNT        0x098u
+#define SK_REG_CRC_FAIL_COUNT  0x09Cu
+#define SK_REG_SKIP_COUNT      0x0A0u
+#define SK_REG_CAPPED_COUNT    0x0A4u
+#define SK_REG_BUSY_CYCLES     0x0A8u
 
 #define SK_ID_VALUE            0x534B4C44u
 
@@ -47,6 +54,7 @@
 #define SK_CTRL_ENABLE           (1u << 0)
 #define SK_CTRL_RING_RESET       (1u << 1)
 #define SK_CTRL_PAIR_DISABLE     (1u << 2)
+#define SK_CTRL_COUNT_CLEAR      (1u << 3)
 
 #define SK_STATUS_IDLE           (1u << 0)
 #define SK_STATUS_FATAL          (1u << 1)
@@ -74,8 +82,8 @@
 
 typedef struct {
     uint32_t word0;     /* job_id 15:0, bg 16, new_data 17, et_enable 18,
-                           et_layer 19, crc_type 21:20, stored 22, qm 27:24,
-                           rv 29:28, ofs_bank 31 */
+                           et_layer 19, crc_type 21:20, stored 22, trace 23,
+                           qm 27:24, rv 29:28, ofs_bank 31 */
     uint32_t word1;     /* zc 8:0, filler 31:16 */
     uint32_t e;         /* E 15:0 */
     uint32_t ncb;       /* Ncb 15:0 */
@@ -88,7 +96,9 @@ typedef struct {
     uint32_t deadline_hi;
     uint32_t sb_word0;  /* sb_format 0, L1 12:8, L2 20:16, L3 28:24 */
     uint32_t sb_word1;  /* L4 4:0, L5 12:8, L6 20:16, L7 28:24 */
-    uint32_t reserved[4];
+    uint32_t trace_addr_lo;
+    uint32_t trace_addr_hi; /* address bits 39:32 in 7:0 */
+    uint32_t reserved[2];
 } sk_desc_t;
 
 #define SK_DESC_WORD0(job_id, bg, new_data, et, crc_type, qm, rv, bank)           \
@@ -102,6 +112,11 @@ typedef struct {
 
 /* decode of the stored soft buffer, ORed into word0, needs new_data 0 */
 #define SK_DESC_STORED           (1u << 22)
+
+/* convergence trace, ORed into word0; trace_addr must be 128-byte aligned */
+#define SK_DESC_TRACE            (1u << 23)
+#define SK_DESC_TRACE_ADDR_LO(a) ((uint32_t)((uint64_t)(a) & 0xFFFFFFFFu))
+#define SK_DESC_TRACE_ADDR_HI(a) ((uint32_t)(((uint64_t)(a) >> 32) & 0xFFu))
 
 #define SK_DESC_WORD1(zc, filler)                                                  \
     (((uint32_t)(zc) & 0x1FFu) | (((uint32_t)(filler) & 0xFFFFu) << 16))
@@ -154,7 +169,7 @@ typedef struct {
 typedef struct {
     uint32_t word0;     /* job_id 15:0, status 31:16 */
     uint32_t word1;     /* iterations 5:0, cap 13:8, rows 21:16, bg 24,
-                           paired 25 */
+                           paired 25, trace_error 26 */
     uint32_t word2;     /* ring_index 15:0, stop_pos 21:16 */
     uint32_t tb;        /* copy of descriptor dw5 fields */
     uint32_t t_start_lo;
@@ -169,6 +184,7 @@ typedef struct {
 #define SK_CPL_CAP(c)            (((c)->word1 >> 8) & 0x3Fu)
 #define SK_CPL_ROWS(c)           (((c)->word1 >> 16) & 0x3Fu)
 #define SK_CPL_PAIRED(c)         (((c)->word1 >> 25) & 1u)
+#define SK_CPL_TRACE_ERROR(c)    (((c)->word1 >> 26) & 1u)
 #define SK_CPL_RING_INDEX(c)     ((c)->word2 & 0xFFFFu)
 #define SK_CPL_STOP_POS(c)       (((c)->word2 >> 16) & 0x3Fu)
 #define SK_CPL_TB_MARK(c)        ((c)->tb & 1u)
@@ -200,6 +216,16 @@ typedef struct {
 #define SK_FLAG_TB_CLOSED        (1u << 13)
 #define SK_FLAG_TB_CRC_FAIL      (1u << 14)
 #define SK_FLAG_TB_INCOMPLETE    (1u << 15)
+
+/* ---------------------------------------------------------------------------
+ * Convergence trace: word i - 1 holds iteration i
+ * --------------------------------------------------------------------------- */
+#define SK_TRACE_BYTES           128u
+#define SK_TRACE_ALIGN           128u
+#define SK_TRACE_WORDS           32u
+#define SK_TRACE_BEATS           4u
+#define SK_TRACE_UNSAT(w)        ((uint32_t)(w) & 0x7FFFu)
+#define SK_TRACE_FLIPS(w)        ((uint32_t)(w) >> 15)
 
 /* ---------------------------------------------------------------------------
  * Transport-block shares of marked jobs
