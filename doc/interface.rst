@@ -2387,8 +2387,8 @@ handed on after a record write error       none
 
 Stream and stored jobs, marked jobs and the jobs of a pair follow the same
 table. Every job that asks for a trace and is not INVALID therefore writes
-one, so a record never stands in front of a stale trace left in the area by
-an earlier job.
+one, so a trace area that several jobs use never shows an earlier job's trace
+behind a later job's record.
 
 20.2 Trace layout
 -----------------
@@ -2419,7 +2419,7 @@ Beat  Area bytes      Words       Iterations
 ====  ==============  ==========  ==========
 
 For example, word 1 of 0x02690038 means that iteration 2 flipped 1,234 signs
-and ended 56 rows with odd parity, counted over the job's lanes. In a decode
+and left 56 (row, lane) pairs with odd parity, counted over the job's lanes. In a decode
 that ended in iteration 3, words 3 to 31 are 0. With et_layer 1, word k - 1 of
 a decode that ended after position b of iteration k counts positions 0 to b
 of that iteration.
@@ -2495,8 +2495,8 @@ job takes no decode start. Decodes never overlap, so over a run from an idle
 block after a reset or count_clear to an idle block, BUSY_CYCLES is the sum of
 these values over the decode starts of the run ("Decode timing", section 10).
 The host can form that sum from the records, because bg, rows, iters and
-stop_pos give T(bg, R, k, b), and the two records of a pair carry the paired
-bit and the same t_start.
+stop_pos of a DECODED record give T(bg, R, k, b), and the two records of a
+pair carry the paired bit and the same t_start.
 
 A time load during a decode changes the time, and so t_start and t_finish of
 the records, but not BUSY_CYCLES, which counts cycles. After such a load
