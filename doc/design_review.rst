@@ -422,12 +422,13 @@ place a flush right behind a stored job on its buffer.
 2. Convergence Trace and Decode Counters
 ========================================
 
-The convergence trace and the decode counters (Skerryn-LDPC Interface
-Specification, section 20, Numerics Specification, section 7, and Decode
-timing, section 10) were reviewed against the requirements, the plan and the
-specification before their RTL was written. The review worked cases through
-the feature and found two serious faults, C1 and C2, and two minor ones, C3
-and C4. Each was fixed in the plan before the specification was written.
+The plan of the convergence trace and the decode counters was reviewed
+against the requirements and the specification as built, before the feature
+was specified (Skerryn-LDPC Interface Specification, section 20, Numerics
+Specification, section 7, and Decode timing, section 10). The review worked
+cases through the feature and found two serious faults, C1 and C2, and two
+minor ones, C3 and C4. Each was fixed in the plan before the specification
+and the RTL were written.
 
 .. list-table::
    :header-rows: 1
