@@ -37,6 +37,8 @@
 #define SB_SIGN     8
 #define HDR_FORMAT  20
 #define HDR_LEVELS  24
+#define TRACE_ALIGN 128
+#define UNSAT_BITS  15
 
 /* ----------------------------------------------------------------------------
  * CRC types and transport-block lengths
@@ -120,6 +122,13 @@ typedef struct {
     /* transport-block marking */
     int      tb_mark, tb_context, cb_index, cb_count;
     int      tb_stepped;
+    /* convergence trace: per position of each iteration, the rows of odd
+     * written parity and the written signs that differ from the read ones,
+     * over the job's own Zc lanes */
+    int      trace;
+    uint64_t trace_addr;
+    uint32_t row_unsat[ITER_MAX + 1][ROW_MAX];
+    uint32_t row_flips[ITER_MAX + 1][ROW_MAX];
 } job_t;
 
 typedef struct {
@@ -1049,6 +1058,19 @@ void sk_model_job_tb(int h, int tb_mark, int tb_context, int cb_index, int cb_co
     j->cb_count = cb_count & 255;
 }
 
+void sk_model_job_trace(int h, int trace, uint64_t trace_addr)
+{
+    job_t *j = job_get(h);
+    if (!j)
+        return;
+    if (j->prepared) {
+        fail("job %d: trace set after prepare", h);
+        return;
+    }
+    j->trace = trace & 1;
+    j->trace_addr = trace_addr & ((1ull << 40) - 1);
+}
+
 void sk_model_job_close(int h)
 {
     job_t *j = job_get(h);
@@ -1143,6 +1165,8 @@ static int descriptor_ok(job_t *j)
     if (j->tb_mark && !tb_marking_ok(j))
         return 0;
     if (j->sb_format && !sb_levels_ok(j->sb_levels))
+        return 0;
+    if (j->trace && (j->trace_addr % TRACE_ALIGN) != 0)
         return 0;
     return 1;
 }
@@ -1527,6 +1551,8 @@ static void decode(job_t *j)
             int r = g->order[oi];
             int d = g->deg[r];
             int clean = 1;
+            uint32_t unsat = 0;
+            uint32_t flips = 0;
             if (r >= j->rows)
                 continue;
             for (int lane = 0; lane < zc; lane++) {
@@ -1573,12 +1599,18 @@ static void decode(job_t *j)
                     a = sat(v2c[q] + cnew, APP_MAX);
                     app[c * ZC_LIMIT + (lane + s) % zc] = (int8_t)a;
                     parity ^= a < 0;
-                    if ((a < 0) != read_sign[q])
+                    if ((a < 0) != read_sign[q]) {
                         clean = 0;
+                        flips++;
+                    }
                 }
-                if (parity)
+                if (parity) {
                     clean = 0;
+                    unsat++;
+                }
             }
+            j->row_unsat[k][pos] = unsat;
+            j->row_flips[k][pos] = flips;
             if (!clean)
                 pass = 0;
             for (int q = 0; q < d; q++)
@@ -1915,6 +1947,44 @@ int sk_model_job_hard_bit(int h, int n)
     if (!j || !j->decoded || n < 0 || n >= j->k)
         return -1;
     return final_hard(j)[n];
+}
+
+/* ----------------------------------------------------------------------------
+ * Convergence trace
+ * -------------------------------------------------------------------------- */
+static uint32_t trace_pack(uint32_t unsat, uint32_t flips) { return (flips << UNSAT_BITS) | unsat; }
+
+/* Word of iteration iter over positions 0 to pos, as the decoder holds it
+ * after the writes of pos, for every iteration the decode ran up to its cap. */
+uint32_t sk_model_job_trace_running(int h, int iter, int pos)
+{
+    job_t   *j = job_get(h);
+    uint32_t unsat = 0, flips = 0;
+    if (!j || !j->decodable || iter < 1 || iter > j->iters_run_max || pos < 0 || pos >= j->rows)
+        return 0;
+    for (int b = 0; b <= pos; b++) {
+        unsat += j->row_unsat[iter][b];
+        flips += j->row_flips[iter][b];
+    }
+    return trace_pack(unsat, flips);
+}
+
+/* Word index of the finished job's trace: iteration index + 1 through its
+ * last row, the stop position in the final iteration, 0 past the iterations
+ * run and 0 for every word of a job that was not decoded. */
+uint32_t sk_model_job_trace_word(int h, int index)
+{
+    job_t *j = job_get(h);
+    int    iter = index + 1;
+    if (!j || !j->finished || !j->decoded || index < 0 || iter > j->iters)
+        return 0;
+    return sk_model_job_trace_running(h, iter, iter == j->iters ? j->stop_pos : j->rows - 1);
+}
+
+int sk_model_job_traced(int h)
+{
+    job_t *j = job_get(h);
+    return j ? j->trace : -1;
 }
 
 int sk_model_job_writes(int h)

@@ -129,6 +129,7 @@ void sk_model_job_stored(int h, int stored);
 void sk_model_job_tb(int h, int tb_mark, int tb_context, int cb_index, int cb_count);
 void sk_model_job_sb_format(int h, int format, int l1, int l2, int l3, int l4, int l5, int l6,
                             int l7);
+void sk_model_job_trace(int h, int trace, uint64_t trace_addr);
 int  sk_model_job_prepare(int h);
 int  sk_model_job_finish(int h, uint64_t tau, int iter_limit);
 void sk_model_job_close(int h);
@@ -151,6 +152,11 @@ int      sk_model_job_out_bits(int h);
 int      sk_model_job_out_beats(int h);
 uint64_t sk_model_job_out_beat(int h, int beat);
 int      sk_model_job_share_bits(int h);
+
+/* convergence trace, word i = flips in bits 31:15 and unsat in bits 14:0 */
+uint32_t sk_model_job_trace_word(int h, int index);
+uint32_t sk_model_job_trace_running(int h, int iter, int pos);
+int      sk_model_job_traced(int h);
 
 int  sk_model_job_writes(int h);
 int  sk_model_job_writes_upto(int h, int iters);

@@ -29,6 +29,10 @@ FL_TB_INCOMPLETE = 15
 # Transport-block contexts
 TB_CONTEXTS = 4
 
+# Convergence trace: word i - 1 holds flips(i) in bits 31:15, unsat(i) in 14:0
+TRACE_WORDS = 32
+TRACE_UNSAT_BITS = 15
+
 # Offset image formats
 FORMAT_0_BYTES = 5152
 FORMAT_1_BYTES = 10272
@@ -89,6 +93,9 @@ _SIGNATURES = {
     "sk_model_job_et_layer": (None, [_INT, _INT]),
     "sk_model_job_stored": (None, [_INT, _INT]),
     "sk_model_job_sb_format": (None, [_INT] * 9),
+    "sk_model_job_trace": (None, [_INT, _INT, _U64]),
+    "sk_model_job_trace_word": (_U32, [_INT, _INT]),
+    "sk_model_job_trace_running": (_U32, [_INT, _INT, _INT]),
     "sk_model_job_prepare": (_INT, [_INT]),
     "sk_model_job_finish": (_INT, [_INT, _U64, _INT]),
     "sk_model_job_close": (None, [_INT]),
@@ -100,7 +107,7 @@ _SIGNATURES = {
 
 for _name in ("valid", "status", "iters", "cap", "rows", "k0", "kprime", "cycles", "decoded",
               "et_iter", "stop_pos", "out_bits", "out_beats", "sb_mode", "sb_bytes", "filler_first",
-              "filler_count", "writes", "share_bits", "is_stored"):
+              "filler_count", "writes", "share_bits", "is_stored", "traced"):
     _SIGNATURES["sk_model_job_" + _name] = (_INT, [_INT])
 for _name in ("pos", "value", "new_sum", "covered", "combined", "hard_bit", "sb_byte",
               "write_iter", "write_row", "write_col", "write_cycle", "writes_upto"):
@@ -153,7 +160,7 @@ class Model:
     def open_job(self, job_id=0, bg=1, zc=16, qm=2, e=400, rv=0, ncb=None, filler=0, crc_type=0,
                  llr_scale=16, sb_addr=0x10000, new_data=1, et_enable=0, min_iter=1, max_iter=8,
                  ofs_bank=0, deadline=(1 << 64) - 1, sb_format=SB_FORMAT_BYTE, levels=None,
-                 et_layer=0, stored=0):
+                 et_layer=0, stored=0, trace=0, trace_addr=0):
         """Opens a job; levels are L1..L7 of a 4-bit buffer (sb_format 1)."""
         bgi = 0 if bg == 1 else 1
         if ncb is None:
@@ -167,6 +174,8 @@ class Model:
             self.lib.sk_model_job_et_layer(h, et_layer)
         if h >= 0 and stored:
             self.lib.sk_model_job_stored(h, stored)
+        if h >= 0 and (trace or trace_addr):
+            self.lib.sk_model_job_trace(h, trace, trace_addr)
         return h
 
     def stop_pos(self, h):
@@ -180,6 +189,10 @@ class Model:
     def sched_w(self, bg, rows, pos):
         """W: last write of schedule position pos from its iteration start (graph index 0 or 1)."""
         return self.lib.sk_model_sched_w(bg, rows, pos)
+
+    def trace(self, h):
+        """The 32 words of a finished job's trace."""
+        return [self.lib.sk_model_job_trace_word(h, i) for i in range(TRACE_WORDS)]
 
     def quantize(self, value, levels):
         return self.lib.sk_model_sb_quantize(int(value), *_level_args(levels))

@@ -62,6 +62,8 @@ package sk_model_dpi;
   import "DPI-C" function void sk_model_job_sb_format(input int h, input int format, input int l1,
                                                       input int l2, input int l3, input int l4,
                                                       input int l5, input int l6, input int l7);
+  import "DPI-C" function void sk_model_job_trace(input int h, input int trace,
+                                                  input longint unsigned trace_addr);
   import "DPI-C" function int sk_model_job_prepare(input int h);
   import "DPI-C" function int sk_model_job_finish(input int h, input longint unsigned tau,
                                                   input int iter_limit);
@@ -83,6 +85,12 @@ package sk_model_dpi;
   import "DPI-C" function int sk_model_job_out_beats(input int h);
   import "DPI-C" function longint unsigned sk_model_job_out_beat(input int h, input int beat);
   import "DPI-C" function int sk_model_job_share_bits(input int h);
+
+  // convergence trace
+  import "DPI-C" function int unsigned sk_model_job_trace_word(input int h, input int index);
+  import "DPI-C" function int unsigned sk_model_job_trace_running(input int h, input int iter,
+                                                                  input int pos);
+  import "DPI-C" function int sk_model_job_traced(input int h);
 
   import "DPI-C" function int sk_model_job_writes(input int h);
   import "DPI-C" function int sk_model_job_writes_upto(input int h, input int iters);
