@@ -81,7 +81,9 @@ package sk_tb_pkg;
       "et_layer_stop_last_bg2", "et_layer_stop_between_bg1", "et_layer_stop_between_bg2",
       "et_layer_stop_deferred", "et_layer_pair_split",
       "stored_decoded", "stored_sb4", "stored_skip", "stored_reject", "stored_read_error",
-      "stored_drain", "stored_write_waits_read", "stored_passed_over", "stored_pair"
+      "stored_drain", "stored_write_waits_read", "stored_passed_over", "stored_pair",
+      "trace_decoded", "trace_not_decoded", "trace_invalid", "trace_error", "trace_layer_stop",
+      "trace_pair", "trace_stored", "trace_after_fatal", "counters_checked", "counters_cleared"
   };
   int unsigned cover_hits[string];
 
@@ -327,6 +329,18 @@ package sk_tb_pkg;
   endfunction
 
   // ===========================================================================
+  // Trace areas
+  // ===========================================================================
+  // 64 KiB of 128-byte areas far above the rings, tables and soft buffers of
+  // every test
+  localparam longint unsigned TRACE_BASE = 40'h80_0000_0000;
+  localparam int TRACE_AREAS = 512;
+
+  function automatic longint unsigned trace_area(int n);
+    return TRACE_BASE + longint'(TRACE_BYTES) * longint'(n);
+  endfunction
+
+  // ===========================================================================
   // Job: descriptor, stimulus and expected outcome
   // ===========================================================================
   // header verdicts of tb_job.header_verdict
@@ -377,6 +391,10 @@ package sk_tb_pkg;
     int              part_index = -1;
     int              want_tb_flags = -1;
     int              record_tb_flags = -1;
+
+    // convergence trace, descriptor dw0 bit 23, dw12 and dw13
+    bit              trace = 0;
+    longint unsigned trace_addr = 0;
 
     // soft-buffer format and levels, descriptor dw10 and dw11, with bits of
     // their reserved positions
@@ -434,6 +452,12 @@ package sk_tb_pkg;
     // buffer bytes of a stored job before it, from the header on
     logic [7:0]      sb_before[$];
     bit              sb_before_known = 0;
+
+    // the trace burst and record write of the job, as indices of the DRAM
+    // model's completion-writer log
+    int              trace_write = -1;
+    int              record_write = -1;
+    bit              model_final = 0;
 
     // what the block returned, for tests that compare two runs
     logic [255:0]    record_raw;
@@ -602,6 +626,9 @@ package sk_tb_pkg;
       raw[383:320] = sb_reserved;
       raw[320]     = sb_format[0];
       for (int i = 1; i < SB_LEVELS; i++) raw[320+8*i+:MAG_W] = sb_levels[i][MAG_W-1:0];
+      raw[23]      = trace;
+      raw[415:384] = trace_addr[31:0];
+      raw[423:416] = trace_addr[39:32];
       return raw;
     endfunction
 
@@ -620,6 +647,7 @@ package sk_tb_pkg;
       sk_model_job_inject(handle, read_error, write_error);
       sk_model_job_et_layer(handle, et_layer);
       if (stored) sk_model_job_stored(handle, 1);
+      if (trace || trace_addr != 0) sk_model_job_trace(handle, trace, trace_addr);
       void'(sk_model_job_prepare(handle));
       note_table();
     endfunction
@@ -668,6 +696,7 @@ package sk_tb_pkg;
       if (tb_mark) marking = $sformatf(" TB context %0d r %0d C %0d", tb_context, cb_index, cb_count);
       if (nibbles()) marking = {marking, " 4-bit ", sb_table_text(sb_levels)};
       if (stored) marking = {marking, " stored"};
+      if (trace) marking = {marking, $sformatf(" trace %h", trace_addr)};
       return $sformatf("job %0d (%s BG%0d Zc %0d Qm %0d E %0d rv %0d Ncb %0d F %0d%s)", job_id,
                        name, bg, zc, qm, e, rv, ncb, filler, marking);
     endfunction
@@ -701,7 +730,21 @@ package sk_tb_pkg;
     bit              stored_read;
     longint unsigned base;
     int              window;
+    int              cpl_index;
   } tb_txn_t;
+
+  // A write of the completion writer's ID, a record (one beat) or a trace
+  // burst, in AW order. The data is kept as driven, whatever the response.
+  typedef struct {
+    longint                            aw_cycle;
+    longint                            b_cycle;
+    longint unsigned                   addr;
+    int                                len;
+    int                                beats;
+    bit                                err;
+    bit                                claimed;
+    logic [TRACE_BEATS*AXI_DATA_W-1:0] data;
+  } tb_cpl_write_t;
 
   typedef struct {
     longint unsigned lo;
@@ -828,6 +871,13 @@ package sk_tb_pkg;
     int                  windows_opened = 0;
     int                  window_writes = 0;
 
+    // Completion writer's records and traces, and the regions that the
+    // block may write besides the soft buffers
+    tb_cpl_write_t       cpl_writes[$];
+    longint unsigned     region_lo[$];
+    longint unsigned     region_hi[$];
+    int                  outside_writes = 0;
+
     function new(virtual sk_tb_axi_if vif, virtual sk_tb_sys_if sys, tb_rng rng);
       this.vif = vif;
       this.sys = sys;
@@ -919,6 +969,7 @@ package sk_tb_pkg;
       reader_job.delete();
       stored_reads_out.delete();
       drop_windows();
+      cpl_writes.delete();
       rd_q.delete();
       aw_q.delete();
       b_q.delete();
@@ -1179,6 +1230,35 @@ package sk_tb_pkg;
       end
     endfunction
 
+    // -------------------------------------------------------------------------
+    // Writes only to rings, soft buffers and trace areas
+    // -------------------------------------------------------------------------
+    function void allow_write(longint unsigned lo, longint unsigned hi);
+      foreach (region_lo[i]) if (region_lo[i] == lo && region_hi[i] == hi) return;
+      region_lo.push_back(lo);
+      region_hi.push_back(hi);
+    endfunction
+
+    function bit writable(longint unsigned addr);
+      longint unsigned base;
+      if (buffer_of(addr, base)) return 1;
+      foreach (region_lo[i]) if (addr >= region_lo[i] && addr <= region_hi[i]) return 1;
+      return 0;
+    endfunction
+
+    // every beat of a write burst, whatever its ID
+    function void check_write_region(int id, longint unsigned addr, int len);
+      for (int b = 0; b <= len; b++) begin
+        longint unsigned a = addr + 32 * b;
+        if (writable(a) && writable(a + 31)) continue;
+        outside_writes++;
+        tb_error($sformatf("write burst at %h (ID %0d, %0d beats) in cycle %0d reaches %h, outside the rings, soft buffers and trace areas",
+                           addr, id, len + 1, sys.cycle, a));
+        return;
+      end
+      check_count++;
+    endfunction
+
     function void check_addr(string channel, int id, longint unsigned addr, int len,
                              logic [2:0] size, logic [1:0] burst, logic [3:0] cache,
                              logic [2:0] prot);
@@ -1272,6 +1352,21 @@ package sk_tb_pkg;
         wr_count[t.id]++;
         t.err = (txn_err_id == t.id && txn_err_write && txn_err_nth == wr_count[t.id]);
         check_window_write(t.id, t.addr, t.len);
+        check_write_region(t.id, t.addr, t.len);
+        t.cpl_index = -1;
+        if (t.id == AXI_ID_CPL) begin
+          tb_cpl_write_t w;
+          w.aw_cycle = sys.cycle;
+          w.b_cycle = -1;
+          w.addr = t.addr;
+          w.len = t.len;
+          w.beats = 0;
+          w.err = 0;
+          w.claimed = 0;
+          w.data = '0;
+          t.cpl_index = cpl_writes.size();
+          cpl_writes.push_back(w);
+        end
         if (t.id == AXI_ID_SOFT) begin
           longint unsigned base;
           check_write_after_read(t.addr);
@@ -1310,6 +1405,10 @@ package sk_tb_pkg;
             aw_q[0].flush = vif.wdata[17] && vif.wdata[195:128] == 0;
             if (aw_q[0].id == AXI_ID_SOFT && buffer_span.exists(aw_q[0].addr))
               check_header_order(aw_q[0], vif.wdata[17]);
+          end
+          if (aw_q[0].cpl_index >= 0 && aw_q[0].beat < TRACE_BEATS) begin
+            cpl_writes[aw_q[0].cpl_index].data[AXI_DATA_W*aw_q[0].beat+:AXI_DATA_W] = vif.wdata;
+            cpl_writes[aw_q[0].cpl_index].beats++;
           end
           aw_q[0].beat++;
           if (aw_q[0].beat > aw_q[0].len) begin
@@ -1352,6 +1451,10 @@ package sk_tb_pkg;
         ev.pending = b_q[b_sel].word0[17];
         events.push_back(ev);
         log_event(LOG_B, ev.id, ev.addr, ev.len, ev.err, b_q[b_sel].word0);
+        if (b_q[b_sel].cpl_index >= 0) begin
+          cpl_writes[b_q[b_sel].cpl_index].b_cycle = sys.cycle;
+          cpl_writes[b_q[b_sel].cpl_index].err = ev.err;
+        end
         if (ev.id == AXI_ID_SOFT) begin
           longint unsigned base;
           if (buffer_span.exists(ev.addr)) begin
@@ -1440,6 +1543,11 @@ package sk_tb_pkg;
   // ===========================================================================
   // Demapper stream source
   // ===========================================================================
+  typedef class tb_packet;
+
+  // stream packets whose last beat the block took, in order
+  tb_packet completed_packets[$];
+
   class tb_packet;
     int           tid;
     logic [255:0] data[$];
@@ -1448,6 +1556,8 @@ package sk_tb_pkg;
     bit           held_seen = 0;
     int           held_cycles = 0;
     int           held_run = 0;
+    longint       first_cycle = -1;
+    longint       last_cycle = -1;
   endclass
 
   class tb_llr_source;
@@ -1506,6 +1616,7 @@ package sk_tb_pkg;
       vif.tlast  = 0;
       forever begin
         tb_packet p;
+        longint   beat_cycle;
         @(negedge vif.clk);
         flush_req = 0;
         vif.tvalid = 0;
@@ -1523,15 +1634,19 @@ package sk_tb_pkg;
           vif.tid    = p.tid[15:0];
           vif.tlast  = p.last[b];
           do @(posedge vif.clk); while (!(vif.tready && sys.rst_n) && !flush_req);
+          beat_cycle = sys.cycle;
           @(negedge vif.clk);
           vif.tvalid = 0;
           if (flush_req) break;
+          if (b == 0) p.first_cycle = beat_cycle;
+          if (b == p.data.size() - 1) p.last_cycle = beat_cycle;
         end
         current = null;
         current_beat = -1;
         if (!flush_req && queue.size() > 0) begin
           void'(queue.pop_front());
           sent++;
+          completed_packets.push_back(p);
         end
       end
     endtask
@@ -1593,6 +1708,29 @@ package sk_tb_pkg;
       end
     endtask
   endclass
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+  localparam int TB_COUNTERS = 9;
+  localparam int C_STRAY = 0;
+  localparam int C_JOB = 1;
+  localparam int C_DECODE = 2;
+  localparam int C_ITER = 3;
+  localparam int C_ET = 4;
+  localparam int C_CRC_FAIL = 5;
+  localparam int C_SKIP = 6;
+  localparam int C_CAPPED = 7;
+  localparam int C_BUSY = 8;
+
+  localparam logic [APB_ADDR_W-1:0] COUNTER_REGS[TB_COUNTERS] = '{
+      REG_STRAY_COUNT, REG_JOB_COUNT, REG_DECODE_COUNT, REG_ITER_COUNT, REG_ET_COUNT,
+      REG_CRC_FAIL_COUNT, REG_SKIP_COUNT, REG_CAPPED_COUNT, REG_BUSY_CYCLES
+  };
+  localparam string COUNTER_NAMES[TB_COUNTERS] = '{
+      "STRAY_COUNT", "JOB_COUNT", "DECODE_COUNT", "ITER_COUNT", "ET_COUNT", "CRC_FAIL_COUNT",
+      "SKIP_COUNT", "CAPPED_COUNT", "BUSY_CYCLES"
+  };
 
   // ===========================================================================
   // Scoreboard
@@ -1660,6 +1798,18 @@ package sk_tb_pkg;
     int                  log_mark[longint unsigned];
     int                  sb4_checked = 0;
     int                  sb4_reference_skipped = 0;
+
+    // Completion writer's log: the next record and trace write to claim
+    int                  record_scan = 0;
+    int                  trace_scan = 0;
+    int                  traces_checked = 0;
+    int                  not_confirmed_checked = 0;
+
+    // counter events count from the cycle after the last reset cycle, and
+    // from the access cycle of the last count_clear
+    longint              reset_cycle = -1;
+    longint              clear_cycle = -1;
+    longint              ring_reset_cycles[$];
 
     function new(virtual sk_tb_sys_if sys, tb_timer timer, tb_dram dram);
       this.sys = sys;
@@ -1821,6 +1971,8 @@ package sk_tb_pkg;
       for (int s = 0; s < SIDES; s++) side_job[s] = null;
       pair_open = null;
       last_recorded = null;
+      record_scan = 0;
+      trace_scan = 0;
       tb_reset();
     endfunction
 
@@ -1941,7 +2093,7 @@ package sk_tb_pkg;
                $sformatf("%s record dw3 %h, expected mark %0b context %0d r %0d C %0d", j.describe(),
                          raw[127:96], j.tb_mark, j.tb_context, j.cb_index, j.cb_count));
       tb_check(raw[95:86] == 0 && raw[99:97] == 0 && raw[103:102] == 0 && raw[127:120] == 0 &&
-               raw[63:58] == 0 && raw[55:54] == 0 && raw[47:46] == 0 && raw[39:38] == 0,
+               raw[63:59] == 0 && raw[55:54] == 0 && raw[47:46] == 0 && raw[39:38] == 0,
                $sformatf("%s record reserved bits set: %h", j.describe(), raw));
     endfunction
 
@@ -2392,6 +2544,7 @@ package sk_tb_pkg;
       j.recorded = 1;
       j.record_raw = raw;
       finished.push_back(j);
+      claim_record_write(j, raw);
       if (raw[15:0] !== j.job_id[15:0]) begin
         tb_error($sformatf("record job id %0d, expected %s", raw[15:0], j.describe()));
         return;
@@ -2411,6 +2564,9 @@ package sk_tb_pkg;
       status = tb_step(j, status, raw[31:16]);
       if (sk_model_job_decoded(j.handle) && t_finish > j.deadline) status |= 1 << 11;
       j.final_status = status;
+      j.model_final = 1;
+      check_record_trace(j, raw);
+      check_not_confirmed(j, raw);
       j.record_tb_flags = int'(raw[31:29]);
       tb_note($sformatf("record %s: status %h (expected %h), iterations %0d cap %0d rows %0d, t_start %0d t_finish %0d, paired %0b, APP sides %b",
                         j.describe(), raw[31:16], status[15:0], raw[37:32], raw[45:40], raw[53:48],
@@ -2503,12 +2659,279 @@ package sk_tb_pkg;
     endfunction
 
     // -------------------------------------------------------------------------
+    // Convergence traces and record writes
+    // -------------------------------------------------------------------------
+    // The next write of the completion writer's ID of one kind, a record or a
+    // trace burst, in AW order. Records are written in job order, and so are
+    // traces, so each job claims the next of each that it has.
+    function int claim_write(bit trace_burst);
+      for (int i = trace_burst ? trace_scan : record_scan; i < dram.cpl_writes.size(); i++) begin
+        if (dram.cpl_writes[i].claimed || (dram.cpl_writes[i].len != 0) != trace_burst) continue;
+        dram.cpl_writes[i].claimed = 1;
+        if (trace_burst) trace_scan = i + 1;
+        else record_scan = i + 1;
+        return i;
+      end
+      return -1;
+    endfunction
+
+    // the record in the ring is the one the block wrote
+    function void claim_record_write(tb_job j, logic [255:0] raw);
+      int n = claim_write(0);
+      j.record_write = n;
+      if (n < 0) begin
+        tb_error($sformatf("%s record in the ring without a record write", j.describe()));
+        return;
+      end
+      tb_check(dram.cpl_writes[n].data[AXI_DATA_W-1:0] === raw,
+               $sformatf("%s record in the ring %h, written as %h", j.describe(), raw,
+                         dram.cpl_writes[n].data[AXI_DATA_W-1:0]));
+    endfunction
+
+    // the 128 bytes of the model's trace, word i at bits 32i + 31 to 32i
+    function logic [TRACE_BEATS*AXI_DATA_W-1:0] model_trace(tb_job j);
+      logic [TRACE_BEATS*AXI_DATA_W-1:0] bits = '0;
+      for (int i = 0; i < TRACE_WORDS; i++)
+        bits[TRACE_WORD_W*i+:TRACE_WORD_W] = sk_model_job_trace_word(j.handle, i);
+      return bits;
+    endfunction
+
+    function string trace_word_text(logic [TRACE_WORD_W-1:0] word);
+      trace_word_t fields = word;
+      return $sformatf("unsat %0d flips %0d", fields.unsat, fields.flips);
+    endfunction
+
+    function void compare_trace(tb_job j, int n);
+      logic [TRACE_BEATS*AXI_DATA_W-1:0] expected = model_trace(j);
+      logic [TRACE_BEATS*AXI_DATA_W-1:0] seen = dram.cpl_writes[n].data;
+      for (int i = 0; i < TRACE_WORDS; i++) begin
+        if (seen[TRACE_WORD_W*i+:TRACE_WORD_W] === expected[TRACE_WORD_W*i+:TRACE_WORD_W]) continue;
+        tb_error($sformatf("%s trace word %0d (iteration %0d) is %h (%s), expected %h (%s), %0d iterations, stop position %0d",
+                           j.describe(), i, i + 1, seen[TRACE_WORD_W*i+:TRACE_WORD_W],
+                           trace_word_text(seen[TRACE_WORD_W*i+:TRACE_WORD_W]),
+                           expected[TRACE_WORD_W*i+:TRACE_WORD_W],
+                           trace_word_text(expected[TRACE_WORD_W*i+:TRACE_WORD_W]),
+                           sk_model_job_iters(j.handle), sk_model_job_stop_pos(j.handle)));
+        return;
+      end
+      check_count++;
+      traces_checked++;
+    endfunction
+
+    // One 4-beat burst at trace_addr, its response before the record's write
+    // address, and record dw1 bit 26 as that response. An INVALID job and an
+    // untraced one have no trace and bit 26 is 0.
+    function void check_record_trace(tb_job j, logic [255:0] raw);
+      int            code = int'(raw[19:16]);
+      int            n;
+      tb_cpl_write_t w;
+      if (!j.trace || code == ST_INVALID) begin
+        tb_check(raw[CPL_TRACE_ERROR] == 1'b0,
+                 $sformatf("%s record trace_error %0b without a trace", j.describe(),
+                           raw[CPL_TRACE_ERROR]));
+        if (j.trace) cover_hit("trace_invalid");
+        return;
+      end
+      n = claim_write(1);
+      j.trace_write = n;
+      if (n < 0) begin
+        tb_error($sformatf("%s record with code %0d but no trace burst", j.describe(), code));
+        return;
+      end
+      w = dram.cpl_writes[n];
+      tb_check(w.addr == j.trace_addr && w.len == int'(AXI_LEN_TRACE) && w.beats == TRACE_BEATS,
+               $sformatf("%s trace burst at %h of %0d beats (%0d sent), expected %h and %0d",
+                         j.describe(), w.addr, w.len + 1, w.beats, j.trace_addr, TRACE_BEATS));
+      if (j.record_write >= 0)
+        tb_check(w.b_cycle >= 0 && dram.cpl_writes[j.record_write].aw_cycle > w.b_cycle,
+                 $sformatf("%s record address in cycle %0d, trace response in cycle %0d",
+                           j.describe(), dram.cpl_writes[j.record_write].aw_cycle, w.b_cycle));
+      compare_trace(j, n);
+      tb_check(raw[CPL_TRACE_ERROR] == w.err,
+               $sformatf("%s record trace_error %0b, trace response %s", j.describe(),
+                         raw[CPL_TRACE_ERROR], w.err ? "SLVERR" : "OKAY"));
+      if (w.err) cover_hit("trace_error");
+      if (code != ST_DECODED) cover_hit("trace_not_decoded");
+      else begin
+        cover_hit("trace_decoded");
+        if (j.et_enable && j.et_layer && raw[85:80] != raw[53:48] - 1) cover_hit("trace_layer_stop");
+      end
+      if (raw[57]) cover_hit("trace_pair");
+      if (j.stored) cover_hit("trace_stored");
+    endfunction
+
+    // Without layer-level termination the iteration's test is that both
+    // counts are 0, so NOT_CONFIRMED is 0 exactly when the last word is 0.
+    function void check_not_confirmed(tb_job j, logic [255:0] raw);
+      int unsigned word;
+      int          iters = sk_model_job_iters(j.handle);
+      if (raw[19:16] != ST_DECODED || (j.et_enable && j.et_layer) || iters < 1) return;
+      word = sk_model_job_trace_word(j.handle, iters - 1);
+      tb_check(raw[20+FL_NOT_CONFIRMED] == (word != 0),
+               $sformatf("%s NOT_CONFIRMED %0b, the last iteration's word is %h (%s)", j.describe(),
+                         raw[20+FL_NOT_CONFIRMED], word, trace_word_text(word)));
+      not_confirmed_checked++;
+    endfunction
+
+    // first record write with an error response since the last reset or
+    // ring reset, -1 if none
+    function longint record_halt_cycle();
+      longint halt = -1;
+      foreach (dram.cpl_writes[i]) begin
+        tb_cpl_write_t w = dram.cpl_writes[i];
+        if (w.len != 0 || w.b_cycle <= reset_cycle) continue;
+        if (halt >= 0 && ring_reset_between(halt, w.b_cycle)) halt = -1;
+        if (halt < 0 && w.err) halt = w.b_cycle;
+      end
+      return halt;
+    endfunction
+
+    function bit ring_reset_between(longint after_cycle, longint upto_cycle);
+      foreach (ring_reset_cycles[i])
+        if (ring_reset_cycles[i] > after_cycle && ring_reset_cycles[i] <= upto_cycle) return 1;
+      return 0;
+    endfunction
+
+    // Trace bursts that no record claimed belong to traced jobs dropped after
+    // a fatal completion error, issued before its response, in job order.
+    function void check_unclaimed_traces();
+      longint halt = record_halt_cycle();
+      tb_job  dropped[$];
+      int     k = 0;
+      foreach (pending[i]) begin
+        tb_job j = pending[i];
+        if (!j.recorded && j.trace && j.handle >= 0 && sk_model_job_valid(j.handle))
+          dropped.push_back(j);
+      end
+      for (int i = trace_scan; i < dram.cpl_writes.size(); i++) begin
+        tb_cpl_write_t w = dram.cpl_writes[i];
+        if (w.len == 0 || w.claimed) continue;
+        if (halt >= 0 && w.aw_cycle > halt) begin
+          tb_error($sformatf("trace burst at %h in cycle %0d, after the record error response in cycle %0d",
+                             w.addr, w.aw_cycle, halt));
+          continue;
+        end
+        while (k < dropped.size() && dropped[k].trace_addr != w.addr) k++;
+        if (halt < 0 || k == dropped.size()) begin
+          tb_error($sformatf("trace burst at %h in cycle %0d matches no traced job", w.addr,
+                             w.aw_cycle));
+          continue;
+        end
+        dram.cpl_writes[i].claimed = 1;
+        dropped[k].trace_write = i;
+        if (dropped[k].model_final) compare_trace(dropped[k], i);
+        k++;
+      end
+      foreach (dropped[i]) if (halt >= 0) cover_hit("trace_after_fatal");
+      if (traces_checked > 0 || not_confirmed_checked > 0)
+        tb_note($sformatf("traces: %0d compared with the model, NOT_CONFIRMED checked on %0d records",
+                          traces_checked, not_confirmed_checked));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Counters expected at the end of a test
+    // -------------------------------------------------------------------------
+    function void note_reset(longint cycle);
+      reset_cycle = cycle;
+    endfunction
+
+    // first cycle whose events the counters hold
+    function longint counting_from();
+      return clear_cycle > reset_cycle ? clear_cycle : reset_cycle + 1;
+    endfunction
+
+    // A packet is stray unless a stream job took it: every code of a job
+    // that had its packet, and a job without a record that expected one.
+    function bit packet_stray(tb_packet p);
+      tb_job j = p.job;
+      if (j == null || j.stored) return 1;
+      if (j.recorded)
+        return !(j.record_code inside {ST_DECODED, ST_INVALID, ST_LENGTH_ERROR, ST_DEADLINE,
+                                       ST_BANK_INVALID});
+      return j.packet_outcome == PKT_NONE;
+    endfunction
+
+    // Record counters from the record writes with OKAY responses while the
+    // writer was not halted, BUSY_CYCLES from the decode starts. A decode
+    // start counts from its cycle to the cycle before its later finish, and
+    // a job without a record gives its start and finish by its APP writes.
+    // STRAY_COUNT lies in [stray, stray_high] when a packet was drained
+    // across a count_clear.
+    function void counter_expectations(output int unsigned expected[TB_COUNTERS],
+                                       output int unsigned stray_high, output bit busy_known);
+      longint from = counting_from();
+      longint halt = -1;
+      longint finish_of[longint];
+      foreach (expected[i]) expected[i] = 0;
+      stray_high = 0;
+      busy_known = 1;
+
+      foreach (dram.cpl_writes[i]) begin
+        tb_cpl_write_t w = dram.cpl_writes[i];
+        logic [15:0]   status = w.data[31:16];
+        if (w.len != 0 || w.b_cycle < 0 || w.b_cycle <= reset_cycle) continue;
+        if (halt >= 0 && ring_reset_between(halt, w.b_cycle)) halt = -1;
+        if (halt >= 0) continue;
+        if (w.err) begin
+          halt = w.b_cycle;
+          continue;
+        end
+        if (w.b_cycle < from) continue;
+        expected[C_JOB]++;
+        if (status[3:0] == ST_DECODED) begin
+          expected[C_DECODE]++;
+          expected[C_ITER] += int'(w.data[37:32]);
+        end
+        if (status[4+FL_EARLY_TERM]) expected[C_ET]++;
+        if (status[4+FL_CRC_FAIL]) expected[C_CRC_FAIL]++;
+        if (status[3:0] == ST_DEADLINE) expected[C_SKIP]++;
+        if (status[4+FL_CAPPED]) expected[C_CAPPED]++;
+      end
+
+      foreach (finished[i]) begin
+        tb_job j = finished[i];
+        if (j.record_code != ST_DECODED || j.dropped) continue;
+        if (j.decode_cycle < 0) busy_known = 0;
+        else if (j.decode_cycle > reset_cycle)
+          if (!finish_of.exists(j.decode_cycle) || finish_of[j.decode_cycle] < j.finish_cycle)
+            finish_of[j.decode_cycle] = j.finish_cycle;
+      end
+      foreach (pending[i]) begin
+        tb_job  j = pending[i];
+        longint start;
+        if (j.recorded || j.handle < 0) continue;
+        if (j.writes_seen == 0) begin
+          if (!check_app_writes && sk_model_job_writes_upto(j.handle, 1) > 0) busy_known = 0;
+          continue;
+        end
+        start = j.write_cycle[0] - sk_model_job_write_cycle(j.handle, 0);
+        if (start <= reset_cycle) continue;
+        if (!finish_of.exists(start) || finish_of[start] < j.write_cycle[$] + 1)
+          finish_of[start] = j.write_cycle[$] + 1;
+      end
+      foreach (finish_of[start]) begin
+        longint first = start > from ? start : from;
+        if (finish_of[start] > first) expected[C_BUSY] += int'(finish_of[start] - first);
+      end
+
+      foreach (completed_packets[i]) begin
+        tb_packet p = completed_packets[i];
+        if (p.first_cycle <= reset_cycle || p.last_cycle < from || !packet_stray(p)) continue;
+        if (p.first_cycle >= from) expected[C_STRAY]++;
+        stray_high++;
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
     // Pair decoding seen in the records
     // -------------------------------------------------------------------------
-    // CTRL as written over APB, for the pair_disable bit at a decode start
+    // CTRL as written over APB, for the pair_disable bit at a decode start,
+    // count_clear and ring_reset
     function void ctrl_write(longint cycle, logic [31:0] value);
       ctrl_cycle.push_back(cycle);
       ctrl_value.push_back(value);
+      if (value[CTRL_COUNT_CLEAR]) clear_cycle = cycle;
+      if (value[CTRL_RING_RESET]) ring_reset_cycles.push_back(cycle);
     endfunction
 
     function bit pair_disable_at(longint cycle);
@@ -2873,6 +3296,7 @@ package sk_tb_pkg;
     function void finish_unrecorded(tb_job j);
       void'(sk_model_job_finish(j.handle, 0, 0));
       j.final_status = sk_model_tb_step(j.handle);
+      j.model_final = 1;
       if (sk_model_job_decoded(j.handle)) awaiting_packet.push_back(j);
       match_packets();
     endfunction
@@ -2959,6 +3383,7 @@ package sk_tb_pkg;
                           sb4_checked, sb4_reference_skipped));
         tb_check(sb4_reference_skipped == 0, "4-bit buffer left out of the second reference");
       end
+      check_unclaimed_traces();
       check_postings();
       cover_hd_buffers();
       cover_pair_buffers();
@@ -2999,6 +3424,14 @@ package sk_tb_pkg;
     logic [31:0]         ctrl_value = 0;
     bit                  check_ctrl = 1;
     bit                  check_ctrl_write = 0;
+    bit                  counter_check = 1;
+
+    // +trace_all=1 asks for the trace of every job, each in its own area
+    bit                  trace_all = 0;
+    int                  trace_next = 0;
+
+    // completion ring registers as written, for the regions the block writes
+    logic [31:0]         cring_regs[3] = '{0, 0, 0};
 
     // formats each bank may hold while valid, bit f for format f. A start
     // adds its format, because the bank keeps its old image while a decode
@@ -3022,6 +3455,9 @@ package sk_tb_pkg;
       this.sb = sb;
       this.rng = rng;
       if ($test$plusargs("check_ctrl_write")) check_ctrl_write = 1;
+      // diagnostic only: +counter_check=0 leaves out the end-of-test counter check
+      void'($value$plusargs("counter_check=%d", counter_check));
+      void'($value$plusargs("trace_all=%d", trace_all));
     endfunction
 
     function void idle_bus();
@@ -3059,8 +3495,11 @@ package sk_tb_pkg;
       access_cycle = sys.cycle;
       if (write && addr == REG_CTRL && !slverr && strb[0] && sys.rst_n === 1'b1) begin
         ctrl_value = wdata & ((1 << CTRL_ENABLE) | (1 << CTRL_PAIR_DISABLE));
-        sb.ctrl_write(access_cycle, ctrl_value);
+        sb.ctrl_write(access_cycle, wdata & 32'hF);
       end
+      if (write && !slverr && sys.rst_n === 1'b1 &&
+          addr inside {REG_CRING_BASE_LO, REG_CRING_BASE_HI, REG_CRING_SIZE})
+        cring_write(addr, wdata);
       if (write && addr == REG_OFS_CTRL && !slverr && sys.rst_n === 1'b1) ofs_ctrl_write(wdata, strb);
       if (!write && addr == REG_STATUS && !slverr && sys.rst_n === 1'b1) check_status_formats(rdata);
       @(negedge apb.clk);
@@ -3085,6 +3524,19 @@ package sk_tb_pkg;
       access(0, addr, 0, 0, data, err);
       tb_check(!err, $sformatf("APB read %h gave PSLVERR", addr));
     endtask
+
+    // the ring as the registers now give it is a region the block writes
+    function void cring_write(logic [11:0] addr, logic [31:0] wdata);
+      longint unsigned base;
+      case (addr)
+        REG_CRING_BASE_LO: cring_regs[0] = wdata;
+        REG_CRING_BASE_HI: cring_regs[1] = wdata;
+        default: cring_regs[2] = wdata;
+      endcase
+      base = {cring_regs[1][7:0], cring_regs[0]};
+      if (cring_regs[2][15:0] != 0)
+        dram.allow_write(base, base + 32 * longint'(cring_regs[2][15:0]) - 1);
+    endfunction
 
     // -------------------------------------------------------------------------
     // Set-up
@@ -3147,6 +3599,7 @@ package sk_tb_pkg;
           sb.ctrl_write(sys.cycle, 0);
         end
         if (sys.rst_n !== 1'b1) begin
+          sb.note_reset(sys.cycle);
           bank_formats = '{2'b01, 2'b01};
           ofs_ctrl_bank = 0;
           ofs_ctrl_format = 0;
@@ -3273,11 +3726,17 @@ package sk_tb_pkg;
         if ((tail + 1) % dring_size == head) repeat (100) @(posedge apb.clk);
         polls++;
       end while ((tail + 1) % dring_size == head && polls < 2000);
+      if (trace_all && !j.trace) begin
+        j.trace = 1;
+        j.trace_addr = trace_area(trace_next++ % TRACE_AREAS);
+      end
       j.ring_index = tail;
       j.submit_cycle = sys.cycle;
       j.log_start = dram.log.size();
       dram.write_bytes(dring_base + 64 * tail, j.pack(), 64);
       if (j.sb_addr % 512 == 0) dram.add_buffer(j.sb_addr, j.sb_span());
+      if (j.trace && j.trace_addr % TRACE_BYTES == 0)
+        dram.allow_write(j.trace_addr, j.trace_addr + TRACE_BYTES - 1);
       if (j.handle < 0) j.prepare();
       if (j.reads_header()) dram.expect_header_read(j.sb_addr, j.stored, j);
       sb.add(j);
@@ -3287,6 +3746,54 @@ package sk_tb_pkg;
 
     task doorbell();
       write(REG_DRING_TAIL, tail);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Counters
+    // -------------------------------------------------------------------------
+    // The nine counters against the records written, the decode starts and
+    // the stray packets since the last reset and count_clear. A block that
+    // is not idle is still counting, so the check is left out and said so.
+    task check_counters();
+      logic [31:0] status;
+      logic [31:0] value;
+      int unsigned expected[TB_COUNTERS];
+      int unsigned stray_high;
+      bit          busy_known;
+      if (!counter_check) begin
+        tb_note("counters not checked: +counter_check=0");
+        return;
+      end
+      if (sys.rst_n !== 1'b1) begin
+        tb_note("counters not checked: the block is in reset");
+        return;
+      end
+      read(REG_STATUS, status);
+      if (!status[STAT_IDLE]) begin
+        tb_note($sformatf("counters not checked: STATUS %h, the block is not idle", status));
+        return;
+      end
+      sb.counter_expectations(expected, stray_high, busy_known);
+      for (int i = 0; i < TB_COUNTERS; i++) begin
+        read(COUNTER_REGS[i], value);
+        if (i == C_BUSY && !busy_known) begin
+          tb_note($sformatf("BUSY_CYCLES %0d not checked: a decode start of the test is known neither from a record nor from APP writes",
+                            value));
+        end else if (i == C_STRAY) begin
+          tb_check(value >= expected[i] && value <= stray_high,
+                   $sformatf("STRAY_COUNT %0d, expected %0d to %0d", value, expected[i],
+                             stray_high));
+        end else begin
+          tb_check(value == expected[i], $sformatf("%s %0d, expected %0d", COUNTER_NAMES[i],
+                                                   value, expected[i]));
+        end
+      end
+      tb_note($sformatf("counters: stray %0d, jobs %0d, decoded %0d, iterations %0d, early %0d, CRC fail %0d, skipped %0d, capped %0d, busy %0d cycles",
+                        expected[C_STRAY], expected[C_JOB], expected[C_DECODE], expected[C_ITER],
+                        expected[C_ET], expected[C_CRC_FAIL], expected[C_SKIP], expected[C_CAPPED],
+                        expected[C_BUSY]));
+      cover_hit("counters_checked");
+      if (sb.clear_cycle > sb.reset_cycle) cover_hit("counters_cleared");
     endtask
 
     // -------------------------------------------------------------------------

@@ -365,6 +365,7 @@ package sk_tb_tests;
     endtask
 
     task finish_test();
+      host.check_counters();
       sb.final_check();
       tb_note($sformatf("%s: %0d records, %0d APP writes compared, %0d checks, %0d errors",
                         test_name, sb.records, sb.app_writes, check_count, error_count));
