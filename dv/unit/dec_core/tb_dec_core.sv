@@ -273,6 +273,19 @@ module tb_dec_core #(
     int                         writes_seen;
     int                         late_writes;
 
+    // Trace slot writes: the iteration's running word after every row run,
+    // with the cycle of the row's last APP write from decode start, and the
+    // words of the whole trace
+    int                         slot_index           [         $];
+    logic          [      31:0] slot_word            [         $];
+    int                         slot_last            [         $];
+    int                         slot_cycle           [         $];
+    logic          [      31:0] exp_trace            [  ITER_MAX];
+    int                         slot_writes;
+    int                         slot_buf;
+    longint                     last_slot_cycle;
+    longint                     done_cycle;
+
     function new(int id, int case_id);
       this.id           = id;
       this.case_id      = case_id;
@@ -305,6 +318,9 @@ module tb_dec_core #(
       this.exp_code     = ST_DECODED;
       this.exp_late     = 1'b0;
       this.exp_t_finish = '0;
+      this.slot_writes  = 0;
+      this.slot_buf     = -1;
+      this.done_cycle   = 0;
     endfunction
   endclass
 
@@ -498,6 +514,8 @@ module tb_dec_core #(
     int            cycles       [$];
     int            faulty       [$];
     replay_stats_t faulty_stats;
+    int            run_unsat;
+    int            run_flips;
     set    = lifting_set(s.zc);
     last_q = 0;
     for (int q = 0; q < BG_ROWS[s.bg]; q++) begin
@@ -511,6 +529,11 @@ module tb_dec_core #(
     foreach (c2v_ref[e, i]) c2v_ref[e][i] = 0;
     foreach (s.ok_iter[i]) s.ok_iter[i] = 1'b0;
     s.writes.delete();
+    s.slot_index.delete();
+    s.slot_word.delete();
+    s.slot_last.delete();
+    s.slot_cycle.delete();
+    foreach (s.exp_trace[i]) s.exp_trace[i] = '0;
 
     // Layer-level test: consecutive clean rows in schedule order, across
     // iteration boundaries, saturating at R.
@@ -523,6 +546,8 @@ module tb_dec_core #(
     forever begin
       ok = 1'b1;
       position = 0;
+      run_unsat = 0;
+      run_flips = 0;
       for (int q = 0; q < BG_ROWS[s.bg]; q++) begin
         int row;
         int deg;
@@ -532,6 +557,8 @@ module tb_dec_core #(
         int shift[DEG_MAX];
         int new_app[DEG_MAX][ZC_MAX];
         bit row_ok;
+        int row_unsat;
+        int row_flips;
         row = ROW_ORDER[s.bg][q];
         if (row >= s.rows) continue;
         deg  = ROW_DEG[s.bg][row];
@@ -542,6 +569,8 @@ module tb_dec_core #(
           shift[p]   = EDGE_SHIFT[s.bg][set][edge_id[p]] % s.zc;
         end
         row_ok = 1'b1;
+        row_unsat = 0;
+        row_flips = 0;
         for (int i = 0; i < s.zc; i++) begin
           int rd[DEG_MAX];
           int v2c[DEG_MAX];
@@ -582,9 +611,15 @@ module tb_dec_core #(
             new_app[p][i] = sat(v2c[p] + c2v, APP_MAX);
             c2v_ref[edge_id[p]][i] = c2v;
             written_parity ^= (new_app[p][i] < 0);
-            if ((new_app[p][i] < 0) != (rd[p] < 0)) row_ok = 1'b0;
+            if ((new_app[p][i] < 0) != (rd[p] < 0)) begin
+              row_ok = 1'b0;
+              row_flips++;
+            end
           end
-          if (written_parity) row_ok = 1'b0;
+          if (written_parity) begin
+            row_ok = 1'b0;
+            row_unsat++;
+          end
         end
         if (!row_ok) ok = 1'b0;
         clean = row_ok ? ((clean < s.rows) ? clean + 1 : s.rows) : 0;
@@ -606,6 +641,14 @@ module tb_dec_core #(
           for (int i = 0; i < ZC_MAX; i++) x.data[i] = app_ref[col[p]][i];
           s.writes.push_back(x);
         end
+
+        // the row's slot write
+        run_unsat += row_unsat;
+        run_flips += row_flips;
+        s.exp_trace[k-1] = {TRACE_FLIPS_W'(run_flips), TRACE_UNSAT_W'(run_unsat)};
+        s.slot_index.push_back(k - 1);
+        s.slot_word.push_back(s.exp_trace[k-1]);
+        s.slot_last.push_back(s.writes.size() - 1);
 
         // a stop inside the iteration; the last position is the boundary's
         if (layer_on && clean == s.rows && position < s.rows - 1 && k > s.min_iter) begin
@@ -663,6 +706,7 @@ module tb_dec_core #(
       errors++;
     end
     foreach (s.writes[n]) if (n < cycles.size()) s.writes[n].cycle = cycles[n];
+    foreach (s.slot_last[n]) s.slot_cycle.push_back((s.slot_last[n] < cycles.size()) ? cycles[s.slot_last[n]] : -1);
 
     // the same schedule with a faulty scoreboard or write port
     replay_pipeline(s.bg, s.rows, s.exp_iters, 2, 1'b1, faulty, faulty_stats);
@@ -682,6 +726,145 @@ module tb_dec_core #(
   job_spec                 done_list       [        $];
   job_spec                 sent            [        $];
   job_spec                 jobs            [        $];
+
+  // ===========================================================================
+  // Trace slot writes
+  // ===========================================================================
+  // Every row whose writes took effect writes its iteration's running word
+  // into the job's slot TRACE_LATENCY - 1 cycles after the row's last APP
+  // write, so the word is readable TRACE_LATENCY cycles after it. trace_done
+  // comes once per decoded job, no earlier than its last slot write and no
+  // later than its finish + TRACE_LATENCY - 1. A full job and a lower half job
+  // use the lower slot, an upper half job the upper one.
+  logic    [TRACE_WORD_W-1:0] slot_mem     [2][SIDES][TRACE_WORDS];
+  job_spec                    trace_open   [$];
+  bit                         trace_check;
+  int                         trace_reports;
+  bit                         trace_unknown_seen;
+
+  function automatic int slot_side(job_spec s);
+    return (s.sides == SIDES_UPPER) ? SIDE_UPPER : SIDE_LOWER;
+  endfunction
+
+  function automatic string word_text(input logic [TRACE_WORD_W-1:0] word);
+    trace_word_t fields;
+    fields = word;
+    return $sformatf("%h (unsat %0d flips %0d)", word, fields.unsat, fields.flips);
+  endfunction
+
+  function automatic void trace_error(input string text);
+    if (trace_reports < 10) $display("trace: %s", text);
+    trace_reports++;
+    errors++;
+  endfunction
+
+  function automatic void slot_write(input int side);
+    job_spec                 s;
+    int                      index;
+    logic [TRACE_WORD_W-1:0] word;
+    logic [TRACE_WORD_W-1:0] seen;
+    longint                  at;
+    s = null;
+    foreach (trace_open[n]) begin
+      if (slot_side(trace_open[n]) == side && trace_open[n].slot_index.size() > 0) begin
+        s = trace_open[n];
+        break;
+      end
+    end
+    seen = hd_if.trace_word[side];
+    if (s == null) begin
+      trace_error($sformatf("slot write of side %0d, buffer %0d, index %0d, word %s at cycle %0d matches no decode",
+                            side, hd_if.trace_buf, hd_if.trace_index, word_text(seen), cycle));
+      return;
+    end
+    index = s.slot_index.pop_front();
+    word  = s.slot_word.pop_front();
+    at    = s.start_cycle + s.slot_cycle.pop_front() + TRACE_LATENCY - 1;
+    if (int'(hd_if.trace_index) != index || seen !== word) begin
+      trace_error($sformatf("job %0d: slot write %0d of side %0d at cycle %0d: index %0d word %s, expected index %0d word %s",
+                            s.id, s.slot_writes, side, cycle, hd_if.trace_index, word_text(seen),
+                            index, word_text(word)));
+    end
+    if (cycle != at) begin
+      trace_error($sformatf("job %0d: slot write %0d (index %0d) at cycle %0d, t_s + %0d, expected t_s + %0d (last APP write of the row + TRACE_LATENCY - 1)",
+                            s.id, s.slot_writes, index, cycle, cycle - s.start_cycle,
+                            at - s.start_cycle));
+    end
+    if (s.slot_buf < 0) s.slot_buf = int'(hd_if.trace_buf);
+    else if (s.slot_buf != int'(hd_if.trace_buf))
+      trace_error($sformatf("job %0d: slot write %0d to buffer %0d, earlier writes to buffer %0d",
+                            s.id, s.slot_writes, hd_if.trace_buf, s.slot_buf));
+    slot_mem[hd_if.trace_buf][side][hd_if.trace_index] = seen;
+    s.slot_writes++;
+    s.last_slot_cycle = cycle;
+  endfunction
+
+  function automatic void slot_done(input int side);
+    job_spec s;
+    int      at;
+    s  = null;
+    at = -1;
+    foreach (trace_open[n]) begin
+      if (slot_side(trace_open[n]) == side && trace_open[n].skip == 0) begin
+        s  = trace_open[n];
+        at = n;
+        break;
+      end
+    end
+    if (s == null) begin
+      trace_error($sformatf("trace_done of side %0d, buffer %0d at cycle %0d matches no decode",
+                            side, hd_if.trace_buf, cycle));
+      return;
+    end
+    trace_open.delete(at);
+    s.done_cycle = cycle;
+    if (s.slot_index.size() != 0 || s.slot_writes == 0)
+      trace_error($sformatf("job %0d: trace_done at cycle %0d after %0d slot writes, %0d still expected",
+                            s.id, cycle, s.slot_writes, s.slot_index.size()));
+    else if (cycle < s.last_slot_cycle || s.finish_cycle == 0
+             || cycle > s.finish_cycle + TRACE_LATENCY - 1)
+      trace_error($sformatf("job %0d: trace_done at cycle %0d, last slot write %0d, finish %0d",
+                            s.id, cycle, s.last_slot_cycle, s.finish_cycle));
+    if (s.slot_buf >= 0 && int'(hd_if.trace_buf) != s.slot_buf)
+      trace_error($sformatf("job %0d: trace_done for buffer %0d, slot writes to buffer %0d", s.id,
+                            hd_if.trace_buf, s.slot_buf));
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && trace_check) begin
+      if (($isunknown(hd_if.trace_valid) || $isunknown(hd_if.trace_done)) && !trace_unknown_seen) begin
+        trace_error($sformatf("trace_valid or trace_done unknown at cycle %0d", cycle));
+        trace_unknown_seen = 1'b1;
+      end
+      for (int side = 0; side < SIDES; side++) if (hd_if.trace_valid[side] === 1'b1) slot_write(side);
+      for (int side = 0; side < SIDES; side++) if (hd_if.trace_done[side] === 1'b1) slot_done(side);
+    end
+  end
+
+  // At the hand-on the job's slot holds its word of every iteration run.
+  task automatic check_trace(job_spec s, job_t job);
+    int wrong;
+    if (!trace_check) return;
+    if (s.slot_index.size() != 0 || s.done_cycle == 0) begin
+      trace_error($sformatf("job %0d: handed on with %0d of %0d slot writes, trace_done %0s", s.id,
+                            s.slot_writes, s.slot_writes + s.slot_index.size(),
+                            (s.done_cycle == 0) ? "not seen" : "seen"));
+      return;
+    end
+    if (s.slot_buf != int'(job.hd_buf))
+      trace_error($sformatf("job %0d: slot writes to buffer %0d, hard decisions in buffer %0d",
+                            s.id, s.slot_buf, job.hd_buf));
+    wrong = 0;
+    for (int k = 0; k < s.exp_iters; k++) begin
+      if (slot_mem[job.hd_buf][slot_side(s)][k] !== s.exp_trace[k]) begin
+        if (wrong == 0)
+          trace_error($sformatf("job %0d: slot word %0d at the hand-on %s, expected %s", s.id, k,
+                                word_text(slot_mem[job.hd_buf][slot_side(s)][k]),
+                                word_text(s.exp_trace[k])));
+        wrong++;
+      end
+    end
+  endtask
 
   // ===========================================================================
   // Time base and deadline scheduler model
@@ -788,6 +971,7 @@ module tb_dec_core #(
           for (int slot = 0; slot < slots; slot++) begin
             check_start_slot(slot, cap_job[slot]);
             run_reference(cap_job[slot]);
+            trace_open.push_back(cap_job[slot]);
             active[slot] = cap_job[slot];
             active_stop_at[slot]  <= cap_job[slot].stop_at;
             active_deadline[slot] <= cap_job[slot].deadline;
@@ -814,6 +998,9 @@ module tb_dec_core #(
             if (cap_job[slot].skip != 0) begin
               cap_job[slot].end_cycle = cycle + 1;
               cap_job[slot].writes.delete();
+              cap_job[slot].slot_index.delete();
+              cap_job[slot].slot_word.delete();
+              cap_job[slot].slot_cycle.delete();
             end
           end else begin
             cap_if.cap[slot]  <= '0;
@@ -1189,6 +1376,8 @@ module tb_dec_core #(
         end
       end
     end
+
+    check_trace(s, job);
 
     // The first job of a pair was handed on while this one still decoded,
     // and its half of the shared buffer must still hold what it left.
@@ -2524,6 +2713,82 @@ module tb_dec_core #(
     end
   endtask
 
+  // ===========================================================================
+  // Case trace
+  // ===========================================================================
+  // Slot writes of decodes that the top level cannot place: a BG1 half job
+  // with R 46 and 32 iterations, full jobs at the largest lifting size of the
+  // build, a stop after a position inside an iteration on a full job and a
+  // half job, and pairs with a stop on one side only. Every other case checks
+  // its slot writes as well.
+  function automatic bit words_nonzero(job_spec s);
+    for (int k = 0; k < s.exp_iters; k++) if (s.exp_trace[k] != '0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic case_trace();
+    job_spec longest;
+    job_spec full     [2];
+    job_spec inner    [2];
+    job_spec a;
+    job_spec b;
+    int      middle;
+
+    // longest trace and full jobs
+    longest = fixed_job(0, 46, ITER_MAX);
+    full[0] = fixed_job(2, 46, 3);
+    full[1] = fixed_job(3, 42, 3);
+    send_job(longest);
+    send_job(full[0]);
+    send_job(full[1]);
+    drain();
+    require(longest.sides != SIDES_FULL && longest.exp_iters == ITER_MAX && words_nonzero(longest),
+            "BG1 half job with R 46 runs 32 iterations with a nonzero trace");
+    foreach (full[g])
+      require(full[g].sides == SIDES_FULL && full[g].zc == ZC_MAX && words_nonzero(full[g]),
+              "full job at the largest lifting size with a nonzero trace");
+
+    // a stop after a position inside iteration 2, full and half
+    middle = 23;
+    while (fresh_column(0, 46, middle) < 0) middle++;
+    inner[0] = placed_job(2, 46, middle, 6);
+    inner[1] = placed_job(0, 46, middle, 6);
+    send_job(inner[0]);
+    send_job(inner[1]);
+    drain();
+    foreach (inner[g])
+      require(stops_at(inner[g], 2, middle) && words_nonzero(inner[g]),
+              "layer stop after a position inside iteration 2");
+
+    // pairs, a stop on one side: the row test, the iteration test and the
+    // boundary check
+    a = placed_job(0, 46, middle, 6);
+    b = capped_half(0, 46, 3);
+    send_group('{a, b});
+    require(is_pair(a, b) && stops_at(a, 2, middle) && b.exp_iters == 3,
+            "pair, first half stops inside an iteration");
+    a = capped_half(0, 46, 3);
+    b = placed_job(0, 46, middle, 6);
+    send_group('{a, b});
+    require(is_pair(a, b) && stops_at(b, 2, middle) && a.exp_iters == 3,
+            "pair, second half stops inside an iteration");
+    a    = half_job(0, 46, 10, 1'b0);
+    a.et = 1;
+    b    = half_job(0, 46, 6, 1'b1);
+    send_group('{a, b});
+    require(is_pair(a, b) && a.exp_early && a.exp_iters < b.exp_iters && words_nonzero(b),
+            "pair, first half ends on the iteration test");
+    a         = half_job(1, 20, 4, 1'b0);
+    b         = half_job(1, 20, 4, 1'b1);
+    b.stop_at = 2;
+    send_group('{a, b});
+    require(is_pair(a, b) && b.exp_iters == 2 && a.exp_iters == 4,
+            "pair, boundary check stops the second half");
+    $display("trace: 32-iteration job last word %s, full jobs %0d and %0d slot writes, stops after position %0d",
+             word_text(longest.exp_trace[ITER_MAX-1]), full[0].slot_writes, full[1].slot_writes,
+             middle);
+  endtask
+
   string all_cases[$] = '{
       "mixed_jobs",
       "et_not_confirmed",
@@ -2538,7 +2803,8 @@ module tb_dec_core #(
       "layer_stop",
       "layer_positions",
       "layer_rows",
-      "no_buffer"
+      "no_buffer",
+      "trace"
   };
 
   task automatic run_case(input string name);
@@ -2564,6 +2830,7 @@ module tb_dec_core #(
       "layer_positions":      case_layer_positions();
       "layer_rows":           case_layer_rows();
       "no_buffer":            case_no_buffer();
+      "trace":                case_trace();
       default: begin
         $error("no case named %s", name);
         errors++;
@@ -2609,6 +2876,11 @@ module tb_dec_core #(
     foreach (cap_job[slot]) cap_job[slot] = null;
     pair_starts      = 0;
     decode_end_cycle = 0;
+    trace_check      = 1'b1;
+    trace_reports    = 0;
+    trace_unknown_seen = 1'b0;
+    // diagnostic only: +trace_check=0 leaves the trace slot writes unchecked
+    void'($value$plusargs("trace_check=%d", trace_check));
     period_job       = null;
     foreach (active_stop_at[slot]) active_stop_at[slot] = 0;
     foreach (active_deadline[slot]) active_deadline[slot] = NO_DEADLINE;
