@@ -156,16 +156,15 @@ def check_job(model, check, h, case, tag, layer=False):
                      f"{name}: iteration {k} counts {unsat} and {flips} above {rows * zc} and "
                      f"{edges * zc}")
 
-    # NOT_CONFIRMED against the last word, without layer-level termination
+    # NOT_CONFIRMED against the last word, with either termination test
     iters = model.job_iters(h)
     status = model.job_status(h)
-    if not layer:
-        check.expect(flag(status, sk_model.FL_NOT_CONFIRMED) == (trace[iters - 1] != 0),
-                     f"{name}: NOT_CONFIRMED {flag(status, sk_model.FL_NOT_CONFIRMED)} with the "
-                     f"last word {trace[iters - 1]:#x}")
-        if flag(status, sk_model.FL_EARLY_TERM):
-            check.note("iteration stop")
-    elif flag(status, sk_model.FL_EARLY_TERM) and model.job_stop_pos(h) < rows - 1:
+    check.expect(flag(status, sk_model.FL_NOT_CONFIRMED) == (trace[iters - 1] != 0),
+                 f"{name}: NOT_CONFIRMED {flag(status, sk_model.FL_NOT_CONFIRMED)} with the "
+                 f"last word {trace[iters - 1]:#x}")
+    if not layer and flag(status, sk_model.FL_EARLY_TERM):
+        check.note("iteration stop")
+    elif layer and flag(status, sk_model.FL_EARLY_TERM) and model.job_stop_pos(h) < rows - 1:
         check.note("layer stop inside an iteration")
     if any(w == 0 for w in trace[:iters]):
         check.note("zero word")

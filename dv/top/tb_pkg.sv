@@ -2760,12 +2760,14 @@ package sk_tb_pkg;
       if (j.stored) cover_hit("trace_stored");
     endfunction
 
-    // Without layer-level termination the iteration's test is that both
-    // counts are 0, so NOT_CONFIRMED is 0 exactly when the last word is 0.
+    // The iteration-level test is that both counts of the iteration are 0,
+    // so NOT_CONFIRMED is 0 exactly when the last word is 0. A layer-level
+    // stop follows R clean rows, which hold every row the last word counts,
+    // so the rule holds with et_layer 1 as well.
     function void check_not_confirmed(tb_job j, logic [255:0] raw);
       int unsigned word;
       int          iters = sk_model_job_iters(j.handle);
-      if (raw[19:16] != ST_DECODED || (j.et_enable && j.et_layer) || iters < 1) return;
+      if (raw[19:16] != ST_DECODED || iters < 1) return;
       word = sk_model_job_trace_word(j.handle, iters - 1);
       tb_check(raw[20+FL_NOT_CONFIRMED] == (word != 0),
                $sformatf("%s NOT_CONFIRMED %0b, the last iteration's word is %h (%s)", j.describe(),
