@@ -1230,6 +1230,17 @@ package sk_tb_pkg;
       end
     endfunction
 
+    // at most four records and four traces outstanding on the completion
+    // writer's ID, before a new write address of either kind
+    function void check_cpl_outstanding(bit trace_burst);
+      int open = 0;
+      foreach (cpl_writes[i])
+        if (cpl_writes[i].b_cycle < 0 && (cpl_writes[i].len != 0) == trace_burst) open++;
+      tb_check(open < 4, $sformatf("%s write address in cycle %0d with %0d %s writes outstanding",
+                                   trace_burst ? "trace" : "record", sys.cycle, open,
+                                   trace_burst ? "trace" : "record"));
+    endfunction
+
     // -------------------------------------------------------------------------
     // Writes only to rings, soft buffers and trace areas
     // -------------------------------------------------------------------------
@@ -1356,6 +1367,7 @@ package sk_tb_pkg;
         t.cpl_index = -1;
         if (t.id == AXI_ID_CPL) begin
           tb_cpl_write_t w;
+          check_cpl_outstanding(t.len != 0);
           w.aw_cycle = sys.cycle;
           w.b_cycle = -1;
           w.addr = t.addr;
