@@ -2656,9 +2656,10 @@ no trace                       no burst for a job with trace 0, an INVALID job
 writes in place                no write of the block reaches a byte outside the
                                rings, the soft buffers and the trace areas of
                                the traced jobs that are not INVALID
-NOT_CONFIRMED                  on every DECODED record with et_layer 0 or
-                               et_enable 0, NOT_CONFIRMED is 0 exactly when the
-                               model's word of the last iteration run is 0
+NOT_CONFIRMED                  on every DECODED record, in both termination
+                               modes (Numerics Specification, section 7.5),
+                               NOT_CONFIRMED is 0 exactly when the model's word
+                               of the last iteration run is 0
 counters                       at the end of every test that ends idle, the nine
                                counters are read over APB and compared with the
                                records whose write response came after the last
@@ -2916,20 +2917,32 @@ cover point trace_queue_full counts. The held trace responses feed it.
 -----------------
 
 The cover points below belong to the list of section 5 and gate
-``cover_summary`` like the others. xfeat_random counts them in every run, the
-trace per code and trace_error from the records, and the others from the
-ports and the DRAM model.
+``cover_summary`` like the others. The scoreboard counts the points from
+trace_decoded to counters_cleared in every test, from the records, the
+completion writer's bursts and the counter check. xfeat_random counts the
+points from trace_no_data on in every run of the test, the codes from its
+records and the others from the ports and the DRAM model.
 
 ================================  =================================================
 Cover point                       Counted when
 ================================  =================================================
-trace_decoded, trace_invalid,     a job with trace 1 ends with that code
-trace_no_data,
+trace_decoded                     a DECODED job's trace is compared with the model
+trace_not_decoded                 a traced job of another code than DECODED or
+                                  INVALID writes its all-zero trace
+trace_invalid                     a traced job ends INVALID and writes no trace
+trace_error                       a trace burst has a response other than OKAY
+trace_layer_stop                  a traced decode stops inside an iteration
+trace_pair                        a traced job decodes as one job of a pair
+trace_stored                      a traced stored job writes its trace
+trace_after_fatal                 a traced job is dropped after a record write
+                                  error
+counters_checked                  the nine counters are checked at an idle end
+counters_cleared                  that check follows a count_clear
+trace_no_data,                    a traced job ends with that code
 trace_length_error,
 trace_deadline_skip,
 trace_bank_invalid,
 trace_no_buffer
-trace_error                       a record carries trace_error
 trace_queue_full                  four jobs past their TLAST lack their record's
                                   write address while a trace lacks its write
                                   response

@@ -91,8 +91,6 @@ package sk_tb_xfeat;
   // dw12 and dw13 hold an unaligned address; traced DECODED records by pairing
   // and side, less a paired full job (Interface Specification, section
   // 17.1); pairs with one or both jobs traced; and two traced jobs on one area.
-  localparam int TRACE_AREAS = 512;
-
   function automatic string trace_bin_name(int kind, int code);
     return $sformatf("xft_%s_%s", KIND_NAMES[kind], CODE_NAMES[code]);
   endfunction
@@ -121,12 +119,13 @@ package sk_tb_xfeat;
     names.push_back("xft_shared_area");
   endfunction
 
-  // cover points of the trace feature, printed by every run of the test
-  localparam int TRACE_POINTS = 11;
+  // Cover points of the trace feature, printed by every run of the test.
+  // The scoreboard counts trace_decoded, trace_invalid and trace_error in
+  // every test, so the codes here are the other five.
+  localparam int TRACE_POINTS = 8;
   localparam string TRACE_POINT_NAMES[TRACE_POINTS] = '{
-      "trace_decoded", "trace_invalid", "trace_no_data", "trace_length_error",
-      "trace_deadline_skip", "trace_bank_invalid", "trace_no_buffer", "trace_error",
-      "trace_queue_full", "count_clear_record", "count_clear_busy"
+      "trace_no_data", "trace_length_error", "trace_deadline_skip", "trace_bank_invalid",
+      "trace_no_buffer", "trace_queue_full", "count_clear_record", "count_clear_busy"
   };
 
   // one bin of the job cross, which a job is built to reach
@@ -1403,8 +1402,8 @@ package sk_tb_xfeat;
       trace_hits[name] = trace_hits.exists(name) ? trace_hits[name] + 1 : 1;
     endfunction
 
-    // The trace bins from the records, and the feature's cover points, which
-    // are counted in every run of the test
+    // The trace bins from the records, and the cover points of the trace
+    // that this test counts in every run
     function void trace_report(string tag, output int seen, output int total);
       string names[$];
       int    area_jobs[longint unsigned];
@@ -1416,8 +1415,7 @@ package sk_tb_xfeat;
         bit    unaligned = j.trace_addr[TRACE_ALIGN_W-1:0] != 0;
         if (code >= CODES) continue;
         if (j.trace) begin
-          point({"trace_", CODE_NAMES[code]});
-          if (j.record_raw[CPL_TRACE_ERROR]) point("trace_error");
+          if (!(code inside {ST_DECODED, ST_INVALID})) point({"trace_", CODE_NAMES[code]});
           if (code == ST_INVALID && unaligned)
             trace_hit($sformatf("xft_%s_unaligned", KIND_NAMES[j.stored]));
           else trace_hit(trace_bin_name(j.stored, code));
