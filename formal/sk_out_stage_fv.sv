@@ -15,6 +15,13 @@ module sk_out_stage_fv
     input logic   [COL_W-1:0] hd_col,
     input logic   [LANES-1:0] hd_bits,
 
+    // trace slot writes, free
+    input sides_t                          trace_valid,
+    input logic                            trace_buf,
+    input logic        [TRACE_INDEX_W-1:0] trace_index,
+    input trace_word_t [        SIDES-1:0] trace_word,
+    input sides_t                          trace_done,
+
     // job handoff, free
     input logic job_in_valid,
     input job_t job_in_job,
@@ -54,6 +61,10 @@ module sk_out_stage_fv
       .clk  (clk),
       .rst_n(rst_n)
   );
+  sk_trace_if trace_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   logic                  m_hd_tvalid;
   logic [OUT_DATA_W-1:0] m_hd_tdata;
@@ -61,15 +72,20 @@ module sk_out_stage_fv
   logic [OUT_USER_W-1:0] m_hd_tuser;
   logic                  busy;
 
-  assign hd.claim      = claim;
-  assign hd.claim_buf  = claim_buf;
-  assign hd.valid      = hd_valid;
-  assign hd.buf_sel    = hd_buf_sel;
-  assign hd.col        = hd_col;
-  assign hd.bits       = hd_bits;
-  assign job_in.valid  = job_in_valid;
-  assign job_in.job    = job_in_job;
-  assign job_out.ready = job_out_ready;
+  assign hd.claim       = claim;
+  assign hd.claim_buf   = claim_buf;
+  assign hd.valid       = hd_valid;
+  assign hd.buf_sel     = hd_buf_sel;
+  assign hd.col         = hd_col;
+  assign hd.bits        = hd_bits;
+  assign hd.trace_valid = trace_valid;
+  assign hd.trace_buf   = trace_buf;
+  assign hd.trace_index = trace_index;
+  assign hd.trace_word  = trace_word;
+  assign hd.trace_done  = trace_done;
+  assign job_in.valid   = job_in_valid;
+  assign job_in.job     = job_in_job;
+  assign job_out.ready  = job_out_ready;
 
   sk_out_stage u_dut (
       .clk        (clk),
@@ -77,6 +93,7 @@ module sk_out_stage_fv
       .hd         (hd),
       .job_in     (job_in),
       .job_out    (job_out),
+      .trace_out  (trace_out),
       .m_hd_tvalid(m_hd_tvalid),
       .m_hd_tready(m_hd_tready),
       .m_hd_tdata (m_hd_tdata),
@@ -92,7 +109,8 @@ module sk_out_stage_fv
   // u_dut.u_chk, whose assertions this proof closes. The decoder claims a
   // free buffer, writes only buffers whose releasing job has not yet been
   // handed over, hands over a job with a packet only on such a buffer, and
-  // keeps a token stable until it is taken.
+  // keeps a token stable until it is taken. It writes no trace word into a
+  // settled slot.
   logic held_job;
   job_t held_token;
 
@@ -122,9 +140,11 @@ module sk_out_stage_fv
     return job.status.flags[FL_TB_INCOMPLETE:FL_TB_CLOSED] == '0 && job.desc.zc <= ZC_W'(ZC_MAX);
   endfunction
 
-  // A NO_BUFFER job has no decode start and so no hard decisions.
+  // A NO_BUFFER job has no decode start and so no hard decisions, and a
+  // decoded job has them.
   function automatic logic buffer_clean(input job_t job);
-    return job.status.code != ST_NO_BUFFER || !job.hd_valid;
+    return (job.status.code != ST_NO_BUFFER || !job.hd_valid)
+        && (job.status.code != ST_DECODED || job.hd_valid);
   endfunction
 
   always_ff @(posedge clk) begin
@@ -149,6 +169,7 @@ module sk_out_stage_fv
       if (held_job) begin
         assume (job_in_valid && job_in_job == held_token);
       end
+      assume ((trace_valid & u_dut.u_chk.slot_settled[trace_buf]) == SIDES_NONE);
       if (job_in_valid) begin
         assume (tb_valid(job_in_job) && tb_clean(job_in_job) && buffer_clean(job_in_job));
       end
@@ -159,8 +180,11 @@ module sk_out_stage_fv
   // Design view
   // ===========================================================================
   // The second token slot of the design holds the marks of the second queued
-  // job. The induction needs it.
+  // job, and the settled flags follow the checker's. The induction needs it.
   always_comb begin
+    if (rst_n) begin
+      assert (u_dut.settled == u_dut.u_chk.slot_settled);
+    end
     if (rst_n && u_dut.u_chk.count == 2'd2) begin
       assert (u_dut.token[1].hd_valid == u_dut.u_chk.queue[1].hd_valid);
       assert (u_dut.token[1].hd_buf == u_dut.u_chk.queue[1].hd_buf);

@@ -15,7 +15,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang sk_cfg_formal.sv sk_pkg.sv sk_ram_pkg.sv sk_ram_1r1w_macro.sv sk_ram_1r1w.sv sk_hd_if.sv sk_job_if.sv sk_crc_pkg.sv sk_tb_check.sv sk_out_stage.sv m87_sk_out_stage.sv m87.sv --top sk_m87_out_fv
+read_slang sk_cfg_formal.sv sk_pkg.sv sk_ram_pkg.sv sk_ram_1r1w_macro.sv sk_ram_1r1w.sv sk_hd_if.sv sk_job_if.sv sk_trace_if.sv sk_crc_pkg.sv sk_tb_check.sv sk_out_stage.sv m87_sk_out_stage.sv m87.sv --top sk_m87_out_fv
 prep -top sk_m87_out_fv
 
 [files]
@@ -26,6 +26,7 @@ prep -top sk_m87_out_fv
 ../../rtl/ram/sk_ram_1r1w.sv
 ../../rtl/if/sk_hd_if.sv
 ../../rtl/if/sk_job_if.sv
+../../rtl/if/sk_trace_if.sv
 ../../rtl/out/sk_crc_pkg.sv
 ../../rtl/out/sk_tb_check.sv
 ../../rtl/out/sk_out_stage.sv

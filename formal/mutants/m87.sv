@@ -15,6 +15,13 @@ module sk_m87_out_fv
     input logic   [COL_W-1:0] hd_col,
     input logic   [LANES-1:0] hd_bits,
 
+    // trace slot writes, free
+    input sides_t                          trace_valid,
+    input logic                            trace_buf,
+    input logic        [TRACE_INDEX_W-1:0] trace_index,
+    input trace_word_t [        SIDES-1:0] trace_word,
+    input sides_t                          trace_done,
+
     // job handoff, free
     input logic job_in_valid,
     input job_t job_in_job,
@@ -60,6 +67,10 @@ module sk_m87_out_fv
       .clk  (clk),
       .rst_n(rst_n)
   );
+  sk_trace_if gold_trace_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   sk_hd_if gate_hd (
       .clk  (clk),
       .rst_n(rst_n)
@@ -72,6 +83,10 @@ module sk_m87_out_fv
       .clk  (clk),
       .rst_n(rst_n)
   );
+  sk_trace_if gate_trace_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   assign gold_hd.claim       = claim;
   assign gold_hd.claim_buf   = claim_buf;
@@ -79,6 +94,11 @@ module sk_m87_out_fv
   assign gold_hd.buf_sel     = hd_buf_sel;
   assign gold_hd.col         = hd_col;
   assign gold_hd.bits        = hd_bits;
+  assign gold_hd.trace_valid = trace_valid;
+  assign gold_hd.trace_buf   = trace_buf;
+  assign gold_hd.trace_index = trace_index;
+  assign gold_hd.trace_word  = trace_word;
+  assign gold_hd.trace_done  = trace_done;
   assign gold_job_in.valid   = job_in_valid;
   assign gold_job_in.job     = job_in_job;
   assign gold_job_out.ready  = job_out_ready;
@@ -88,6 +108,11 @@ module sk_m87_out_fv
   assign gate_hd.buf_sel     = hd_buf_sel;
   assign gate_hd.col         = hd_col;
   assign gate_hd.bits        = hd_bits;
+  assign gate_hd.trace_valid = trace_valid;
+  assign gate_hd.trace_buf   = trace_buf;
+  assign gate_hd.trace_index = trace_index;
+  assign gate_hd.trace_word  = trace_word;
+  assign gate_hd.trace_done  = trace_done;
   assign gate_job_in.valid   = job_in_valid;
   assign gate_job_in.job     = job_in_job;
   assign gate_job_out.ready  = job_out_ready;
@@ -109,6 +134,7 @@ module sk_m87_out_fv
       .hd         (gold_hd),
       .job_in     (gold_job_in),
       .job_out    (gold_job_out),
+      .trace_out  (gold_trace_out),
       .m_hd_tvalid(gold_tvalid),
       .m_hd_tready(m_hd_tready),
       .m_hd_tdata (gold_tdata),
@@ -123,6 +149,7 @@ module sk_m87_out_fv
       .hd         (gate_hd),
       .job_in     (gate_job_in),
       .job_out    (gate_job_out),
+      .trace_out  (gate_trace_out),
       .m_hd_tvalid(gate_tvalid),
       .m_hd_tready(m_hd_tready),
       .m_hd_tdata (gate_tdata),
@@ -149,6 +176,7 @@ module sk_m87_out_fv
       assume (u_gold.token[0] == u_gate.token[0]);
       assume (u_gold.token[1] == u_gate.token[1]);
       assume (u_gold.tail == u_gate.tail);
+      assume (u_gold.trace_store == u_gate.trace_store);
       for (int word = 0; word < HD_DEPTH; word++) begin
         assume (u_gold.g_side[SIDE_LOWER].u_store.g_flops.mem[word]
                 == u_gate.g_side[SIDE_LOWER].u_store.g_flops.mem[word]);
@@ -176,6 +204,7 @@ module sk_m87_out_fv
       assert (gold_job_in.ready == gate_job_in.ready);
       assert (gold_job_out.valid == gate_job_out.valid);
       assert (gold_job_out.job == gate_job_out.job);
+      assert (gold_trace_out.words == gate_trace_out.words);
     end
   end
 
@@ -205,6 +234,8 @@ module sk_m87_out_fv
       assert (u_gold.token[0] == u_gate.token[0]);
       assert (u_gold.token[1] == u_gate.token[1]);
       assert (u_gold.tail == u_gate.tail);
+      assert (u_gold.trace_store == u_gate.trace_store);
+      assert (u_gold.settled == u_gate.settled);
       assert (u_gold.u_tb_check.contexts == u_gate.u_tb_check.contexts);
       assert (u_gold.u_tb_check.running == u_gate.u_tb_check.running);
       assert (!u_gold.token_valid[0] || !u_gold.token[0].hd_valid || half_fits(u_gold.token[0]));

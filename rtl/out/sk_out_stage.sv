@@ -150,6 +150,59 @@ module sk_out_stage
   assign rd_data = (head.sides == SIDES_UPPER) ? LANES'(side_rd_data[SIDE_UPPER]) : side_rd_data;
 
   // ===========================================================================
+  // Trace store, one slot per side of each buffer
+  // ===========================================================================
+  // A slot is claimed with its buffer and settles at trace_done, from which
+  // its words are final. A full job keeps its trace in the lower slot.
+  trace_t [BUFFERS-1:0][SIDES-1:0] trace_store;
+  logic   [BUFFERS-1:0][SIDES-1:0] settled;
+  logic                            head_side;
+  trace_t                          head_slot;
+  trace_t                          head_words;
+  logic                            head_traced;
+  logic                            trace_ready;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SIDES; s++) begin
+      if (hd.trace_valid[s]) begin
+        trace_store[hd.trace_buf][s][hd.trace_index] <= hd.trace_word[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settled <= '0;
+    end else begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        for (int s = 0; s < SIDES; s++) begin
+          if (hd.claim && hd.claim_buf == b[0]) begin
+            settled[b][s] <= 1'b0;
+          end else if (hd.trace_done[s] && hd.trace_buf == b[0]) begin
+            settled[b][s] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign head_side = (head.sides == SIDES_UPPER) ? 1'(SIDE_UPPER) : 1'(SIDE_LOWER);
+  assign head_slot = trace_store[head.hd_buf][head_side];
+
+  // words of iterations that did not run, and every word without a decode, are 0
+  always_comb begin
+    for (int w = 0; w < TRACE_WORDS; w++) begin
+      head_words[w] = (head.status.code == ST_DECODED && w < int'(head.iters)) ? head_slot[w] : '0;
+    end
+  end
+
+  assign trace_out.words = head_words;
+
+  // a traced decode is handed on once its slot has settled
+  assign head_traced = head.desc.trace && head.status.code == ST_DECODED;
+  assign trace_ready = !head_traced || settled[head.hd_buf][head_side];
+
+  // ===========================================================================
   // Packing state
   // ===========================================================================
   state_e                  state;
@@ -364,9 +417,10 @@ module sk_out_stage
           end
         end
 
-        // wait for the last beat to leave the output register
+        // wait for the last beat to leave the output register and for the
+        // trace of a traced decode
         S_DRAIN: begin
-          if (!o_valid || m_hd_tready) begin
+          if ((!o_valid || m_hd_tready) && trace_ready) begin
             state <= S_HANDOFF;
           end
         end
@@ -425,8 +479,5 @@ module sk_out_stage
   assign release_buf   = head.hd_buf;
 
   assign busy          = (|token_valid) || o_valid;
-
-  // trace store not built yet
-  assign trace_out.words = '0;
 
 endmodule

@@ -4,33 +4,39 @@
 module sk_out_stage_chk
   import sk_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic   [            1:0] reserved,
-    input logic   [            1:0] token_valid,
-    input logic                     engine_active,
-    input logic                     hd_claim,
-    input logic                     hd_claim_buf,
-    input sides_t                   hd_valid,
-    input logic                     hd_buf_sel,
-    input logic                     m_hd_tvalid,
-    input logic                     m_hd_tready,
-    input logic   [ OUT_DATA_W-1:0] m_hd_tdata,
-    input logic                     m_hd_tlast,
-    input logic   [ OUT_USER_W-1:0] m_hd_tuser,
-    input logic   [            1:0] hd_free,
-    input logic                     job_in_valid,
-    input logic                     job_in_ready,
-    input logic                     job_in_hd_valid,
-    input logic                     job_in_hd_buf,
-    input logic                     job_in_hd_release,
-    input logic   [   JOB_ID_W-1:0] job_in_job_id,
-    input logic                     job_out_valid,
-    input logic                     job_out_ready,
-    input job_t                     job_out_job,
-    input logic                     busy,
-    input logic   [TB_CONTEXTS-1:0] tb_open,
-    input logic                     tb_step
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic   [              1:0] reserved,
+    input logic   [              1:0] token_valid,
+    input logic                       engine_active,
+    input logic                       hd_claim,
+    input logic                       hd_claim_buf,
+    input sides_t                     hd_valid,
+    input logic                       hd_buf_sel,
+    input logic                       m_hd_tvalid,
+    input logic                       m_hd_tready,
+    input logic   [   OUT_DATA_W-1:0] m_hd_tdata,
+    input logic                       m_hd_tlast,
+    input logic   [   OUT_USER_W-1:0] m_hd_tuser,
+    input logic   [              1:0] hd_free,
+    input logic                       job_in_valid,
+    input logic                       job_in_ready,
+    input logic                       job_in_hd_valid,
+    input logic                       job_in_hd_buf,
+    input logic                       job_in_hd_release,
+    input logic   [     JOB_ID_W-1:0] job_in_job_id,
+    input logic                       job_out_valid,
+    input logic                       job_out_ready,
+    input job_t                       job_out_job,
+    input logic                       busy,
+    input logic   [  TB_CONTEXTS-1:0] tb_open,
+    input logic                       tb_step,
+    input sides_t                     hd_trace_valid,
+    input logic                       hd_trace_buf,
+    input logic   [TRACE_INDEX_W-1:0] hd_trace_index,
+    input sides_t                     hd_trace_done,
+    input trace_t [        SIDES-1:0] out_slots,
+    input trace_t                     trace_words
 );
 
   localparam int TOKENS = 2;
@@ -312,6 +318,99 @@ module sk_out_stage_chk
         share_beats
     );
 
+  // ---------------------------------------------------------------------------
+  // Trace slots
+  // ---------------------------------------------------------------------------
+  // A slot settles at its trace_done and opens again at the claim of its
+  // buffer. out_slots are the two slots of the offered job's buffer, of which
+  // an upper half job reads the upper one and any other job the lower.
+  logic        [1:0][SIDES-1:0] slot_settled;
+  logic                         out_side;
+  logic                         out_decoded;
+  logic                         out_settled;
+  trace_t                       out_slot;
+  trace_word_t                  out_last_word;
+  trace_t                       words_kept;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_settled <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (hd_claim && hd_claim_buf == b[0]) begin
+          slot_settled[b] <= '0;
+        end else if (hd_trace_buf == b[0]) begin
+          slot_settled[b] <= slot_settled[b] | hd_trace_done;
+        end
+      end
+    end
+  end
+
+  assign out_side      = job_out_job.sides == SIDES_UPPER;
+  assign out_decoded   = job_out_job.status.code == ST_DECODED;
+  assign out_settled   = job_out_job.hd_valid && slot_settled[job_out_job.hd_buf][out_side];
+  assign out_slot      = out_slots[out_side];
+  assign out_last_word = out_slot[TRACE_INDEX_W'(job_out_job.iters-ITER_W'(1))];
+
+  always_comb begin
+    for (int w = 0; w < TRACE_WORDS; w++) begin
+      words_kept[w] = (out_decoded && w < int'(job_out_job.iters)) ? '1 : '0;
+    end
+  end
+
+  // a slot write stays within the slot
+  a_trace_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hd_trace_valid == SIDES_NONE || int'(hd_trace_index) < TRACE_WORDS);
+
+  // no trace write into a settled slot
+  a_trace_write_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (hd_trace_valid & slot_settled[hd_trace_buf]) == SIDES_NONE)
+  else
+    $error(
+        "out stage: trace write on sides %b of settled buffer %0d", hd_trace_valid, hd_trace_buf
+    );
+
+  // a traced decode is offered only from its settled slot
+  a_trace_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(job_out_valid && job_out_job.desc.trace && out_decoded) || out_settled)
+  else $error("out stage: traced job %0d offered before its slot settled", job_out_job.desc.job_id);
+
+  // no word past the iterations run, and none without a decode
+  a_trace_masked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !job_out_valid || (trace_words & ~words_kept) == '0)
+  else
+    $error(
+        "out stage: job %0d, code %0d, hands on trace words past its %0d iterations",
+        job_out_job.desc.job_id,
+        job_out_job.status.code,
+        job_out_job.iters
+    );
+
+  // Unless layer-level termination is on, NOT_CONFIRMED is set exactly when
+  // the last iteration run left a flip or an odd parity. Only a settled slot is
+  // sure to hold that word, so an untraced job handed on before its slot
+  // settles goes unchecked. The proof leaves the decoder's words and flags
+  // free and does not read this check.
+`ifndef FORMAL
+  a_trace_not_confirmed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(out_fire && out_decoded && !(job_out_job.desc.et_enable && job_out_job.desc.et_layer)
+      && job_out_job.iters != '0 && out_settled)
+    || job_out_job.status.flags[FL_NOT_CONFIRMED] == (out_last_word != '0))
+  else
+    $error(
+        "out stage: job %0d NOT_CONFIRMED %b with word %0d of its trace %h",
+        job_out_job.desc.job_id,
+        job_out_job.status.flags[FL_NOT_CONFIRMED],
+        job_out_job.iters - ITER_W'(1),
+        out_last_word
+    );
+`endif
+
 endmodule
 
 bind sk_out_stage sk_out_stage_chk u_chk (
@@ -341,5 +440,11 @@ bind sk_out_stage sk_out_stage_chk u_chk (
     .job_out_job      (job_out.job),
     .busy             (busy),
     .tb_open          (tb_open),
-    .tb_step          (tb_step)
+    .tb_step          (tb_step),
+    .hd_trace_valid   (hd.trace_valid),
+    .hd_trace_buf     (hd.trace_buf),
+    .hd_trace_index   (hd.trace_index),
+    .hd_trace_done    (hd.trace_done),
+    .out_slots        (trace_store[job_out.job.hd_buf]),
+    .trace_words      (trace_out.words)
 );
