@@ -3,6 +3,7 @@ rtl/sk_pkg.sv
 rtl/ram/sk_ram_pkg.sv
 rtl/if/sk_hd_if.sv
 rtl/if/sk_job_if.sv
+rtl/if/sk_trace_if.sv
 rtl/ram/sk_ram_1p_macro.sv
 rtl/ram/sk_ram_1r1w_macro.sv
 rtl/ram/sk_ram_1p.sv

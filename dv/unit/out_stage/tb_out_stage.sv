@@ -18,6 +18,12 @@ module tb_out_stage;
   // column of that job leaves its inverse shifter.
   localparam int TRAIL_MAX = 2;
 
+  // Trace slots. A late trace_done comes well after the packet, so a traced
+  // job waits for it.
+  localparam int TRACE_LATE_PERCENT = 25;
+  localparam int TRACE_LATE_MIN = 8;
+  localparam int TRACE_LATE_MAX = 90;
+
   // transport blocks
   localparam int TB_C_MAX = 5;
   localparam int TB_PART_BYTES_SPAN = 24;
@@ -50,6 +56,11 @@ module tb_out_stage;
       .rst_n(rst_n)
   );
 
+  sk_trace_if trace_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   logic                  m_hd_tvalid;
   logic                  m_hd_tready;
   logic [OUT_DATA_W-1:0] m_hd_tdata;
@@ -63,6 +74,7 @@ module tb_out_stage;
       .hd         (hd),
       .job_in     (job_in),
       .job_out    (job_out),
+      .trace_out  (trace_out),
       .m_hd_tvalid(m_hd_tvalid),
       .m_hd_tready(m_hd_tready),
       .m_hd_tdata (m_hd_tdata),
@@ -521,11 +533,15 @@ module tb_out_stage;
   } op_kind_e;
 
   typedef struct packed {
-    op_kind_e            kind;
-    sides_t              sides;
-    logic [COL_W-1:0]    col;
-    logic [JOB_ID_W-1:0] job;
-    logic [LANES-1:0]    bits;
+    op_kind_e                 kind;
+    sides_t                   sides;
+    logic [COL_W-1:0]         col;
+    logic [JOB_ID_W-1:0]      job;
+    logic [LANES-1:0]         bits;
+    sides_t                   trace_valid;
+    logic [TRACE_INDEX_W-1:0] trace_index;
+    trace_word_t [SIDES-1:0]  trace_word;
+    sides_t                   trace_done;
   } op_t;
 
   op_t program_ops          [$];
@@ -642,6 +658,153 @@ module tb_out_stage;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Trace slot writes of a decode start
+  // ---------------------------------------------------------------------------
+  // An upper half job keeps its trace in the upper slot of its buffer, a full
+  // or lower half job in the lower slot.
+  function automatic int slot_side(input sides_t sides);
+    return (sides == SIDES_UPPER) ? SIDE_UPPER : SIDE_LOWER;
+  endfunction
+
+  function automatic int draw_trace_iters();
+    int draw;
+    draw = $urandom_range(0, 3);
+    if (draw < 2) return $urandom_range(1, 4);
+    if (draw == 2) return $urandom_range(1, TRACE_WORDS);
+    return $urandom_range(TRACE_WORDS - 4, TRACE_WORDS);
+  endfunction
+
+  function automatic trace_word_t draw_trace_word();
+    return ($urandom_range(0, 2) == 0) ? '0 : trace_word_t'($urandom());
+  endfunction
+
+  // A late trace_done past the end of its start's program waits in a list,
+  // and runs on beside the next program, whose claim avoids its buffer.
+  typedef struct {
+    int     delay;
+    bit     buffer;
+    sides_t sides;
+  } late_done_t;
+
+  late_done_t late_dones[$];
+  late_done_t trailing  [$];
+
+  // Each job of the start gets its iteration count and a word per iteration,
+  // written a few times with running values and the final value last. The
+  // writes are spread in order over the cycles after the claim, and each
+  // job's trace_done follows its last write at once or late. With
+  // iteration-level termination NOT_CONFIRMED follows the last word.
+  task automatic add_traces(input int jobs[]);
+    op_t         entries     [    $];
+    op_t         entry;
+    int          writes_index[SIDES] [$];
+    trace_word_t writes_word [SIDES] [$];
+    int          cycles      [    $];
+    int          last_cycle  [SIDES];
+    bit          claimed;
+    int          side;
+    int          iters;
+    int          chosen;
+    int          position;
+    int          rewrites;
+    int          draw;
+    bit          together;
+    trace_word_t last_word;
+    job_t        token;
+
+    foreach (jobs[j]) begin
+      token = job_token[jobs[j]];
+      side  = slot_side(token.sides);
+      iters = draw_trace_iters();
+      for (int w = 0; w < iters; w++) begin
+        rewrites = $urandom_range(0, 2);
+        repeat (rewrites) begin
+          writes_index[side].push_back(w);
+          writes_word[side].push_back(trace_word_t'($urandom()));
+        end
+        last_word = draw_trace_word();
+        writes_index[side].push_back(w);
+        writes_word[side].push_back(last_word);
+      end
+      token.iters = ITER_W'(iters);
+      if (!(token.desc.et_enable && token.desc.et_layer)) begin
+        token.status.flags[FL_NOT_CONFIRMED] = last_word != '0;
+      end
+      job_token[jobs[j]] = token;
+    end
+
+    // one write a cycle, both sides together only at the same index
+    while (writes_index[SIDE_LOWER].size() != 0 || writes_index[SIDE_UPPER].size() != 0) begin
+      entry      = '0;
+      entry.kind = OP_IDLE;
+      together   = 1'($urandom());
+      if (writes_index[SIDE_LOWER].size() != 0 && writes_index[SIDE_UPPER].size() != 0
+          && writes_index[SIDE_LOWER][0] == writes_index[SIDE_UPPER][0] && together) begin
+        entry.trace_valid = SIDES_FULL;
+      end else if (writes_index[SIDE_UPPER].size() == 0) begin
+        entry.trace_valid = SIDES_LOWER;
+      end else if (writes_index[SIDE_LOWER].size() == 0) begin
+        entry.trace_valid = SIDES_UPPER;
+      end else begin
+        entry.trace_valid = $urandom_range(0, 1) ? SIDES_UPPER : SIDES_LOWER;
+      end
+      for (int s = 0; s < SIDES; s++) begin
+        if (entry.trace_valid[s]) begin
+          entry.trace_index   = TRACE_INDEX_W'(writes_index[s].pop_front());
+          entry.trace_word[s] = writes_word[s].pop_front();
+        end
+      end
+      entries.push_back(entry);
+    end
+
+    // cycles of the program after its claim, with idle cycles added as needed
+    claimed = 1'b0;
+    foreach (program_ops[i]) begin
+      if (claimed && (program_ops[i].kind == OP_WRITE || program_ops[i].kind == OP_IDLE)) begin
+        cycles.push_back(i);
+      end
+      if (program_ops[i].kind == OP_CLAIM) claimed = 1'b1;
+    end
+    entry = '0;
+    entry.kind = OP_IDLE;
+    while (cycles.size() < entries.size()) begin
+      program_ops.push_back(entry);
+      cycles.push_back(program_ops.size() - 1);
+    end
+
+    // the writes on cycles drawn in order
+    chosen = 0;
+    foreach (cycles[i]) begin
+      draw = $urandom_range(1, cycles.size() - i);
+      if (chosen < entries.size() && draw <= entries.size() - chosen) begin
+        position                          = cycles[i];
+        program_ops[position].trace_valid = entries[chosen].trace_valid;
+        program_ops[position].trace_index = entries[chosen].trace_index;
+        program_ops[position].trace_word  = entries[chosen].trace_word;
+        for (int s = 0; s < SIDES; s++) begin
+          if (entries[chosen].trace_valid[s]) last_cycle[s] = i;
+        end
+        chosen++;
+      end
+    end
+
+    foreach (jobs[j]) begin
+      side = slot_side(job_token[jobs[j]].sides);
+      position = last_cycle[side];
+      if ($urandom_range(0, 99) < TRACE_LATE_PERCENT) begin
+        position += $urandom_range(TRACE_LATE_MIN, TRACE_LATE_MAX);
+      end else begin
+        position += $urandom_range(0, TRACE_LATENCY - 1);
+      end
+      if (position < cycles.size()) begin
+        program_ops[cycles[position]].trace_done[side] = 1'b1;
+      end else begin
+        late_dones.push_back('{position - cycles.size() + 1, 1'b0, side_of(side)});
+      end
+    end
+  endtask
+
   task automatic build_start();
     int   draw;
     int   first;
@@ -691,6 +854,7 @@ module tb_out_stage;
       jobs         = '{first};
       iters        = '{$urandom_range(1, 3)};
       add_iterations(jobs, iters, bg ? KB_BG2 : KB_BG1);
+      add_traces(jobs);
       return;
     end
 
@@ -736,6 +900,7 @@ module tb_out_stage;
     end
     add_iterations(jobs, iters, bg ? KB_BG2 : KB_BG1);
     if (skip_second) add_handon(second, 0);
+    add_traces(jobs);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -781,6 +946,160 @@ module tb_out_stage;
   function automatic int beats_of(input job_t token);
     return (sent_bits_of(token) + OUT_DATA_W - 1) / OUT_DATA_W;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Trace slots, and the words and timing of each hand-on
+  // ---------------------------------------------------------------------------
+  // The slots keep their words through a reset. A word not written since the
+  // run began is unknown and is not compared.
+  trace_word_t model_slot           [2]   [SIDES] [TRACE_WORDS];
+  bit          model_known          [2]   [SIDES] [TRACE_WORDS];
+  bit          model_settled        [2]   [SIDES];
+  int          done_cycle           [2]   [SIDES];
+  bit          job_stale            [int];
+  int          last_beat_cycle;
+  bit          head_offered;
+
+  int          cov_slot_write       [2]   [SIDES];
+  int          cov_both_sides;
+  int          cov_done_at_write;
+  int          cov_done_beside_next;
+  int          cov_trace_sides      [4];
+  int          cov_mask_iters;
+  int          cov_mask_code;
+  int          cov_settle_wait;
+  int          cov_claim_cleared;
+  int          cov_untraced_early;
+  int          cov_not_confirmed    [2];
+  int          unknown_words;
+
+  function automatic bit traced(input job_t token);
+    return token.desc.trace && token.status.code == ST_DECODED;
+  endfunction
+
+  // a traced decode whose packet has left waits for its slot to settle
+  function automatic bit trace_wait();
+    job_t head;
+    int   side;
+    if (expect_queue.size() == 0) return 1'b0;
+    head = expect_queue[0];
+    side = slot_side(head.sides);
+    if (!traced(head) || !head.hd_valid || sent != beats_of(head)) return 1'b0;
+    return !model_settled[head.hd_buf][side];
+  endfunction
+
+  // Words of the head's slot side, word i - 1 zero past iters and every word
+  // zero without a decode.
+  task automatic check_trace(input job_t head);
+    trace_word_t expected;
+    int          number;
+    int          b;
+    int          side;
+    bit          compared;
+    bit          masked;
+    number   = int'(head.desc.job_id);
+    b        = int'(head.hd_buf);
+    side     = slot_side(head.sides);
+    compared = 1'b0;
+    masked   = 1'b0;
+    for (int w = 0; w < TRACE_WORDS; w++) begin
+      if (head.status.code == ST_DECODED && w < int'(head.iters)) begin
+        if (!model_known[b][side][w]) begin
+          unknown_words++;
+          continue;
+        end
+        expected = model_slot[b][side][w];
+        compared = 1'b1;
+      end else begin
+        expected = '0;
+        if (!model_known[b][side][w] || model_slot[b][side][w] != '0) masked = 1'b1;
+      end
+      checks++;
+      if (trace_out.words[w] !== expected) begin
+        fail($sformatf(
+             "job %0d trace word %0d: %h, expected %h (slot %0d side %0d, %0d iterations)",
+             number,
+             w,
+             trace_out.words[w],
+             expected,
+             b,
+             side,
+             head.iters
+             ));
+      end
+    end
+    if (head_offered) return;
+    if (head.status.code == ST_DECODED && compared) cov_trace_sides[head.sides]++;
+    if (head.status.code == ST_DECODED && masked) cov_mask_iters++;
+    if (head.status.code != ST_DECODED && masked) cov_mask_code++;
+  endtask
+
+  // An untraced job is handed on in the cycle after its last beat, a traced
+  // decode no earlier than the cycle after trace_done settled its slot.
+  task automatic check_handon_time(input job_t head);
+    int number;
+    int b;
+    int side;
+    int latest;
+    if (head_offered || !head.hd_valid) return;
+    number = int'(head.desc.job_id);
+    b      = int'(head.hd_buf);
+    side   = slot_side(head.sides);
+    checks++;
+    if (!traced(head)) begin
+      if (cycle != last_beat_cycle + 1) begin
+        fail($sformatf(
+             "untraced job %0d handed on %0d cycles after its last beat",
+             number,
+             cycle - last_beat_cycle
+             ));
+      end
+      if (head.status.code == ST_DECODED && !model_settled[b][side]) cov_untraced_early++;
+    end else if (!model_settled[b][side]) begin
+      fail($sformatf("traced job %0d handed on before trace_done of its slot", number));
+    end else begin
+      latest = (done_cycle[b][side] + 2 > last_beat_cycle + 1) ? done_cycle[b][side] + 2 :
+          last_beat_cycle + 1;
+      if (cycle > latest) begin
+        fail($sformatf(
+             "traced job %0d handed on %0d cycles after its slot settled and its packet left",
+             number,
+             cycle - latest + 1
+             ));
+      end
+      if (done_cycle[b][side] >= last_beat_cycle) begin
+        cov_settle_wait++;
+        if (job_stale.exists(number) && job_stale[number]) cov_claim_cleared++;
+      end
+    end
+    if (head.status.code == ST_DECODED && model_settled[b][side]
+        && !(head.desc.et_enable && head.desc.et_layer)) begin
+      cov_not_confirmed[head.status.flags[FL_NOT_CONFIRMED]]++;
+    end
+  endtask
+
+  // slot writes and flags at this edge, after the hand-on checks
+  task automatic update_slots();
+    int b;
+    if (hd.claim) begin
+      foreach (model_settled[c, s]) if (c == int'(hd.claim_buf)) model_settled[c][s] = 1'b0;
+    end
+    b = int'(hd.trace_buf);
+    if (hd.trace_valid == SIDES_FULL) cov_both_sides++;
+    for (int s = 0; s < SIDES; s++) begin
+      if (hd.trace_valid[s]) begin
+        if (model_settled[b][s]) fail("testbench: trace write into a settled slot");
+        model_slot[b][s][hd.trace_index]  = hd.trace_word[s];
+        model_known[b][s][hd.trace_index] = 1'b1;
+        cov_slot_write[b][s]++;
+      end
+      if (hd.trace_done[s]) begin
+        if (hd.trace_valid[s]) cov_done_at_write++;
+        model_settled[b][s] = 1'b1;
+        done_cycle[b][s]    = cycle;
+      end
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Transport-block contexts, stepped in job order as each job reaches the head
@@ -980,8 +1299,10 @@ module tb_out_stage;
     step_head();
 
     // A held job must reach the stream or the hand-off within a bounded time.
-    if (expect_queue.size() != 0 && m_hd_tvalid !== 1'b1 && job_out.valid !== 1'b1) stalled++;
-    else stalled = 0;
+    if (expect_queue.size() != 0 && m_hd_tvalid !== 1'b1 && job_out.valid !== 1'b1
+        && !trace_wait()) begin
+      stalled++;
+    end else stalled = 0;
     if (stalled == STALL_LIMIT) begin
       fail($sformatf(
            "job %0d held %0d cycles with neither a beat nor a hand-off",
@@ -1002,6 +1323,7 @@ module tb_out_stage;
         check_beat(head);
         if (m_hd_tready) begin
           sent++;
+          if (sent == beats_of(head)) last_beat_cycle = cycle;
           if (hd.valid != '0 && hd.buf_sel == head.hd_buf) cov_write_beside++;
           if (hd.valid != '0 && hd.buf_sel != head.hd_buf) cov_write_other++;
         end else begin
@@ -1029,6 +1351,9 @@ module tb_out_stage;
                )
                ));
         end
+        check_trace(head);
+        check_handon_time(head);
+        head_offered = 1'b1;
         if (job_out.job !== head) begin
           fail($sformatf(
                "job %0d handed on as job %0d, status %h, expected status %h",
@@ -1042,6 +1367,7 @@ module tb_out_stage;
           void'(expect_queue.pop_front());
           sent         = 0;
           head_stepped = 1'b0;
+          head_offered = 1'b0;
           if (head.hd_valid && head.hd_release) held[head.hd_buf] = 1'b0;
           count_handoff(head);
         end else begin
@@ -1061,6 +1387,7 @@ module tb_out_stage;
       expect_queue.push_back(expected_token(job_in.job));
       pushes++;
     end
+    update_slots();
   endtask
 
   always @(posedge clk) begin
@@ -1078,6 +1405,8 @@ module tb_out_stage;
       if (!in_reset && open_contexts() != 0) cov_tb_reset_open++;
       foreach (model_ctx[c]) model_ctx[c].open = 1'b0;
       head_stepped = 1'b0;
+      head_offered = 1'b0;
+      foreach (model_settled[c, s]) model_settled[c][s] = 1'b0;
       in_reset = 1'b1;
       expect_queue.delete();
       sent    = 0;
@@ -1107,6 +1436,8 @@ module tb_out_stage;
 
   task automatic drop_decoder();
     program_ops.delete();
+    late_dones.delete();
+    trailing.delete();
     handon_queue.delete();
     handed       = 0;
     offered      = 1'b0;
@@ -1145,15 +1476,52 @@ module tb_out_stage;
         && $urandom_range(0, 3) == 0;
   endfunction
 
+  // trace signals of one program cycle
+  task automatic drive_trace(input op_t op);
+    if (op.kind == OP_HANDON) return;
+    if (op.trace_valid != SIDES_NONE || op.trace_done != SIDES_NONE) hd.trace_buf = current_buf;
+    hd.trace_valid = op.trace_valid;
+    if (op.trace_valid != SIDES_NONE) begin
+      hd.trace_index = op.trace_index;
+      hd.trace_word  = op.trace_word;
+    end
+    hd.trace_done = op.trace_done;
+  endtask
+
+  // Trailing trace_done pulses of the last start, on cycles that the
+  // program leaves free of trace writes
+  task automatic drive_trailing();
+    bit busy_trace;
+    busy_trace = hd.trace_valid != SIDES_NONE || hd.trace_done != SIDES_NONE;
+    for (int i = 0; i < trailing.size(); i++) begin
+      if (trailing[i].delay == 0 && !busy_trace) begin
+        hd.trace_buf  = trailing[i].buffer;
+        hd.trace_done = trailing[i].sides;
+        if (trailing[i].buffer != current_buf) cov_done_beside_next++;
+        trailing.delete(i);
+        break;
+      end
+    end
+    foreach (trailing[i]) begin
+      if (trailing[i].delay > 0) trailing[i].delay--;
+    end
+  endtask
+
   task automatic drive();
-    int pick;
+    int     pick;
+    sides_t open;
     drive_sinks();
-    hd.claim     = 1'b0;
-    hd.claim_buf = 1'($urandom());
-    hd.valid     = '0;
-    hd.buf_sel   = 1'($urandom());
-    hd.col       = COL_W'($urandom_range(0, KB_MAX - 1));
-    hd.bits      = random_lanes();
+    hd.claim       = 1'b0;
+    hd.claim_buf   = 1'($urandom());
+    hd.valid       = '0;
+    hd.buf_sel     = 1'($urandom());
+    hd.col         = COL_W'($urandom_range(0, KB_MAX - 1));
+    hd.bits        = random_lanes();
+    hd.trace_valid = SIDES_NONE;
+    hd.trace_buf   = 1'($urandom());
+    hd.trace_index = TRACE_INDEX_W'($urandom());
+    hd.trace_word  = {$urandom(), $urandom()};
+    hd.trace_done  = SIDES_NONE;
 
     if (reset_left > 0) begin
       reset_left--;
@@ -1187,12 +1555,18 @@ module tb_out_stage;
     if (program_ops.size() != 0) begin
       case (program_ops[0].kind)
         OP_CLAIM: begin
-          if (hd.free != 2'b00) begin
-            pick         = (hd.free == 2'b11) ? $urandom_range(0, 1) : hd.free[1];
+          open = hd.free;
+          foreach (trailing[i]) open[trailing[i].buffer] = 1'b0;
+          if (open != 2'b00) begin
+            pick         = (open == 2'b11) ? $urandom_range(0, 1) : open[1];
             hd.claim     = 1'b1;
             hd.claim_buf = 1'(pick);
             current_buf  = 1'(pick);
-            foreach (start_jobs[i]) job_token[start_jobs[i]].hd_buf = 1'(pick);
+            foreach (start_jobs[i]) begin
+              job_token[start_jobs[i]].hd_buf = 1'(pick);
+              job_stale[start_jobs[i]] =
+                  model_settled[pick][slot_side(job_token[start_jobs[i]].sides)];
+            end
             void'(program_ops.pop_front());
           end
         end
@@ -1201,11 +1575,19 @@ module tb_out_stage;
           hd.buf_sel = current_buf;
           hd.col     = program_ops[0].col;
           hd.bits    = program_ops[0].bits;
-          void'(program_ops.pop_front());
+          drive_trace(program_ops.pop_front());
         end
-        default: void'(program_ops.pop_front());
+        default: drive_trace(program_ops.pop_front());
       endcase
     end
+    if (program_ops.size() == 0) begin
+      foreach (late_dones[i]) begin
+        late_dones[i].buffer = current_buf;
+        trailing.push_back(late_dones[i]);
+      end
+      late_dones.delete();
+    end
+    drive_trailing();
 
     // hand-on, held until taken
     job_in.valid = 1'b0;
@@ -1224,21 +1606,27 @@ module tb_out_stage;
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    hd.claim      = 1'b0;
-    hd.claim_buf  = 1'b0;
-    hd.valid      = '0;
-    hd.buf_sel    = 1'b0;
-    hd.col        = '0;
-    hd.bits       = '0;
-    job_in.valid  = 1'b0;
-    job_in.job    = '0;
-    job_out.ready = 1'b0;
-    m_hd_tready   = 1'b0;
+    hd.claim       = 1'b0;
+    hd.claim_buf   = 1'b0;
+    hd.valid       = '0;
+    hd.buf_sel     = 1'b0;
+    hd.col         = '0;
+    hd.bits        = '0;
+    hd.trace_valid = SIDES_NONE;
+    hd.trace_buf   = 1'b0;
+    hd.trace_index = '0;
+    hd.trace_word  = '0;
+    hd.trace_done  = SIDES_NONE;
+    job_in.valid   = 1'b0;
+    job_in.job     = '0;
+    job_out.ready  = 1'b0;
+    m_hd_tready    = 1'b0;
     make_lifting_sizes();
     check_crc_reference();
 
     repeat (4) @(negedge clk);
-    while (start_count < STARTS || program_ops.size() != 0 || handon_queue.size() != 0) begin
+    while (start_count < STARTS || program_ops.size() != 0 || handon_queue.size() != 0
+           || trailing.size() != 0) begin
       @(negedge clk);
       drive();
     end
@@ -1288,6 +1676,28 @@ module tb_out_stage;
              cov_tb_no_buffer_closes);
     $display("tb_out_stage: TB share bytes mod 8 %p, TB CRC end byte %p", cov_tb_share_mod,
              cov_tb_end_byte);
+    $display(
+        "tb_out_stage: trace writes per slot %p, both sides %0d, done with a write %0d, beside the next start %0d",
+        cov_slot_write, cov_both_sides, cov_done_at_write, cov_done_beside_next);
+    $display("tb_out_stage: trace words of full %0d, lower %0d, upper %0d jobs, unknown words %0d",
+             cov_trace_sides[SIDES_FULL], cov_trace_sides[SIDES_LOWER],
+             cov_trace_sides[SIDES_UPPER], unknown_words);
+    $display(
+        "tb_out_stage: masked past iters %0d, without a decode %0d, settle waits %0d (after a stale flag %0d)",
+        cov_mask_iters, cov_mask_code, cov_settle_wait, cov_claim_cleared);
+    $display("tb_out_stage: untraced before settling %0d, NOT_CONFIRMED 0 %0d, 1 %0d",
+             cov_untraced_early, cov_not_confirmed[0], cov_not_confirmed[1]);
+    foreach (cov_slot_write[b, side]) begin
+      if (cov_slot_write[b][side] == 0) fail("testbench: a trace slot was not written");
+    end
+    if (cov_both_sides == 0 || cov_done_at_write == 0 || cov_done_beside_next == 0
+        || cov_trace_sides[SIDES_FULL] == 0
+        || cov_trace_sides[SIDES_LOWER] == 0 || cov_trace_sides[SIDES_UPPER] == 0
+        || cov_mask_iters == 0 || cov_mask_code == 0 || cov_settle_wait == 0
+        || cov_claim_cleared == 0 || cov_untraced_early == 0 || cov_not_confirmed[0] == 0
+        || cov_not_confirmed[1] == 0) begin
+      fail("testbench: a trace case was not reached");
+    end
     foreach (cov_tb_share_mod[i]) begin
       if (cov_tb_share_mod[i] == 0 || cov_tb_end_byte[i] == 0) begin
         fail("testbench: a share length or TB CRC end position was not reached");
