@@ -13,6 +13,8 @@ rtl/dec/sk_dec_ctrl_bind.sv
 rtl/dec/sk_dec_ctrl_chk.sv
 rtl/dec/sk_dec_slot_bind.sv
 rtl/dec/sk_dec_slot_chk.sv
+rtl/dec/sk_dec_stats_bind.sv
+rtl/dec/sk_dec_stats_chk.sv
 rtl/dec/sk_layer_sched_bind.sv
 rtl/dec/sk_layer_sched_chk.sv
 rtl/dec/sk_ofs_banks_bind.sv

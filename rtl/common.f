@@ -24,6 +24,7 @@ rtl/dec/sk_cyclic_shift.sv
 rtl/dec/sk_dec_core.sv
 rtl/dec/sk_dec_slot.sv
 rtl/dec/sk_dec_ctrl.sv
+rtl/dec/sk_dec_stats.sv
 rtl/dec/sk_layer_sched.sv
 rtl/dec/sk_ofs_banks.sv
 rtl/dec/sk_ofs_side_store.sv

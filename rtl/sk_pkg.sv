@@ -386,7 +386,7 @@ package sk_pkg;
   typedef trace_word_t [TRACE_WORDS-1:0] trace_t;
 
   // Cycles from a row's last APP write to its word in the trace slot
-  localparam int TRACE_LATENCY = 6;
+  localparam int TRACE_LATENCY = 5;
 
   // Record writer queue of handed-on jobs, traced or not
   localparam int TRACE_QUEUE_DEPTH = 4;

@@ -5,7 +5,8 @@ module sk_cnu_array
   import sk_pkg::*;
 #(
     localparam int V2C_SLOTS  = 64,
-    localparam int V2C_SLOT_W = $clog2(V2C_SLOTS)
+    localparam int V2C_SLOT_W = $clog2(V2C_SLOTS),
+    localparam int COUNT_W    = $clog2(HALF_LANES + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,6 +34,9 @@ module sk_cnu_array
     input logic  [V2C_SLOT_W-1:0] wr_seq,
     input coef_t                  wr_coef,
 
+    // own lanes of the decode
+    input logic [LANES-1:0] lane_mask,
+
     // APP write (cycle w)
     output logic               app_valid,
     output app_t   [LANES-1:0] app_new,
@@ -40,6 +44,10 @@ module sk_cnu_array
     output logic               row_done,
     output sides_t             row_parity_ok,
     output sides_t             row_no_flip,
+
+    // own-lane counts of the APP write in cycle w (cycle w + 2)
+    output logic [SIDES-1:0][COUNT_W-1:0] flip_count,
+    output logic [SIDES-1:0][COUNT_W-1:0] parity_count,
 
     // compressed C2V of a finished row (cycle r_last + 2)
     output logic                  c2v_wr_valid,
@@ -228,6 +236,106 @@ module sk_cnu_array
     app_sign_flip_any <= flip_any;
     row_parity_ok     <= ~side_parity_odd;
     row_no_flip       <= ~row_flip_next;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Own-lane counts
+  // ---------------------------------------------------------------------------
+  // A flip tree and a parity tree per side, beside the decode loop: popcounts
+  // of 16 lanes in cycle w - 1, sums of four popcounts in cycle w and the side
+  // totals in cycle w + 1. A lane's parity is its row's only on the row's last
+  // write, so the parity trees count that write alone.
+  localparam int GROUP = 16;
+  localparam int GROUPS = (HALF_LANES + GROUP - 1) / GROUP;
+  localparam int GROUP_W = $clog2(GROUP + 1);
+  localparam int FAN = 4;
+  localparam int PARTS = (GROUPS + FAN - 1) / FAN;
+  localparam int PART_W = $clog2(FAN * GROUP + 1);
+  localparam int PAD_W = GROUPS * GROUP;
+
+  function automatic logic [GROUP_W-1:0] popcount(input logic [GROUP-1:0] bits);
+    logic [GROUP_W-1:0] total;
+    total = '0;
+    for (int index = 0; index < GROUP; index++) begin
+      total = total + GROUP_W'(bits[index]);
+    end
+    return total;
+  endfunction
+
+  logic [SIDES-1:0][  PAD_W-1:0]              flip_bits;
+  logic [SIDES-1:0][  PAD_W-1:0]              parity_bits;
+  logic [SIDES-1:0][ GROUPS-1:0][GROUP_W-1:0] flip_group_next;
+  logic [SIDES-1:0][ GROUPS-1:0][GROUP_W-1:0] parity_group_next;
+  logic [SIDES-1:0][ GROUPS-1:0][GROUP_W-1:0] flip_group;
+  logic [SIDES-1:0][ GROUPS-1:0][GROUP_W-1:0] parity_group;
+  logic [SIDES-1:0][  PARTS-1:0][ PART_W-1:0] flip_part_next;
+  logic [SIDES-1:0][  PARTS-1:0][ PART_W-1:0] parity_part_next;
+  logic [SIDES-1:0][  PARTS-1:0][ PART_W-1:0] flip_part;
+  logic [SIDES-1:0][  PARTS-1:0][ PART_W-1:0] parity_part;
+  logic [SIDES-1:0][COUNT_W-1:0]              flip_count_next;
+  logic [SIDES-1:0][COUNT_W-1:0]              parity_count_next;
+
+  // group popcounts (cycle w - 1)
+  always_comb begin
+    for (int side = 0; side < SIDES; side++) begin
+      flip_bits[side]   = PAD_W'(lane_flip[side*HALF_LANES+:HALF_LANES]
+                                 & lane_mask[side*HALF_LANES+:HALF_LANES]);
+      parity_bits[side] = PAD_W'(lane_parity[side*HALF_LANES+:HALF_LANES]
+                                 & lane_mask[side*HALF_LANES+:HALF_LANES]);
+      for (int group = 0; group < GROUPS; group++) begin
+        flip_group_next[side][group]   = '0;
+        parity_group_next[side][group] = '0;
+        if (out_valid) begin
+          flip_group_next[side][group] = popcount(flip_bits[side][group*GROUP+:GROUP]);
+        end
+        if (out_valid && out_last) begin
+          parity_group_next[side][group] = popcount(parity_bits[side][group*GROUP+:GROUP]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flip_group   <= flip_group_next;
+    parity_group <= parity_group_next;
+  end
+
+  // partial sums (cycle w)
+  always_comb begin
+    for (int side = 0; side < SIDES; side++) begin
+      for (int part = 0; part < PARTS; part++) begin
+        flip_part_next[side][part]   = '0;
+        parity_part_next[side][part] = '0;
+        for (int group = part * FAN; group < (part + 1) * FAN && group < GROUPS; group++) begin
+          flip_part_next[side][part] = flip_part_next[side][part]
+                                       + PART_W'(flip_group[side][group]);
+          parity_part_next[side][part] = parity_part_next[side][part]
+                                         + PART_W'(parity_group[side][group]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flip_part   <= flip_part_next;
+    parity_part <= parity_part_next;
+  end
+
+  // side totals (cycle w + 1)
+  always_comb begin
+    for (int side = 0; side < SIDES; side++) begin
+      flip_count_next[side]   = '0;
+      parity_count_next[side] = '0;
+      for (int part = 0; part < PARTS; part++) begin
+        flip_count_next[side]   = flip_count_next[side] + COUNT_W'(flip_part[side][part]);
+        parity_count_next[side] = parity_count_next[side] + COUNT_W'(parity_part[side][part]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flip_count   <= flip_count_next;
+    parity_count <= parity_count_next;
   end
 
 endmodule

@@ -36,6 +36,10 @@ module sk_dec_core
   localparam int SEQ_W = 6;
   localparam int REL_W = 16;
 
+  // cycles from an APP write to its own-lane counts out of the check nodes
+  localparam int COUNT_LATENCY = 2;
+  localparam int COUNT_W = $clog2(HALF_LANES + 1);
+
   // ===========================================================================
   // Nets
   // ===========================================================================
@@ -130,6 +134,12 @@ module sk_dec_core
 
   logic        [ SIDES-1:0][JOB_ID_W-1:0] side_job_id;
 
+  logic        [ LANES-1:0]               lane_mask;
+  logic        [ SIDES-1:0][ COUNT_W-1:0] flip_count;
+  logic        [ SIDES-1:0][ COUNT_W-1:0] parity_count;
+  logic                                   dec_hd_buf;
+  sides_t                                 trace_finish;
+
   // ===========================================================================
   // Control
   // ===========================================================================
@@ -167,7 +177,10 @@ module sk_dec_core
       .row_done       (row_done),
       .row_parity_ok  (row_parity_ok),
       .row_no_flip    (row_no_flip),
-      .side_job_id    (side_job_id)
+      .side_job_id    (side_job_id),
+      .lane_mask      (lane_mask),
+      .dec_hd_buf     (dec_hd_buf),
+      .trace_finish   (trace_finish)
   );
 
   sk_layer_sched u_sched (
@@ -311,12 +324,15 @@ module sk_dec_core
       .wr_pos           (wr_pos),
       .wr_seq           (wr_seq),
       .wr_coef          (wr_coef),
+      .lane_mask        (lane_mask),
       .app_valid        (app_valid),
       .app_new          (app_new),
       .app_sign_flip_any(app_sign_flip_any),
       .row_done         (row_done),
       .row_parity_ok    (row_parity_ok),
       .row_no_flip      (row_no_flip),
+      .flip_count       (flip_count),
+      .parity_count     (parity_count),
       .c2v_wr_valid     (cnu_c2v_wr_valid),
       .c2v_wr_word      (cnu_c2v_wr_word)
   );
@@ -409,13 +425,29 @@ module sk_dec_core
   assign mon_wr_data = app_new;
 
   // ===========================================================================
-  // Trace statistics (not built yet)
+  // Trace statistics
   // ===========================================================================
   assign decode_busy = 1'b0;
-  assign hd.trace_valid = SIDES_NONE;
-  assign hd.trace_buf = 1'b0;
-  assign hd.trace_index = '0;
-  assign hd.trace_word = '0;
-  assign hd.trace_done = SIDES_NONE;
+
+  sk_dec_stats #(
+      .COUNT_LATENCY(COUNT_LATENCY)
+  ) u_stats (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (sched_start),
+      .full        (job_zc > ZC_W'(HALF_LANES)),
+      .hd_buf      (dec_hd_buf),
+      .wr_sides    (commit_sides),
+      .wr_last     (row_done),
+      .wr_iter     (commit_iter),
+      .flip_count  (flip_count),
+      .parity_count(parity_count),
+      .finish      (trace_finish),
+      .trace_valid (hd.trace_valid),
+      .trace_buf   (hd.trace_buf),
+      .trace_index (hd.trace_index),
+      .trace_word  (hd.trace_word),
+      .trace_done  (hd.trace_done)
+  );
 
 endmodule

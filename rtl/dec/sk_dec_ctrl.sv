@@ -57,7 +57,12 @@ module sk_dec_ctrl
     input sides_t row_no_flip,
 
     // job on each side, for the write monitor
-    output logic [SIDES-1:0][JOB_ID_W-1:0] side_job_id
+    output logic [SIDES-1:0][JOB_ID_W-1:0] side_job_id,
+
+    // trace counts
+    output logic   [LANES-1:0] lane_mask,
+    output logic               dec_hd_buf,
+    output sides_t             trace_finish
 );
   import sk_sched_pkg::*;
 
@@ -555,5 +560,37 @@ module sk_dec_ctrl
   assign job_zc          = decode_job.desc.zc;
   assign job_rows        = decode_job.rows;
   assign job_period      = period;
+
+  // ===========================================================================
+  // Trace counts
+  // ===========================================================================
+  // A full job owns lanes [0, Zc). A half job, paired or alone, owns the
+  // first Zc lanes of its side. The mask marks them on both sides and the
+  // side write enables pick the side.
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (job_zc > ZC_W'(HALF_LANES)) begin
+        lane_mask[lane] <= ZC_W'(lane) < job_zc;
+      end else begin
+        lane_mask[lane] <= ZC_W'(lane % HALF_LANES) < job_zc;
+      end
+    end
+  end
+
+  assign dec_hd_buf = hd_buf;
+
+  // finish of a decoded job, by trace slot: upper for an upper half job
+  always_comb begin
+    trace_finish = SIDES_NONE;
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      if (finish[s]) begin
+        if (slot_job[s].sides == SIDES_UPPER) begin
+          trace_finish[SIDE_UPPER] = 1'b1;
+        end else begin
+          trace_finish[SIDE_LOWER] = 1'b1;
+        end
+      end
+    end
+  end
 
 endmodule

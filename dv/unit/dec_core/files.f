@@ -21,6 +21,7 @@ rtl/dec/sk_ofs_banks.sv
 rtl/dec/sk_layer_sched.sv
 rtl/dec/sk_dec_slot.sv
 rtl/dec/sk_dec_ctrl.sv
+rtl/dec/sk_dec_stats.sv
 rtl/dec/sk_dec_core.sv
 rtl/dec/sk_cyclic_shift_chk.sv
 rtl/dec/sk_cyclic_shift_bind.sv
@@ -42,4 +43,6 @@ rtl/dec/sk_dec_slot_bind.sv
 rtl/dec/sk_dec_ctrl_bind.sv
 rtl/dec/sk_dec_core_chk.sv
 rtl/dec/sk_dec_core_bind.sv
+rtl/dec/sk_dec_stats_chk.sv
+rtl/dec/sk_dec_stats_bind.sv
 dv/unit/dec_core/tb_dec_core.sv
