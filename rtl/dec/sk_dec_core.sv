@@ -180,7 +180,8 @@ module sk_dec_core
       .side_job_id    (side_job_id),
       .lane_mask      (lane_mask),
       .dec_hd_buf     (dec_hd_buf),
-      .trace_finish   (trace_finish)
+      .trace_finish   (trace_finish),
+      .decode_busy    (decode_busy)
   );
 
   sk_layer_sched u_sched (
@@ -427,8 +428,6 @@ module sk_dec_core
   // ===========================================================================
   // Trace statistics
   // ===========================================================================
-  assign decode_busy = 1'b0;
-
   sk_dec_stats #(
       .COUNT_LATENCY(COUNT_LATENCY)
   ) u_stats (

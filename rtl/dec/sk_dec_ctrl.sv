@@ -59,10 +59,11 @@ module sk_dec_ctrl
     // job on each side, for the write monitor
     output logic [SIDES-1:0][JOB_ID_W-1:0] side_job_id,
 
-    // trace counts
+    // trace counts and busy window
     output logic   [LANES-1:0] lane_mask,
     output logic               dec_hd_buf,
-    output sides_t             trace_finish
+    output sides_t             trace_finish,
+    output logic               decode_busy
 );
   import sk_sched_pkg::*;
 
@@ -589,6 +590,29 @@ module sk_dec_ctrl
         end else begin
           trace_finish[SIDE_LOWER] = 1'b1;
         end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Busy window
+  // ===========================================================================
+  // Whether a start decodes is known only with its caps, so the window runs
+  // CAP_LATENCY + 1 cycles behind the decode: from the cycle after the claim
+  // through CAP_LATENCY cycles after the later finish. It still holds exactly
+  // T cycles for each start that decodes and none for one that does not.
+  logic [CAP_LATENCY-1:0] busy_end;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_end    <= '0;
+      decode_busy <= 1'b0;
+    end else begin
+      busy_end <= {busy_end[CAP_LATENCY-2:0], decode_finish};
+      if (hd.claim) begin
+        decode_busy <= 1'b1;
+      end else if (busy_end[CAP_LATENCY-1]) begin
+        decode_busy <= 1'b0;
       end
     end
   end

@@ -39,5 +39,6 @@ bind sk_dec_ctrl sk_dec_ctrl_chk u_chk (
     .hd_free      (hd.free),
     .checking     (state == S_CHECK),
     .take         (take),
-    .slot_code    ({slot_job[1].status.code, slot_job[0].status.code})
+    .slot_code    ({slot_job[1].status.code, slot_job[0].status.code}),
+    .decode_busy  (decode_busy)
 );

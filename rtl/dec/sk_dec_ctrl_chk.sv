@@ -43,7 +43,8 @@ module sk_dec_ctrl_chk
     input logic [          1:0]             hd_free,
     input logic                             checking,
     input logic                             take,
-    input logic [JOB_SLOTS-1:0][       3:0] slot_code
+    input logic [JOB_SLOTS-1:0][       3:0] slot_code,
+    input logic                             decode_busy
 );
   import sk_sched_pkg::*;
 
@@ -307,5 +308,50 @@ module sk_dec_ctrl_chk
   a_acquire_release :
   assert property (@(posedge clk) disable iff (!rst_n) !(dec_acquire && dec_release))
   else $error("decode control: APP halves acquired and released in one cycle");
+
+  // ---------------------------------------------------------------------------
+  // Busy window
+  // ---------------------------------------------------------------------------
+  // The window of a start that decodes opens after its claim and closes
+  // CAP_LATENCY + 1 cycles after its later finish, so it holds T cycles, the
+  // start-to-finish time that rel reads in the finish cycle.
+  logic [15:0] busy_run;
+  logic [15:0] decode_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !decode_busy) begin
+      busy_run <= '0;
+    end else begin
+      busy_run <= busy_run + 1'b1;
+    end
+    if (decode_finish) begin
+      decode_cycles <= rel;
+    end
+  end
+
+  a_busy_on_claim :
+  assert property (@(posedge clk) disable iff (!rst_n) hd_claim |=> decode_busy)
+  else $error("decode control: busy window not open after a claim");
+
+  a_busy_opens_on_claim :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(decode_busy) |-> $past(hd_claim))
+  else $error("decode control: busy window opened without a claim");
+
+  a_busy_closes_after_finish :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      decode_busy
+  ) |-> $past(
+      decode_finish, CAP_LATENCY + 1
+  ))
+  else $error("decode control: busy window closed %0d cycles after no finish", CAP_LATENCY + 1);
+
+  a_busy_length :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      decode_busy
+  ) |-> busy_run == decode_cycles)
+  else
+    $error(
+        "decode control: busy window of %0d cycles for a decode of %0d", busy_run, decode_cycles
+    );
 
 endmodule
