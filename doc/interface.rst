@@ -292,8 +292,8 @@ counter then reads 1, ITER_COUNT reads the iters of the record and BUSY_CYCLES
 reads 1. The clear takes effect whether or not STATUS.idle is 1 and is never
 an error. While jobs are running, the counters then hold only the events after
 the clear: a record whose write response comes after it is counted although
-its job started before it, and a decode that runs across it adds only its
-cycles after it to BUSY_CYCLES. count_clear acts independently of the other
+its job started before it, and a decode that runs across it adds to
+BUSY_CYCLES only the cycles of its count window (section 20.5) after it. count_clear acts independently of the other
 bits of the same write. CTRL.ring_reset does not change the counters, and only
 count_clear and a reset clear them.
 
@@ -2485,9 +2485,11 @@ idle, each of them therefore counts the records written since the last reset
 or count_clear that meet its condition, and ITER_COUNT holds the sum of their
 iters. After a record write error they stop with the records.
 
-BUSY_CYCLES counts live, in the decoder. It adds 1 in every cycle from a
-decode start that decodes at least one job up to the cycle before the later
-finish cycle of that start. A decode start therefore adds exactly
+BUSY_CYCLES counts live, in the decoder, for every decode start that decodes
+at least one job. Whether a start decodes is known only when its iteration
+caps arrive, so the count runs five cycles behind the decode: it adds 1 in
+every cycle from t_s + 5 to t_f + 4, where t_s is the decode start and t_f the
+later finish cycle of that start. A decode start therefore adds exactly
 T(bg, R, k, b) of its job (section 11.1), and a pair adds the larger of the
 values of its two jobs, where a job skipped for its deadline counts 0. A start
 that ends BANK_INVALID or whose jobs are all skipped adds 0, and a NO_BUFFER

@@ -632,7 +632,7 @@ latency of that path is listed in the following table.
 ================= ===== ============================================================
 Constant          Value Meaning
 ================= ===== ============================================================
-Λ (TRACE_LATENCY) 6     Cycles from a row's last APP write to its word in the trace
+Λ (TRACE_LATENCY) 5     Cycles from a row's last APP write to its word in the trace
                         slot
 ================= ===== ============================================================
 
@@ -671,14 +671,16 @@ W(bg, R, 0) is smallest, 12, for BG1 at R = 5 to 7 and for BG2 at R = 28 and
 38 to 42. W(bg, R, R - 1) = P(bg, R) + T_TAIL(bg, R) - 1 is smallest, 90, for
 BG2 at R = 4. A job's words are therefore read no earlier than t_f + Λ and no
 later than the first write of the slot's next job, which comes at least
-20 + Λ cycles, 26 cycles with Λ = 6, after that job's decode start.
+20 + Λ cycles, 25 cycles with Λ = 5, after that job's decode start.
 
 10.3 Busy cycles
 ----------------
 
 BUSY_CYCLES (Skerryn-LDPC Interface Specification, section 20.5) adds 1 in
-every cycle from a decode start that decodes a job up to the cycle before the
-decode ends. Each decode start therefore adds the decode time of its job,
+every cycle from t_s + 5 to t_f + 4 of a decode start that decodes a job, where
+t_s is the decode start and t_f the later finish cycle. The window runs five
+cycles behind the decode because the iteration caps, which tell whether a
+start decodes, arrive CAP_LATENCY cycles after it. Each decode start therefore adds the decode time of its job,
 T(bg, R, k, b) of section 4.1, which is T(bg, R, k) with et_layer 0. A pair
 adds the larger of the values of its two jobs, with a job skipped for its
 deadline counting 0. A few decode starts are listed below.
