@@ -67,6 +67,7 @@ module sk_fe_desc_check (
   logic              filler_ok;
   logic              iter_ok;
   logic              addr_ok;
+  logic              trace_ok;
   logic              zc_ok;
   logic              levels_ok;
   logic              mode_ok;
@@ -147,6 +148,9 @@ module sk_fe_desc_check (
       && 32'(desc.max_iter) <= ITER_MAX;
   assign addr_ok = desc.sb_addr[8:0] == '0;
 
+  // trace area of a traced job, dw12 and dw13 ignored otherwise
+  assign trace_ok = !desc.trace || desc.trace_addr[TRACE_ALIGN_W-1:0] == '0;
+
   // level table of the 4-bit format
   assign levels_ok = desc.sb_format == SB_FORMAT_BYTE || sb_levels_valid(desc.sb_levels);
 
@@ -154,7 +158,8 @@ module sk_fe_desc_check (
   // must not ask for a new buffer.
   assign mode_ok = desc.stored ? !desc.new_data : qm_ok && e_ok;
 
-  assign fields_ok = zc_ok && mode_ok && ncb_ok && filler_ok && iter_ok && addr_ok && levels_ok;
+  assign fields_ok = zc_ok && mode_ok && ncb_ok && filler_ok && iter_ok && addr_ok && levels_ok
+      && trace_ok;
 
   // ---------------------------------------------------------------------------
   // k0 quotient, one bit a cycle

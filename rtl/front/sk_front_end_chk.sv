@@ -171,6 +171,7 @@ module sk_front_end_chk
   logic e_met;
   logic mode_met;
   logic geometry_met;
+  logic trace_met;
   logic iter_met;
   logic levels_met;
   logic format_met;
@@ -211,8 +212,9 @@ module sk_front_end_chk
     iter_met = check_desc.min_iter != '0 && check_desc.min_iter <= check_desc.max_iter
         && int'(check_desc.max_iter) <= ITER_MAX;
     mode_met = check_desc.stored ? !check_desc.new_data : qm_listed && e_met;
+    trace_met = !check_desc.trace || check_desc.trace_addr[6:0] == '0;
     base_met = zc_met && mode_met && geometry_met && iter_met
-        && check_desc.sb_addr[8:0] == '0 && format_met;
+        && check_desc.sb_addr[8:0] == '0 && format_met && trace_met;
   end
 
   // K', L and L_TB of a marked job, and its rules
@@ -240,6 +242,12 @@ module sk_front_end_chk
   // an unmarked job follows the base rules alone, whatever dw5 holds
   a_unmarked_base_rules :
   assert property (check_valid && !check_desc.tb_mark |-> checked_valid == base_met);
+
+  // a traced job with its trace area off a 128-byte boundary is invalid,
+  // stream and stored alike
+  a_trace_area_rule :
+  assert property (check_valid && check_desc.trace && check_desc.trace_addr[6:0] != '0
+                   |-> check_code == ST_INVALID);
 
   // a valid 4-bit job has its levels in order
   a_sb_levels_rule :
@@ -418,6 +426,6 @@ module sk_front_end_chk
   assign unused_desc = ^{check_desc.job_id, check_desc.et_enable, check_desc.et_layer,
       check_desc.rv, check_desc.ofs_bank,
       check_desc.llr_scale, check_desc.sb_addr[ADDR_W-1:9], check_desc.deadline,
-      check_desc.tb_context};
+      check_desc.tb_context, check_desc.trace_addr[ADDR_W-1:7]};
 
 endmodule
