@@ -26,5 +26,7 @@ rtl/front/sk_axi_arbiter_bind.sv
 rtl/front/sk_axi_arbiter_chk.sv
 rtl/front/sk_deadline_sched_bind.sv
 rtl/front/sk_deadline_sched_chk.sv
+rtl/front/sk_fe_cpl_writer_bind.sv
+rtl/front/sk_fe_cpl_writer_chk.sv
 rtl/front/sk_front_end_bind.sv
 rtl/front/sk_front_end_chk.sv

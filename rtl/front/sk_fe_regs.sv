@@ -26,11 +26,14 @@ module sk_fe_regs (
     input logic [sk_pkg::RING_W-1:0] cring_tail,
 
     // events
-    input logic desc_error,
-    input logic cpl_error,
-    input logic record_written,
-    input logic stray_drained,
-    input logic ofs_done,
+    input logic                                 desc_error,
+    input logic                                 cpl_error,
+    input logic                                 record_written,
+    input sk_pkg::status_t                      record_status,
+    input logic            [sk_pkg::ITER_W-1:0] record_iters,
+    input logic                                 stray_drained,
+    input logic                                 ofs_done,
+    input logic                                 decode_busy,
 
     // ring control
     output logic                      enable,
@@ -105,7 +108,9 @@ module sk_fe_regs (
     read_only = 1'b0;
     case (reg_addr)
       REG_ID, REG_CONFIG, REG_STATUS, REG_DRING_HEAD, REG_CRING_TAIL, REG_STRAY_COUNT,
-          REG_JOB_COUNT, REG_TIME_LO, REG_TIME_HI: begin
+          REG_JOB_COUNT, REG_TIME_LO, REG_TIME_HI, REG_DECODE_COUNT, REG_ITER_COUNT,
+          REG_ET_COUNT, REG_CRC_FAIL_COUNT, REG_SKIP_COUNT, REG_CAPPED_COUNT,
+          REG_BUSY_CYCLES: begin
         read_only = 1'b1;
       end
       REG_CTRL, REG_INT_STATUS, REG_INT_ENABLE, REG_DRING_BASE_LO, REG_DRING_BASE_HI,
@@ -129,6 +134,13 @@ module sk_fe_regs (
   logic                fatal_cpl;
   logic [  DATA_W-1:0] stray_count;
   logic [  DATA_W-1:0] job_count;
+  logic [  DATA_W-1:0] decode_count;
+  logic [  DATA_W-1:0] iter_count;
+  logic [  DATA_W-1:0] et_count;
+  logic [  DATA_W-1:0] crc_fail_count;
+  logic [  DATA_W-1:0] skip_count;
+  logic [  DATA_W-1:0] capped_count;
+  logic [  DATA_W-1:0] busy_cycles;
   logic [  DATA_W-1:0] time_hi_latch;
   logic                ofs_bank_q;
   logic                ofs_format_q;
@@ -140,6 +152,7 @@ module sk_fe_regs (
   logic [  DATA_W-1:0] wr_value;
   logic                geometry_reg;
   logic                ring_reset_req;
+  logic                count_clear_req;
   logic                ofs_start_req;
   logic                value_error;
   logic                write_error;
@@ -150,12 +163,13 @@ module sk_fe_regs (
 
   // The checks use the written bytes merged with their own register, not the
   // read mux, to keep the address-to-PSLVERR path short.
-  assign strobed        = pwdata & byte_mask;
-  assign wr_value       = (reg_value & ~byte_mask) | strobed;
-  assign tail_value     = (dring_tail & ~byte_mask[RING_W-1:0]) | strobed[RING_W-1:0];
-  assign head_value     = (cring_head & ~byte_mask[RING_W-1:0]) | strobed[RING_W-1:0];
-  assign ring_reset_req = strobed[CTRL_RING_RESET];
-  assign ofs_start_req  = strobed[OFS_CTRL_START];
+  assign strobed         = pwdata & byte_mask;
+  assign wr_value        = (reg_value & ~byte_mask) | strobed;
+  assign tail_value      = (dring_tail & ~byte_mask[RING_W-1:0]) | strobed[RING_W-1:0];
+  assign head_value      = (cring_head & ~byte_mask[RING_W-1:0]) | strobed[RING_W-1:0];
+  assign ring_reset_req  = strobed[CTRL_RING_RESET];
+  assign count_clear_req = strobed[CTRL_COUNT_CLEAR];
+  assign ofs_start_req   = strobed[OFS_CTRL_START];
 
   always_comb begin
     geometry_reg = 1'b0;
@@ -273,7 +287,7 @@ module sk_fe_regs (
   assign ofs_format = ofs_start ? wr_value[OFS_CTRL_FORMAT] : ofs_format_q;
 
   // ---------------------------------------------------------------------------
-  // Status, interrupts and counters
+  // Status and interrupts
   // ---------------------------------------------------------------------------
   logic [INT_BITS-1:0] int_set;
   logic [INT_BITS-1:0] int_clear;
@@ -293,8 +307,6 @@ module sk_fe_regs (
       int_status    <= '0;
       fatal_desc    <= 1'b0;
       fatal_cpl     <= 1'b0;
-      stray_count   <= '0;
-      job_count     <= '0;
       time_hi_latch <= '0;
     end else begin
       int_status <= (int_status & ~int_clear) | int_set;
@@ -307,12 +319,6 @@ module sk_fe_regs (
         fatal_cpl  <= fatal_cpl || cpl_error;
       end
 
-      if (stray_drained) begin
-        stray_count <= stray_count + 1'b1;
-      end
-      if (record_written) begin
-        job_count <= job_count + 1'b1;
-      end
       if (rd && reg_addr == REG_TIME_LO) begin
         time_hi_latch <= time_now[63:32];
       end
@@ -321,6 +327,61 @@ module sk_fe_regs (
 
   assign irq   = rst_n && |(int_status & int_enable);
   assign fatal = fatal_desc || fatal_cpl;
+
+  // ---------------------------------------------------------------------------
+  // Event counters
+  // ---------------------------------------------------------------------------
+  logic count_clear;
+  logic record_decoded;
+  logic record_early;
+  logic record_crc_fail;
+  logic record_skipped;
+  logic record_capped;
+
+  // A ring reset leaves the counters alone.
+  assign count_clear     = wr_ok && reg_addr == REG_CTRL && count_clear_req;
+
+  assign record_decoded  = record_written && record_status.code == ST_DECODED;
+  assign record_skipped  = record_written && record_status.code == ST_DEADLINE;
+  assign record_early    = record_written && record_status.flags[FL_EARLY_TERM];
+  assign record_crc_fail = record_written && record_status.flags[FL_CRC_FAIL];
+  assign record_capped   = record_written && record_status.flags[FL_CAPPED];
+
+  // An event in the cycle of a clear counts after it. The event and the clear
+  // select after the adder, which keeps the late response and APB decode off
+  // the carry chain.
+  function automatic logic [DATA_W-1:0] counted(input logic clear, input logic hit,
+                                                input logic [DATA_W-1:0] value,
+                                                input logic [DATA_W-1:0] step);
+    if (clear) begin
+      return hit ? step : '0;
+    end
+    return hit ? value + step : value;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stray_count    <= '0;
+      job_count      <= '0;
+      decode_count   <= '0;
+      iter_count     <= '0;
+      et_count       <= '0;
+      crc_fail_count <= '0;
+      skip_count     <= '0;
+      capped_count   <= '0;
+      busy_cycles    <= '0;
+    end else begin
+      stray_count    <= counted(count_clear, stray_drained, stray_count, DATA_W'(1));
+      job_count      <= counted(count_clear, record_written, job_count, DATA_W'(1));
+      decode_count   <= counted(count_clear, record_decoded, decode_count, DATA_W'(1));
+      iter_count     <= counted(count_clear, record_decoded, iter_count, DATA_W'(record_iters));
+      et_count       <= counted(count_clear, record_early, et_count, DATA_W'(1));
+      crc_fail_count <= counted(count_clear, record_crc_fail, crc_fail_count, DATA_W'(1));
+      skip_count     <= counted(count_clear, record_skipped, skip_count, DATA_W'(1));
+      capped_count   <= counted(count_clear, record_capped, capped_count, DATA_W'(1));
+      busy_cycles    <= counted(count_clear, decode_busy, busy_cycles, DATA_W'(1));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Read data
@@ -380,6 +441,13 @@ module sk_fe_regs (
       REG_NODATA_TIMEOUT: reg_value = nodata_timeout;
       REG_STRAY_COUNT:    reg_value = stray_count;
       REG_JOB_COUNT:      reg_value = job_count;
+      REG_DECODE_COUNT:   reg_value = decode_count;
+      REG_ITER_COUNT:     reg_value = iter_count;
+      REG_ET_COUNT:       reg_value = et_count;
+      REG_CRC_FAIL_COUNT: reg_value = crc_fail_count;
+      REG_SKIP_COUNT:     reg_value = skip_count;
+      REG_CAPPED_COUNT:   reg_value = capped_count;
+      REG_BUSY_CYCLES:    reg_value = busy_cycles;
       REG_TIME_LO:        reg_value = time_now[31:0];
       REG_TIME_HI:        reg_value = time_hi_latch;
       default:            reg_value = '0;

@@ -35,12 +35,12 @@ module sk_front_end (
     sk_axi_if.mgr cpl_axi,
 
     // pipeline
-    sk_job_if.src         job_out,
-    sk_beat_if.src        beat_out,
-    sk_job_if.dst         done_in,
-    sk_trace_if.dst       done_trace,
-    input logic           decode_busy,
-    sk_ofs_load_if.loader ofs_load,
+          sk_job_if.src         job_out,
+          sk_beat_if.src        beat_out,
+          sk_job_if.dst         done_in,
+          sk_trace_if.dst       done_trace,
+    input logic                 decode_busy,
+          sk_ofs_load_if.loader ofs_load,
 
     output logic pair_disable,
     output logic irq
@@ -50,46 +50,48 @@ module sk_front_end (
   localparam int QUEUE_DEPTH = 8;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
-  logic                     enable;
-  logic                     fatal;
-  logic                     dring_clear;
-  logic                     cring_clear;
-  logic [       ADDR_W-1:0] dring_base;
-  logic [       RING_W-1:0] dring_size;
-  logic [       RING_W-1:0] dring_tail;
-  logic [       RING_W-1:0] dring_head;
-  logic [       ADDR_W-1:0] cring_base;
-  logic [       RING_W-1:0] cring_size;
-  logic [       RING_W-1:0] cring_head;
-  logic [       RING_W-1:0] cring_tail;
-  logic [             31:0] nodata_timeout;
-  logic                     ofs_start;
-  logic [       ADDR_W-1:0] ofs_addr;
-  logic [             31:0] ofs_crc;
-  logic                     ofs_bank;
-  logic                     ofs_format;
-  logic                     ofs_busy;
-  logic                     ofs_done;
+  logic                        enable;
+  logic                        fatal;
+  logic                        dring_clear;
+  logic                        cring_clear;
+  logic    [       ADDR_W-1:0] dring_base;
+  logic    [       RING_W-1:0] dring_size;
+  logic    [       RING_W-1:0] dring_tail;
+  logic    [       RING_W-1:0] dring_head;
+  logic    [       ADDR_W-1:0] cring_base;
+  logic    [       RING_W-1:0] cring_size;
+  logic    [       RING_W-1:0] cring_head;
+  logic    [       RING_W-1:0] cring_tail;
+  logic    [             31:0] nodata_timeout;
+  logic                        ofs_start;
+  logic    [       ADDR_W-1:0] ofs_addr;
+  logic    [             31:0] ofs_crc;
+  logic                        ofs_bank;
+  logic                        ofs_format;
+  logic                        ofs_busy;
+  logic                        ofs_done;
 
-  logic                     desc_error;
-  logic                     cpl_error;
-  logic                     record_written;
-  logic [              1:0] jobs_released;
-  logic                     stray_drained;
+  logic                        desc_error;
+  logic                        cpl_error;
+  logic                        record_written;
+  status_t                     record_status;
+  logic    [       ITER_W-1:0] record_iters;
+  logic    [              1:0] jobs_released;
+  logic                        stray_drained;
 
-  logic                     raw_valid;
-  logic                     raw_ready;
-  logic [       DESC_W-1:0] raw_desc;
-  logic                     push_valid;
-  job_t                     push_job;
-  logic [QUEUE_COUNT_W-1:0] queue_count;
+  logic                        raw_valid;
+  logic                        raw_ready;
+  logic    [       DESC_W-1:0] raw_desc;
+  logic                        push_valid;
+  job_t                        push_job;
+  logic    [QUEUE_COUNT_W-1:0] queue_count;
 
-  logic                     reader_busy;
-  logic                     check_busy;
-  logic                     matcher_busy;
-  logic                     writer_busy;
-  logic                     block_idle;
-  logic                     ring_drained;
+  logic                        reader_busy;
+  logic                        check_busy;
+  logic                        matcher_busy;
+  logic                        writer_busy;
+  logic                        block_idle;
+  logic                        ring_drained;
 
   // ---------------------------------------------------------------------------
   // Idle
@@ -123,8 +125,11 @@ module sk_front_end (
       .desc_error    (desc_error),
       .cpl_error     (cpl_error),
       .record_written(record_written),
+      .record_status (record_status),
+      .record_iters  (record_iters),
       .stray_drained (stray_drained),
       .ofs_done      (ofs_done),
+      .decode_busy   (decode_busy),
       .enable        (enable),
       .pair_disable  (pair_disable),
       .fatal         (fatal),
@@ -218,7 +223,10 @@ module sk_front_end (
       .cring_head    (cring_head),
       .cring_tail    (cring_tail),
       .done_in       (done_in),
+      .done_trace    (done_trace),
       .record_written(record_written),
+      .record_status (record_status),
+      .record_iters  (record_iters),
       .jobs_released (jobs_released),
       .cpl_error     (cpl_error),
       .busy          (writer_busy),
@@ -245,9 +253,5 @@ module sk_front_end (
   // pprot carries no meaning for this block
   logic unused_pprot;
   assign unused_pprot = ^pprot;
-
-  // trace queue and counters not built yet
-  logic unused_trace;
-  assign unused_trace = ^{done_trace.words, decode_busy};
 
 endmodule

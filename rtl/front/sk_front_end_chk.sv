@@ -5,7 +5,8 @@ module sk_front_end_chk
   import sk_pkg::*;
 #(
     parameter  int QUEUE_DEPTH = 8,
-    localparam int COUNT_W     = $clog2(QUEUE_DEPTH + 1)
+    localparam int COUNT_W     = $clog2(QUEUE_DEPTH + 1),
+    localparam int COUNTERS    = 9
 ) (
     input logic clk,
     input logic rst_n,
@@ -66,7 +67,23 @@ module sk_front_end_chk
     input logic [COEF_ADDR_W-1:0] ofs_wr_addr,
     input logic                   ofs_done,
     input logic [            1:0] ofs_bank_valid,
-    input logic [            1:0] ofs_bank_format
+    input logic [            1:0] ofs_bank_format,
+
+    input logic                     count_clear,
+    input logic                     stray_drained,
+    input logic                     record_written,
+    input status_t                  record_status,
+    input logic    [    ITER_W-1:0] record_iters,
+    input logic                     decode_busy,
+    input logic    [APB_DATA_W-1:0] stray_count,
+    input logic    [APB_DATA_W-1:0] job_count,
+    input logic    [APB_DATA_W-1:0] decode_count,
+    input logic    [APB_DATA_W-1:0] iter_count,
+    input logic    [APB_DATA_W-1:0] et_count,
+    input logic    [APB_DATA_W-1:0] crc_fail_count,
+    input logic    [APB_DATA_W-1:0] skip_count,
+    input logic    [APB_DATA_W-1:0] capped_count,
+    input logic    [APB_DATA_W-1:0] busy_cycles
 );
 
   default clocking cb @(posedge clk);
@@ -417,6 +434,68 @@ module sk_front_end_chk
   // a format bit is set only on a valid bank
   a_ofs_format_on_valid :
   assert property ((ofs_bank_format & ~ofs_bank_valid) == 2'b00);
+
+  // ---------------------------------------------------------------------------
+  // Event counters
+  // ---------------------------------------------------------------------------
+  // counters in register order
+  localparam int C_STRAY = 0;
+  localparam int C_JOB = 1;
+  localparam int C_DECODE = 2;
+  localparam int C_ITER = 3;
+  localparam int C_ET = 4;
+  localparam int C_CRC_FAIL = 5;
+  localparam int C_SKIP = 6;
+  localparam int C_CAPPED = 7;
+  localparam int C_BUSY = 8;
+
+  logic [COUNTERS-1:0][APB_DATA_W-1:0] counters;
+  logic [COUNTERS-1:0][APB_DATA_W-1:0] step;
+  logic                                decoded;
+
+  assign decoded = record_written && record_status.code == ST_DECODED;
+
+  always_comb begin
+    counters[C_STRAY]    = stray_count;
+    counters[C_JOB]      = job_count;
+    counters[C_DECODE]   = decode_count;
+    counters[C_ITER]     = iter_count;
+    counters[C_ET]       = et_count;
+    counters[C_CRC_FAIL] = crc_fail_count;
+    counters[C_SKIP]     = skip_count;
+    counters[C_CAPPED]   = capped_count;
+    counters[C_BUSY]     = busy_cycles;
+  end
+
+  always_comb begin
+    step[C_STRAY]    = APB_DATA_W'(stray_drained);
+    step[C_JOB]      = APB_DATA_W'(record_written);
+    step[C_DECODE]   = APB_DATA_W'(decoded);
+    step[C_ITER]     = decoded ? APB_DATA_W'(record_iters) : '0;
+    step[C_ET]       = APB_DATA_W'(record_written && record_status.flags[FL_EARLY_TERM]);
+    step[C_CRC_FAIL] = APB_DATA_W'(record_written && record_status.flags[FL_CRC_FAIL]);
+    step[C_SKIP]     = APB_DATA_W'(record_written && record_status.code == ST_DEADLINE);
+    step[C_CAPPED]   = APB_DATA_W'(record_written && record_status.flags[FL_CAPPED]);
+    step[C_BUSY]     = APB_DATA_W'(decode_busy);
+  end
+
+  // a clear zeroes the counter, and an event of the same cycle counts after it
+  logic [COUNTERS-1:0][APB_DATA_W-1:0] counted;
+  logic                                counted_valid;
+
+  always_ff @(posedge clk) begin
+    counted_valid <= rst_n;
+    for (int c = 0; c < COUNTERS; c++) begin
+      counted[c] <= (count_clear ? '0 : counters[c]) + step[c];
+    end
+  end
+
+  for (genvar c = 0; c < COUNTERS; c++) begin : g_counter
+    a_counter_step :
+    assert property (counted_valid |-> counters[c] == counted[c])
+    else
+      $error("counter %0d reads %0d, expected %0d", c, $sampled(counters[c]), $sampled(counted[c]));
+  end
 
   logic unused_done;
   assign unused_done = done_valid;
