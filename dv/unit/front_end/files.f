@@ -5,6 +5,7 @@ rtl/if/sk_axi_if.sv
 rtl/if/sk_beat_if.sv
 rtl/if/sk_job_if.sv
 rtl/if/sk_ofs_load_if.sv
+rtl/if/sk_trace_if.sv
 rtl/front/sk_fe_regs.sv
 rtl/front/sk_fe_desc_reader.sv
 rtl/front/sk_fe_desc_check.sv
@@ -15,6 +16,8 @@ rtl/front/sk_front_end.sv
 rtl/front/sk_axi_arbiter.sv
 rtl/front/sk_front_end_chk.sv
 rtl/front/sk_front_end_bind.sv
+rtl/front/sk_fe_cpl_writer_chk.sv
+rtl/front/sk_fe_cpl_writer_bind.sv
 rtl/front/sk_axi_arbiter_chk.sv
 rtl/front/sk_axi_arbiter_bind.sv
 dv/unit/front_end/tb_front_end.sv

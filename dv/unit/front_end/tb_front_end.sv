@@ -52,6 +52,7 @@ module tb_front_end;
   logic                  axi_outstanding;
   logic                  pair_disable;
   logic                  irq;
+  logic                  decode_busy;
 
   sk_axi_if desc_axi (
       .clk  (clk),
@@ -82,6 +83,10 @@ module tb_front_end;
       .rst_n(rst_n)
   );
   sk_beat_if beat_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sk_trace_if done_trace (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -117,6 +122,8 @@ module tb_front_end;
       .job_out        (job_out),
       .beat_out       (beat_out),
       .done_in        (done_in),
+      .done_trace     (done_trace),
+      .decode_busy    (decode_busy),
       .ofs_load       (ofs_load),
       .pair_disable   (pair_disable),
       .irq            (irq)
@@ -178,9 +185,11 @@ module tb_front_end;
   } burst_t;
 
   typedef struct {
-    int id;
-    int resp;
-    int due;
+    int              id;
+    int              resp;
+    int              due;
+    longint unsigned beat;
+    int              len;
   } bresp_t;
 
   logic   [AXI_DATA_W-1:0] mem               [longint unsigned];
@@ -194,6 +203,14 @@ module tb_front_end;
   bresp_t                  bresp_q           [$];
   bit                      write_burst_fault;
   int                      cpl_writes;
+
+  // Extra response latency of the burst starting at a beat, used once. While
+  // b_hold is set no response is offered, and b_force offers the next one
+  // without the random wait. While w_hold is set no write beat is taken.
+  int                      b_extra           [longint unsigned];
+  bit                      b_hold;
+  bit                      b_force;
+  bit                      w_hold;
 
   function automatic int latency();
     return $urandom_range(latency_max, 2);
@@ -285,6 +302,12 @@ module tb_front_end;
           br.id   = write_q[0].id;
           br.resp = write_burst_fault ? int'(RESP_SLVERR) : int'(AXI_RESP_OKAY);
           br.due  = cycle + latency();
+          br.beat = write_q[0].beat;
+          br.len  = write_q[0].len;
+          if (b_extra.exists(br.beat)) begin
+            br.due += b_extra[br.beat];
+            b_extra.delete(br.beat);
+          end
           bresp_q.push_back(br);
           write_burst_fault = 1'b0;
           void'(write_q.pop_front());
@@ -295,7 +318,10 @@ module tb_front_end;
       if (mem_axi.bvalid && mem_axi.bready) begin
         void'(bresp_q.pop_front());
       end
-      if (bresp_q.size() != 0 && cycle >= bresp_q[0].due && (mem_axi.bvalid || chance(80))) begin
+      if (bresp_q.size() != 0 && cycle >= bresp_q[0].due && !b_hold
+          && (mem_axi.bvalid || b_force || chance(
+              80
+          ))) begin
         mem_axi.bvalid <= 1'b1;
         mem_axi.bid    <= AXI_ID_W'(bresp_q[0].id);
         mem_axi.bresp  <= 2'(bresp_q[0].resp);
@@ -305,7 +331,7 @@ module tb_front_end;
 
       mem_axi.arready <= chance(mem_ready_pct);
       mem_axi.awready <= chance(mem_ready_pct);
-      mem_axi.wready  <= write_q.size() != 0 && chance(mem_ready_pct);
+      mem_axi.wready  <= write_q.size() != 0 && !w_hold && chance(mem_ready_pct);
     end
   end
 
@@ -599,6 +625,7 @@ module tb_front_end;
   // APB master
   // ---------------------------------------------------------------------------
   semaphore apb_lock = new(1);
+  int       apb_cycle;
 
   task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] data,
                             input logic [3:0] strb, output logic [31:0] rdata, output bit error);
@@ -614,6 +641,7 @@ module tb_front_end;
     do begin
       @(posedge clk);
     end while (!pready);
+    apb_cycle = cycle;
     rdata = prdata;
     error = pslverr;
     psel    <= 1'b0;
@@ -686,6 +714,9 @@ module tb_front_end;
     int              level[1:7];
     int unsigned     dw10_reserved;
     int unsigned     dw11_reserved;
+    int              trace;
+    longint unsigned trace_addr;
+    int unsigned     dw13_reserved;
   } fields_t;
 
   // dw5 bits outside tb_mark, tb_context, cb_index and cb_count
@@ -696,8 +727,17 @@ module tb_front_end;
   localparam int unsigned DW11_RESERVED = 32'hE0E0_E0E0;
   localparam int LEVEL_MAX = 31;
 
+  // dw13 bits above trace_addr[39:32]
+  localparam int unsigned DW13_RESERVED = 32'hFFFF_FF00;
+
+  // Trace areas of the test, 128 bytes each
+  localparam longint unsigned TRACE_BASE = 40'h0B_0000_0000;
+  localparam int TRACE_AREAS = 256;
+  localparam int TRACE_AREA_BYTES = 128;
+
   // Lifting sizes a * 2^j <= 384 with set index of a
   function automatic int zc_set_of(input int zc);
+    /* verilator no_inline_task */
     int a_values[8] = '{2, 3, 5, 7, 9, 11, 13, 15};
     for (int set = 0; set < 8; set++) begin
       for (int j = 0; j < 8; j++) begin
@@ -725,6 +765,7 @@ module tb_front_end;
     if (f.filler >= k_punct) return 0;
     if (f.min_iter < 1 || f.min_iter > f.max_iter || f.max_iter > 32) return 0;
     if (f.sb_addr % 512 != 0) return 0;
+    if (f.trace != 0 && f.trace_addr % TRACE_AREA_BYTES != 0) return 0;
     return 1;
   endfunction
 
@@ -803,6 +844,9 @@ module tb_front_end;
     for (int i = 1; i <= 7; i++) begin
       raw[320+8*i+:5] = 5'(f.level[i]);
     end
+    raw[23]      = f.trace[0];
+    raw[415:384] = 32'(f.trace_addr);
+    raw[447:416] = (f.dw13_reserved & DW13_RESERVED) | 32'(f.trace_addr >> 32);
     return raw;
   endfunction
 
@@ -870,7 +914,18 @@ module tb_front_end;
     return f;
   endfunction
 
+  // next free trace area
+  int trace_next;
+
+  function automatic longint unsigned trace_area();
+    longint unsigned addr;
+    addr       = TRACE_BASE + TRACE_AREA_BYTES * trace_next;
+    trace_next = (trace_next + 1) % TRACE_AREAS;
+    return addr;
+  endfunction
+
   function automatic fields_t random_fields(input int job_id);
+    /* verilator no_inline_task */
     fields_t f;
     int      zcs     [$];
     int      qms     [5] = '{1, 2, 4, 6, 8};
@@ -913,6 +968,9 @@ module tb_front_end;
       f = byte_levels(f);
       if (chance(50)) foreach (f.level[i]) f.level[i] = 0;
     end
+    f.trace         = 0;
+    f.trace_addr    = chance(30) ? {$urandom(), $urandom()} & 40'hFF_FFFF_FFFF : 0;
+    f.dw13_reserved = chance(30) ? $urandom() : 0;
     return f;
   endfunction
 
@@ -992,12 +1050,16 @@ module tb_front_end;
       end
       12:      f.sb_addr = f.sb_addr + 64;
       13:      f = random_break_table(f);
+      14: begin
+        f.trace      = 1;
+        f.trace_addr = trace_area() + $urandom_range(TRACE_AREA_BYTES - 1, 1);
+      end
       default: f.qm = 0;
     endcase
     return f;
   endfunction
 
-  localparam int RULES = 15;
+  localparam int RULES = 16;
 
   // ---------------------------------------------------------------------------
   // Host ring operations
@@ -1229,23 +1291,26 @@ module tb_front_end;
     return raw;
   endfunction
 
-  // The result of a job that has passed the later stages
+  // The result of a job that has passed the later stages. An INVALID job
+  // stays INVALID.
   function automatic job_t done_result(input job_t token);
     job_t job;
-    job              = token;
-    job.status.code  = status_code_e'($urandom_range(5, 0));
+    job = token;
+    job.status.code  = (token.status.code == ST_INVALID) ? ST_INVALID
+        : status_code_e'($urandom_range(5, 0));
     job.status.flags = FLAGS_W'($urandom());
-    job.iters        = ITER_W'($urandom_range(32, 0));
-    job.iter_cap     = ITER_W'($urandom_range(32, 0));
-    job.rows         = ROW_W'($urandom_range(46, 4));
-    job.t_start      = {$urandom(), $urandom()};
-    job.t_finish     = {$urandom(), $urandom()};
+    job.iters = ITER_W'($urandom_range(32, 0));
+    job.iter_cap = ITER_W'($urandom_range(32, 0));
+    job.rows = ROW_W'($urandom_range(46, 4));
+    job.t_start = {$urandom(), $urandom()};
+    job.t_finish = {$urandom(), $urandom()};
     return job;
   endfunction
 
-  task automatic offer_done(input job_t job);
-    done_in.valid <= 1'b1;
-    done_in.job   <= job;
+  task automatic offer_done(input job_t job, input trace_t words = '0);
+    done_in.valid    <= 1'b1;
+    done_in.job      <= job;
+    done_trace.words <= words;
     do begin
       @(posedge clk);
     end while (!done_in.ready && rst_n);
@@ -1360,6 +1425,242 @@ module tb_front_end;
       last_desc_ar_cycle <= cycle;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Record writer reference: traces, records and counter events
+  // ---------------------------------------------------------------------------
+  // A job handed on with the trace bit and a code other than INVALID gets its
+  // trace before its record, unless a record response with an error came
+  // first. Traces follow job order, and a record counts at its OKAY response
+  // while no error has come.
+  typedef struct {
+    longint unsigned addr;
+    trace_t          words;
+    int              job_id;
+  } trace_due_t;
+
+  typedef struct {
+    int cycle;
+    int decoded;
+    int iters;
+    int early;
+    int crc_fail;
+    int skipped;
+    int capped;
+  } record_event_t;
+
+  job_t          done_jobs    [int];
+  bit            traced_jobs  [int];
+  int            handon_cycle [int];
+  int            trace_b_cycle[int];
+  int            trace_b_resp [int];
+  trace_due_t    traces_due   [$];
+  trace_due_t    trace_w_q    [$];
+  int            trace_b_ids  [$];
+  int            record_b_ids [$];
+  bit            cpl_kinds    [$];
+  int            trace_beat;
+  bit            cpl_aw_held;
+  bit            tb_halted;
+  int            halt_cycle;
+  int            trace_writes;
+  int            cpl_records;
+  record_event_t record_events[$];
+  int            busy_before  [int];
+  int            busy_total;
+  bit            busy_random;
+
+  function automatic bit gets_trace(input job_t job);
+    return job.desc.trace && job.status.code != ST_INVALID;
+  endfunction
+
+  always @(posedge clk) begin
+    if (busy_random) begin
+      decode_busy <= chance(50);
+    end
+  end
+
+  always @(posedge clk) begin
+    busy_before[cycle] = busy_total;
+    if (decode_busy === 1'b1) begin
+      busy_total++;
+    end
+    if (!rst_n) begin
+      traces_due.delete();
+      trace_w_q.delete();
+      trace_b_ids.delete();
+      record_b_ids.delete();
+      cpl_kinds.delete();
+      trace_beat  = 0;
+      cpl_aw_held = 1'b0;
+      tb_halted   = 1'b0;
+    end else begin
+      // writes as the writer presents them
+      if (cpl_axi.awvalid && !cpl_aw_held) begin
+        if (cpl_axi.awlen == AXI_LEN_TRACE) begin
+          trace_due_t due;
+          trace_writes++;
+          if (tb_halted && halt_cycle < cycle) begin
+            fail("trace written after a fatal completion error");
+          end
+          if (traces_due.size() == 0) begin
+            fail($sformatf("trace at %h without a traced job", cpl_axi.awaddr));
+            due.addr   = cpl_axi.awaddr;
+            due.words  = '0;
+            due.job_id = -1;
+          end else begin
+            due = traces_due.pop_front();
+            if (cpl_axi.awaddr != due.addr) begin
+              fail($sformatf(
+                   "trace of job %0d at %h, expected %h", due.job_id, cpl_axi.awaddr, due.addr));
+            end
+          end
+          trace_w_q.push_back(due);
+          trace_b_ids.push_back(due.job_id);
+        end else if (cpl_axi.awlen != '0) begin
+          fail($sformatf("completion writer burst of %0d beats", int'(cpl_axi.awlen) + 1));
+        end
+        cpl_kinds.push_back(cpl_axi.awlen == AXI_LEN_TRACE);
+      end
+      cpl_aw_held = cpl_axi.awvalid && !cpl_axi.awready;
+
+      // data: trace beats hold words 8j to 8j + 7, a traced job's record
+      // follows its trace response
+      if (cpl_axi.wvalid && cpl_axi.wready) begin
+        if (trace_w_q.size() != 0) begin
+          if (cpl_axi.wdata != trace_w_q[0].words[8*trace_beat+:8]
+              || cpl_axi.wlast != (trace_beat == TRACE_BEATS - 1)) begin
+            fail($sformatf("trace beat %0d of job %0d differs", trace_beat, trace_w_q[0].job_id));
+          end
+          trace_beat++;
+          if (cpl_axi.wlast) begin
+            void'(trace_w_q.pop_front());
+            trace_beat = 0;
+          end
+        end else begin
+          int id;
+          id = int'(cpl_axi.wdata[15:0]);
+          cpl_records++;
+          if (traced_jobs.exists(id) && !trace_b_cycle.exists(id)) begin
+            fail($sformatf("record of job %0d before its trace response", id));
+          end
+          traced_jobs.delete(id);
+          record_b_ids.push_back(id);
+        end
+      end
+
+      // responses in issue order
+      if (cpl_axi.bvalid && cpl_axi.bready) begin
+        if (cpl_kinds.size() == 0) begin
+          fail("completion writer response without a write");
+        end else if (cpl_kinds.pop_front()) begin
+          int id;
+          id = trace_b_ids.pop_front();
+          trace_b_cycle[id] = cycle;
+          trace_b_resp[id] = int'(cpl_axi.bresp);
+        end else begin
+          int id;
+          id = record_b_ids.pop_front();
+          if (!tb_halted && cpl_axi.bresp != AXI_RESP_OKAY) begin
+            tb_halted  = 1'b1;
+            halt_cycle = cycle;
+            traces_due.delete();
+          end else if (!tb_halted) begin
+            record_event_t event_seen;
+            job_t          job;
+            job                 = done_jobs[id];
+            event_seen.cycle    = cycle;
+            event_seen.decoded  = job.status.code == ST_DECODED;
+            event_seen.iters    = event_seen.decoded ? int'(job.iters) : 0;
+            event_seen.early    = job.status.flags[FL_EARLY_TERM];
+            event_seen.crc_fail = job.status.flags[FL_CRC_FAIL];
+            event_seen.skipped  = job.status.code == ST_DEADLINE;
+            event_seen.capped   = job.status.flags[FL_CAPPED];
+            record_events.push_back(event_seen);
+          end
+        end
+      end
+
+      // hand-on
+      if (done_in.valid && done_in.ready) begin
+        int id;
+        id               = int'(done_in.job.desc.job_id);
+        done_jobs[id]    = done_in.job;
+        handon_cycle[id] = cycle;
+        trace_b_cycle.delete(id);
+        trace_b_resp.delete(id);
+        if (gets_trace(done_in.job) && !tb_halted) begin
+          trace_due_t due;
+          due.addr    = done_in.job.desc.trace_addr;
+          due.words   = done_trace.words;
+          due.job_id  = id;
+          traced_jobs[id] = 1'b1;
+          traces_due.push_back(due);
+        end
+      end
+
+      if (u_dut.cring_clear) begin
+        tb_halted = 1'b0;
+      end
+    end
+  end
+
+  // Counter value expected at a read in access cycle to, after a clear in
+  // access cycle from. An event of the clear's cycle counts.
+  function automatic logic [31:0] expected_counter(input logic [11:0] addr, input int from,
+                                                   input int to);
+    int sum;
+    sum = 0;
+    if (addr == REG_BUSY_CYCLES) begin
+      return 32'(busy_before[to] - busy_before[from]);
+    end
+    foreach (record_events[i]) begin
+      if (record_events[i].cycle >= from && record_events[i].cycle < to) begin
+        case (addr)
+          REG_JOB_COUNT:      sum += 1;
+          REG_DECODE_COUNT:   sum += record_events[i].decoded;
+          REG_ITER_COUNT:     sum += record_events[i].iters;
+          REG_ET_COUNT:       sum += record_events[i].early;
+          REG_CRC_FAIL_COUNT: sum += record_events[i].crc_fail;
+          REG_SKIP_COUNT:     sum += record_events[i].skipped;
+          REG_CAPPED_COUNT:   sum += record_events[i].capped;
+          default:            sum += 0;
+        endcase
+      end
+    end
+    return 32'(sum);
+  endfunction
+
+  // every counter against the events since the clear in access cycle from;
+  // no stray packet is sent meanwhile
+  task automatic check_counters(input string name, input int from);
+    logic [11:0] counters[8] = '{
+        REG_JOB_COUNT,
+        REG_DECODE_COUNT,
+        REG_ITER_COUNT,
+        REG_ET_COUNT,
+        REG_CRC_FAIL_COUNT,
+        REG_SKIP_COUNT,
+        REG_CAPPED_COUNT,
+        REG_BUSY_CYCLES
+    };
+    logic [31:0] data;
+    reg_expect(REG_STRAY_COUNT, 32'd0);
+    foreach (counters[i]) begin
+      reg_read(counters[i], data);
+      if (data != expected_counter(counters[i], from, apb_cycle)) begin
+        fail($sformatf(
+             "%s: counter %03h reads %0d, expected %0d",
+             name,
+             counters[i],
+             data,
+             expected_counter(
+                 counters[i], from, apb_cycle
+             )
+             ));
+      end
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Reference CRC-32, bitwise over bytes
@@ -2016,6 +2317,7 @@ module tb_front_end;
   // A valid stored job with e, qm, rv and llr_scale drawn from every value,
   // in range or not
   function automatic fields_t stored_fields(input int job_id);
+    /* verilator no_inline_task */
     fields_t f;
     f           = random_fields(job_id);
     f.stored    = 1;
@@ -3056,53 +3358,614 @@ module tb_front_end;
       @(posedge clk);
     end
     if (first_aw_id != int'(AXI_ID_SOFT)) begin
-      fail($sformatf("first write address after reset has ID %0d, expected %0d", first_aw_id,
-                     AXI_ID_SOFT));
+      fail($sformatf(
+           "first write address after reset has ID %0d, expected %0d", first_aw_id, AXI_ID_SOFT));
     end
     if (cpl_writes != 1 || soft_busy[0] != 0) begin
-      fail($sformatf("%0d records and %0d soft-buffer bursts open after the contest", cpl_writes,
-                     soft_busy[0]));
+      fail($sformatf(
+           "%0d records and %0d soft-buffer bursts open after the contest", cpl_writes, soft_busy[0]
+           ));
     end
     wait_cycles(200);
     reg_expect(REG_CRING_TAIL, 32'd1);
   endtask
 
   // ---------------------------------------------------------------------------
+  // Trace area rule
+  // ---------------------------------------------------------------------------
+  task automatic trace_case(input string name, input fields_t f, input bit intended);
+    if (ref_valid(f) != intended) begin
+      fail($sformatf("test setup: %s is %0s", name, intended ? "invalid" : "valid"));
+    end
+    post_descriptor(f);
+    if (f.stored != 0) begin
+      expect_token(f, (posted.size() - 1) % DRING_SIZE, intended ? ST_DECODED : ST_INVALID);
+    end else if (intended) begin
+      send_packet(f.job_id, packet_beats(f));
+      expect_token(f, (posted.size() - 1) % DRING_SIZE, ST_DECODED);
+      expect_beats();
+    end else begin
+      send_packet(f.job_id, 2, 1'b0);
+      expect_token(f, (posted.size() - 1) % DRING_SIZE, ST_INVALID);
+    end
+  endtask
+
+  function automatic fields_t trace_fields(input int job_id, input bit stored, input bit trace,
+                                           input longint unsigned addr);
+    fields_t f;
+    f            = stored ? stored_fields(job_id) : random_fields(job_id);
+    f.trace      = trace;
+    f.trace_addr = addr;
+    return f;
+  endfunction
+
+  task automatic test_trace_rule();
+    fields_t f;
+    int      id;
+    string   kind;
+    $display("trace area rule");
+    wait_idle();
+    set_auto(1'b1);
+    id = 1800;
+    for (int stored = 0; stored < 2; stored++) begin
+      kind = stored ? "stored" : "stream";
+      trace_case({kind, ", traced, aligned"}, trace_fields(id++, stored, 1, trace_area()), 1'b1);
+      for (int b = 0; b < TRACE_ALIGN_W; b++) begin
+        trace_case($sformatf("%s, traced, address bit %0d", kind, b), trace_fields(
+                   id++, stored, 1, trace_area() | (longint'(1) << b)), 1'b0);
+      end
+      trace_case({kind, ", traced, address bits 6:0 set"}, trace_fields(
+                 id++, stored, 1, trace_area() + TRACE_AREA_BYTES - 1), 1'b0);
+      f = trace_fields(id++, stored, 1, 40'hFF_FFFF_FF80);
+      f.dw13_reserved = '1;
+      trace_case({kind, ", traced, top area, dw13 bits 31:8 set"}, f, 1'b1);
+      trace_case({kind, ", untraced, address off the boundary"}, trace_fields(
+                 id++, stored, 0, trace_area() + 1), 1'b1);
+      f = trace_fields(id++, stored, 0, 40'hFF_FFFF_FFFF);
+      f.dw13_reserved = '1;
+      trace_case({kind, ", untraced, dw12 and dw13 all ones"}, f, 1'b1);
+      f = trace_fields(id++, stored, 1, trace_area() + 64);
+      f = break_field(f, 9);
+      trace_case({kind, ", traced off the boundary, min_iter 0"}, f, 1'b0);
+    end
+
+    // a marked job meeting every TB rule still needs its trace area aligned
+    f = random_tb(trace_fields(id++, 0, 1, trace_area() + 32));
+    if (f.tb_mark != 0) trace_case("marked, traced off the boundary", f, 1'b0);
+
+    // random descriptors, half with traces, some breaking a rule
+    for (int i = 0; i < 24; i++) begin
+      f = random_fields(id++);
+      if (chance(50)) begin
+        f.trace      = 1;
+        f.trace_addr = trace_area();
+      end
+      if (chance(30)) f = break_field(f, $urandom_range(RULES - 1, 0));
+      trace_case($sformatf("random %0d", i), f, ref_valid(f));
+    end
+    wait_head(dring_tail);
+    wait_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Traces and records
+  // ---------------------------------------------------------------------------
+  localparam logic [AXI_DATA_W-1:0] UNWRITTEN = {8{32'h5A5A_C3C3}};
+  localparam int TRACE_CRING_SIZE = 16;
+  localparam int SLOW = 300;
+
+  typedef struct {
+    bit           trace;
+    bit           stored;
+    status_code_e code;
+    int           fault_beat;
+    int           slow;
+  } trace_spec_t;
+
+  typedef int int_queue_t[$];
+
+  fields_t run_fields[$];
+  job_t    run_jobs  [$];
+  trace_t  run_words [$];
+  int      run_id;
+  int      ring_next;
+
+  function automatic trace_spec_t trace_spec(input bit trace, input status_code_e code = ST_DECODED,
+                                             input int fault_beat = -1, input int slow = 0,
+                                             input bit stored = 1'b0);
+    trace_spec_t spec;
+    spec.trace      = trace;
+    spec.stored     = stored;
+    spec.code       = code;
+    spec.fault_beat = fault_beat;
+    spec.slow       = slow;
+    return spec;
+  endfunction
+
+  function automatic trace_spec_t random_spec();
+    status_code_e codes[6] = '{
+        ST_DECODED,
+        ST_DECODED,
+        ST_NO_DATA,
+        ST_DEADLINE,
+        ST_INVALID,
+        ST_BANK_INVALID
+    };
+    return trace_spec(
+        chance(
+            50
+        ),
+        codes[$urandom_range(
+            5, 0
+        )],
+        chance(
+            20
+        ) ? $urandom_range(
+            3, 0
+        ) : -1,
+        chance(
+            30
+        ) ? $urandom_range(
+            400, 50
+        ) : 0,
+        chance(
+            20)
+    );
+  endfunction
+
+  function automatic trace_t random_words();
+    trace_t words;
+    for (int i = 0; i < TRACE_WORDS; i++) words[i] = $urandom();
+    return words;
+  endfunction
+
+  // Posts the jobs and takes their tokens. Each trace area starts unwritten,
+  // and a fault or a slow response is set on the area's burst.
+  task automatic trace_post(input trace_spec_t specs[$]);
+    int first;
+    run_fields.delete();
+    run_jobs.delete();
+    run_words.delete();
+    first = posted.size();
+    foreach (specs[k]) begin
+      fields_t         f;
+      longint unsigned area;
+      f    = trace_fields(run_id++, specs[k].stored, specs[k].trace, trace_area());
+      area = f.trace_addr >> 5;
+      for (int b = 0; b < TRACE_BEATS; b++) mem[area+b] = UNWRITTEN;
+      if (specs[k].fault_beat >= 0) write_fault[area+specs[k].fault_beat] = 1'b1;
+      if (specs[k].slow > 0) b_extra[area] = specs[k].slow;
+      run_fields.push_back(f);
+      post_descriptor(f, k == specs.size() - 1);
+    end
+    foreach (specs[k]) begin
+      if (specs[k].stored == 0) send_packet(run_fields[k].job_id, 1, 1'b0);
+      expect_token(run_fields[k], (first + k) % DRING_SIZE, ST_DECODED);
+    end
+    beats.delete();
+    beat_lasts.delete();
+  endtask
+
+  // Hands on the next job taken by rate recovery, with its words as the
+  // output stage gives them: words only for a decode.
+  task automatic trace_hand_on(input trace_spec_t spec);
+    job_t   job;
+    trace_t words;
+    if (in_pipe.size() == 0) begin
+      fail("no job to hand on");
+      return;
+    end
+    job             = done_result(in_pipe.pop_front());
+    job.status.code = spec.code;
+    words           = (spec.code == ST_DECODED) ? random_words() : '0;
+    offer_done(job, words);
+    run_jobs.push_back(job);
+    run_words.push_back(words);
+  endtask
+
+  task automatic trace_run(input trace_spec_t specs[$]);
+    trace_post(specs);
+    foreach (specs[k]) trace_hand_on(specs[k]);
+  endtask
+
+  // Records in job order with trace_error, and every trace area, once idle
+  task automatic trace_check(input string name, input trace_spec_t specs[$]);
+    wait_idle();
+    foreach (run_jobs[k]) begin
+      logic            [CPL_W-1:0] expected;
+      bit                          traced;
+      longint unsigned             area;
+      int                          entry;
+      traced                    = gets_trace(run_jobs[k]);
+      expected                  = ref_record(run_jobs[k]);
+      expected[CPL_TRACE_ERROR] = traced && specs[k].fault_beat >= 0;
+      entry                     = (ring_next + k) % TRACE_CRING_SIZE;
+      if (mem[(CRING_BASE+32*entry)>>5] != expected) begin
+        fail($sformatf("%s: record %0d (job %0d) differs", name, k, run_jobs[k].desc.job_id));
+      end
+      area = run_fields[k].trace_addr >> 5;
+      for (int b = 0; b < TRACE_BEATS; b++) begin
+        if (mem[area+b] != (traced ? run_words[k][8*b+:8] : UNWRITTEN)) begin
+          fail($sformatf(
+               "%s: trace beat %0d of job %0d differs (%0s)",
+               name,
+               b,
+               run_jobs[k].desc.job_id,
+               traced ? "traced" : "untraced"
+               ));
+        end
+      end
+    end
+    if (traces_due.size() != 0)
+      fail($sformatf("%s: %0d traces never written", name, traces_due.size()));
+    ring_next = (ring_next + run_jobs.size()) % TRACE_CRING_SIZE;
+    reg_expect(REG_CRING_TAIL, ring_next);
+    reg_expect(REG_STATUS, 32'h1, 32'h303);
+    reg_write(REG_CRING_HEAD, ring_next);
+    write_fault.delete();
+  endtask
+
+  function automatic int trace_response(input int k);
+    int id;
+    id = int'(run_fields[k].job_id);
+    return trace_b_cycle.exists(id) ? trace_b_cycle[id] : -1;
+  endfunction
+
+  // hand-on cycle of every job of the run
+  function automatic int_queue_t hand_on_cycles();
+    int_queue_t cycles;
+    foreach (run_fields[k]) cycles.push_back(handon_cycle[run_fields[k].job_id]);
+    return cycles;
+  endfunction
+
+  task automatic test_traces();
+    trace_spec_t        specs        [$];
+    logic        [31:0] count_before;
+    int                 response;
+    int                 handed       [$];
+    $display("traces and records");
+    wait_idle();
+    set_auto(1'b0);
+    if (in_pipe.size() != 0) fail("test setup: jobs left in the pipeline");
+    reg_write(REG_CRING_SIZE, TRACE_CRING_SIZE);
+    reg_read(REG_JOB_COUNT, count_before);
+    ring_next = 0;
+    run_id    = 2000;
+
+    // a slow trace response holds the later records only, not their hand-on
+    specs = '{trace_spec(1, ST_DECODED, -1, SLOW), trace_spec(0), trace_spec(0), trace_spec(0)};
+    trace_run(specs);
+    trace_check("slow trace, then untraced jobs", specs);
+    response = trace_response(0);
+    handed   = hand_on_cycles();
+    if (response < 0) fail("slow trace: no trace response seen");
+    for (int k = 1; k < specs.size(); k++) begin
+      if (handed[k] >= response) begin
+        fail($sformatf(
+             "untraced job %0d handed on in cycle %0d, after the trace response in %0d",
+             k,
+             handed[k],
+             response
+             ));
+      end
+    end
+    $display("  untraced jobs handed on %0d cycles before the slow trace response",
+             response - handed[$]);
+
+    // trace errors on the first and the last beat, codes without a decode,
+    // an INVALID job with the trace bit, stored jobs
+    specs = '{
+        trace_spec(1, ST_DECODED, 0),
+        trace_spec(0),
+        trace_spec(1, ST_DECODED, 3),
+        trace_spec(1, ST_NO_DATA),
+        trace_spec(1, ST_INVALID),
+        trace_spec(1, ST_DECODED, -1, 0, 1),
+        trace_spec(1, ST_DEADLINE, 1, 0, 1),
+        trace_spec(1, ST_LENGTH_ERROR, -1, SLOW)
+    };
+    trace_run(specs);
+    trace_check("trace errors and codes", specs);
+
+    // a full queue refuses the fifth job until the first record can go
+    specs = '{
+        trace_spec(1, ST_DECODED, -1, SLOW),
+        trace_spec(1, ST_DECODED, -1, SLOW),
+        trace_spec(1, ST_DECODED, -1, SLOW),
+        trace_spec(1, ST_DECODED, -1, SLOW),
+        trace_spec(1, ST_DECODED, -1, SLOW),
+        trace_spec(0)
+    };
+    trace_run(specs);
+    response = trace_response(0);
+    handed   = hand_on_cycles();
+    if (response < 0) fail("full queue: no first trace response before the fifth hand-on");
+    for (int k = 1; k < TRACE_QUEUE_DEPTH; k++) begin
+      if (handed[k] >= response) begin
+        fail($sformatf(
+             "job %0d handed on in cycle %0d, after the first trace response in %0d",
+             k,
+             handed[k],
+             response
+             ));
+      end
+    end
+    if (handed[TRACE_QUEUE_DEPTH] <= response) begin
+      fail($sformatf(
+           "fifth job handed on in cycle %0d into a full queue, trace response in %0d",
+           handed[TRACE_QUEUE_DEPTH],
+           response
+           ));
+    end
+    $display("  fifth job handed on %0d cycles after the first trace response",
+             handed[TRACE_QUEUE_DEPTH] - response);
+    trace_check("full queue", specs);
+
+    // random mixes
+    for (int round = 0; round < 6; round++) begin
+      specs.delete();
+      repeat ($urandom_range(8, 1)) specs.push_back(random_spec());
+      trace_run(specs);
+      trace_check($sformatf("random mix %0d", round), specs);
+    end
+    reg_expect(REG_JOB_COUNT, count_before + 32'(run_id - 2000));
+  endtask
+
+  // A record error while traced jobs wait: the queued jobs and a later one
+  // leave without trace or record. The first traced job's burst is already
+  // on the channel, held by the memory, and completes. Its last beat is taken
+  // a given number of cycles before the error response. With a lead of 1 the
+  // channel comes free in the response's own cycle, and from a lead of 2 the
+  // second traced job's burst starts before the response.
+  task automatic fatal_case(input int lead);
+    trace_spec_t            specs          [$];
+    logic            [31:0] count_before;
+    longint unsigned        record_beat;
+    int                     traces_before;
+    int                     records_before;
+    int                     entry;
+    int                     waited;
+    int                     ready_pct;
+    int                     traces;
+    traces = (lead >= 2) ? 2 : 1;
+    wait_idle();
+    set_auto(1'b0);
+    reg_read(REG_JOB_COUNT, count_before);
+    for (int i = 0; i < TRACE_CRING_SIZE; i++) mem[(CRING_BASE+32*i)>>5] = UNWRITTEN;
+    specs = '{trace_spec(0), trace_spec(1), trace_spec(1), trace_spec(1)};
+    trace_post(specs);
+    entry                    = ring_next;
+    record_beat              = (CRING_BASE + 32 * entry) >> 5;
+    write_fault[record_beat] = 1'b1;
+    traces_before            = trace_writes;
+    records_before           = cpl_records;
+    b_hold                   = 1'b1;
+
+    // the record goes, and its error response is held
+    trace_hand_on(specs[0]);
+    for (waited = 0; cpl_records == records_before && waited < 2000; waited++) @(posedge clk);
+    w_hold = 1'b1;
+    trace_hand_on(specs[1]);
+    trace_hand_on(specs[2]);
+    for (waited = 0; write_q.size() == 0 && waited < 2000; waited++) @(posedge clk);
+    for (waited = 0; bresp_q.size() == 0 && waited < 2000; waited++) @(posedge clk);
+    wait_cycles(60);
+    if (trace_writes != traces_before + 1) begin
+      fail($sformatf(
+           "lead %0d: %0d traces on the channel, expected 1", lead, trace_writes - traces_before));
+    end
+
+    // four beats at full rate, the response lead cycles after the last
+    ready_pct     = mem_ready_pct;
+    mem_ready_pct = 100;
+    @(negedge clk);
+    w_hold = 1'b0;
+    repeat (TRACE_BEATS - 1 + lead) @(negedge clk);
+    b_hold  = 1'b0;
+    b_force = 1'b1;
+    @(negedge clk);
+    b_force       = 1'b0;
+    mem_ready_pct = ready_pct;
+    for (waited = 0; !tb_halted && waited < 2000; waited++) @(posedge clk);
+    if (!tb_halted) fail($sformatf("lead %0d: record error response never came", lead));
+    trace_hand_on(specs[3]);
+    wait_idle();
+
+    if (trace_writes != traces_before + traces) begin
+      fail($sformatf(
+           "lead %0d: %0d traces written, expected %0d", lead, trace_writes - traces_before, traces
+           ));
+    end
+    for (int k = 1 + traces; k < specs.size(); k++) begin
+      for (int b = 0; b < TRACE_BEATS; b++) begin
+        if (mem[(run_fields[k].trace_addr>>5)+b] != UNWRITTEN) begin
+          fail($sformatf("lead %0d: trace of dropped job %0d written", lead, k));
+        end
+      end
+    end
+    for (int i = 1; i < TRACE_CRING_SIZE; i++) begin
+      if (mem[(CRING_BASE+32*((entry+i)%TRACE_CRING_SIZE))>>5] != UNWRITTEN) begin
+        fail($sformatf(
+             "lead %0d: record written into entry %0d after the error",
+             lead,
+             (entry + i) % TRACE_CRING_SIZE
+             ));
+      end
+    end
+    reg_expect(REG_STATUS, 32'h203, 32'h303);
+    reg_expect(REG_CRING_TAIL, entry);
+    reg_expect(REG_JOB_COUNT, count_before);
+    write_fault.delete();
+
+    reg_write(REG_CTRL, 32'h0);
+    reg_write(REG_CTRL, 32'h2);
+    reg_expect(REG_STATUS, 32'h1, 32'h303);
+    reg_write(REG_INT_STATUS, 32'hF);
+    reg_write(REG_CTRL, 32'h1);
+    dring_tail = 0;
+    posted.delete();
+    ring_next = 0;
+  endtask
+
+  task automatic test_trace_fatal();
+    $display("record error with traced jobs queued");
+    for (int lead = 0; lead <= 3; lead++) fatal_case(lead);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Event counters
+  // ---------------------------------------------------------------------------
+  task automatic test_counters();
+    logic [11:0] read_only[7] = '{
+        REG_DECODE_COUNT,
+        REG_ITER_COUNT,
+        REG_ET_COUNT,
+        REG_CRC_FAIL_COUNT,
+        REG_SKIP_COUNT,
+        REG_CAPPED_COUNT,
+        REG_BUSY_CYCLES
+    };
+    trace_spec_t specs[$];
+    logic [31:0] data;
+    int clear_at;
+    bit error;
+    int waited;
+    $display("event counters");
+    wait_idle();
+    set_auto(1'b0);
+
+    // read-only, and count_clear reads 0
+    foreach (read_only[i]) reg_write(read_only[i], 32'hFFFF_FFFF, 1'b1);
+    reg_write(REG_CTRL, 32'h9);
+    clear_at = apb_cycle;
+    reg_expect(REG_CTRL, 32'h1);
+    check_counters("clear at idle", clear_at);
+
+    // a byte strobe without bit 3 clears nothing
+    specs = '{trace_spec(0)};
+    trace_run(specs);
+    trace_check("one record", specs);
+    reg_write(REG_CTRL, 32'h9, 1'b0, 4'b1110);
+    check_counters("clear with byte 0 off", clear_at);
+
+    // records of every kind while the decoder is busy at random, cleared in
+    // mid-traffic
+    busy_random = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      specs.delete();
+      repeat (6) specs.push_back(random_spec());
+      fork
+        trace_run(specs);
+        begin
+          wait_cycles($urandom_range(300, 20));
+          reg_write(REG_CTRL, 32'h9);
+          clear_at = apb_cycle;
+        end
+      join
+      trace_check($sformatf("counted mix %0d", round), specs);
+      check_counters($sformatf("clear in mid-traffic %0d", round), clear_at);
+    end
+
+    // a ring reset leaves the counters
+    reg_write(REG_CTRL, 32'h3);
+    dring_tail = 0;
+    posted.delete();
+    ring_next = 0;
+    check_counters("after a ring reset", clear_at);
+    busy_random = 1'b0;
+    @(negedge clk);
+    decode_busy = 1'b0;
+
+    // a clear in the access cycle of a record response and of a busy cycle
+    b_hold = 1'b1;
+    specs = '{trace_spec(0)};
+    trace_run(specs);
+    for (
+        waited = 0; !(bresp_q.size() != 0 && cycle >= bresp_q[0].due) && waited < 2000; waited++
+    ) begin
+      @(posedge clk);
+    end
+    apb_lock.get();
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = REG_CTRL;
+    pwdata  = 32'h9;
+    pstrb   = 4'hF;
+    b_hold  = 1'b0;
+    b_force = 1'b1;
+    @(negedge clk);
+    penable     = 1'b1;
+    b_force     = 1'b0;
+    decode_busy = 1'b1;
+    @(posedge clk);
+    clear_at = cycle;
+    error    = pslverr;
+    @(negedge clk);
+    psel        = 1'b0;
+    penable     = 1'b0;
+    decode_busy = 1'b0;
+    apb_lock.put();
+    if (error) fail("PSLVERR on count_clear");
+    if (record_events.size() == 0 || record_events[$].cycle != clear_at) begin
+      fail("test setup: the record response missed the clear's access cycle");
+    end
+    trace_check("record response with the clear", specs);
+    check_counters("clear with a record response and a busy cycle", clear_at);
+    reg_expect(REG_JOB_COUNT, 32'd1);
+    reg_expect(REG_BUSY_CYCLES, 32'd1);
+    reg_expect(REG_ITER_COUNT,
+               (run_jobs[0].status.code == ST_DECODED) ? 32'(run_jobs[0].iters) : 0);
+    set_auto(1'b1);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    errors         = 0;
-    tokens_checked = 0;
-    rst_n          = 1'b0;
-    psel           = 1'b0;
-    penable        = 1'b0;
-    pwrite         = 1'b0;
-    paddr          = '0;
-    pwdata         = '0;
-    pstrb          = '0;
-    s_llr_tvalid   = 1'b0;
-    s_llr_tdata    = '0;
-    s_llr_tid      = '0;
-    s_llr_tlast    = 1'b0;
-    pipe_busy      = 1'b0;
-    done_in.valid  = 1'b0;
-    done_in.job    = '0;
-    rr_take_jobs   = 1'b1;
-    beat_ready_pct = 70;
-    mem_ready_pct  = 70;
-    latency_max    = 40;
-    dring_tail     = 0;
-    cpl_writes     = 0;
-    soft_enable    = 1'b0;
-    soft_reads     = 0;
-    soft_writes    = 0;
-    ofs_word_count = 0;
-    ofs_done_count = 0;
-    ofs_track      = 1'b0;
-    auto_complete  = 1'b0;
-    auto_consume   = 1'b0;
-    completing     = 1'b0;
-    consuming      = 1'b0;
+    errors           = 0;
+    tokens_checked   = 0;
+    rst_n            = 1'b0;
+    psel             = 1'b0;
+    penable          = 1'b0;
+    pwrite           = 1'b0;
+    paddr            = '0;
+    pwdata           = '0;
+    pstrb            = '0;
+    s_llr_tvalid     = 1'b0;
+    s_llr_tdata      = '0;
+    s_llr_tid        = '0;
+    s_llr_tlast      = 1'b0;
+    pipe_busy        = 1'b0;
+    done_in.valid    = 1'b0;
+    done_in.job      = '0;
+    done_trace.words = '0;
+    decode_busy      = 1'b0;
+    busy_random      = 1'b0;
+    busy_total       = 0;
+    trace_next       = 0;
+    trace_writes     = 0;
+    cpl_records      = 0;
+    b_hold           = 1'b0;
+    b_force          = 1'b0;
+    w_hold           = 1'b0;
+    rr_take_jobs     = 1'b1;
+    beat_ready_pct   = 70;
+    mem_ready_pct    = 70;
+    latency_max      = 40;
+    dring_tail       = 0;
+    cpl_writes       = 0;
+    soft_enable      = 1'b0;
+    soft_reads       = 0;
+    soft_writes      = 0;
+    ofs_word_count   = 0;
+    ofs_done_count   = 0;
+    ofs_track        = 1'b0;
+    auto_complete    = 1'b0;
+    auto_consume     = 1'b0;
+    completing       = 1'b0;
+    consuming        = 1'b0;
     wait_cycles(5);
     if (pready || s_llr_tready || mem_axi.arvalid || mem_axi.awvalid || job_out.valid) begin
       fail("port active in reset");
@@ -3128,6 +3991,10 @@ module tb_front_end;
     test_reset_in_traffic();
     test_disabled_cring();
     test_aw_after_reset();
+    test_trace_rule();
+    test_traces();
+    test_trace_fatal();
+    test_counters();
 
     wait_cycles(20);
     $display("%0d job tokens checked in %0d cycles", tokens_checked, cycle);
