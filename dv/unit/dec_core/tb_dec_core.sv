@@ -70,6 +70,7 @@ module tb_dec_core #(
   );
 
   logic                              pair_disable;
+  logic                              decode_busy;
   sides_t                            mon_wr_valid;
   logic   [ SIDES-1:0][JOB_ID_W-1:0] mon_wr_job;
   logic   [ COL_W-1:0]               mon_wr_col;
@@ -88,6 +89,7 @@ module tb_dec_core #(
       .cap_link    (cap_if),
       .hd          (hd_if),
       .pair_disable(pair_disable),
+      .decode_busy (decode_busy),
       .mon_wr_valid(mon_wr_valid),
       .mon_wr_job  (mon_wr_job),
       .mon_wr_col  (mon_wr_col),
@@ -840,6 +842,95 @@ module tb_dec_core #(
       for (int side = 0; side < SIDES; side++) if (hd_if.trace_done[side] === 1'b1) slot_done(side);
     end
   end
+
+  // ===========================================================================
+  // Decode busy
+  // ===========================================================================
+  // decode_busy is 1 from a decode start that decodes up to the cycle before
+  // the later finish of its jobs, so every start adds its T. Runs of busy
+  // cycles are kept as [first, last + 1) and compared with the windows of the
+  // decode starts at the end.
+  longint busy_rise;
+  longint busy_runs_from[$];
+  longint busy_runs_to  [$];
+  bit     busy_unknown_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_rise <= -1;
+    end else begin
+      if ($isunknown(decode_busy) && !busy_unknown_seen) begin
+        $error("decode_busy unknown at cycle %0d", cycle);
+        errors++;
+        busy_unknown_seen = 1'b1;
+      end
+      if (decode_busy === 1'b1 && busy_rise < 0) busy_rise <= cycle;
+      if (decode_busy !== 1'b1 && busy_rise >= 0) begin
+        busy_runs_from.push_back(busy_rise);
+        busy_runs_to.push_back(cycle);
+        busy_rise <= -1;
+      end
+    end
+  end
+
+  // Windows of the decode starts, joined where one ends as the next begins
+  task automatic check_busy();
+    longint ends[longint];
+    longint from[$];
+    longint to[$];
+    longint total;
+    foreach (jobs[n]) begin
+      job_spec s;
+      s = jobs[n];
+      if (s.start_cycle == 0 || s.skip != 0 || s.finish_cycle == 0) continue;
+      if (!ends.exists(s.start_cycle) || ends[s.start_cycle] < s.finish_cycle)
+        ends[s.start_cycle] = s.finish_cycle;
+    end
+    total = 0;
+    foreach (ends[start]) begin
+      total += ends[start] - start;
+      if (to.size() != 0 && to[$] == start) to[$] = ends[start];
+      else begin
+        from.push_back(start);
+        to.push_back(ends[start]);
+      end
+    end
+    if (busy_rise >= 0) begin
+      busy_runs_from.push_back(busy_rise);
+      busy_runs_to.push_back(cycle + 1);
+    end
+    // runs that differ, and how many of them only by a shift of the same length
+    begin
+      int     wrong;
+      int     shifted;
+      longint shift;
+      wrong   = 0;
+      shifted = 0;
+      shift   = 0;
+      for (int n = 0; n < from.size() || n < busy_runs_from.size(); n++) begin
+        if (n < from.size() && n < busy_runs_from.size() && from[n] == busy_runs_from[n]
+            && to[n] == busy_runs_to[n])
+          continue;
+        if (wrong == 0) begin
+          $error("decode_busy run %0d: cycles %0d to %0d, expected %0d to %0d", n,
+                 (n < busy_runs_from.size()) ? busy_runs_from[n] : -1,
+                 (n < busy_runs_to.size()) ? busy_runs_to[n] - 1 : -1,
+                 (n < from.size()) ? from[n] : -1, (n < to.size()) ? to[n] - 1 : -1);
+          errors++;
+          if (n < from.size() && n < busy_runs_from.size()) shift = busy_runs_from[n] - from[n];
+        end
+        if (n < from.size() && n < busy_runs_from.size() && busy_runs_from[n] - from[n] == shift
+            && busy_runs_to[n] - to[n] == shift)
+          shifted++;
+        wrong++;
+      end
+      if (wrong != 0)
+        $display("decode_busy: %0d of %0d runs differ, %0d of them shifted by %0d cycles at the same length",
+                 wrong, from.size(), shifted, shift);
+    end
+    $display("decode_busy: %0d decode starts, %0d busy cycles expected in %0d runs, %0d runs seen",
+             ends.num(), total, from.size(), busy_runs_from.size());
+  endtask
 
   // At the hand-on the job's slot holds its word of every iteration run.
   task automatic check_trace(job_spec s, job_t job);
@@ -2879,6 +2970,7 @@ module tb_dec_core #(
     trace_check      = 1'b1;
     trace_reports    = 0;
     trace_unknown_seen = 1'b0;
+    busy_unknown_seen = 1'b0;
     // diagnostic only: +trace_check=0 leaves the trace slot writes unchecked
     void'($value$plusargs("trace_check=%d", trace_check));
     period_job       = null;
@@ -2922,6 +3014,7 @@ module tb_dec_core #(
       end
     end
 
+    check_busy();
     if (period_job != null) report_period();
     $display("smallest gap from a decode finish to the next decode start: %0d cycles", min_gap);
     if (errors == 0 && done_list.size() == jobs.size()) $display("TEST PASSED");
