@@ -1735,6 +1735,11 @@ package sk_tb_pkg;
   localparam int C_CAPPED = 7;
   localparam int C_BUSY = 8;
 
+  // The busy count runs this many cycles behind the decode, since a start is
+  // known to decode only when its caps arrive (Interface Specification,
+  // section 20.5)
+  localparam int BUSY_DELAY = 5;
+
   localparam logic [APB_ADDR_W-1:0] COUNTER_REGS[TB_COUNTERS] = '{
       REG_STRAY_COUNT, REG_JOB_COUNT, REG_DECODE_COUNT, REG_ITER_COUNT, REG_ET_COUNT,
       REG_CRC_FAIL_COUNT, REG_SKIP_COUNT, REG_CAPPED_COUNT, REG_BUSY_CYCLES
@@ -2867,8 +2872,9 @@ package sk_tb_pkg;
 
     // Record counters from the record writes with OKAY responses while the
     // writer was not halted, BUSY_CYCLES from the decode starts. A decode
-    // start counts from its cycle to the cycle before its later finish, and
-    // a job without a record gives its start and finish by its APP writes.
+    // start counts T cycles, from t_s + BUSY_DELAY to t_f + BUSY_DELAY - 1 of
+    // its later finish t_f, and a job without a record gives its start and
+    // finish by its APP writes.
     // STRAY_COUNT lies in [stray, stray_high] when a packet was drained
     // across a count_clear.
     function void counter_expectations(output int unsigned expected[TB_COUNTERS],
@@ -2924,8 +2930,9 @@ package sk_tb_pkg;
           finish_of[start] = j.write_cycle[$] + 1;
       end
       foreach (finish_of[start]) begin
-        longint first = start > from ? start : from;
-        if (finish_of[start] > first) expected[C_BUSY] += int'(finish_of[start] - first);
+        longint first = start + BUSY_DELAY > from ? start + BUSY_DELAY : from;
+        if (finish_of[start] + BUSY_DELAY > first)
+          expected[C_BUSY] += int'(finish_of[start] + BUSY_DELAY - first);
       end
 
       foreach (completed_packets[i]) begin

@@ -846,10 +846,13 @@ module tb_dec_core #(
   // ===========================================================================
   // Decode busy
   // ===========================================================================
-  // decode_busy is 1 from a decode start that decodes up to the cycle before
-  // the later finish of its jobs, so every start adds its T. Runs of busy
-  // cycles are kept as [first, last + 1) and compared with the windows of the
-  // decode starts at the end.
+  // decode_busy runs five cycles behind a decode start that decodes, from
+  // t_s + 5 to t_f + 4 of its later finish t_f, because the caps that tell a
+  // skip arrive CAP_LATENCY cycles after the start. Every start adds its T.
+  // Runs of busy cycles are kept as [first, last + 1) and compared with the
+  // windows of the decode starts at the end.
+  localparam int BUSY_DELAY = 5;
+
   longint busy_rise;
   longint busy_runs_from[$];
   longint busy_runs_to  [$];
@@ -883,8 +886,9 @@ module tb_dec_core #(
       job_spec s;
       s = jobs[n];
       if (s.start_cycle == 0 || s.skip != 0 || s.finish_cycle == 0) continue;
-      if (!ends.exists(s.start_cycle) || ends[s.start_cycle] < s.finish_cycle)
-        ends[s.start_cycle] = s.finish_cycle;
+      if (!ends.exists(s.start_cycle + BUSY_DELAY)
+          || ends[s.start_cycle+BUSY_DELAY] < s.finish_cycle + BUSY_DELAY)
+        ends[s.start_cycle+BUSY_DELAY] = s.finish_cycle + BUSY_DELAY;
     end
     total = 0;
     foreach (ends[start]) begin
