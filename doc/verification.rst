@@ -2689,71 +2689,77 @@ stimulus says otherwise.
 =======================  =======================================================  ========================
 Test                     Stimulus                                                 Checks
 =======================  =======================================================  ========================
-trace_cap                decodes of both graphs that run to their cap, with       trace words, words past
-                         et_enable 0 and with early termination that never        iters 0, NOT_CONFIRMED
-                         passes, at caps of 1, 8, 31 and 32 iterations            rule
-trace_early_term         iteration-level termination with min_iter 1 to 3, on     last word 0 with
-                         codewords that pass at once and after several            EARLY_TERM, trace words
-                         iterations
-trace_layer_stop         layer-level stops after positions 0, R - 1 and one       last word of positions
-                         between, on both graphs, and a stop that min_iter        0 to b, trace words
-                         defers
-trace_time_load          time loads during decodes, forward so that a boundary    trace words up to the
-                         check ends a decode and backward, with the counter       boundary, BUSY_CYCLES
-                         check after each                                         equal to T (C3)
+trace_cap                decodes of both graphs that run to their cap at caps of  trace words, words past
+                         1, 5 and 32 with termination off and on, a clean decode  iters 0, NOT_CONFIRMED
+                         held to its cap, and a cap set by the deadline, each     rule, twins equal
+                         beside an untraced twin with junk in dw12 and dw13
+trace_early_term         iteration-level termination on noisy codewords, some     last word 0 with
+                         with min_iter above 1, and a clean codeword held to      EARLY_TERM, trace words
+                         min_iter 3
+trace_layer_stop         layer-level stops after positions 0, R - 1 and one       last word of positions 0
+                         between, on both graphs at R 4 and with every row, and   to b, trace words
+                         a stop that min_iter defers
+trace_time_load          decodes that the boundary check after a time load ends   trace words up to the
+                         after iteration 3 of 8, in each termination mode and     boundary, BUSY_CYCLES
+                         once late                                                equal to T (C3)
 trace_no_decode          traced jobs that end NO_DATA, LENGTH_ERROR,              all-zero traces written,
                          DEADLINE_SKIP, BANK_INVALID and NO_BUFFER, and INVALID   no trace for INVALID,
                          jobs by rules other than trace_addr                      counters
-trace_unaligned          trace 1 with trace_addr bits 6:0 of 1, 64 and 127, on    INVALID, no trace, area
-                         stream and stored jobs, and trace 0 with junk in dw12    untouched, the trace 0
-                         and dw13                                                 jobs DECODED
-trace_stored             stored jobs of both formats, decoded, skipped and        trace words, all-zero
-                         NO_BUFFER, and a stored job with its writer's settings   traces, the stored
-                                                                                  job's trace equal to
-                                                                                  the writer's
-trace_pairs              pairs with both jobs traced, with one, and with neither  each job's own trace,
-                         in both orders, pairs whose jobs stop at different       record order, model
-                         iterations and positions, and a pair with one job
-                         skipped
-trace_upper_alone        with pair_disable 1, two half jobs of the same size,     the upper job's words
-                         the second decoding alone in the upper side, on BG2      over its own lanes,
-                         and BG1                                                  NOT_CONFIRMED rule (C1)
-trace_pair_partner_rows  a half job alone in the upper side because the half job  the words of both jobs
-                         before it differs in R, and a pair behind it             (C1)
-trace_bg1_r46            product build: BG1 half jobs with R 46 and 32            trace words of every
-                         iterations, alone and in a pair, whose short packets     iteration, hand-on
-                         reach the hand-off soon after their finish               after the last word (C2)
-trace_one_beat           one-beat packets at Zc 2 on both graphs with one to      trace words, hand-on
-                         three iterations, back to back, with the output ready    after the last word (C2)
-trace_slow_response      a traced job with its trace response held 2,000 cycles,  later records wait in
-                         then untraced jobs, and the same run untraced            order, decode starts of
-                                                                                  the untraced jobs as in
-                                                                                  the untraced run until
+trace_unaligned          trace 1 with trace_addr off its 128-byte boundary on     INVALID, no trace, area
+                         stream and stored jobs, trace 0 with any address, and    untouched, the others
+                         trace 1 with every address bit used                      decoded
+trace_stored             a stored job with its writer's settings, stored jobs     the stored job's trace
+                         with other banks and limits, in a pair and without a     equal to the writer's,
+                         decode                                                   trace words, all-zero
+                                                                                  traces
+trace_pairs              pairs in which either job stops first, with one or both  each trace equal to that
+                         traced, and a job with a layer stop, also on the         of its twin decoded
+                         product build                                            alone in the lower side,
+                                                                                  model
+trace_upper_alone        with pair_disable 1, two matching half jobs, the second  the upper job's words
+                         decoding alone in the upper side and ending              over its own lanes,
+                         unconfirmed, also on the product build at Zc 64          NOT_CONFIRMED rule (C1)
+trace_pair_partner_rows  a half job whose neighbour differs in R, both decoding   the words of both jobs
+                         alone, the second in the upper side, also on the         (C1)
+                         product build
+trace_bg1_r46            product build: BG1 half jobs at R 46 that run 32         trace words of every
+                         iterations, alone, in a pair and alone in the upper      iteration, hand-on after
+                         side, with one-beat packets and an open sink             the last word (C2)
+trace_one_beat           one-beat packets at Zc 2 on both graphs, every           trace words, hand-on
+                         termination mode, at R 4 and with every row, alone and   after the last word (C2)
+                         in a pair, with an open sink, also on the product build
+trace_slow_response      smallest jobs, the first traced with its trace response  records in job order,
+                         8,000 cycles late and the third traced as well, so that  the third trace issued
+                         the queue fills, a packet waits at the hand-on and a     meanwhile, decode starts
+                         decode waits for a hard-decision buffer                  of the untraced jobs as
+                                                                                  in an untraced run until
                                                                                   the queue is full (C4)
 trace_error_first        a write error on the first beat of a trace, with later   trace_error in that
                          traced and untraced jobs queued                          record only, no other
                                                                                   change
 trace_error_last         the same with the error on the last beat                 as trace_error_first
-trace_after_cpl_error    a record write error with traced jobs in the record      no trace after the
-                         writer's queue and handed on later                       error response, record
+trace_after_cpl_error    a record write error with traced jobs in the record      no trace after the error
+                         writer's queue and handed on later                       response, record
                                                                                   counters stop,
                                                                                   BUSY_CYCLES goes on
-count_clear_mid          count_clear in mid-traffic, in the cycle of a record     counters after each
-                         event and in a busy cycle, together with ring_reset,     clear, PSLVERR on
-                         and writes to every counter                              counter writes
-trace_reset_mid          a reset in the middle of a trace burst, an APB access    reset, first-cycle
-                         in the first cycle after it, and the job posted again    access, counters 0,
-                                                                                  trace written again
+count_clear_mid          count_clear after a drained stray, in mid-traffic while  counters after each
+                         a decode runs and in the cycle of a record's write       clear, counters kept by
+                         response, a ring reset, and writes to every counter,     the ring reset, PSLVERR
+                         seeds 1 and 2                                            on counter writes, the
+                                                                                  bit reads 0
+trace_reset_mid          a reset while a trace burst has some of its beats        reset, first-cycle
+                         taken, an APB access in the first cycle after it, then   access, counters 0,
+                         traced jobs as usual                                     traces after the reset
 throughput_trace         product build: the jobs of throughput, every one traced  throughput
 pair_throughput_trace    product build: back-to-back pairs at the largest half    throughput
                          size, every job traced
 throughput_stored_trace  product build: the jobs of throughput_stored, every one  throughput
                          traced
-trace_rate               product build: back-to-back smallest jobs (BG2, Zc 2,    run cycles within 10%
-                         R 4, one iteration), every job traced and none traced,   of the untraced run
-                         at the testbench's default memory latency
-trace_rate_stored        product build: the same with stored jobs                 run cycles within 10%
-                                                                                  of the untraced run
+trace_rate               product build: back-to-back smallest jobs (BG2, Zc 2, R  run cycles within 10% of
+                         4, one iteration), every job traced and none traced, at  the untraced run (C4)
+                         the testbench's default memory latency
+trace_rate_stored        product build: the same with stored jobs                 run cycles within 10% of
+                                                                                  the untraced run (C4)
 =======================  =======================================================  ========================
 
 Each test checks its premise on the model and the ports. In trace_cap at
@@ -2765,9 +2771,9 @@ trace_pair_partner_rows the upper job's APP writes must lie in the upper side
 with the paired bit 0 in its record, and its model words must not all be 0. In
 trace_bg1_r46 and trace_one_beat the TLAST of some job must come before its
 finish cycle plus Λ, so that a hand-off that does not wait for the last word
-would be seen. In trace_slow_response the trace response must come after the
-record of at least three later jobs would have been written in the untraced
-run. In trace_error_first and trace_error_last the error beat must be the
+would be seen. In trace_slow_response a packet must wait at the hand-on and
+a decode start must wait for a hard-decision buffer while the trace response
+is out. In trace_error_first and trace_error_last the error beat must be the
 first or the last beat of the burst, and in trace_reset_mid the reset must
 fall between the trace's first and last W beat. In count_clear_mid one clear
 must share its access cycle with a record event and one with a busy cycle.
@@ -2908,8 +2914,9 @@ Specification, section 17.2), which the pool's random geometry gives often.
 
 A watcher of the record writer counts, at the ports, the jobs whose TLAST was
 accepted at least four cycles earlier and whose record's write address has not
-been issued. Record writes are counted from the last reset, and the jobs are
-those of the scoreboard's pending list in job order. Four such jobs while a
+been issued. It takes each TLAST with its job ID at the output port, counts
+record writes from the last reset, and takes the jobs of the scoreboard's
+pending list in job order. Four such jobs while a
 trace lacks its write response can only be held by a full queue, which the
 cover point trace_queue_full counts. The held trace responses feed it.
 
@@ -2948,8 +2955,9 @@ trace_queue_full                  four jobs past their TLAST lack their record's
                                   response
 count_clear_record                a record's write response with OKAY comes in
                                   the access cycle of a count_clear
-count_clear_busy                  a count_clear comes while a decode surely runs
-                                  on (section 18.3)
+count_clear_busy                  a count_clear comes in a cycle that BUSY_CYCLES
+                                  counts for a decoded job ("Decode timing",
+                                  section 10.3)
 ================================  =================================================
 
 21.6 Checker assertions

@@ -194,6 +194,7 @@ package sk_tb_xfeat;
     bit              last_area_known = 0;
     bit              area_ruled[longint unsigned];
     longint          last_stray = -1;
+    longint          clear_cycles[$];
 
     // record writer traffic since the last reset, for the queue cover
     int              log_seen = 0;
@@ -201,6 +202,7 @@ package sk_tb_xfeat;
     int              records_before = 0;
     int              traces_open = 0;
     bit              queue_full = 0;
+    longint          tlast_at[int];
 
     // counts of the run
     int              counts[string];
@@ -1230,7 +1232,6 @@ package sk_tb_xfeat;
       longint unsigned hi = lo + 32 * env.host.cring_size;
       longint          due = -1;
       int              waited = 0;
-      bit              busy;
       bit              record_met = 0;
       if (last_stray >= 0 && env.sys.cycle - last_stray < 2000) return;
       while (due < 0 && waited < 2000) begin
@@ -1246,7 +1247,6 @@ package sk_tb_xfeat;
         end
       end
       while (due >= 0 && env.sys.cycle < due - 2) @(posedge env.sys.clk);
-      busy = env.sb.decode_job != null && surely_running(env.sb.decode_job, 4);
       env.host.write(REG_CTRL, env.host.ctrl_value | (1 << CTRL_COUNT_CLEAR));
       strays_since_reset = 0;
       for (int i = env.dram.log.size() - 1;
@@ -1256,22 +1256,41 @@ package sk_tb_xfeat;
             e.cycle == env.host.access_cycle)
           record_met = 1;
       end
-      tb_note($sformatf("XFEAT count_clear in cycle %0d%s%s", env.host.access_cycle,
-                        record_met ? ", with a record event" : "",
-                        busy ? ", while a decode runs" : ""));
+      tb_note($sformatf("XFEAT count_clear in cycle %0d%s", env.host.access_cycle,
+                        record_met ? ", with a record event" : ""));
       count("count_clear");
+      clear_cycles.push_back(env.host.access_cycle);
       if (record_met) point("count_clear_record");
-      if (busy) point("count_clear_busy");
     endtask
+
+    // A clear in a cycle that BUSY_CYCLES counts, by the window of a decoded
+    // job's decode start ("Decode timing", section 10.3). Only recorded jobs
+    // give both ends of the window.
+    function void count_busy_clears();
+      foreach (clear_cycles[k]) begin
+        longint c = clear_cycles[k];
+        foreach (env.sb.finished[i]) begin
+          tb_job j = env.sb.finished[i];
+          if (j.decode_cycle < 0 || j.finish_cycle < 0 || j.record_raw[19:16] != ST_DECODED) continue;
+          if (c >= j.decode_cycle + BUSY_DELAY && c < j.finish_cycle + BUSY_DELAY) begin
+            point("count_clear_busy");
+            break;
+          end
+        end
+      end
+    endfunction
 
     // Jobs past their TLAST whose record address is not yet issued are in
     // the record writer's queue or wait to enter it, so four of them while a
     // trace lacks its write response mean a full queue. Record writes count
     // from the last reset, and a record read by the host leaves the
-    // scoreboard's pending list.
+    // scoreboard's pending list. The TLAST of each job is taken at the port,
+    // because the scoreboard matches a packet to its job only at the record.
     task watch_queue();
       forever begin
         @(posedge env.sys.clk);
+        if (env.sys.rst_n && env.sink.vif.tvalid && env.sink.vif.tready && env.sink.vif.tlast)
+          tlast_at[int'(env.sink.vif.tuser[15:0])] = env.sys.cycle;
         while (log_seen < env.dram.log.size()) begin
           tb_axi_event_t e = env.dram.log[log_seen];
           log_seen++;
@@ -1291,7 +1310,8 @@ package sk_tb_xfeat;
       bit  full;
       foreach (env.sb.pending[i]) begin
         tb_job j = env.sb.pending[i];
-        if (i >= issued && j.tlast_cycle >= 0 && env.sys.cycle - j.tlast_cycle >= 4) waiting++;
+        if (i >= issued && tlast_at.exists(j.job_id) && env.sys.cycle - tlast_at[j.job_id] >= 4)
+          waiting++;
       end
       full = waiting >= TRACE_QUEUE_DEPTH;
       if (full && !queue_full) begin
@@ -1321,6 +1341,7 @@ package sk_tb_xfeat;
       records_before = env.sb.records;
       traces_open = 0;
       queue_full = 0;
+      tlast_at.delete();
       trailing.delete();
       strays_since_reset = 0;
       for (int c = 0; c < TB_CONTEXTS; c++) context_tb[c] = null;
@@ -1409,6 +1430,7 @@ package sk_tb_xfeat;
       int    area_jobs[longint unsigned];
       bit    recorded[int];
       seen = 0;
+      count_busy_clears();
       foreach (env.sb.finished[i]) begin
         tb_job j = env.sb.finished[i];
         int    code = int'(j.record_raw[19:16]);
