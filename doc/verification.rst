@@ -3004,10 +3004,11 @@ traces outstanding
 21.7 Mutants
 ------------
 
-About eight rows will be drawn over the lines of the shipped RTL that the
-feature adds or changes, with ``scripts/mutants.py draw`` and ``--since`` at
-the last commit before it, and committed to ``dv/mutants.tsv`` before any of
-them runs (section 11). Their table is added here when they are drawn.
+About eight rows are drawn over the lines of the shipped RTL that the feature
+adds or changes, with ``scripts/mutants.py draw`` and ``--since`` at the last
+commit before it, and committed to ``dv/mutants.tsv`` before any of them runs
+(section 11). They are rows m112 to m119, and their table is added here with
+their runs.
 
 21.8 Design review findings
 ---------------------------
