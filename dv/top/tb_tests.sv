@@ -57,6 +57,40 @@ package sk_tb_tests;
   // descriptor queue entries, Interface Specification section 6.1
   localparam int QUEUE_ENTRIES = 8;
 
+  // trace areas of one run, each filled with the marker before its job
+  localparam int TRACE_AREAS = 512;
+  localparam logic [7:0] TRACE_MARK = 8'hC3;
+
+  // the nine counters in register order
+  localparam int COUNTERS = 9;
+  localparam int CNT_STRAY = 0;
+  localparam int CNT_JOB = 1;
+  localparam int CNT_DECODE = 2;
+  localparam int CNT_ITER = 3;
+  localparam int CNT_ET = 4;
+  localparam int CNT_CRC_FAIL = 5;
+  localparam int CNT_SKIP = 6;
+  localparam int CNT_CAPPED = 7;
+  localparam int CNT_BUSY = 8;
+  localparam logic [11:0] COUNTER_REGS[COUNTERS] = '{
+      REG_STRAY_COUNT, REG_JOB_COUNT, REG_DECODE_COUNT, REG_ITER_COUNT, REG_ET_COUNT,
+      REG_CRC_FAIL_COUNT, REG_SKIP_COUNT, REG_CAPPED_COUNT, REG_BUSY_CYCLES
+  };
+  localparam string COUNTER_NAMES[COUNTERS] = '{
+      "STRAY_COUNT", "JOB_COUNT", "DECODE_COUNT", "ITER_COUNT", "ET_COUNT", "CRC_FAIL_COUNT",
+      "SKIP_COUNT", "CAPPED_COUNT", "BUSY_CYCLES"
+  };
+
+  // a counter value as read, with the cycle of the last clear or reset before
+  // it and the stray count the test knows then (-1 if it does not)
+  typedef struct {
+    longint      cycle;
+    longint      since;
+    int          index;
+    logic [31:0] value;
+    int          strays;
+  } counter_read_t;
+
   class tb_env;
     virtual sk_tb_sys_if sys;
     tb_rng               rng;
@@ -77,6 +111,16 @@ package sk_tb_tests;
     // the shape of their level table
     int                  sb4_percent = 0;
     string               sb4_shape = "any";
+
+    // trace areas handed out, 512-byte buffers packed into a buffer slot,
+    // and counter reads kept for the check at the end of a test
+    int                  next_trace = 0;
+    longint unsigned     small_base = 0;
+    int                  small_used = 0;
+    longint              counter_since = 0;
+    longint              counters_halted = -1;
+    counter_read_t       counter_reads[$];
+    tb_job               unrecorded[$];
 
     function new(virtual sk_tb_sys_if sys, virtual sk_tb_apb_if apb, virtual sk_tb_axi_if axi,
                  virtual sk_tb_llr_if llr, virtual sk_tb_hd_if hd, longint unsigned seed);
@@ -567,6 +611,29 @@ package sk_tb_tests;
         "stored_slow_axi":    t_stored_slow_axi();
         "throughput_stored":  t_throughput_stored();
         "throughput_stored_sb4": t_throughput_stored("recommended");
+        "trace_cap":          t_trace_cap();
+        "trace_early_term":   t_trace_early_term();
+        "trace_layer_stop":   t_trace_layer_stop();
+        "trace_time_load":    t_trace_time_load();
+        "trace_no_decode":    t_trace_no_decode();
+        "trace_unaligned":    t_trace_unaligned();
+        "trace_stored":       t_trace_stored();
+        "trace_pairs":        t_trace_pairs();
+        "trace_upper_alone":  t_trace_upper_alone();
+        "trace_pair_partner_rows": t_trace_pair_partner_rows();
+        "trace_bg1_r46":      t_trace_bg1_r46();
+        "trace_one_beat":     t_trace_one_beat();
+        "trace_slow_response": t_trace_slow_response();
+        "trace_error_first":  t_trace_error(0);
+        "trace_error_last":   t_trace_error(1);
+        "trace_after_cpl_error": t_trace_after_cpl_error();
+        "count_clear_mid":    t_count_clear_mid();
+        "trace_reset_mid":    t_trace_reset_mid();
+        "throughput_trace":   t_throughput(0, "", 1);
+        "pair_throughput_trace": t_pair_throughput(0, "", 1);
+        "throughput_stored_trace": t_throughput_stored("", 1);
+        "trace_rate":         t_trace_rate(0);
+        "trace_rate_stored":  t_trace_rate(1);
         default: tb_error($sformatf("unknown test %s", name));
       endcase
       finish_test();
@@ -1884,8 +1951,9 @@ package sk_tb_tests;
     // -------------------------------------------------------------------------
     // With marked set, the jobs are the codeblocks of one all-zero TB. With
     // shape given, every job keeps a 4-bit buffer, and from the third on each
-    // is a retransmission on the buffer of the job two before it.
-    task t_throughput(bit marked, string shape = "");
+    // is a retransmission on the buffer of the job two before it. With traced
+    // set, every job is traced.
+    task t_throughput(bit marked, string shape = "", bit traced = 0);
       tb_transport zero;
       tb_job jobs[$];
       tb_axi_event_t records[$];
@@ -1910,12 +1978,14 @@ package sk_tb_tests;
         j.max_iter = 8;
         if (marked) mark_job(j, zero, i, 0);
         if (shape != "") sb4_stream_job(j, jobs, 2, shape);
+        if (traced) trace_on(j);
         jobs.push_back(j);
         submit_and_send(j);
       end
       if (marked) sb.add_posting(jobs);
       wait_records();
       if (shape != "") foreach (jobs[i]) if (!jobs[i].new_data) expect_combined(jobs[i]);
+      if (traced) check_traces(jobs);
 
       // completion spacing against T + 64
       for (int i = 1; i < jobs.size(); i++) begin
@@ -3408,7 +3478,7 @@ package sk_tb_tests;
     // -------------------------------------------------------------------------
     // With marked set, the jobs are the codeblocks of one all-zero TB. With
     // shape given, the jobs keep 4-bit buffers as in t_throughput.
-    task t_pair_throughput(bit marked, string shape = "");
+    task t_pair_throughput(bit marked, string shape = "", bit traced = 0);
       tb_transport zero;
       tb_job jobs[$];
       int count = ZC_MAX > 32 ? 7 : 9;
@@ -3433,6 +3503,7 @@ package sk_tb_tests;
         noisy_zero_codeword(j);
         if (marked) mark_job(j, zero, k, 0);
         if (shape != "") sb4_stream_job(j, jobs, 2, shape);
+        if (traced) trace_on(j);
         jobs.push_back(j);
         pair_submit(j);
       end
@@ -3440,6 +3511,7 @@ package sk_tb_tests;
       for (int k = 1; k + 1 < count; k += 2) expect_pair(jobs[k], jobs[k+1]);
       wait_records(300000);
       if (shape != "") foreach (jobs[k]) if (!jobs[k].new_data) expect_combined(jobs[k]);
+      if (traced) check_traces(jobs);
 
       for (int k = 3; k + 1 < count; k += 2) begin
         longint previous = jobs[k-2].finish_cycle > jobs[k-1].finish_cycle ?
@@ -9016,7 +9088,7 @@ package sk_tb_tests;
     // -------------------------------------------------------------------------
     // Back-to-back stored jobs at BG1, Zc 384 and 8 iterations on buffers that
     // HARQ processes wrote first
-    task t_throughput_stored(string shape = "");
+    task t_throughput_stored(string shape = "", bit traced = 0);
       tb_job  writers[$], jobs[$];
       int     count = 6;
       longint gap_max = 0;
@@ -9040,6 +9112,10 @@ package sk_tb_tests;
         r.qm = 8;
         r.e = 8 * 2000;
         noisy_zero_codeword(r);
+        if (traced) begin
+          trace_on(first);
+          trace_on(r);
+        end
         submit_and_send(first);
         submit_and_send(r);
         writers.push_back(r);
@@ -9050,10 +9126,12 @@ package sk_tb_tests;
         s.et_enable = 0;
         s.min_iter = 1;
         s.max_iter = 8;
+        if (traced) trace_on(s);
         jobs.push_back(s);
         host.submit(s);
       end
       wait_records();
+      if (traced) check_traces(jobs);
 
       foreach (jobs[i]) begin
         expect_seen_code(jobs[i], ST_DECODED);
@@ -9075,6 +9153,1505 @@ package sk_tb_tests;
       tb_note($sformatf("THROUGHPUT stored jobs (%s format): largest completion spacing %0d cycles, limit T + 64 = %0d",
                         shape == "" ? "byte" : "4-bit", gap_max,
                         sk_model_decode_time(0, 46, 8) + 64));
+    endtask
+
+    // =========================================================================
+    // Convergence trace and decode counters
+    // =========================================================================
+    // -------------------------------------------------------------------------
+    // Trace areas
+    // -------------------------------------------------------------------------
+    // A traced job gets a fresh area filled with the marker byte. With an
+    // offset the address is moved off the area's start, and the next area is
+    // kept free as well, so a burst at the moved address would land in
+    // marked bytes.
+    function void trace_on(tb_job j, int offset = 0);
+      trace_at(j, trace_area(next_trace % TRACE_AREAS) + offset);
+      next_trace++;
+      if (offset != 0) begin
+        mark_trace_area(trace_area(next_trace % TRACE_AREAS));
+        next_trace++;
+      end
+    endfunction
+
+    function void trace_at(tb_job j, longint unsigned addr);
+      j.trace = 1;
+      j.trace_addr = addr;
+      mark_trace_area(addr & ~64'(TRACE_BYTES - 1));
+    endfunction
+
+    // trace bit 0 with an address of no use, in a marked area of its own
+    function void trace_ignored(tb_job j);
+      trace_on(j, rng.range(1, TRACE_BYTES - 1));
+      j.trace = 0;
+    endfunction
+
+    function void mark_trace_area(longint unsigned addr);
+      for (int i = 0; i < TRACE_BYTES; i++) dram.write_byte(addr + i, TRACE_MARK);
+    endfunction
+
+    function int trace_window(tb_job j);
+      return j.trace_addr % TRACE_BYTES == 0 ? TRACE_BYTES : 2 * TRACE_BYTES;
+    endfunction
+
+    function bit trace_area_marked(tb_job j);
+      longint unsigned base = j.trace_addr & ~64'(TRACE_BYTES - 1);
+      for (int i = 0; i < trace_window(j); i++)
+        if (dram.read_byte(base + i) !== TRACE_MARK) return 0;
+      return 1;
+    endfunction
+
+    // word w of a trace sits in beat w / 8, bits 32 (w % 8) upwards
+    function void trace_read(longint unsigned addr, output logic [31:0] words[TRACE_WORDS]);
+      for (int w = 0; w < TRACE_WORDS; w++) begin
+        logic [255:0] beat = dram.read_beat(addr + BEAT_BYTES * (w / TRACE_WORDS_PER_BEAT));
+        words[w] = beat[32*(w%TRACE_WORDS_PER_BEAT)+:32];
+      end
+    endfunction
+
+    function void compare_traces(tb_job a, tb_job b);
+      int differ = 0;
+      int first = -1;
+      for (int i = 0; i < TRACE_BYTES; i++) begin
+        if (dram.read_byte(a.trace_addr + i) !== dram.read_byte(b.trace_addr + i)) begin
+          if (first < 0) first = i;
+          differ++;
+        end
+      end
+      tb_check(differ == 0,
+               $sformatf("traces of %s and %s differ in %0d bytes, the first at byte %0d",
+                         a.describe(), b.describe(), differ, first));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Trace and record writes on the bus
+    // -------------------------------------------------------------------------
+    // writes and responses of ID 3 that touch a job's trace window
+    function void trace_log(tb_job j, output tb_axi_event_t writes[$],
+                            output tb_axi_event_t responses[$]);
+      longint unsigned lo = j.trace_addr & ~64'(TRACE_BYTES - 1);
+      longint unsigned hi = lo + trace_window(j) - 1;
+      writes.delete();
+      responses.delete();
+      for (int i = j.log_start; i < dram.log.size(); i++) begin
+        tb_axi_event_t ev = dram.log[i];
+        if (!(ev.kind inside {LOG_AW, LOG_B})) continue;
+        if (ev.addr + BEAT_BYTES * (ev.len + 1) - 1 < lo || ev.addr > hi) continue;
+        if (ev.kind == LOG_AW) writes.push_back(ev);
+        else responses.push_back(ev);
+      end
+    endfunction
+
+    function bit in_cring(longint unsigned addr);
+      return addr >= host.cring_base && addr < host.cring_base + CPL_BYTES * host.cring_size;
+    endfunction
+
+    // The record write of a job: the cycle of its address, of its response and
+    // whether the response was an error; -1 for a record never written
+    function void record_events(tb_job j, output longint issued, output longint done,
+                                output bit err);
+      int at = -1;
+      issued = -1;
+      done = -1;
+      err = 0;
+      for (int i = j.log_start; i < dram.log.size() && at < 0; i++)
+        if (dram.log[i].kind == LOG_B && dram.log[i].id == AXI_ID_CPL &&
+            in_cring(dram.log[i].addr) && dram.log[i].word0[15:0] == j.job_id[15:0])
+          at = i;
+      if (at < 0) return;
+      done = dram.log[at].cycle;
+      err = dram.log[at].err;
+      for (int i = at - 1; i >= j.log_start && issued < 0; i--)
+        if (dram.log[i].kind == LOG_AW && dram.log[i].id == AXI_ID_CPL &&
+            dram.log[i].addr == dram.log[at].addr)
+          issued = dram.log[i].cycle;
+    endfunction
+
+    function longint record_done(tb_job j);
+      longint issued, done;
+      bit     err;
+      record_events(j, issued, done, err);
+      return err ? -1 : done;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Trace check
+    // -------------------------------------------------------------------------
+    // A job without a trace writes nothing to its window. A traced job that
+    // is not INVALID has one 4-beat burst at its address, answered before the
+    // record's address is issued, and trace_error as that answer. Its words
+    // are 0 unless DECODED and past the iterations run, within the count
+    // bounds, and agree with the termination flags: an iteration from min_iter
+    // on with a zero word ends a decode with termination on, and with et_layer
+    // 0 NOT_CONFIRMED is set exactly when the last word is not 0.
+    function void check_trace(tb_job j);
+      tb_axi_event_t writes[$], responses[$];
+      logic [31:0]   words[TRACE_WORDS];
+      logic [15:0]   status;
+      longint        issued, done;
+      bit            record_err;
+      int            iters, rows, stop, edges;
+      string         name = j.describe();
+      if (!j.recorded) begin
+        tb_error($sformatf("%s: no record to check its trace against", name));
+        return;
+      end
+      status = j.record_raw[31:16];
+      trace_log(j, writes, responses);
+      if (!j.trace || status[3:0] == ST_INVALID) begin
+        tb_check(!j.record_raw[CPL_TRACE_ERROR],
+                 $sformatf("%s: trace_error set without a trace", name));
+        if (j.trace_addr == 0) return;
+        tb_check(writes.size() == 0 && trace_area_marked(j),
+                 $sformatf("%s (trace %0b, status %h): %0d writes at its trace address %h, area %s",
+                           name, j.trace, status, writes.size(), j.trace_addr,
+                           trace_area_marked(j) ? "unchanged" : "changed"));
+        return;
+      end
+
+      tb_check(writes.size() == 1 && responses.size() == 1,
+               $sformatf("%s: %0d trace writes and %0d responses at %h, expected one", name,
+                         writes.size(), responses.size(), j.trace_addr));
+      if (writes.size() == 0 || responses.size() == 0) return;
+      tb_check(writes[0].id == AXI_ID_CPL && writes[0].addr == j.trace_addr &&
+               writes[0].len == int'(AXI_LEN_TRACE),
+               $sformatf("%s: trace write of ID %0d at %h with %0d beats, expected ID %0d at %h with %0d",
+                         name, writes[0].id, writes[0].addr, writes[0].len + 1, AXI_ID_CPL,
+                         j.trace_addr, AXI_LEN_TRACE + 1));
+      record_events(j, issued, done, record_err);
+      tb_check(issued > responses[0].cycle,
+               $sformatf("%s: record issued in cycle %0d, its trace's response came in cycle %0d",
+                         name, issued, responses[0].cycle));
+      tb_check(j.record_raw[CPL_TRACE_ERROR] == responses[0].err,
+               $sformatf("%s: trace_error %0b after a trace response %s", name,
+                         j.record_raw[CPL_TRACE_ERROR], responses[0].err ? "with an error" : "OKAY"));
+      if (responses[0].err) return;
+
+      trace_read(j.trace_addr, words);
+      if (status[3:0] != ST_DECODED) begin
+        foreach (words[w])
+          if (words[w] !== '0) begin
+            tb_error($sformatf("%s: status %h, trace word %0d is %h, expected 0", name, status, w,
+                               words[w]));
+            break;
+          end
+        check_count++;
+        return;
+      end
+
+      iters = int'(j.record_raw[37:32]);
+      rows = int'(j.record_raw[53:48]);
+      stop = j.record_stop();
+      edges = j.bg == 1 ? EDGES_BG1 : EDGES_BG2;
+      foreach (words[w]) begin
+        int unsat = int'(words[w][TRACE_UNSAT_W-1:0]);
+        int flips = int'(words[w][TRACE_WORD_W-1:TRACE_UNSAT_W]);
+        int counted = w == iters - 1 ? stop + 1 : rows;
+        if ($isunknown(words[w])) begin
+          tb_error($sformatf("%s: trace word %0d unknown", name, w));
+          return;
+        end
+        if (w >= iters) begin
+          tb_check(words[w] == 0, $sformatf("%s: %0d iterations, trace word %0d is %h", name,
+                                            iters, w, words[w]));
+          continue;
+        end
+        tb_check(unsat <= counted * j.zc && flips <= edges * j.zc,
+                 $sformatf("%s: iteration %0d unsat %0d flips %0d, bounds %0d and %0d", name,
+                           w + 1, unsat, flips, counted * j.zc, edges * j.zc));
+      end
+      if (iters == 0) return;
+      if (!j.et_enable || !j.et_layer)
+        tb_check(status[4+FL_NOT_CONFIRMED] == (words[iters-1] != 0),
+                 $sformatf("%s: NOT_CONFIRMED %0b, last word (iteration %0d) %h", name,
+                           status[4+FL_NOT_CONFIRMED], iters, words[iters-1]));
+      else if (!status[4+FL_NOT_CONFIRMED])
+        tb_check(words[iters-1] == 0,
+                 $sformatf("%s: confirmed after position %0d of iteration %0d, its word %h", name,
+                           stop, iters, words[iters-1]));
+      if (j.et_enable)
+        for (int k = j.min_iter; k < iters; k++)
+          tb_check(words[k-1] != 0,
+                   $sformatf("%s: iteration %0d of %0d clean (word 0) with min_iter %0d, but the decode went on",
+                             name, k, iters, j.min_iter));
+    endfunction
+
+    function void check_traces(tb_job jobs[$]);
+      foreach (jobs[i]) check_trace(jobs[i]);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Counters
+    // -------------------------------------------------------------------------
+    task count_clear(output longint cycle);
+      logic [31:0] rdata;
+      bit          err;
+      host.access(1, REG_CTRL, host.ctrl_value | (1 << CTRL_COUNT_CLEAR), 4'hF, rdata, err);
+      tb_check(!err, "count_clear write gave PSLVERR");
+      cycle = host.access_cycle;
+      counter_since = cycle;
+      tb_note($sformatf("count_clear in cycle %0d", cycle));
+    endtask
+
+    // Reads the nine counters, keeping each value with its access cycle for
+    // the check at the end of the test. strays is the stray count that the
+    // test knows at the read, -1 when it does not.
+    task read_counters(output logic [31:0] values[COUNTERS], input int strays = -1);
+      for (int i = 0; i < COUNTERS; i++) begin
+        counter_read_t r;
+        host.read(COUNTER_REGS[i], values[i]);
+        r.cycle = host.access_cycle;
+        r.since = counter_since;
+        r.index = i;
+        r.value = values[i];
+        r.strays = strays;
+        counter_reads.push_back(r);
+      end
+    endtask
+
+    // decode of a job as the cycles it ran, from its decode start
+    function bit decode_span(tb_job j, output longint first, output longint last);
+      if (j.handle < 0 || j.writes_seen == 0 || !sk_model_job_decoded(j.handle)) return 0;
+      first = j.decode_cycle >= 0 ? j.decode_cycle :
+              j.write_cycle[0] - sk_model_job_write_cycle(j.handle, 0);
+      last = first + sk_model_job_cycles(j.handle) - 1;
+      return 1;
+    endfunction
+
+    // Events from cycle since to cycle upto. A record counts at its OKAY
+    // response until the writer halts. A decode start counts every cycle up to
+    // the later finish of its jobs, and decodes never overlap otherwise.
+    function longint unsigned counter_expect(tb_job jobs[$], int index, longint since,
+                                             longint upto);
+      longint unsigned n = 0;
+      if (index == CNT_BUSY) begin
+        longint last_of[longint];
+        foreach (jobs[i]) begin
+          longint first, last;
+          if (!decode_span(jobs[i], first, last)) continue;
+          if (!last_of.exists(first) || last_of[first] < last) last_of[first] = last;
+        end
+        foreach (last_of[first]) begin
+          longint lo = first > since ? first : since;
+          longint hi = last_of[first] < upto ? last_of[first] : upto;
+          if (hi >= lo) n += hi - lo + 1;
+        end
+        return n;
+      end
+      foreach (jobs[i]) begin
+        tb_job       j = jobs[i];
+        longint      done;
+        logic [15:0] status;
+        if (!j.recorded) continue;
+        done = record_done(j);
+        if (done < 0 || done < since || done > upto) continue;
+        if (counters_halted >= 0 && done > counters_halted) continue;
+        status = j.record_raw[31:16];
+        case (index)
+          CNT_JOB:      n++;
+          CNT_DECODE:   if (status[3:0] == ST_DECODED) n++;
+          CNT_ITER:     if (status[3:0] == ST_DECODED) n += j.record_raw[37:32];
+          CNT_ET:       if (status[4+FL_EARLY_TERM]) n++;
+          CNT_CRC_FAIL: if (status[4+FL_CRC_FAIL]) n++;
+          CNT_SKIP:     if (status[3:0] == ST_DEADLINE) n++;
+          CNT_CAPPED:   if (status[4+FL_CAPPED]) n++;
+          default:      ;
+        endcase
+      end
+      return n;
+    endfunction
+
+    // Every counter read of the test: a read returns the events from the
+    // last clear or reset up to the cycle before its access. Jobs without a
+    // record that still decoded are listed in unrecorded.
+    function void check_counter_reads();
+      tb_job jobs[$] = sb.finished;
+      int    wrong = 0;
+      foreach (unrecorded[i]) jobs.push_back(unrecorded[i]);
+      foreach (counter_reads[k]) begin
+        counter_read_t   r = counter_reads[k];
+        longint unsigned want;
+        if (r.index == CNT_STRAY) begin
+          if (r.strays < 0) continue;
+          want = r.strays;
+        end else begin
+          want = counter_expect(jobs, r.index, r.since, r.cycle - 1);
+        end
+        if (r.value != 32'(want)) wrong++;
+        tb_check(r.value == 32'(want),
+                 $sformatf("%s read in cycle %0d is %0d, expected %0d (events from cycle %0d)",
+                           COUNTER_NAMES[r.index], r.cycle, r.value, want, r.since));
+      end
+      tb_note($sformatf("counters: %0d reads checked, %0d wrong", counter_reads.size(), wrong));
+    endfunction
+
+    // Writes count_clear so that its access cycle is the cycle of a record's
+    // write response. Once the record's last beat is in, the memory answers
+    // in the due cycle when it draws no gap and no other ID is due, so a
+    // clear set up for that cycle lands on it or the try is repeated.
+    task clear_at_record_response(output longint clear_cycle, output bit placed);
+      int held_gap = dram.gap_pct;
+      int tries = 0;
+      placed = 0;
+      clear_cycle = -1;
+      host.service_on = 0;
+      dram.gap_pct = 0;
+      while (host.apb_busy) @(posedge sys.clk);
+      while (!placed && tries < 16) begin
+        longint          due = -1;
+        longint unsigned addr = 0;
+        int              waited = 0;
+        while (due < 0 && waited < 50000) begin
+          @(negedge sys.clk);
+          waited++;
+          foreach (dram.b_q[i]) begin
+            if (dram.b_q[i].id != AXI_ID_CPL) continue;
+            if (in_cring(dram.b_q[i].addr) && dram.b_q[i].due > sys.cycle + 3) begin
+              due = dram.b_q[i].due;
+              addr = dram.b_q[i].addr;
+            end
+            break;
+          end
+        end
+        if (due < 0) break;
+        tries++;
+        while (sys.cycle < due - 2) @(negedge sys.clk);
+        count_clear(clear_cycle);
+        cycles(3);
+        for (int i = dram.log.size() - 1; i >= 0 && dram.log[i].cycle >= clear_cycle - 1; i--)
+          if (dram.log[i].kind == LOG_B && dram.log[i].id == AXI_ID_CPL &&
+              dram.log[i].addr == addr && dram.log[i].cycle == clear_cycle)
+            placed = 1;
+      end
+      dram.gap_pct = held_gap;
+      host.service_on = 1;
+      tb_note($sformatf("count_clear in cycle %0d %s a record's write response, after %0d tries",
+                        clear_cycle, placed ? "with" : "without", tries));
+    endtask
+
+    // A stray is drained only while a job awaits data and every descriptor
+    // is fetched, so one job is queued without its packet, the stray sent,
+    // and the job's packet after it.
+    task send_stray(int tid, output tb_job waiting);
+      tb_packet stray = new();
+      waiting = from_vector(V_SMOKE_BG2);
+      waiting.name = "behind a stray";
+      host.submit(waiting);
+      wait_head(host.tail);
+      stray.tid = tid;
+      for (int b = 0; b < 3; b++) begin
+        stray.data.push_back({8{32'hA5A5_5A5A}});
+        stray.last.push_back(b == 2);
+      end
+      source.send_raw(stray);
+      source.send(waiting);
+    endtask
+
+    task wait_strays(int count);
+      logic [31:0] value;
+      int          polls = 0;
+      do begin
+        cycles(50);
+        host.read(REG_STRAY_COUNT, value);
+        polls++;
+      end while (value != count && polls < 400);
+      tb_check(value == count, $sformatf("STRAY_COUNT %0d, expected %0d", value, count));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Jobs
+    // -------------------------------------------------------------------------
+    // 512-byte buffers packed into the slots of new_buffer
+    function longint unsigned small_buffer();
+      if (small_used == 0 || 512 * (small_used + 1) > SB_STRIDE) begin
+        small_base = new_buffer();
+        small_used = 0;
+      end
+      return small_base + 512 * small_used++;
+    endfunction
+
+    // BG2 at Zc 2 with R 4 and one iteration, the shortest decode
+    function tb_job smallest_job(longint unsigned sb_addr);
+      tb_job j = new(next_id++, 2, 2);
+      j.qm = 2;
+      j.e = 24;
+      j.rv = 0;
+      j.crc_type = 0;
+      j.min_iter = 1;
+      j.max_iter = 1;
+      j.et_enable = 0;
+      j.sb_addr = sb_addr;
+      j.name = "smallest";
+      noisy_zero_codeword(j);
+      return j;
+    endfunction
+
+    // Noise drawn until the model ends the decode unconfirmed, so that the
+    // last word run is not 0. Returns R.
+    function int unconfirmed_noise(tb_job j, int flip_pct = 25);
+      int status, iters, stop, rows;
+      for (int t = 0; t < 300; t++) begin
+        layer_noise(j, flip_pct, 1, 30);
+        layer_probe(j, status, iters, stop, rows);
+        if ((status & 15) == ST_DECODED && status[4+FL_NOT_CONFIRMED]) return rows;
+      end
+      tb_error($sformatf("stimulus: no noise found that leaves %s unconfirmed", j.describe()));
+      return rows;
+    endfunction
+
+    // the same descriptor, LLRs and termination on a buffer of its own
+    function tb_job twin_of(tb_job j);
+      tb_job t = copy_job(j, j.ofs_bank);
+      t.et_layer = j.et_layer;
+      t.name = {j.name, " twin"};
+      return t;
+    endfunction
+
+    // Each job decodes again alone in the lower side, traced, one at a time
+    // so that nothing is loaded beside it. Trace, record and packet must
+    // equal those of the first decode.
+    task twins_alone(tb_job jobs[$]);
+      tb_job twins[$];
+      foreach (jobs[i]) begin
+        tb_job t = twin_of(jobs[i]);
+        trace_on(t);
+        twins.push_back(t);
+        pair_submit(t);
+        wait_records();
+        tb_check(t.app_sides == SIDES_LOWER || !t.half(),
+                 $sformatf("stimulus: %s decoded on sides %b, not alone in the lower side",
+                           t.describe(), t.app_sides));
+        check_trace(t);
+        compare_traces(jobs[i], t);
+      end
+      compare_runs(jobs, twins);
+    endtask
+
+    function void expect_sides(tb_job j, sides_t sides);
+      tb_check(j.app_sides == sides, $sformatf("%s decoded on sides %b, expected %b", j.describe(),
+                                               j.app_sides, sides));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // How the decode ended
+    // -------------------------------------------------------------------------
+    // At caps of 1, 5 and 32 on noise no decode clears, with termination off
+    // and on, a clean decode that runs on to its cap, and a cap that the
+    // deadline sets. Untraced twins with an address of no use must end the same.
+    task t_trace_cap();
+      tb_job jobs[$], twins[$];
+      tb_job capped;
+      int    caps[3] = '{1, 5, 32};
+      host.dring_size = 32;
+      host.init();
+      load_table(0, "uniform", 1);
+
+      capped = from_vector(V_BG1_ZC32);
+      capped.et_enable = 1;
+      capped.et_layer = 1;
+      capped.min_iter = 1;
+      capped.max_iter = 32;
+      void'(unconfirmed_noise(capped));
+      capped.name = "deadline cap";
+      capped.deadline = timer.time_at(sys.cycle) + 8000;
+      trace_on(capped);
+      submit_and_send(capped);
+
+      foreach (caps[i]) begin
+        tb_job j = from_vector(i == 1 ? V_BG1_ZC32 : V_BG2_ZC32);
+        j.et_enable = i == 1;
+        j.min_iter = 1;
+        j.max_iter = caps[i];
+        void'(unconfirmed_noise(j));
+        j.name = "no convergence";
+        jobs.push_back(j);
+      end
+      begin
+        tb_job j = from_vector(V_BG2_ZC32);
+        j.et_enable = 0;
+        j.max_iter = 6;
+        noisy_zero_codeword(j);
+        j.name = "clean, runs on";
+        jobs.push_back(j);
+      end
+      foreach (jobs[i]) begin
+        tb_job t = twin_of(jobs[i]);
+        trace_ignored(t);
+        twins.push_back(t);
+        trace_on(jobs[i]);
+      end
+      foreach (jobs[i]) begin
+        submit_and_send(jobs[i]);
+        submit_and_send(twins[i]);
+      end
+      wait_records(400000);
+
+      jobs.push_back(capped);
+      foreach (jobs[i]) begin
+        tb_job j = jobs[i];
+        expect_code(j, ST_DECODED);
+        tb_check(j.record_iters() == int'(j.record_raw[45:40]),
+                 $sformatf("%s: %0d iterations, cap %0d", j.describe(), j.record_iters(),
+                           j.record_raw[45:40]));
+      end
+      foreach (caps[i])
+        tb_check(jobs[i].record_iters() == caps[i] && jobs[i].record_raw[20+FL_NOT_CONFIRMED],
+                 $sformatf("%s: %0d iterations, status %h, expected %0d unconfirmed",
+                           jobs[i].describe(), jobs[i].record_iters(), jobs[i].record_raw[31:16],
+                           caps[i]));
+      tb_check(capped.record_raw[20+FL_CAPPED] && capped.record_iters() < capped.max_iter,
+               $sformatf("stimulus: %s status %h, %0d iterations, not capped by its deadline",
+                         capped.describe(), capped.record_raw[31:16], capped.record_iters()));
+      check_traces(jobs);
+      check_traces(twins);
+      jobs.pop_back();
+      compare_runs(jobs, twins);
+    endtask
+
+    // Iteration-level termination after noisy codewords and vectors, some
+    // with min_iter above 1, and a clean codeword held to min_iter 3
+    task t_trace_early_term();
+      int    order[5] = '{V_SMOKE_BG1, V_BG1_REP, V_SMOKE_BG2, V_BG2_RV3, V_BG1_ZC32};
+      tb_job jobs[$];
+      int    early = 0;
+      host.dring_size = 32;
+      host.init();
+      load_table(0, "uniform", 1);
+      foreach (order[i]) begin
+        tb_job j = from_vector(order[i]);
+        j.et_enable = 1;
+        j.min_iter = 1 + i % 3;
+        j.max_iter = 8;
+        jobs.push_back(j);
+      end
+      for (int i = 0; i < 4; i++) begin
+        tb_job j = random_job(pick_small_zc());
+        j.et_enable = 1;
+        j.et_layer = 0;
+        j.min_iter = 1 + i % 2;
+        j.max_iter = 10;
+        j.crc_type = 0;
+        noisy_zero_codeword(j);
+        j.name = "noisy";
+        jobs.push_back(j);
+      end
+      begin
+        tb_job j = from_vector(V_BG2_ZC32);
+        j.et_enable = 1;
+        j.min_iter = 3;
+        j.max_iter = 8;
+        clean_codeword(j);
+        j.name = "clean, min_iter 3";
+        jobs.push_back(j);
+      end
+      foreach (jobs[i]) begin
+        trace_on(jobs[i]);
+        submit_and_send(jobs[i]);
+      end
+      wait_records(400000);
+      check_traces(jobs);
+      foreach (jobs[i]) begin
+        logic [31:0] words[TRACE_WORDS];
+        if (!jobs[i].record_raw[20+FL_EARLY_TERM]) continue;
+        early++;
+        trace_read(jobs[i].trace_addr, words);
+        tb_check(jobs[i].record_iters() >= jobs[i].min_iter &&
+                 jobs[i].record_iters() < jobs[i].record_raw[45:40] &&
+                 words[jobs[i].record_iters()-1] == 0 && words[jobs[i].record_iters()] == 0,
+                 $sformatf("%s: early termination after %0d iterations (cap %0d), words %h and %h",
+                           jobs[i].describe(), jobs[i].record_iters(), jobs[i].record_raw[45:40],
+                           words[jobs[i].record_iters()-1], words[jobs[i].record_iters()]));
+      end
+      tb_check(early >= 4, $sformatf("stimulus: %0d early terminations, expected at least 4", early));
+      tb_check(jobs[jobs.size()-1].record_iters() == 3,
+               $sformatf("%s: %0d iterations, expected 3", jobs[jobs.size()-1].describe(),
+                         jobs[jobs.size()-1].record_iters()));
+    endtask
+
+    // Layer-level stops after positions 0 and R - 1 and between, on both
+    // graphs, at R 4 and with every row, and a stop that min_iter defers
+    task t_trace_layer_stop();
+      tb_job jobs[$];
+      int    want[$];
+      int    largest[2] = '{46, 42};
+      layer_setup();
+      for (int bg = 1; bg <= 2; bg++) begin
+        for (int b = 0; b < 4; b++) begin
+          tb_job j = layer_job(bg, 16, 0);
+          void'(layer_find(j, b));
+          jobs.push_back(j);
+          want.push_back(b);
+        end
+        for (int k = 0; k < 3; k++) begin
+          tb_job j = layer_job(bg, 4, 1);
+          int    b = k == 0 ? 0 : k == 1 ? largest[bg-1] - 1 : 1 + rng.range(1, largest[bg-1] - 3);
+          void'(layer_find(j, b));
+          jobs.push_back(j);
+          want.push_back(b);
+        end
+      end
+      begin
+        tb_job j = layer_job(2, 16, 1);
+        clean_codeword(j);
+        j.min_iter = 3;
+        j.name = "layer deferred";
+        jobs.push_back(j);
+        want.push_back(-1);
+      end
+      foreach (jobs[i]) begin
+        trace_on(jobs[i]);
+        submit_and_send(jobs[i]);
+      end
+      wait_records(400000);
+      foreach (jobs[i]) begin
+        tb_job       j = jobs[i];
+        logic [31:0] words[TRACE_WORDS];
+        int          iters = j.record_iters();
+        if (want[i] >= 0) expect_stop(j, sk_model_job_iters(j.handle), want[i], 1);
+        else expect_stop(j, 3, int'(j.record_raw[53:48]) - 1, 1);
+        trace_read(j.trace_addr, words);
+        tb_check(iters > 0 && words[iters-1] == 0 && (iters == TRACE_WORDS || words[iters] == 0),
+                 $sformatf("%s: stop after position %0d of iteration %0d, words %h and %h",
+                           j.describe(), j.record_stop(), iters, words[iters > 0 ? iters - 1 : 0],
+                           words[iters < TRACE_WORDS ? iters : 0]));
+      end
+      check_traces(jobs);
+    endtask
+
+    // Decodes that the boundary check after a time load ends after iteration
+    // 3 of 8: termination off, iteration-level, layer-level, and one made
+    // late. BUSY_CYCLES counts their decode times, not their time stamps.
+    task t_trace_time_load();
+      tb_job       jobs[$];
+      logic [31:0] values[COUNTERS];
+      longint      cleared;
+      string       kinds[4] = '{"off", "iteration", "layer", "late"};
+      layer_setup();
+      count_clear(cleared);
+      foreach (kinds[n]) begin
+        tb_job           j = layer_job(1 + n % 2, 4, 1);
+        int              rows;
+        longint          start, load_cycle;
+        longint unsigned loaded;
+        j.et_enable = kinds[n] != "off";
+        j.et_layer = kinds[n] == "layer";
+        j.max_iter = 8;
+        rows = unconfirmed_noise(j);
+        j.name = {"time load, ", kinds[n]};
+        trace_on(j);
+        jobs.push_back(j);
+        time_load_run(j, rows, 3, 10, kinds[n] == "late", start, load_cycle, loaded);
+        tb_check(j.recorded && j.record_iters() == 3 && j.record_raw[45:40] == 8 &&
+                 j.record_raw[20+FL_LATE] == (kinds[n] == "late"),
+                 $sformatf("%s: status %h, %0d iterations, cap %0d, expected 3 of 8", j.describe(),
+                           j.record_raw[31:16], j.record_iters(), j.record_raw[45:40]));
+      end
+      read_counters(values);
+      check_traces(jobs);
+      check_counter_reads();
+      tb_check(jobs[3].record_raw[255:192] - jobs[3].record_raw[191:128] !=
+               longint'(sk_model_job_cycles(jobs[3].handle)),
+               "stimulus: the late job's time stamps span its decode time");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Jobs without a decode
+    // -------------------------------------------------------------------------
+    // Every code without a decode gets an all-zero trace
+    task t_trace_no_decode();
+      tb_job nodata, later, length, skip, no_bank, writer, no_buffer, after;
+      tb_job jobs[$];
+      host.dring_size = 32;
+      host.init();
+      load_table(0, "uniform", 1);
+      invalidate_bank_1();
+
+      nodata = from_vector(V_SMOKE_BG2);
+      nodata.send_packet = 0;
+      nodata.packet_outcome = PKT_NONE;
+      later = from_vector(V_BG2_ZC32);
+      length = from_vector(V_SMOKE_BG1);
+      length.beat_delta = -1;
+      length.packet_outcome = PKT_LENGTH;
+      skip = from_vector(V_SMOKE_BG2);
+      skip.deadline = 100;
+      no_bank = from_vector(V_BG2_ZC32);
+      no_bank.ofs_bank = 1;
+      writer = from_vector(V_HARQ_RV0);
+      no_buffer = stored_job(writer);
+      no_buffer.sb_addr = new_buffer();
+      no_buffer.name = "stored, never written";
+      after = from_vector(V_SMOKE_BG1);
+      jobs = '{nodata, later, length, skip, no_bank, no_buffer, after};
+      foreach (jobs[i]) begin
+        trace_on(jobs[i]);
+        submit_and_send(jobs[i]);
+      end
+      wait_records();
+      expect_code(nodata, ST_NO_DATA);
+      expect_code(later, ST_DECODED);
+      expect_code(length, ST_LENGTH_ERROR);
+      expect_code(skip, ST_DEADLINE);
+      expect_code(no_bank, ST_BANK_INVALID);
+      expect_no_buffer(no_buffer, FL_HDR_REJECT);
+      expect_code(after, ST_DECODED);
+      check_traces(jobs);
+    endtask
+
+    // A traced job with trace_addr off its 128-byte boundary is INVALID and
+    // writes no trace, stream or stored. An untraced job ignores any address,
+    // and a traced one may use every address bit.
+    task t_trace_unaligned();
+      int    offsets[5] = '{64, 32, 1, 127, 96};
+      tb_job writer, stored, high, other_rule, ignored, after;
+      tb_job bad[$], jobs[$];
+      host.dring_size = 32;
+      host.init();
+      load_table(0, "uniform", 1);
+      writer = from_vector(V_SMOKE_BG1);
+      submit_and_send(writer);
+      wait_records();
+
+      foreach (offsets[i]) begin
+        tb_job j = from_vector(i % 2 == 0 ? V_SMOKE_BG2 : V_BG2_ZC32);
+        trace_on(j, offsets[i]);
+        j.name = $sformatf("trace address +%0d", offsets[i]);
+        bad.push_back(j);
+      end
+      stored = stored_job(writer);
+      trace_on(stored, 64);
+      stored.name = "stored, trace address +64";
+      bad.push_back(stored);
+      other_rule = from_vector(V_SMOKE_BG2);
+      other_rule.zc = 17;
+      trace_on(other_rule);
+      other_rule.name = "traced, Zc not a lifting size";
+      bad.push_back(other_rule);
+
+      ignored = from_vector(V_SMOKE_BG2);
+      trace_ignored(ignored);
+      ignored.name = "untraced, odd trace address";
+      high = from_vector(V_BG2_ZC32);
+      trace_at(high, {8'hA5, 32'(trace_area(next_trace++ % TRACE_AREAS))});
+      high.name = "trace address above 4 GiB";
+      after = from_vector(V_SMOKE_BG1);
+      trace_on(after);
+      jobs = bad;
+      jobs.push_back(ignored);
+      jobs.push_back(high);
+      jobs.push_back(after);
+      foreach (jobs[i]) submit_and_send(jobs[i]);
+      wait_records();
+      foreach (bad[i]) expect_code(bad[i], ST_INVALID);
+      expect_code(ignored, ST_DECODED);
+      expect_code(high, ST_DECODED);
+      expect_code(after, ST_DECODED);
+      check_traces(jobs);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Stored jobs
+    // -------------------------------------------------------------------------
+    // A stored job with its writer's settings repeats the writer's trace byte
+    // for byte. Stored jobs with other banks and limits, in a pair, and
+    // without a decode are traced as well.
+    task t_trace_stored();
+      tb_job writers[$], repeats[$], jobs[$];
+      tb_job a, b, stored_a, stored_b, late, no_bank, no_buffer, invalid;
+      host.dring_size = 32;
+      host.init();
+      load_table(0, "uniform", 1);
+      load_table(1, "random", 1, 1, 1);
+      for (int mode = 0; mode < 3; mode++) begin
+        tb_job first, r, s, o;
+        r = writer_process(mode, first);
+        set_termination(first, mode);
+        set_termination(r, mode);
+        r.max_iter = rng.range(2, 10);
+        r.min_iter = rng.range(1, r.max_iter);
+        s = stored_job(r);
+        s.name = "stored repeat";
+        o = stored_job(r);
+        o.ofs_bank = 1;
+        o.max_iter = rng.range(1, 12);
+        o.min_iter = 1;
+        o.name = "stored, other bank and limits";
+        trace_on(first);
+        trace_on(r);
+        trace_on(s);
+        trace_on(o);
+        submit_and_send(first);
+        submit_and_send(r);
+        host.submit(s);
+        host.submit(o);
+        writers.push_back(r);
+        repeats.push_back(s);
+        jobs.push_back(first);
+        jobs.push_back(r);
+        jobs.push_back(s);
+        jobs.push_back(o);
+      end
+      wait_records(400000);
+      foreach (writers[i]) begin
+        compare_repeat(writers[i], repeats[i], 0);
+        compare_traces(writers[i], repeats[i]);
+      end
+
+      // a pair of stored jobs on the buffers of a pair's writers
+      a = half_job(1, 8);
+      b = partner(a);
+      trace_on(a);
+      trace_on(b);
+      pair_submit(a);
+      pair_submit(b);
+      wait_records();
+      stored_a = stored_job(a);
+      stored_b = stored_job(b);
+      trace_on(stored_a);
+      trace_on(stored_b);
+      pair_submit(leader_job());
+      pair_submit(stored_a);
+      pair_submit(stored_b);
+      expect_pair(stored_a, stored_b);
+      wait_records(300000);
+      compare_traces(a, stored_a);
+      compare_traces(b, stored_b);
+      jobs.push_back(a);
+      jobs.push_back(b);
+      jobs.push_back(stored_a);
+      jobs.push_back(stored_b);
+
+      // stored jobs without a decode
+      invalidate_bank_1();
+      late = stored_job(writers[0]);
+      late.deadline = timer.time_at(sys.cycle);
+      late.name = "stored, deadline past";
+      no_bank = stored_job(writers[1]);
+      no_bank.ofs_bank = 1;
+      no_bank.name = "stored, invalid bank";
+      no_buffer = stored_job(writers[2]);
+      no_buffer.sb_addr = new_buffer();
+      no_buffer.name = "stored, never written";
+      invalid = stored_job(writers[0]);
+      invalid.new_data = 1;
+      invalid.name = "stored with new_data";
+      trace_on(late);
+      trace_on(no_bank);
+      trace_on(no_buffer);
+      trace_on(invalid);
+      host.submit(late);
+      host.submit(no_bank);
+      host.submit(no_buffer);
+      host.submit(invalid);
+      wait_records();
+      expect_seen_code(late, ST_DEADLINE);
+      expect_seen_code(no_bank, ST_BANK_INVALID);
+      expect_no_buffer(no_buffer, FL_HDR_REJECT);
+      expect_seen_code(invalid, ST_INVALID);
+      jobs.push_back(late);
+      jobs.push_back(no_bank);
+      jobs.push_back(no_buffer);
+      jobs.push_back(invalid);
+      check_traces(jobs);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Pairs and half jobs
+    // -------------------------------------------------------------------------
+    // Pairs in which either job stops first, one or both traced, and a job
+    // with a layer stop. Each traced job's trace equals that of its twin
+    // decoded alone in the lower side.
+    task t_trace_pairs();
+      tb_job traced[$], jobs[$];
+      int    sizes[4] = '{8, HALF_LANES, 2, 4};
+      pair_setup();
+      for (int g = 0; g < 4; g++) begin
+        tb_job a = half_job(g % 2 == 0 ? 1 : 2, sizes[g]);
+        tb_job b = partner(a);
+        tb_job early = g == 1 ? b : a;
+        tb_job long_run = g == 1 ? a : b;
+        early.et_enable = 1;
+        clean_codeword(early);
+        early.name = "stops first";
+        long_run.et_enable = 0;
+        long_run.max_iter = 8;
+        void'(unconfirmed_noise(long_run));
+        long_run.name = "runs to its cap";
+        if (g == 3) begin
+          b.et_enable = 1;
+          b.et_layer = 1;
+          layer_noise(b, 4, 4, 40);
+          b.name = "layer termination";
+        end
+        if (g != 3) begin
+          trace_on(a);
+          traced.push_back(a);
+        end
+        if (g != 2) begin
+          trace_on(b);
+          traced.push_back(b);
+        end
+        pair_submit(leader_job());
+        pair_submit(a);
+        pair_submit(b);
+        expect_pair(a, b);
+        jobs.push_back(a);
+        jobs.push_back(b);
+      end
+      wait_records(400000);
+      for (int k = 0; k < jobs.size(); k += 2) begin
+        expect_sides(jobs[k], SIDES_LOWER);
+        expect_sides(jobs[k+1], SIDES_UPPER);
+      end
+      check_traces(jobs);
+      twins_alone(traced);
+    endtask
+
+    // C1 of the design review: pair_disable, two matching half jobs, the
+    // second decodes alone in the upper side and ends unconfirmed. Its
+    // trace must count its own lanes.
+    task t_trace_upper_alone();
+      tb_job x, y;
+      int    zc = HALF_LANES >= 64 ? 64 : 8;
+      pair_setup();
+      pair_disable(1);
+      pair_submit(leader_job());
+      x = half_job(2, zc);
+      y = partner(x);
+      y.et_enable = 0;
+      y.max_iter = 2;
+      void'(unconfirmed_noise(y));
+      y.name = "upper alone";
+      trace_on(x);
+      trace_on(y);
+      pair_submit(x);
+      pair_submit(y);
+      pair_submit(full_job(1, 4));
+      expect_alone(x);
+      expect_alone(y);
+      wait_records(300000);
+      expect_sides(x, SIDES_LOWER);
+      expect_sides(y, SIDES_UPPER);
+      tb_check(y.record_raw[20+FL_NOT_CONFIRMED],
+               $sformatf("stimulus: %s status %h, not unconfirmed", y.describe(), y.record_raw[31:16]));
+      check_traces('{x, y});
+      twins_alone('{x, y});
+    endtask
+
+    // A half job whose neighbour differs in R: both decode alone, the second
+    // in the upper side
+    task t_trace_pair_partner_rows();
+      tb_job a, b;
+      pair_setup();
+      pair_submit(leader_job());
+      a = half_job(1, HALF_LANES >= 64 ? 64 : 8);
+      b = partner(a);
+      b.e = qm_multiple(b.ncb / 3);
+      b.et_enable = 0;
+      b.max_iter = 3;
+      void'(unconfirmed_noise(b));
+      b.name = "fewer rows";
+      trace_on(a);
+      trace_on(b);
+      pair_submit(a);
+      pair_submit(b);
+      pair_submit(full_job(2, 4));
+      tb_check(sk_model_job_rows(a.handle) != sk_model_job_rows(b.handle),
+               "stimulus: rows of the two jobs alike");
+      expect_alone(a);
+      expect_alone(b);
+      wait_records(300000);
+      expect_sides(a, SIDES_LOWER);
+      expect_sides(b, SIDES_UPPER);
+      check_traces('{a, b});
+      twins_alone('{a, b});
+    endtask
+
+    // C2 of the design review: BG1 half jobs at R 46 that run 32 iterations,
+    // alone, in a pair and alone in the upper side, with one-beat packets
+    // and an open sink, so each hand-on follows its finish closely
+    task t_trace_bg1_r46();
+      tb_job jobs[$], upper[$];
+      tb_job a, b, c, x, y;
+      if (ZC_MAX < 384) begin
+        tb_error("trace_bg1_r46 runs on the product build");
+        return;
+      end
+      pair_setup();
+      sink.ready_pct = 100;
+      a = half_job(1, 2);
+      b = half_job(1, 2);
+      c = partner(b);
+      x = half_job(1, 2);
+      y = partner(x);
+      y.name = "upper alone";
+      jobs = '{a, b, c, y};
+      foreach (jobs[i]) begin
+        jobs[i].et_enable = 0;
+        jobs[i].min_iter = 1;
+        jobs[i].max_iter = 32;
+        void'(unconfirmed_noise(jobs[i], 30));
+        trace_on(jobs[i]);
+      end
+      x.max_iter = 2;
+      trace_on(x);
+
+      pair_submit(leader_job());
+      pair_submit(a);
+      pair_submit(full_job(1, 2));
+      pair_submit(leader_job());
+      pair_submit(b);
+      pair_submit(c);
+      expect_alone(a);
+      expect_pair(b, c);
+      wait_records(300000);
+      pair_disable(1);
+      pair_submit(leader_job());
+      pair_submit(x);
+      pair_submit(y);
+      expect_alone(x);
+      expect_alone(y);
+      wait_records(300000);
+      pair_disable(0);
+
+      expect_sides(y, SIDES_UPPER);
+      foreach (jobs[i]) begin
+        logic [31:0] words[TRACE_WORDS];
+        trace_read(jobs[i].trace_addr, words);
+        tb_check(jobs[i].record_iters() == 32 && jobs[i].record_raw[53:48] == 46 &&
+                 words[TRACE_WORDS-1] != 0,
+                 $sformatf("%s: %0d iterations at R %0d, last word %h", jobs[i].describe(),
+                           jobs[i].record_iters(), jobs[i].record_raw[53:48],
+                           words[TRACE_WORDS-1]));
+        tb_check(jobs[i].out_packet != null && jobs[i].out_packet.data.size() == 1,
+                 $sformatf("stimulus: %s without a one-beat packet", jobs[i].describe()));
+      end
+      jobs.push_back(x);
+      check_traces(jobs);
+      upper.push_back(y);
+      twins_alone(upper);
+    endtask
+
+    // one-beat packets at Zc 2 on both graphs, every termination mode, R 4
+    // and every row, alone and in a pair, with an open sink
+    task t_trace_one_beat();
+      tb_job jobs[$];
+      tb_job a, b;
+      layer_setup();
+      sink.ready_pct = 100;
+      for (int i = 0; i < 12; i++) begin
+        tb_job j = layer_job(1 + i % 2, 2, i % 4 < 2);
+        j.et_enable = i % 3 > 0;
+        j.et_layer = i % 3 == 2;
+        j.max_iter = rng.range(1, 8);
+        j.min_iter = rng.range(1, j.max_iter);
+        if (i % 5 == 0) void'(unconfirmed_noise(j));
+        j.name = "Zc 2";
+        trace_on(j);
+        jobs.push_back(j);
+        submit_and_send(j);
+      end
+      wait_records();
+      pair_submit(leader_job());
+      a = half_job(2, 2);
+      b = partner(a);
+      b.et_enable = 1;
+      trace_on(a);
+      trace_on(b);
+      pair_submit(a);
+      pair_submit(b);
+      expect_pair(a, b);
+      wait_records();
+      jobs.push_back(a);
+      jobs.push_back(b);
+      foreach (jobs[i])
+        tb_check(jobs[i].out_packet != null && jobs[i].out_packet.data.size() == 1,
+                 $sformatf("stimulus: %s without a one-beat packet", jobs[i].describe()));
+      check_traces(jobs);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Record writer queue
+    // -------------------------------------------------------------------------
+    // Smallest jobs: the first traced with a trace response 8,000 cycles late,
+    // the third traced as well. The queue of four takes jobs 0 to 3, job 4
+    // sends its packet and waits at the hand-on, job 5 decodes and its packet
+    // waits, and job 6 waits for a hard-decision buffer. Records wait in job
+    // order, and the third job's trace goes out meanwhile.
+    task t_trace_slow_response();
+      tb_job         jobs[$];
+      tb_axi_event_t writes[$], responses[$], second[$], unused[$];
+      longint        held_until;
+      longint        previous = -1;
+      host.dring_size = 32;
+      host.cring_size = 32;
+      host.init();
+      load_table(0, "uniform", 1);
+      source.gap_pct = 0;
+      sink.ready_pct = 100;
+      for (int i = 0; i < 10; i++) begin
+        tb_job j = smallest_job(small_buffer());
+        if (i == 0 || i == 2) trace_on(j);
+        jobs.push_back(j);
+      end
+      dram.latency_at(jobs[0].trace_addr, jobs[0].trace_addr + TRACE_BYTES - 1, 1, 8000);
+      foreach (jobs[i]) submit_and_send(jobs[i]);
+      wait_records();
+      check_traces(jobs);
+      trace_log(jobs[0], writes, responses);
+      trace_log(jobs[2], second, unused);
+      if (writes.size() != 1 || responses.size() != 1 || second.size() != 1) begin
+        tb_error("slow trace response: trace writes missing, nothing more checked");
+        return;
+      end
+      held_until = responses[0].cycle;
+      tb_note($sformatf("first trace issued in cycle %0d, answered in cycle %0d; third job's trace issued in cycle %0d",
+                        writes[0].cycle, held_until, second[0].cycle));
+      tb_check(second[0].cycle < held_until,
+               $sformatf("third job's trace issued in cycle %0d, after the first trace's response in cycle %0d",
+                         second[0].cycle, held_until));
+      foreach (jobs[i]) begin
+        longint issued, done;
+        bit     err;
+        record_events(jobs[i], issued, done, err);
+        tb_note($sformatf("%s: decode start %0d, TLAST %0d, record issued %0d", jobs[i].describe(),
+                          jobs[i].decode_cycle, jobs[i].tlast_cycle, issued));
+        tb_check(issued > held_until && issued > previous,
+                 $sformatf("%s: record issued in cycle %0d, the first trace answered in cycle %0d, the previous record issued in cycle %0d",
+                           jobs[i].describe(), issued, held_until, previous));
+        previous = issued;
+      end
+      for (int i = 0; i <= 5; i++)
+        tb_check(jobs[i].decode_cycle >= 0 && jobs[i].decode_cycle < held_until,
+                 $sformatf("%s: decode start in cycle %0d, the queue was full only from job 4 on",
+                           jobs[i].describe(), jobs[i].decode_cycle));
+      for (int i = 0; i <= 4; i++)
+        tb_check(jobs[i].tlast_cycle >= 0 && jobs[i].tlast_cycle < held_until,
+                 $sformatf("%s: TLAST in cycle %0d, the queue held it before its packet",
+                           jobs[i].describe(), jobs[i].tlast_cycle));
+      tb_check(jobs[5].tlast_cycle > held_until,
+               $sformatf("%s: TLAST in cycle %0d while the queue of four was full until cycle %0d",
+                         jobs[5].describe(), jobs[5].tlast_cycle, held_until));
+      tb_check(jobs[6].decode_cycle > held_until,
+               $sformatf("%s: decode start in cycle %0d while both buffers were held until cycle %0d",
+                         jobs[6].describe(), jobs[6].decode_cycle, held_until));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Write errors and resets
+    // -------------------------------------------------------------------------
+    // An error response caused by the first or the last beat of a trace sets
+    // trace_error and nothing else. The record is written, and the jobs after
+    // it and the block's status are as without the error.
+    task t_trace_error(bit last);
+      tb_job       a, b, c;
+      logic [31:0] value;
+      longint      beat_addr;
+      host.init();
+      load_table(0, "uniform", 1);
+      a = from_vector(V_SMOKE_BG2);
+      b = from_vector(V_BG2_ZC32);
+      c = from_vector(V_SMOKE_BG1);
+      trace_on(a);
+      trace_on(b);
+      beat_addr = a.trace_addr + (last ? TRACE_BYTES - BEAT_BYTES : 0);
+      dram.error_at(beat_addr, beat_addr + BEAT_BYTES - 1, 1, 1);
+      submit_and_send(a);
+      submit_and_send(b);
+      submit_and_send(c);
+      wait_records();
+      check_traces('{a, b, c});
+      tb_check(a.recorded && a.record_raw[CPL_TRACE_ERROR] && !b.record_raw[CPL_TRACE_ERROR],
+               $sformatf("trace_error %0b and %0b after an error on the %s beat of the first trace",
+                         a.record_raw[CPL_TRACE_ERROR], b.record_raw[CPL_TRACE_ERROR],
+                         last ? "last" : "first"));
+      expect_code(a, ST_DECODED);
+      host.read(REG_STATUS, value);
+      tb_check(!value[STAT_FATAL] && !host.int_causes[INT_FATAL],
+               $sformatf("STATUS %h, interrupt causes %h after a trace write error", value,
+                         host.int_causes));
+      host.read(REG_JOB_COUNT, value);
+      tb_check(value == 3, $sformatf("JOB_COUNT %0d, expected 3", value));
+    endtask
+
+    // A record write error halts the writer. The traced jobs handed on after
+    // the error response write neither trace nor record, while they still
+    // decode and send their packets, so BUSY_CYCLES goes on.
+    task t_trace_after_cpl_error();
+      tb_job       a, b, c, d;
+      tb_job       halted[$];
+      logic [31:0] values[COUNTERS];
+      logic [31:0] value;
+      longint      issued, done;
+      bit          err;
+      int          waited = 0;
+      host.init();
+      load_table(0, "uniform", 1);
+      a = from_vector(V_SMOKE_BG2);
+      b = from_vector(V_BG2_ZC32);
+      c = from_vector(V_BG1_ZC32);
+      c.et_enable = 0;
+      c.max_iter = 16;
+      c.name = "long decode";
+      d = from_vector(V_SMOKE_BG2);
+      halted = '{b, c, d};
+      foreach (halted[i]) halted[i].expect_record = 0;
+      trace_on(a);
+      trace_on(b);
+      trace_on(c);
+      trace_on(d);
+      dram.error_at(host.cring_base + CPL_BYTES, host.cring_base + 2 * CPL_BYTES - 1, 1, 1);
+      submit_and_send(a);
+      submit_and_send(b);
+      submit_and_send(c);
+      submit_and_send(d);
+      wait_records();
+      while (sb.packets.size() < 3 && waited < 200000) begin
+        @(posedge sys.clk);
+        waited++;
+      end
+      foreach (halted[i]) sb.finish_unrecorded(halted[i]);
+      cycles(3000);
+
+      record_events(b, issued, done, err);
+      counters_halted = done;
+      tb_check(err, $sformatf("stimulus: %s record response %0d without an error", b.describe(),
+                              done));
+      tb_check(c.tlast_cycle > done,
+               $sformatf("stimulus: %s packet ended in cycle %0d, before the error response in cycle %0d",
+                         c.describe(), c.tlast_cycle, done));
+      check_trace(a);
+      begin
+        tb_axi_event_t writes[$], responses[$];
+        trace_log(b, writes, responses);
+        tb_check(writes.size() == 1 && responses.size() == 1 && responses[0].cycle < issued,
+                 $sformatf("%s: %0d trace writes before its failed record", b.describe(),
+                           writes.size()));
+        foreach (halted[i]) begin
+          if (i == 0) continue;
+          trace_log(halted[i], writes, responses);
+          tb_check(writes.size() == 0 && trace_area_marked(halted[i]),
+                   $sformatf("%s: %0d trace writes after the fatal completion error",
+                             halted[i].describe(), writes.size()));
+        end
+      end
+      host.read(REG_STATUS, value);
+      tb_check(value[STAT_FATAL_CPL], $sformatf("STATUS %h after a completion write error", value));
+      host.read(REG_CRING_TAIL, value);
+      tb_check(value == 1, $sformatf("CRING_TAIL %0d, expected 1", value));
+      read_counters(values, 0);
+      unrecorded = halted;
+      check_counter_reads();
+    endtask
+
+    // count_clear after a drained stray, in mid-traffic while a decode runs,
+    // and in the cycle of a record's write response. Every counter read is
+    // checked against the records and decodes after its clear. A ring reset
+    // leaves the counters, writes to them are refused, and the bit reads 0.
+    task t_count_clear_mid();
+      tb_job       jobs[$];
+      tb_job       waiting;
+      logic [31:0] values[COUNTERS];
+      logic [31:0] value, rdata;
+      longint      cleared, mid_decode;
+      bit          placed, err;
+      bit          spanned = 0;
+      int          waited = 0;
+      host.dring_size = 32;
+      host.cring_size = 64;
+      host.init();
+      load_table(0, "uniform", 1);
+      load_table(1, "random", 1, 1, 1);
+      send_stray(16'hBEEF, waiting);
+      jobs.push_back(waiting);
+      wait_strays(1);
+      read_counters(values, 1);
+
+      for (int i = 0; i < 16; i++) begin
+        tb_job j = random_job();
+        if (i == 3) j.deadline = 100;
+        if (i == 6) begin
+          j.max_iter = 32;
+          j.et_enable = 0;
+          j.deadline = timer.time_at(sys.cycle) + 20000;
+        end
+        if (i % 2 == 0) trace_on(j);
+        jobs.push_back(j);
+        submit_and_send(j);
+      end
+      while (!(sb.records >= 3 && sb.decode_job != null &&
+               sb.decode_job.writes_seen < sk_model_job_writes(sb.decode_job.handle)) &&
+             waited < 200000) begin
+        @(posedge sys.clk);
+        waited++;
+      end
+      count_clear(cleared);
+      mid_decode = cleared;
+      read_counters(values, 0);
+      tb_check(values[CNT_JOB] < 3 && values[CNT_STRAY] == 0,
+               $sformatf("JOB_COUNT %0d and STRAY_COUNT %0d just after count_clear", values[CNT_JOB],
+                         values[CNT_STRAY]));
+      clear_at_record_response(cleared, placed);
+      tb_check(placed, "stimulus: no count_clear placed in the cycle of a record's response");
+      read_counters(values, 0);
+      wait_records(400000);
+      read_counters(values, 0);
+
+      send_stray(16'hBEEE, waiting);
+      jobs.push_back(waiting);
+      wait_strays(1);
+      read_counters(values, 1);
+      wait_records();
+      wait_idle();
+      host.write(REG_CTRL, host.ctrl_value | (1 << CTRL_RING_RESET));
+      host.tail = 0;
+      host.chead = 0;
+      read_counters(values, 1);
+      foreach (COUNTER_REGS[i]) begin
+        host.access(1, COUNTER_REGS[i], 32'hFFFF_FFFF, 4'hF, rdata, err);
+        tb_check(err, $sformatf("write to %s without PSLVERR", COUNTER_NAMES[i]));
+      end
+      host.read(REG_CTRL, value);
+      tb_check(!value[CTRL_COUNT_CLEAR], $sformatf("CTRL reads %h, count_clear must read 0", value));
+      read_counters(values, 1);
+
+      for (int i = 0; i < 3; i++) begin
+        tb_job j = random_job();
+        trace_on(j);
+        jobs.push_back(j);
+        submit_and_send(j);
+      end
+      wait_records();
+      read_counters(values, 1);
+      check_traces(jobs);
+      check_counter_reads();
+      host.check_counters();
+      foreach (sb.finished[i]) begin
+        longint first, last;
+        if (decode_span(sb.finished[i], first, last) && first < mid_decode && last >= mid_decode)
+          spanned = 1;
+      end
+      tb_check(spanned, $sformatf("stimulus: no decode ran across the clear in cycle %0d",
+                                  mid_decode));
+    endtask
+
+    // A reset while a trace burst has some of its beats taken, an access in
+    // the first cycle after it, every counter at 0, then traced jobs as usual
+    task t_trace_reset_mid();
+      tb_job       jobs[$];
+      logic [31:0] values[COUNTERS];
+      int          waited = 0;
+      int          beats = 0;
+      host.init();
+      load_table(0, "uniform", 1);
+      dram.ready_pct = 30;
+      for (int i = 0; i < 4; i++) begin
+        tb_job j = from_vector(i % 2 == 0 ? V_SMOKE_BG2 : V_BG2_ZC32);
+        trace_on(j);
+        submit_and_send(j);
+      end
+      while (beats == 0 && waited < 200000) begin
+        @(posedge sys.clk);
+        waited++;
+        if (host.apb_busy) continue;
+        foreach (dram.aw_q[i])
+          if (dram.aw_q[i].id == AXI_ID_CPL && dram.aw_q[i].len == int'(AXI_LEN_TRACE) &&
+              dram.aw_q[i].beat > 0)
+            beats = dram.aw_q[i].beat;
+      end
+      tb_check(beats > 0, "stimulus: no trace burst under way");
+      tb_note($sformatf("reset in cycle %0d with %0d of 4 trace beats taken", sys.cycle + 1, beats));
+      host.apb_busy = 1;
+      assert_reset();
+      repeat (7) @(negedge sys.clk);
+      first_cycle_status_read();
+      host.service_on = 1;
+      dram.ready_pct = 75;
+      counter_since = sys.cycle;
+      read_counters(values, 0);
+      foreach (values[i])
+        tb_check(values[i] == 0, $sformatf("%s %0d after reset", COUNTER_NAMES[i], values[i]));
+
+      host.init();
+      load_table(0, "uniform", 1);
+      for (int i = 0; i < 5; i++) begin
+        tb_job j = from_vector(i % 2 == 0 ? V_BG2_ZC32 : V_SMOKE_BG1);
+        if (i != 2) trace_on(j);
+        jobs.push_back(j);
+        submit_and_send(j);
+      end
+      wait_records();
+      read_counters(values, 0);
+      check_traces(jobs);
+      check_counter_reads();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Rate with every job traced
+    // -------------------------------------------------------------------------
+    // Back-to-back smallest jobs, first untraced and then traced, at the
+    // default memory latency. A run lasts from the doorbell to the last
+    // record's response. With stored set, the runs are stored jobs on the
+    // buffers of writers posted before.
+    task t_trace_rate(bit stored);
+      tb_job  writers[$];
+      longint spans[2];
+      longint more;
+      int     count = 48;
+      string  kind = stored ? "stored" : "stream";
+      if (ZC_MAX < 384) begin
+        tb_error("trace_rate runs on the product build");
+        return;
+      end
+      void'($value$plusargs("jobs=%d", count));
+      host.dring_size = count + 8;
+      host.cring_size = count + 8;
+      host.init();
+      load_table(0, "uniform", 1);
+      source.gap_pct = 0;
+      sink.ready_pct = 100;
+      if (stored) begin
+        for (int i = 0; i < count; i++) begin
+          tb_job w = smallest_job(small_buffer());
+          writers.push_back(w);
+          submit_and_send(w);
+        end
+        wait_records(400000);
+      end
+
+      for (int run = 0; run < 2; run++) begin
+        tb_job  jobs[$];
+        longint first;
+        longint last = -1;
+        for (int i = 0; i < count; i++) begin
+          tb_job j = stored ? stored_job(writers[i]) : smallest_job(small_buffer());
+          if (run == 1) trace_on(j);
+          jobs.push_back(j);
+          host.submit(j, 0);
+          if (!stored) source.send(j);
+        end
+        host.doorbell();
+        first = host.access_cycle;
+        wait_records(400000);
+        foreach (jobs[i]) begin
+          longint done = record_done(jobs[i]);
+          if (done > last) last = done;
+          tb_check(jobs[i].recorded && (jobs[i].final_status & 15) == ST_DECODED &&
+                   jobs[i].record_iters() == 1 && jobs[i].record_raw[53:48] == 4,
+                   $sformatf("stimulus: %s status %h, %0d iterations at R %0d", jobs[i].describe(),
+                             jobs[i].record_raw[31:16], jobs[i].record_iters(),
+                             jobs[i].record_raw[53:48]));
+        end
+        if (run == 1) check_traces(jobs);
+        spans[run] = last - first;
+      end
+      more = spans[0] > 0 ? (spans[1] - spans[0]) * 1000 / spans[0] : 0;
+      $display("TRACE_RATE %s jobs %0d: untraced %0d cycles, traced %0d cycles, %s%0d.%0d%% more, limit 10%%",
+               kind, count, spans[0], spans[1], more < 0 ? "-" : "", (more < 0 ? -more : more) / 10,
+               (more < 0 ? -more : more) % 10);
+      tb_check(spans[0] > 0 && spans[1] * 10 <= spans[0] * 11,
+               $sformatf("%s jobs traced took %0d cycles, untraced %0d, limit %0d", kind, spans[1],
+                         spans[0], spans[0] * 11 / 10));
     endtask
 
   endclass
