@@ -10502,11 +10502,17 @@ package sk_tb_tests;
       wait_strays(1);
       read_counters(values, 1);
       wait_records();
+
+      // ring_reset leaves the counters
       wait_idle();
       host.write(REG_CTRL, host.ctrl_value | (1 << CTRL_RING_RESET));
       host.tail = 0;
       host.chead = 0;
+      host.read(REG_CRING_TAIL, value);
+      tb_check(value == 0, $sformatf("CRING_TAIL %0d after a ring reset", value));
       read_counters(values, 1);
+
+      // counters refuse writes, count_clear reads 0
       foreach (COUNTER_REGS[i]) begin
         host.access(1, COUNTER_REGS[i], 32'hFFFF_FFFF, 4'hF, rdata, err);
         tb_check(err, $sformatf("write to %s without PSLVERR", COUNTER_NAMES[i]));
@@ -10522,7 +10528,27 @@ package sk_tb_tests;
         submit_and_send(j);
       end
       wait_records();
-      read_counters(values, 1);
+
+      // count_clear and ring_reset in one write while idle: both act
+      wait_idle();
+      host.access(1, REG_CTRL, host.ctrl_value | (1 << CTRL_RING_RESET) | (1 << CTRL_COUNT_CLEAR),
+                  4'hF, rdata, err);
+      tb_check(!err, "CTRL write of ring_reset and count_clear gave PSLVERR");
+      counter_since = host.access_cycle;
+      host.tail = 0;
+      host.chead = 0;
+      host.read(REG_CRING_TAIL, value);
+      tb_check(value == 0, $sformatf("CRING_TAIL %0d after a ring reset with count_clear", value));
+      read_counters(values, 0);
+
+      for (int i = 0; i < 2; i++) begin
+        tb_job j = random_job();
+        if (i == 0) trace_on(j);
+        jobs.push_back(j);
+        submit_and_send(j);
+      end
+      wait_records();
+      read_counters(values, 0);
       check_traces(jobs);
       check_counter_reads();
       host.check_counters();
