@@ -57,29 +57,8 @@ package sk_tb_tests;
   // descriptor queue entries, Interface Specification section 6.1
   localparam int QUEUE_ENTRIES = 8;
 
-  // trace areas of one run, each filled with the marker before its job
-  localparam int TRACE_AREAS = 512;
+  // marker byte of a trace area before its job
   localparam logic [7:0] TRACE_MARK = 8'hC3;
-
-  // the nine counters in register order
-  localparam int COUNTERS = 9;
-  localparam int CNT_STRAY = 0;
-  localparam int CNT_JOB = 1;
-  localparam int CNT_DECODE = 2;
-  localparam int CNT_ITER = 3;
-  localparam int CNT_ET = 4;
-  localparam int CNT_CRC_FAIL = 5;
-  localparam int CNT_SKIP = 6;
-  localparam int CNT_CAPPED = 7;
-  localparam int CNT_BUSY = 8;
-  localparam logic [11:0] COUNTER_REGS[COUNTERS] = '{
-      REG_STRAY_COUNT, REG_JOB_COUNT, REG_DECODE_COUNT, REG_ITER_COUNT, REG_ET_COUNT,
-      REG_CRC_FAIL_COUNT, REG_SKIP_COUNT, REG_CAPPED_COUNT, REG_BUSY_CYCLES
-  };
-  localparam string COUNTER_NAMES[COUNTERS] = '{
-      "STRAY_COUNT", "JOB_COUNT", "DECODE_COUNT", "ITER_COUNT", "ET_COUNT", "CRC_FAIL_COUNT",
-      "SKIP_COUNT", "CAPPED_COUNT", "BUSY_CYCLES"
-  };
 
   // a counter value as read, with the cycle of the last clear or reset before
   // it and the stray count the test knows then (-1 if it does not)
@@ -9397,8 +9376,8 @@ package sk_tb_tests;
     // Reads the nine counters, keeping each value with its access cycle for
     // the check at the end of the test. strays is the stray count that the
     // test knows at the read, -1 when it does not.
-    task read_counters(output logic [31:0] values[COUNTERS], input int strays = -1);
-      for (int i = 0; i < COUNTERS; i++) begin
+    task read_counters(output logic [31:0] values[TB_COUNTERS], input int strays = -1);
+      for (int i = 0; i < TB_COUNTERS; i++) begin
         counter_read_t r;
         host.read(COUNTER_REGS[i], values[i]);
         r.cycle = host.access_cycle;
@@ -9425,7 +9404,7 @@ package sk_tb_tests;
     function longint unsigned counter_expect(tb_job jobs[$], int index, longint since,
                                              longint upto);
       longint unsigned n = 0;
-      if (index == CNT_BUSY) begin
+      if (index == C_BUSY) begin
         longint last_of[longint];
         foreach (jobs[i]) begin
           longint first, last;
@@ -9449,13 +9428,13 @@ package sk_tb_tests;
         if (counters_halted >= 0 && done > counters_halted) continue;
         status = j.record_raw[31:16];
         case (index)
-          CNT_JOB:      n++;
-          CNT_DECODE:   if (status[3:0] == ST_DECODED) n++;
-          CNT_ITER:     if (status[3:0] == ST_DECODED) n += j.record_raw[37:32];
-          CNT_ET:       if (status[4+FL_EARLY_TERM]) n++;
-          CNT_CRC_FAIL: if (status[4+FL_CRC_FAIL]) n++;
-          CNT_SKIP:     if (status[3:0] == ST_DEADLINE) n++;
-          CNT_CAPPED:   if (status[4+FL_CAPPED]) n++;
+          C_JOB:      n++;
+          C_DECODE:   if (status[3:0] == ST_DECODED) n++;
+          C_ITER:     if (status[3:0] == ST_DECODED) n += j.record_raw[37:32];
+          C_ET:       if (status[4+FL_EARLY_TERM]) n++;
+          C_CRC_FAIL: if (status[4+FL_CRC_FAIL]) n++;
+          C_SKIP:     if (status[3:0] == ST_DEADLINE) n++;
+          C_CAPPED:   if (status[4+FL_CAPPED]) n++;
           default:      ;
         endcase
       end
@@ -9472,7 +9451,7 @@ package sk_tb_tests;
       foreach (counter_reads[k]) begin
         counter_read_t   r = counter_reads[k];
         longint unsigned want;
-        if (r.index == CNT_STRAY) begin
+        if (r.index == C_STRAY) begin
           if (r.strays < 0) continue;
           want = r.strays;
         end else begin
@@ -9824,7 +9803,7 @@ package sk_tb_tests;
     // late. BUSY_CYCLES counts their decode times, not their time stamps.
     task t_trace_time_load();
       tb_job       jobs[$];
-      logic [31:0] values[COUNTERS];
+      logic [31:0] values[TB_COUNTERS];
       longint      cleared;
       string       kinds[4] = '{"off", "iteration", "layer", "late"};
       layer_setup();
@@ -10381,7 +10360,7 @@ package sk_tb_tests;
     task t_trace_after_cpl_error();
       tb_job       a, b, c, d;
       tb_job       halted[$];
-      logic [31:0] values[COUNTERS];
+      logic [31:0] values[TB_COUNTERS];
       logic [31:0] value;
       longint      issued, done;
       bit          err;
@@ -10452,7 +10431,7 @@ package sk_tb_tests;
     task t_count_clear_mid();
       tb_job       jobs[$];
       tb_job       waiting;
-      logic [31:0] values[COUNTERS];
+      logic [31:0] values[TB_COUNTERS];
       logic [31:0] value, rdata;
       longint      cleared, mid_decode;
       bit          placed, err;
@@ -10489,9 +10468,9 @@ package sk_tb_tests;
       count_clear(cleared);
       mid_decode = cleared;
       read_counters(values, 0);
-      tb_check(values[CNT_JOB] < 3 && values[CNT_STRAY] == 0,
-               $sformatf("JOB_COUNT %0d and STRAY_COUNT %0d just after count_clear", values[CNT_JOB],
-                         values[CNT_STRAY]));
+      tb_check(values[C_JOB] < 3 && values[C_STRAY] == 0,
+               $sformatf("JOB_COUNT %0d and STRAY_COUNT %0d just after count_clear", values[C_JOB],
+                         values[C_STRAY]));
       clear_at_record_response(cleared, placed);
       tb_check(placed, "stimulus: no count_clear placed in the cycle of a record's response");
       read_counters(values, 0);
@@ -10566,7 +10545,7 @@ package sk_tb_tests;
     // the first cycle after it, every counter at 0, then traced jobs as usual
     task t_trace_reset_mid();
       tb_job       jobs[$];
-      logic [31:0] values[COUNTERS];
+      logic [31:0] values[TB_COUNTERS];
       int          waited = 0;
       int          beats = 0;
       host.init();
