@@ -1230,6 +1230,17 @@ package sk_tb_pkg;
       end
     endfunction
 
+    // at most four records and four traces outstanding on the completion
+    // writer's ID, before a new write address of either kind
+    function void check_cpl_outstanding(bit trace_burst);
+      int open = 0;
+      foreach (cpl_writes[i])
+        if (cpl_writes[i].b_cycle < 0 && (cpl_writes[i].len != 0) == trace_burst) open++;
+      tb_check(open < 4, $sformatf("%s write address in cycle %0d with %0d %s writes outstanding",
+                                   trace_burst ? "trace" : "record", sys.cycle, open,
+                                   trace_burst ? "trace" : "record"));
+    endfunction
+
     // -------------------------------------------------------------------------
     // Writes only to rings, soft buffers and trace areas
     // -------------------------------------------------------------------------
@@ -1356,6 +1367,7 @@ package sk_tb_pkg;
         t.cpl_index = -1;
         if (t.id == AXI_ID_CPL) begin
           tb_cpl_write_t w;
+          check_cpl_outstanding(t.len != 0);
           w.aw_cycle = sys.cycle;
           w.b_cycle = -1;
           w.addr = t.addr;
@@ -2760,12 +2772,14 @@ package sk_tb_pkg;
       if (j.stored) cover_hit("trace_stored");
     endfunction
 
-    // Without layer-level termination the iteration's test is that both
-    // counts are 0, so NOT_CONFIRMED is 0 exactly when the last word is 0.
+    // The iteration-level test is that both counts of the iteration are 0,
+    // so NOT_CONFIRMED is 0 exactly when the last word is 0. A layer-level
+    // stop follows R clean rows, which hold every row the last word counts,
+    // so the rule holds with et_layer 1 as well.
     function void check_not_confirmed(tb_job j, logic [255:0] raw);
       int unsigned word;
       int          iters = sk_model_job_iters(j.handle);
-      if (raw[19:16] != ST_DECODED || (j.et_enable && j.et_layer) || iters < 1) return;
+      if (raw[19:16] != ST_DECODED || iters < 1) return;
       word = sk_model_job_trace_word(j.handle, iters - 1);
       tb_check(raw[20+FL_NOT_CONFIRMED] == (word != 0),
                $sformatf("%s NOT_CONFIRMED %0b, the last iteration's word is %h (%s)", j.describe(),
