@@ -60,6 +60,10 @@ package sk_tb_tests;
   // marker byte of a trace area before its job
   localparam logic [7:0] TRACE_MARK = 8'hC3;
 
+  // cycles by which BUSY_CYCLES follows a decode, Interface Specification,
+  // section 20.5
+  localparam int BUSY_LAG = 5;
+
   // a counter value as read, with the cycle of the last clear or reset before
   // it and the stray count the test knows then (-1 if it does not)
   typedef struct {
@@ -9389,12 +9393,15 @@ package sk_tb_tests;
       end
     endtask
 
-    // decode of a job as the cycles it ran, from its decode start
+    // The cycles that BUSY_CYCLES counts for a job's decode: from t_s + 5 to
+    // t_f + 4, because the count waits for the iteration caps
     function bit decode_span(tb_job j, output longint first, output longint last);
+      longint start;
       if (j.handle < 0 || j.writes_seen == 0 || !sk_model_job_decoded(j.handle)) return 0;
-      first = j.decode_cycle >= 0 ? j.decode_cycle :
+      start = j.decode_cycle >= 0 ? j.decode_cycle :
               j.write_cycle[0] - sk_model_job_write_cycle(j.handle, 0);
-      last = first + sk_model_job_cycles(j.handle) - 1;
+      first = start + BUSY_LAG;
+      last = start + sk_model_job_cycles(j.handle) + BUSY_LAG - 1;
       return 1;
     endfunction
 
