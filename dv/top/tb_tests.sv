@@ -10610,7 +10610,7 @@ package sk_tb_tests;
       tb_job  writers[$];
       longint spans[2];
       longint more;
-      int     count = 48;
+      int     count = 160;
       string  kind = stored ? "stored" : "stream";
       if (ZC_MAX < 384) begin
         tb_error("trace_rate runs on the product build");
@@ -10619,6 +10619,7 @@ package sk_tb_tests;
       void'($value$plusargs("jobs=%d", count));
       host.dring_size = count + 8;
       host.cring_size = count + 8;
+      sb.release_models = 1;
       host.init();
       load_table(0, "uniform", 1);
       source.gap_pct = 0;
@@ -10659,8 +10660,8 @@ package sk_tb_tests;
         spans[run] = last - first;
       end
       more = spans[0] > 0 ? (spans[1] - spans[0]) * 1000 / spans[0] : 0;
-      $display("TRACE_RATE %s jobs %0d: untraced %0d cycles, traced %0d cycles, %s%0d.%0d%% more, limit 10%%",
-               kind, count, spans[0], spans[1], more < 0 ? "-" : "", (more < 0 ? -more : more) / 10,
+      $display("TRACE_RATE %s jobs %0d: untraced %0d cycles, traced %0d cycles (%s%0d.%0d%%), limit +10%%",
+               kind, count, spans[0], spans[1], more < 0 ? "-" : "+", (more < 0 ? -more : more) / 10,
                (more < 0 ? -more : more) % 10);
       tb_check(spans[0] > 0 && spans[1] * 10 <= spans[0] * 11,
                $sformatf("%s jobs traced took %0d cycles, untraced %0d, limit %0d", kind, spans[1],
