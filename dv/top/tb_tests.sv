@@ -9393,6 +9393,19 @@ package sk_tb_tests;
       end
     endtask
 
+    // one counter read back to back, each read kept for the check
+    task poll_counter(int index, int reads);
+      for (int n = 0; n < reads; n++) begin
+        counter_read_t r;
+        host.read(COUNTER_REGS[index], r.value);
+        r.cycle = host.access_cycle;
+        r.since = counter_since;
+        r.index = index;
+        r.strays = -1;
+        counter_reads.push_back(r);
+      end
+    endtask
+
     // The cycles that BUSY_CYCLES counts for a job's decode: from t_s + 5 to
     // t_f + 4, because the count waits for the iteration caps
     function bit decode_span(tb_job j, output longint first, output longint last);
@@ -10475,6 +10488,9 @@ package sk_tb_tests;
       count_clear(cleared);
       mid_decode = cleared;
       read_counters(values, 0);
+
+      // BUSY_CYCLES read in every third cycle across decode starts and ends
+      poll_counter(C_BUSY, 1000);
       tb_check(values[C_JOB] < 3 && values[C_STRAY] == 0,
                $sformatf("JOB_COUNT %0d and STRAY_COUNT %0d just after count_clear", values[C_JOB],
                          values[C_STRAY]));
