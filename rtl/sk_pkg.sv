@@ -179,7 +179,7 @@ package sk_pkg;
   function automatic sb_code_t sb_quantize(input ch_t value, input sb_levels_t thresholds);
     sb_code_t code;
     mag_t magnitude;
-    magnitude = value[CH_W-1] ? mag_t'(-value) : mag_t'(value);
+    magnitude  = value[CH_W-1] ? mag_t'(-value) : mag_t'(value);
     code.index = '0;
     for (int i = 1; i < SB_LEVELS; i++) begin
       code.index += SB_INDEX_W'(magnitude >= thresholds[i]);
