@@ -10,7 +10,9 @@
 # fails and its log names the assertion by its instance path. An assertion of
 # a checker in CHECKERS that no row targets fails the run as well. Checkers in
 # OPTIONAL_CHECKERS may have rows without one for each assertion, and a row
-# that names an assertion of neither map fails before any copy is made.
+# that names an assertion of neither map fails before any copy is made. Both
+# maps hold the end of the instance path that the unit testbench and the top
+# level share, and a row matches it without its generate blocks.
 #
 # With --row the script only runs the given rows and writes each outcome to
 # build/checker_faults/ID.status, so that make can schedule rows as targets,
@@ -30,14 +32,15 @@ REPO = mutants.REPO
 TABLE = "dv/checker_faults.tsv"
 COLUMNS = ("id", "assertion", "file", "line", "old", "new", "test", "status")
 
-# Checker files and the instance path of their bound copy at the top level
+# Checkers that need a row for every assertion
 CHECKERS = {
     "rtl/out/sk_out_stage_chk.sv": "u_out_stage.u_chk",
+    "rtl/dec/sk_dec_stats_chk.sv": "u_stats_chk",
+    "rtl/front/sk_fe_cpl_writer_chk.sv": "u_cpl_writer.u_chk",
 }
 
-# Checkers whose rows are optional, by the end of their instance path that the
-# unit testbench and the top level share. A generate index in a row's path,
-# such as g_slot[1], is left out when the row is matched to its checker.
+# Checkers whose rows are optional. A generate index in a row's path, such as
+# g_slot[1], is left out when the row is matched to its checker.
 OPTIONAL_CHECKERS = {
     "rtl/dec/sk_dec_ctrl_chk.sv": "u_ctrl.u_chk",
     "rtl/dec/sk_dec_slot_chk.sv": "u_ctrl.g_slot.u_slot.u_chk",
@@ -67,33 +70,33 @@ def labels(path):
         return re.findall(r"^\s*(\w+)\s*:\s*\n?\s*assert\s+property", handle.read(), re.M)
 
 
-def untargeted(rows):
-    """Assertions of the checkers in CHECKERS that no row targets."""
-    targeted = {row["assertion"] for row in rows}
-    missing = []
-    for path, scope in CHECKERS.items():
-        missing += [f"{scope}.{label}" for label in labels(path)
-                    if f"{scope}.{label}" not in targeted]
-    return missing
-
-
-def foreign(rows):
-    """Rows whose assertion belongs to no checker of either map.
+def matches(assertion, name):
+    """True when a row's assertion is the named one of a checker map.
 
     A scope may sit below the instance that the run reports, as in a unit
     testbench (dut.u_chk) or the top level (u_dec_core.u_ctrl.u_chk). A
     generate block inside the checker, such as g_no_buffer[0], is left out.
     """
+    path = re.sub(r"\[\d+\]", "", assertion)
+    path = re.sub(r"\.g_\w+\.(?=\w+$)", ".", path)
+    return path == name or path.endswith("." + name)
+
+
+def untargeted(rows):
+    """Assertions of the checkers in CHECKERS that no row targets."""
+    missing = []
+    for path, scope in CHECKERS.items():
+        missing += [f"{scope}.{label}" for label in labels(path)
+                    if not any(matches(row["assertion"], f"{scope}.{label}") for row in rows)]
+    return missing
+
+
+def foreign(rows):
+    """Rows whose assertion belongs to no checker of either map."""
     known = [f"{scope}.{label}"
              for path, scope in {**CHECKERS, **OPTIONAL_CHECKERS}.items()
              for label in labels(path)]
-
-    def listed(assertion):
-        path = re.sub(r"\[\d+\]", "", assertion)
-        path = re.sub(r"\.g_\w+\.(?=\w+$)", ".", path)
-        return any(path == name or path.endswith("." + name) for name in known)
-
-    return [row for row in rows if not listed(row["assertion"])]
+    return [row for row in rows if not any(matches(row["assertion"], name) for name in known)]
 
 
 # -----------------------------------------------------------------------------
