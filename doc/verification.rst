@@ -566,7 +566,7 @@ only (``a_read_committed``).
 11. Mutants
 ===========
 
-``make mutants`` applies the 103 one-line faults of ``dv/mutants.tsv`` to
+``make mutants`` applies the 111 one-line faults of ``dv/mutants.tsv`` to
 copies of the tree and runs the test named for each. Every row, and the
 equivalence proof of every row proved equivalent, is a make target of its
 own, so ``make -j`` runs them side by side, each in one job slot. The first
@@ -607,9 +607,9 @@ STATUS.idle with jobs in flight. The top level, the RAM wrappers and the
 interfaces hold few lines with an operator to fault, and the draw put none of
 its rows there. The 30 rows and their results are listed below.
 
-=====  ===========================  ========  ================  ====================
+=====  ===========================  ========  ================  ======================
 Row    Line                         Class     Operator          Result
-=====  ===========================  ========  ================  ====================
+=====  ===========================  ========  ================  ======================
 m73    sk_app_banks.sv:186          control   invert-condition  killed
 m74    sk_dec_slot.sv:141           control   invert-condition  killed, new stimulus
 m75    sk_layer_sched.sv:613        control   drop-term         waived
@@ -617,30 +617,30 @@ m76    sk_layer_sched.sv:639        control   drop-term         killed
 m77    sk_axi_arbiter.sv:180        control   constant          killed, new case
 m78    sk_axi_arbiter.sv:224        control   drop-term         killed
 m79    sk_axi_arbiter.sv:250        control   stuck-at-0        proved equivalent
-m80    sk_fe_cpl_writer.sv:98       control   swap-and-or       killed
-m81    sk_fe_matcher.sv:149         control   invert-condition  killed
+m80    sk_fe_cpl_writer.sv:323      control   swap-and-or       killed
+m81    sk_fe_matcher.sv:165         control   invert-condition  killed
 m82    sk_ofs_loader.sv:104         control   drop-term         killed
 m83    sk_ofs_loader.sv:115         control   drop-term         killed
 m84    sk_ofs_loader.sv:235         control   constant          killed
-m85    sk_harq_dma.sv:318           control   swap-and-or       killed
-m86    sk_harq_dma.sv:553           control   comparison        killed
-m87    sk_out_stage.sv:132          control   swap-and-or       proved equivalent
-m88    sk_dec_ctrl.sv:146           datapath  comparison        killed
+m85    sk_harq_dma.sv:328           control   swap-and-or       killed
+m86    sk_harq_dma.sv:587           control   comparison        killed
+m87    sk_out_stage.sv:133          control   swap-and-or       proved equivalent
+m88    sk_dec_ctrl.sv:154           datapath  comparison        killed
 m89    sk_dec_slot.sv:93            datapath  drop-term         proved equivalent
 m90    sk_layer_sched.sv:515        datapath  invert-condition  killed
 m91    sk_ofs_banks.sv:148          datapath  drop-term         killed
-m92    sk_fe_cpl_writer.sv:128      datapath  swap-and-or       killed
+m92    sk_fe_cpl_writer.sv:128      datapath  swap-and-or       killed, left the table
 m93    sk_harq_app.sv:130           datapath  constant          killed
 m94    sk_harq_cov.sv:124           datapath  stuck-at-0        killed
-m95    sk_harq_dma.sv:298           datapath  comparison        killed
-m96    sk_harq_dma.sv:299           datapath  stuck-at-0        killed
-m97    sk_harq_rd.sv:63             datapath  drop-term         killed
-m98    sk_rate_recovery.sv:219      datapath  drop-term         killed
+m95    sk_harq_dma.sv:308           datapath  comparison        killed
+m96    sk_harq_dma.sv:309           datapath  stuck-at-0        killed
+m97    sk_harq_rd.sv:64             datapath  drop-term         killed
+m98    sk_rate_recovery.sv:279      datapath  drop-term         killed
 m99    sk_rr_corner.sv:211          datapath  drop-term         killed
-m100   sk_rr_gather.sv:126          datapath  drop-term         killed
-m101   sk_rr_gather.sv:364          datapath  drop-term         killed
+m100   sk_rr_gather.sv:133          datapath  drop-term         killed
+m101   sk_rr_gather.sv:378          datapath  drop-term         killed
 m102   sk_tb_check.sv:169           datapath  comparison        killed
-=====  ===========================  ========  ================  ====================
+=====  ===========================  ========  ================  ======================
 
 Six of these rows survived their first run. Each was closed by a new check
 or a proof, or waived, as the following table gives.
@@ -684,7 +684,7 @@ row whose reason begins with "equivalent" and that has its own eqy script or
 SymbiYosys miter in ``formal/mutants/`` is proved equivalent, and
 ``make mutants`` runs its proof through ``formal/mutants/run.sh``. Every
 other listed row is a waiver, and at most two are allowed, so a third
-survivor without a proof fails the target. Of the 105 rows, 98 are killed,
+survivor without a proof fails the target. Of the 111 rows, 104 are killed,
 six are proved equivalent (m16, m58, m79, m87, m89 and m104) and one is
 waived (m75).
 
@@ -713,6 +713,14 @@ Rows m08 and m61 left the table because stored jobs changed their lines (the
 packet matcher's idle test now follows the stray-packet branch, and the
 descriptor check's field rule takes qm and e through the stored job's mode
 check).
+
+Rows m112 to m119 were drawn the same way over the lines that the convergence
+trace and decode counters added or changed and committed before any run. All
+eight are killed, as section 21.7 gives. Row m92 left the table because the
+record writer now counts record responses apart from trace responses, so its
+line is gone. The rows whose lines the feature moved were run again on their
+new lines and gave their earlier results. The tables of this section and of
+section 20.7 give every row's line as it now stands.
 
 12. Gate-Level Simulation
 =========================
@@ -2533,7 +2541,7 @@ unchanged.
 =====  ===================================  ==============================  =========================  ======
 Row    Assertion                            Fault line                      Test                       Result
 =====  ===================================  ==============================  =========================  ======
-c29    a_stored_new_data_checked            sk_fe_desc_check.sv:155         unit front_end             fired
+c29    a_stored_new_data_checked            sk_fe_desc_check.sv:159         unit front_end             fired
 c30    a_stored_new_data_invalid            sk_fe_matcher.sv:161            unit front_end             fired
 c31    a_stored_not_ended_at_ingest         sk_fe_matcher.sv:161            unit front_end             fired
 c32    a_stored_takes_no_packet             sk_fe_matcher.sv:162            unit front_end             fired
@@ -2555,11 +2563,11 @@ c47    a_no_buffer_cause                    sk_harq_dma.sv:653              unit
 c48    a_stored_decoded_clean               sk_harq_dma.sv:733              unit harq_dma              fired
 c49    a_stored_walk_values                 sk_rate_recovery.sv:381         stored_compare 1           fired
 c50    a_no_buffer_flags                    sk_harq_dma.sv:733              final_header_error 1       fired
-c51    a_no_buffer_no_start                 sk_dec_ctrl.sv:155              unit dec_core              fired
-c52    a_no_buffer_no_claim                 sk_dec_ctrl.sv:137              unit dec_core              fired
-c53    a_no_buffer_no_wait                  sk_dec_ctrl.sv:137              unit dec_core              fired
-c54    a_no_buffer_out                      sk_dec_ctrl.sv:205              unit dec_core              fired
-c55    a_no_buffer_no_packet                sk_out_stage.sv:326             unit out_stage             fired
+c51    a_no_buffer_no_start                 sk_dec_ctrl.sv:161              unit dec_core              fired
+c52    a_no_buffer_no_claim                 sk_dec_ctrl.sv:143              unit dec_core              fired
+c53    a_no_buffer_no_wait                  sk_dec_ctrl.sv:143              unit dec_core              fired
+c54    a_no_buffer_out                      sk_dec_ctrl.sv:211              unit dec_core              fired
+c55    a_no_buffer_no_packet                sk_out_stage.sv:380             unit out_stage             fired
 c56    a_tb_not_decoded_incomplete          sk_tb_check.sv:172              unit out_stage             fired
 =====  ===================================  ==============================  =========================  ======
 
@@ -2963,52 +2971,153 @@ count_clear_busy                  a count_clear comes in a cycle that BUSY_CYCLE
 21.6 Checker assertions
 -----------------------
 
-The checkers of the statistics unit, the output stage and the front end gain
-the assertions below, which every test runs. Each gets one row of the checker
-fault table, whose fault is listed beside it and whose test must fire it under
-``make checker-faults``. The rows take their line numbers when the RTL lands.
+The feature added assertions to the bound checkers of the statistics unit,
+the decode control, the output stage, the record writer and the front end,
+which every test runs. Each assertion has one planted fault, rows c61 to c104
+of the checker fault table (``dv/checker_faults.tsv``), run by
+``make checker-faults`` in the named test on a copy of the tree. A row passes
+when its run fails and the log names the row's assertion. All 44 rows fired,
+and with them every one of the 104 rows of the table fires. The rows are
+listed below. Each assertion is named by its path below the checker's
+instance, as the table gives it.
 
-======================================  ================  ==================================  ==============
-Holds when                              Checker           Planted fault                       Test
-======================================  ================  ==================================  ==============
-each side's unsat and flips sums stay   statistics unit   a flip sum that adds the parity     unit dec_core
-within 46 and 316 times LANES/2, and                      tree as well
-the word fields within the job's
-bounds
-no slot write outside a decode          statistics unit   a slot write enable not gated by    unit dec_core
-                                                          the decode
-trace_done once per decoded job side    statistics unit   trace_done at every row end         unit dec_core
-NOT_CONFIRMED is 0 exactly when the     output stage      a last-word index one too high      unit out_stage
-last word is 0, on DECODED jobs with
-et_layer 0 or et_enable 0
-a slot is read only when settled        output stage      a hand-on that ignores the settled  unit out_stage
-                                                          flag
-words past iters are 0, and all words   output stage      the words past iters passed on      unit out_stage
-0 unless DECODED
-no write to a settled slot              output stage      the settled flag not cleared at     unit out_stage
-                                                          the claim
-a trace burst at trace_addr, awlen 3,   front end         awaddr taken from the record's      unit front_end
-aligned                                                   ring slot
-a traced record only after its trace's  front end         a record that does not wait for     unit front_end
-write response                                            the trace response
-no trace for an INVALID job             front end         the INVALID code left out of the    unit front_end
-                                                          trace condition
-no trace after a record write error     front end         the halt left out of the trace      unit front_end
-                                                          issue
-records in job order                    front end         a record issued from any job whose  unit front_end
-                                                          trace has its response
-at most four record writes and four     front end         a trace limit of five               unit front_end
-traces outstanding
-======================================  ================  ==================================  ==============
+=====  ============================  ===============  ==================================================  ==================
+Row    Assertion                     Checker          Planted fault                                       Test
+=====  ============================  ===============  ==================================================  ==================
+c61    a_trace_settled               output stage     a decoded job handed on without waiting for its     unit out_stage
+                                                      settled slot
+c62    a_trace_masked                output stage     the word after the last iteration passed on as      unit out_stage
+                                                      well
+c63    a_trace_not_confirmed         output stage     every trace word written into the slot of           unit out_stage
+                                                      hard-decision buffer 0
+c64    a_trace_write_open            output stage     trace_done one cycle early in the statistics        back_to_back 3
+                                                      unit, so the last word meets a settled slot
+c65    a_trace_index                 output stage     a package with TRACE_WORDS of 31                    pair_early_first 1
+c66    a_lane_mask_prefix            statistics unit  a half job's lane mask taken from the top lane of   unit dec_core
+                                                      each side down
+c67    a_lane_mask_count             statistics unit  a full job's lane mask one lane wider than Zc       unit dec_core
+c68    g_side[0].a_acc_bound         statistics unit  the unsat sum never restarted, so it runs on        unit dec_core
+                                                      across iterations and decodes
+c69    g_side[0].a_word_bound        statistics unit  the sums restarted when a side opens but not at a   unit dec_core
+                                                      new iteration
+c70    g_side[0].a_word_value        statistics unit  the flip sum never adds the flips of a row          unit dec_core
+c71    a_word_cycle                  statistics unit  the upper slot written for a full job as well       unit dec_core
+c72    a_word_index                  statistics unit  the word of iteration i written at index i          unit dec_core
+c73    a_write_in_decode             statistics unit  trace_done five cycles late, after the decode has   unit dec_core
+                                                      ended
+c74    a_write_buffer                statistics unit  every slot write aimed at hard-decision buffer 0    unit dec_core
+c75    a_start_quiet                 statistics unit  the decode control leaves out its drain state at    unit dec_core
+                                                      the end of a decode
+c76    a_done_cycle                  statistics unit  trace_done one cycle early                          unit dec_core
+c77    a_done_once                   statistics unit  trace_done in two cycles in a row                   unit dec_core
+c78    a_done_with_word              statistics unit  trace_done one cycle late                           unit dec_core
+c79    a_done_before_start           statistics unit  trace_done never given                              unit dec_core
+c80    a_busy_on_claim               decode control   decode_busy never set                               unit dec_core
+c81    a_busy_opens_on_claim         decode control   the busy window opened by a skipped decode as       unit dec_core
+                                                      well
+c82    a_busy_closes_after_finish    decode control   the busy window closed one cycle early              unit dec_core
+c83    a_busy_length                 decode control   the busy window opened at the decode start instead  unit dec_core
+                                                      of the claim
+c84    a_trace_expected              record writer    a trace still issued in the cycle of a record       unit front_end
+                                                      write error's response
+c85    a_trace_burst                 record writer    awlen 2 for a trace burst                           unit front_end
+c86    a_trace_address               record writer    the trace area taken from sb_addr                   unit front_end
+c87    a_trace_data                  record writer    every trace beat after the first sent with the      unit front_end
+                                                      words of the beat before
+c88    a_record_expected             record writer    a record issued from an empty queue                 unit front_end
+c89    a_record_after_trace          record writer    a traced job's record issued without waiting for    unit front_end
+                                                      its trace response
+c90    a_record_order                record writer    trace_error never set in a record                   unit front_end
+c91    a_records_open                record writer    the count of open record writes never lowered by    unit front_end
+                                                      a response
+c92    a_traces_open                 record writer    the count of open trace writes never lowered by a   unit front_end
+                                                      response
+c93    a_queue_bound                 record writer    a fifth job taken into the queue                    unit front_end
+c94    a_data_after_address          record writer    the AXI arbiter's write data always taken from the  unit front_end
+                                                      record writer's port
+c95    a_response_expected           record writer    every write response routed to the record writer    unit front_end
+                                                      by the AXI arbiter
+c96    a_record_written              record writer    a record counted as written on an error response    unit front_end
+c97    a_record_fields               record writer    the counted record's iterations read at the write   unit front_end
+                                                      end of the writer's record list
+c98    a_cpl_error                   record writer    every record response taken as a record write       unit front_end
+                                                      error
+c99    a_release_bound               record writer    a descriptor entry given back on every write        unit front_end
+                                                      response, trace responses included
+c100   a_clear_idle                  record writer    the completion ring cleared by every CRING_HEAD     unit front_end
+                                                      write, as if CRING_SIZE were written
+c101   a_untraced_at_once            record writer    an untraced job taken into an empty queue no        unit front_end
+                                                      longer starts its record at once
+c102   a_queued_on_room              record writer    room in the queue for three jobs only               unit front_end
+c103   a_trace_area_rule             front end        the trace_addr rule reading bits 5:0 only, so a     unit front_end
+                                                      64-byte aligned area passes
+c104   g_counter[8].a_counter_step   front end        BUSY_CYCLES not cleared by count_clear              unit front_end
+=====  ============================  ===============  ==================================================  ==================
+
+Two caveats apply. ``a_trace_index`` can fire only with a package whose
+TRACE_WORDS is below 32, because with the shipped package the 5-bit index
+always fits. Row c65 plants exactly that in the package and runs a top-level
+test. Rows c94 and c95 plant their faults in the AXI arbiter, because the
+record writer's data and response assertions watch signals that the arbiter
+drives.
+
+Several rows plant their fault in the unit that feeds the checker. The lane
+masks of c66 and c67 and the skipped drain of c75 are faults of the decode
+control, which drives the statistics unit. Row c64 plants the fault of c76,
+and the top-level test sees the early trace_done at the output stage as a
+write into a slot that has already settled.
 
 21.7 Mutants
 ------------
 
-About eight rows are drawn over the lines of the shipped RTL that the feature
-adds or changes, with ``scripts/mutants.py draw`` and ``--since`` at the last
-commit before it, and committed to ``dv/mutants.tsv`` before any of them runs
-(section 11). They are rows m112 to m119, and their table is added here with
-their runs.
+Rows m112 to m119 of ``dv/mutants.tsv`` were drawn over the lines of the
+shipped RTL that the feature added or changed, with ``scripts/mutants.py
+draw`` and ``--since`` at the last commit before it, and committed before any
+run (section 11). The draw put four rows in the record writer, two in the
+register block, one in the statistics unit and one in the descriptor check,
+four in control logic and four in the data path. Each row runs the unit test
+of its unit. The rows and their results are listed below.
+
+=====  ===========================  ========  ================  ==============  ======
+Row    Line                         Class     Operator          Test            Result
+=====  ===========================  ========  ================  ==============  ======
+m112   sk_fe_cpl_writer.sv:246      control   invert-condition  unit front_end  killed
+m113   sk_fe_cpl_writer.sv:315      control   drop-term         unit front_end  killed
+m114   sk_fe_regs.sv:356            control   invert-condition  unit front_end  killed
+m115   sk_fe_regs.sv:378            control   constant          unit front_end  killed
+m116   sk_dec_stats.sv:152          datapath  invert-condition  unit dec_core   killed
+m117   sk_fe_cpl_writer.sv:162      datapath  invert-condition  unit front_end  killed
+m118   sk_fe_cpl_writer.sv:220      datapath  constant          unit front_end  killed
+m119   sk_fe_desc_check.sv:161      datapath  drop-term         unit front_end  killed
+=====  ===========================  ========  ================  ==============  ======
+
+All eight rows are killed. The fault of each row, in short, and the check
+that killed it are listed below.
+
+=====  ==================================================  ==========================================
+Row    Fault (old text, new text)                          Killed by
+=====  ==================================================  ==========================================
+m112   ``if (axi.wlast)`` inverted, so the record          the cycle watchdog of the front-end
+       writer's W phase ends on the wrong beat and the     testbench
+       writer stalls
+m113   ``info_rd <= info_rd + 1'b1`` becomes               ``a_record_fields``
+       ``info_rd <= info_rd``, so a counted record takes
+       the status and iterations of another job
+m114   ``if (clear)`` inverted in the counter step, so     ``a_counter_step``
+       the counters restart in every cycle but that of
+       count_clear
+m115   the step of ET_COUNT ``DATA_W'(1)`` becomes         ``a_counter_step``
+       ``DATA_W'(2)``
+m116   ``if (word_sides != SIDES_NONE)`` inverted, so the  ``a_word_value``
+       slot word's buffer, index and value load only
+       when no word is written
+m117   ``if (enqueue && in_traced)`` inverted, so a        the testbench's trace-address check, with
+       traced job's trace area and words are not stored    ``a_trace_address`` and ``a_trace_burst``
+m118   trace ``awaddr`` low bits ``TRACE_ALIGN_W'(0)``     the testbench's trace-address check, with
+       become ``TRACE_ALIGN_W'(1)``                        ``a_trace_address`` and ``a_trace_burst``
+m119   ``levels_ok`` dropped from ``fields_ok``, so        ``a_unmarked_base_rules`` and
+       invalid 4-bit levels pass the descriptor check      ``a_sb_levels_rule``
+=====  ==================================================  ==========================================
 
 21.8 Design review findings
 ---------------------------
