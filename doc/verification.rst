@@ -1942,12 +1942,15 @@ bin it was built for.
 18.5 Results
 ------------
 
+The figures of this section were measured before the trace draws were added
+to the regression. The regression now draws traces (section 21.4).
+
 The ten walk runs of ``make test`` pass and hit every one of the 235 bins,
 each at least three times, and the two runs with ``+walk=0`` pass. Seeds 1
 and 11 also pass in the Verilator build of the coverage target, with the same
-records, cycles, cover lines and bins. The runs are listed below as measured on this tree, two at a time in the
-simulator on a machine that other runs shared. The bin columns count the bins
-that each run hit on its own.
+records, cycles, cover lines and bins. The runs are listed below as measured
+then, two at a time in the simulator on a machine that other runs shared. The
+bin columns count the bins that each run hit on its own.
 
 =====  =======  ========  =======  =========  ========  ==========  ==========
 Seed   Build    Mode      Records  Cycles     Job bins  Event bins  Wall time
@@ -2409,6 +2412,9 @@ bank right ahead of it would pair with it. A NO_BUFFER target gets a writer of
 the other format, other levels or a planted read error on a usable header. The
 option ``+stored=0`` builds the stream job of each bin instead, for a tree
 whose block does not yet take stored jobs.
+
+The figures of this section were measured before the trace draws were added
+to the regression. The regression now draws traces (section 21.4).
 
 A NO_BUFFER job has no decode of its own, so a backward time load or a load
 into the bank in use can meet it only while an earlier decode runs on. After
