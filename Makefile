@@ -396,8 +396,10 @@ soak: $(SOAK_RESULTS)
 	done; \
 	bins=$$(cat $(SOAK_RESULTS:result=sim.log) | awk -v tag=$(SOAK_COVER_TAG) \
 	  '$$1 == tag && NF == 3 {hits[$$2] += $$3} \
-	  END {for (b in hits) {kind = b ~ /^xfe_/ ? "event" : "job"; all[kind]++; if (hits[b] > 0) hit[kind]++} \
-	  printf "job bins %d of %d, event bins %d of %d", hit["job"], all["job"], hit["event"], all["event"]}'); \
+	  END {for (b in hits) {kind = b ~ /^xfe_/ ? "event" : b ~ /^xft_/ ? "trace" : "job"; all[kind]++; \
+	  if (hits[b] > 0) hit[kind]++} \
+	  printf "job bins %d of %d, event bins %d of %d, trace bins %d of %d", hit["job"], all["job"], \
+	  hit["event"], all["event"], hit["trace"], all["trace"]}'); \
 	mode="$(if $(filter 0,$(SOAK_WALK)),independent draws,walk)"; \
 	echo "soak: $$passed passed, $$failed failed of $(words $(SOAK_SEEDS)) seeds, $(SOAK_JOBS) jobs each, $$mode reached $$bins"; \
 	[[ $$failed == 0 ]]
