@@ -493,6 +493,7 @@ and the RTL were written.
        is full. Without traced jobs every hand-off, packet and decode start
        keeps its cycle (Interface Specification, section 7).
      - top-level tests trace_slow_response (a traced job followed by untraced
-       jobs while its trace response is slow) and trace_rate (back-to-back
-       smallest jobs, every job traced, within 10% of the cycles of the same
-       run untraced, for stream and for stored jobs, product build)
+       jobs while its trace response is slow), trace_rate and
+       trace_rate_stored (back-to-back smallest stream or stored jobs, every
+       job traced, within 10% of the cycles of the same run untraced, product
+       build)
