@@ -9,16 +9,20 @@ size and DRAM traffic, at 4 bits a position as codes of a level table that the
 descriptor carries. Codeblocks marked as parts of a transport block stream only
 their share of its payload, and the transport-block CRC is checked across
 them. Every decode ends on a cycle given in advance by a published formula,
-also when a descriptor lets it stop after any row of its schedule.
+also when a descriptor lets it stop after any row of its schedule. On request
+a job also writes a convergence trace of its decode to DRAM, and block
+counters sum decodes, iterations, terminations, CRC failures, skips, caps and
+decoder busy cycles over all jobs.
 
 ## Block diagram
 
 ```
              APB4                          LLR stream (256 bit)
               |                                 |
-   +----------v---------------------------------v-----------+
-   | job front end: registers, descriptor ring, packet       |
-   | matching, completion ring, interrupt, offset loader     |
+   +----------v---------------------------------v------------+
+   | job front end: registers and counters, descriptor ring, |
+   | packet matching, completion ring with trace queue,      |
+   | interrupt, offset loader                                |
    +-----+---------------------------------------------------+
          | job + beats
    +-----v-----------+   cbuf    +------------------------+
@@ -28,17 +32,19 @@ also when a descriptor lets it stop after any row of its schedule.
    +-----------------+           +-----------+------------+
                                              | APP columns, job
    +-----------------------------------------v------------+
-   | decoder core: 4 APP half banks, layer scheduler with  |
-   | column scoreboard, cyclic shifter, 384-lane check-    |<-- offset banks
-   | node array, C2V and offset side stores, termination   |<-- deadline scheduler
-   +-----------------------------------------+------------+    and time base
-                                             | hard decisions, job
+   | decoder core: 4 APP half banks, layer scheduler with |
+   | column scoreboard, cyclic shifter, 384-lane check-   |<-- offset banks
+   | node array with own-lane count trees, C2V and offset |<-- deadline scheduler
+   | side stores, termination, trace statistics           |    and time base
+   +-----------------------------------------+------------+
+                                             | hard decisions, trace words, job
    +-----------------------------------------v------------+
-   | output stage: 2 split hard-decision buffers, CRC,     |--> hard-decision
-   | 64-bit stream, TB check with 4 contexts and TB CRC    |    stream (64 bit)
-   +-------------------------------------------------------+
+   | output stage: 2 split hard-decision buffers with     |--> hard-decision
+   | trace slots, CRC, 64-bit stream, TB check with 4     |    stream (64 bit)
+   | contexts and TB CRC                                  |
+   +------------------------------------------------------+
    AXI4 arbiter (256-bit data, 40-bit address): descriptors, offsets,
-   soft buffers, completion records
+   soft buffers, completion records and traces
 ```
 
 ## Features
@@ -107,6 +113,20 @@ also when a descriptor lets it stop after any row of its schedule.
   writer's decode exactly, given a deadline that leaves the same cap; in the
   4-bit format it decodes the stored levels
   (Interface Specification, section 19).
+- Convergence trace: a descriptor with the bit trace set gets, before its
+  record, 128 bytes at its own trace_addr with one word per iteration: the
+  number of (row, lane) pairs with odd parity and the number of (edge, lane)
+  sign flips, the two quantities behind the termination test, over the job's
+  own lanes. The record writer keeps a queue of four handed-on jobs, so a
+  slow trace response holds later records only, and holds packets and decode
+  starts only when the queue is full. Jobs without the bit run, write and
+  report exactly as before (Interface Specification, section 20, and
+  Numerics Specification, section 7).
+- Decode counters: DECODE_COUNT, ITER_COUNT, ET_COUNT, CRC_FAIL_COUNT,
+  SKIP_COUNT and CAPPED_COUNT count at each record's write response, and
+  BUSY_CYCLES counts the decoder's busy cycles live, T(bg, R, k, b) for every
+  decode start that decodes. CTRL.count_clear zeroes them together with
+  STRAY_COUNT and JOB_COUNT (Interface Specification, sections 4.3 and 20.5).
 - Pair decoding: two adjacent codeblocks with Zc up to half the lanes (192 in
   the product build) and the same graph, Zc, row count and offset bank decode
   at once, one in each lane half, each finishing exactly at its own
@@ -133,8 +153,9 @@ make lint mutants coverage formal checker-faults test elab
 ```
 
 `.ci/run` installs what the checks use and runs that command. On a clean
-clone of this tree with an empty HOME it passed in 29 minutes (1,757 s) on
-eight cores, alone on the machine. Every mutant row, proof of a row and
+clone of this tree with an empty HOME it passed in 38 minutes (2,309 s) on
+eight cores, with a layout run on three threads beside it, against the
+half-hour aim. It has not been timed alone on this tree. Every mutant row, proof of a row and
 checker-fault row is a make target of its own, so they run beside the tests.
 `make model`, `make synth`, `make pnr`, `make gatesim` and `make accuracy` run
 outside CI. The targets and the tools behind them are
@@ -148,8 +169,8 @@ listed in tools/README.rst.
 | model | Murphi models of the soft-buffer protocol and the layer pipeline |
 | coverage | line and branch coverage of the Verilator builds of every test, gate 90% |
 | formal | proofs of the APP half banks and offset banks, soft-buffer order, deinterleave stores, column scoreboard, AXI arbiter, output stage, C2V store write buffer and the decode slot's stop rules |
-| mutants | 104 one-line faults on copies of the RTL, each against the test that should catch it, and the proofs of the rows proved equivalent |
-| checker-faults | 60 planted faults, one per output-stage and stored-job checker assertion and more, each of which must make its assertion fire |
+| mutants | 111 one-line faults on copies of the RTL, each against the test that should catch it, and the proofs of the rows proved equivalent |
+| checker-faults | 104 planted faults, one per output-stage, statistics-unit, record-writer and stored-job checker assertion and more, each of which must make its assertion fire |
 | soak | the cross-feature regression on 50 seeds of 300 jobs, outside CI |
 | accuracy | gap of the bit-true model to the floating-point model at 10% BLER, and the mean decode cycles of both termination modes |
 | synth | synthesis and timing of the 384-lane product build |
@@ -200,12 +221,32 @@ read address path. A header written by the host with a covered column past the
 graph's last gave more active rows than the graph has and a decode far past
 its published time. That fault dates from release 1.0 and hit stream
 retransmissions too. The DMA now limits R to the graph's row count (Numerics
-Specification, section 3.7). Each figure below was measured on this tree.
+Specification, section 3.7).
+
+The convergence trace and the decode counters came next (Interface
+Specification, section 20, Numerics Specification, section 7, and Decode
+timing, section 10). Four pipelined adder trees beside the check-node lanes
+count each side's flips and odd row parities over the job's own lanes, a
+statistics unit in the decoder core writes the running word of the iteration
+into the job's trace slot Λ = 5 cycles after each row's last write, and the
+output stage hands the words on with the job. The record writer keeps a queue
+of four jobs, writes each trace as one 4-beat burst and the record only after
+the trace's write response. D, P, T_START, T_TAIL and W are unchanged. The
+busy-cycle counter runs five cycles behind the decode, because whether a
+decode start decodes is known only with its caps, and still adds exactly
+T(bg, R, k, b) per decode start. The feature's tests found no fault in the
+RTL.
+
+The figures below were measured on this tree. make synth, make pnr, make
+gatesim and make accuracy ran on commit dbca0ae, whose RTL differs from this
+tree's only by one whitespace line of the package; the model and testbench
+changes after it do not enter those runs, except make accuracy, which was run
+again on this tree.
 
 ## Measured results
 
 Each figure names the make target that measured it. The layout runs the whole
-32-lane build in one piece (378,424 cells after synthesis) from the same
+32-lane build in one piece (406,776 cells after synthesis) from the same
 config.mk and SDC, and make synth times the full 384-lane build.
 
 | quantity | target | measured | measured by |
@@ -217,10 +258,16 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | the same with 4-bit soft buffers, retransmissions from the third job on | at most T + 64 | T + 8 (2,916) | make test (throughput_sb4, 384-lane build) |
 | the same with back-to-back stored jobs on buffers that earlier retransmissions wrote, byte format | at most T + 64 | T + 8 (2,916) | make test (throughput_stored, 384-lane build) |
 | the same with stored jobs on 4-bit buffers | at most T + 64 | T + 8 (2,916) | make test (throughput_stored_sb4, 384-lane build) |
+| the same with every job traced | at most T + 64 | T + 8 (2,916) | make test (throughput_trace, 384-lane build) |
+| the same with back-to-back stored jobs, every job traced | at most T + 64 | T + 8 (2,916) | make test (throughput_stored_trace, 384-lane build) |
 | pair completion spacing, back-to-back BG1 pairs at Zc 192, 8 iterations | at most T + 64 (T = 2,908) | T + 9 (2,917), every job after the first paired | make test (pair_throughput, 384-lane build) |
 | pair completion spacing at Zc 16 | at most T + 64 | T + 9 (2,917) | make test (pair_throughput, layout build) |
 | pair completion spacing at Zc 192 with the jobs marked as one transport block | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_tb, 384-lane build) |
 | pair completion spacing at Zc 192 with 4-bit soft buffers | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_sb4, 384-lane build) |
+| pair completion spacing at Zc 192 with every job traced | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_trace, 384-lane build) |
+| 160 back-to-back smallest stream jobs (BG2, Zc 2, R 4, one iteration), every job traced, against the same run untraced, default memory latency | within 10% of the untraced cycles | 75,256 against 73,939 cycles (+1.7%) | make test (trace_rate, 384-lane build) |
+| the same with 160 stored jobs | within 10% of the untraced cycles | 34,558 against 34,046 cycles (+1.5%) | make test (trace_rate_stored, 384-lane build) |
+| traces of every traced job against the bit-true model, and the nine counters against the records at every idle test end | every byte and counter equal | equal in every run of make test (28 directed trace and counter runs, 12 cross-feature runs drawing traces on about half the jobs) | make test |
 | decode finish cycle against the formula | zero deviation | zero deviation on every job of the regression, paired or not, every lifting size on the 384-lane build | make test (top-level and dec_core tests, all_zc) |
 | finish cycle with layer-level termination against t_s + T(bg, R, k, b) and the published W table | zero deviation | zero deviation on every job of the et_layer tests, stops after every position of R = 4 and after positions 0 and R - 1 of R = 46 (BG1) and 42 (BG2), in pairs, and on every lifting size of the 384-lane build | make test (et_layer and dec_core tests, all_zc_layer) |
 | mean decode cycles at 10% BLER with early termination, min_iter 1, cap 8, T = 908 without termination | a measurement, no target | 671.2 with iteration-level termination (et_layer 0), 619.4 with layer-level termination (et_layer 1), BG2, Zc 16, R 9, Es/N0 3.21 dB, 2,000 codeblocks a point | make accuracy |
@@ -228,22 +275,24 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | gap to the floating-point weighted model at 10% BLER, uniform weight 0.75 and offset 0 | at most 0.3 dB | 0.09 dB (same conditions) | make accuracy |
 | gap to the floating-point model with unquantized combining at 10% BLER of the second decode (rv 0, then rv 2 with new noise), 4-bit buffers with the recommended table | at most 0.3 dB | 0.10 dB (byte-format buffers 0.07 dB at the same point) | make accuracy |
 | one check-node lane of the product build at 2,500 ps, slow corner | no negative setup slack | +935.8 ps worst setup slack with the SDC's port delays, 660 cells | make synth TOP=sk_cnu_lane |
-| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +232.3 ps worst setup slack, 0 total negative slack, 566,027 cells (102,425 registers) | make synth |
-| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | 443,108 of 443,108 nets routed, 0 DRC violations, setup +67.5 ps (WC) and +825.9 ps (BC), hold +35.3 ps (WC) and +10.2 ps (BC) | make pnr |
-| routed netlist against the RTL | equivalent | equivalent, in 908 s | make pnr |
+| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +253.2 ps worst setup slack, 0 total negative slack, 602,145 cells (113,341 registers) | make synth |
+| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | not met: 496,962 of 496,962 nets routed, 0 DRC violations, setup -24.5 ps (WC, total -25.0 ps) and +774.9 ps (BC), hold +37.0 ps (WC) and +10.4 ps (BC); see Known issues | make pnr |
+| routed netlist against the RTL | equivalent | equivalent, in 1,501 s (run with make pnr's own commands after its sign-off step failed on the setup slack) | make pnr |
 | synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 348 checks, every control output known | make gatesim |
-| line and branch coverage of rtl/ | at least 90% | 99.0% of lines (2,742 of 2,770), 99.3% of branches (872 of 878), layout-build runs | make coverage |
-| mutants killed | 104 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 8 over the 4-bit storage lines, 8 over the layer-termination lines, 30 over the whole shipped RTL with all five features in, 8 over the stored-buffer lines and 1 over the two DMA fixes of its tests, 7 gone with their lines or not built), each killed or proved equivalent, at most 2 waived | 97 killed, 6 proved equivalent (m16 by eqy, m58, m79, m87, m89 and m104 by SymbiYosys miters), 1 waived (m75) | make mutants |
-| checker assertions seen to fire on a planted fault | every output-stage assertion, every stored-job assertion, and every other row of the table | 60 of 60 fired (22 output stage, 6 on the decode control, decode slot and soft-buffer DMA checkers, 28 on the stored-job assertions of five checkers, 4 on the write-after-read tests) | make checker-faults |
-| cross-feature regression, bins of its job cross and of status against each error event | every run passes, every required bin hit | 12 of 12 runs pass (10 walking the bins, 2 drawing every choice independently), 409 of 409 bins hit (360 job bins with stored jobs in the cross, 49 event bins) | make test (xfeat_random) |
-| cross-feature regression, 50 seeds of 300 jobs, every choice drawn independently | every seed passes | 50 of 50 seeds passed, 18,300 records; independent draws reached 360 of 360 job bins and 49 of 49 event bins, stored jobs and NO_BUFFER included | make soak |
+| line and branch coverage of rtl/ | at least 90% | 99.0% of lines (3,006 of 3,035), 99.3% of branches (959 of 966), layout-build runs | make coverage |
+| mutants killed | 111 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 8 over the 4-bit storage lines, 8 over the layer-termination lines, 30 over the whole shipped RTL with all five features in, 8 over the stored-buffer lines and 1 over the two DMA fixes of its tests, 8 over the trace and counter lines, 8 gone with their lines or not built), each killed or proved equivalent, at most 2 waived | 104 killed, 6 proved equivalent (m16 by eqy, m58, m79, m87, m89 and m104 by SymbiYosys miters), 1 waived (m75) | make mutants |
+| checker assertions seen to fire on a planted fault | every output-stage, statistics-unit and record-writer assertion, every stored-job assertion, and every other row of the table | 104 of 104 fired (the 60 rows before, and 44 on the trace and counter assertions of the statistics unit, decode control, output stage, record writer and front end) | make checker-faults |
+| cross-feature regression, bins of its job cross, of status against each error event and of the trace draws | every run passes, every required bin hit | 12 of 12 runs pass (10 walking the bins, 2 drawing every choice independently), 444 of 444 bins hit (360 job bins, 61 event bins with the trace write errors, 23 trace bins) | make test (xfeat_random) |
+| cross-feature regression, 50 seeds of 300 jobs, every choice drawn independently | every seed passes | 50 of 50 seeds passed, 18,290 records; independent draws reached 360 of 360 job bins, 61 of 61 event bins and 23 of 23 trace bins | make soak |
 
 ## Verification
 
 The testbench in dv/top drives the block through its ports with models of
 the demapper, the DRAM behind AXI, the host and the frame timer, and compares
-every APP write of every iteration, every output bit, every soft buffer and
-every completion record with the bit-true C model in dv/model. Test vectors
+every APP write of every iteration, every output bit, every soft buffer,
+every trace and every completion record with the bit-true C model in dv/model.
+At the end of every test that ends idle it reads the nine counters and checks
+them against the records and the published decode times. Test vectors
 come from py3gpp (codewords, rate matching and rate recovery) and NumPy (the
 channel). py3gpp picks the lifting-size set of BG2 from K = 10 Zc, which is
 wrong for K up to 640, and its rate recovery always takes Ncb = N, so the
@@ -274,6 +323,53 @@ open beside the order of reads after writes.
 
 ## Known issues
 
+- make pnr misses its setup target on the tree with the convergence trace:
+  setup slack -24.5 ps at WC (total -25.0 ps), everything else met
+  (every net routed, no DRC violation, hold met at both corners, the routed
+  netlist equivalent). Neither failing path is in the new logic. Both start
+  at an input port with its 500 ps input delay and end behind about 1 ns of
+  hold buffers: s_llr_tdata to rate recovery's scaled LLR register (-24.5
+  ps, 31 cells of scaling arithmetic) and rst_n to OFS_CRC (-0.5 ps). The
+  grown design (406,776 cells against 378,424) took 61,892 hold buffers, and
+  the s_llr_tdata endpoint keeps +444.5 ps of hold slack, so the hold repair
+  buffered more than routing needed. This is the first layout attempt on
+  this tree. The fix that the path calls for is in the RTL: register the LLR
+  stream before the scaling arithmetic, so that no port feeds deep logic.
+- BUSY_CYCLES counts from five cycles after a decode start to four cycles
+  after its finish, not from the start to the cycle before the finish as the
+  plan first had it, because whether a start decodes is known only when its
+  caps arrive. Each decode start still adds exactly T(bg, R, k, b), and the
+  Interface Specification, section 20.5, states the window. A count_clear
+  inside a window counts only the window's cycles after it.
+- The record writer's rule that a record and a trace ready in the same cycle
+  issue the record first, and that a trace issues as soon as the write
+  channel is free, are checked by the record writer's checker and its unit
+  test. No top-level test can force that collision from the ports.
+- The statistics unit's checker recounts each word from the lane flags of the
+  design itself. The independent checks of the counts are the decoder-core
+  unit test, which compares every slot write with the bit-true model, and the
+  top-level comparison of every traced job's 128 bytes with the model.
+- A trace that counted the rows after a layer-level stop would read the same
+  as a correct one, because the rows after a stop are clean. Only the
+  decoder-core unit test, which compares every slot write row by row, sees
+  such a fault.
+- The check-node unit test leaves the new lane mask unconnected and does not
+  check the count trees, which are checked through the decoder core.
+- The assertion a_trace_index of the output-stage checker cannot fire with
+  the shipped package, whose 5-bit index always fits the 32 words. Its
+  checker-fault row (c65) shrinks the package's trace length to show the
+  assertion compares against it. Rows c94 and c95 plant their faults in the
+  AXI arbiter, because the record writer's assertions on write data and
+  responses watch signals that the arbiter drives.
+- The counters' 32-bit wrap is not simulated. The testbench's expected
+  STRAY_COUNT is an estimate when a stray packet drains across a count_clear
+  (a range is accepted), and the gate-level run cannot date a decode that has
+  no record, so its BUSY_CYCLES check is skipped there and the log says so.
+- The record writer does not zero the words of jobs that are not DECODED. It
+  relies on the output stage, whose checker asserts it (a_trace_masked).
+- With the trace draws in the cross-feature regression, six earlier bins are
+  hit once each over the ten walk seeds, so a change in the random stream
+  could leave one unhit and fail the test.
 - The testbench's own check that no write reaches a stored job's buffer
   starts at the job's header read, because earlier write-backs on the buffer
   may run until then. A write of the bytes already there between the job's
