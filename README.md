@@ -333,8 +333,18 @@ open beside the order of reads after writes.
   grown design (406,776 cells against 378,424) took 61,892 hold buffers, and
   the s_llr_tdata endpoint keeps +444.5 ps of hold slack, so the hold repair
   buffered more than routing needed. This is the first layout attempt on
-  this tree. The fix that the path calls for is in the RTL: register the LLR
-  stream before the scaling arithmetic, so that no port feeds deep logic.
+  this tree. A second attempt registered each LLR beat in rate recovery
+  before the scaling arithmetic, so that no port feeds the multiplier. Its
+  layout met every target (484,126 of 484,126 nets routed, 0 DRC, setup
+  +35.5 ps WC and +832.8 ps BC, hold +38.1 ps and +11.6 ps, equivalent in
+  1,361 s; make synth +249.9 ps; make gatesim passed). It is not in this
+  tree, because the cycle of ingest latency it adds moved the cross-feature
+  regression's random stream so that two event bins
+  (xfe_reload_busy_bank_no_data and xfe_reload_busy_bank_no_buffer) went
+  unhit over its seeds, and stored_pair_toggle's random pair_disable toggles
+  found no stored job decoding alone. Both are stimulus gaps, not design
+  faults, and need the regression's walk and that test's stimulus made
+  independent of the ingest latency before the stage can land.
 - BUSY_CYCLES counts from five cycles after a decode start to four cycles
   after its finish, not from the start to the cycle before the finish as the
   plan first had it, because whether a start decodes is known only when its
