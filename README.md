@@ -332,8 +332,7 @@ open beside the order of reads after writes.
   ps, 31 cells of scaling arithmetic) and rst_n to OFS_CRC (-0.5 ps). The
   grown design (406,776 cells against 378,424) took 61,892 hold buffers, and
   the s_llr_tdata endpoint keeps +444.5 ps of hold slack, so the hold repair
-  buffered more than routing needed. This is the first layout attempt on
-  this tree. A second attempt registered each LLR beat in rate recovery
+  buffered more than routing needed. A second attempt registered each LLR beat in rate recovery
   before the scaling arithmetic, so that no port feeds the multiplier. Its
   layout met every target (484,126 of 484,126 nets routed, 0 DRC, setup
   +35.5 ps WC and +832.8 ps BC, hold +38.1 ps and +11.6 ps, equivalent in
@@ -346,9 +345,8 @@ open beside the order of reads after writes.
   faults, and need the regression's walk and that test's stimulus made
   independent of the ingest latency before the stage can land.
 - BUSY_CYCLES counts from five cycles after a decode start to four cycles
-  after its finish, not from the start to the cycle before the finish as the
-  plan first had it, because whether a start decodes is known only when its
-  caps arrive. Each decode start still adds exactly T(bg, R, k, b), and the
+  after its finish, not from the start to the cycle before the finish,
+  because whether a start decodes is known only when its caps arrive. Each decode start still adds exactly T(bg, R, k, b), and the
   Interface Specification, section 20.5, states the window. A count_clear
   inside a window counts only the window's cycles after it.
 - The record writer's rule that a record and a trace ready in the same cycle
