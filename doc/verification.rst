@@ -2567,7 +2567,7 @@ c45    a_no_buffer_stored                   sk_harq_dma.sv:736              unit
 c46    a_no_buffer_first_event              sk_harq_dma.sv:618              unit harq_dma              fired
 c47    a_no_buffer_cause                    sk_harq_dma.sv:653              unit harq_dma              fired
 c48    a_stored_decoded_clean               sk_harq_dma.sv:733              unit harq_dma              fired
-c49    a_stored_walk_values                 sk_rate_recovery.sv:381         stored_compare 1           fired
+c49    a_stored_walk_values                 sk_rate_recovery.sv:398         stored_compare 1           fired
 c50    a_no_buffer_flags                    sk_harq_dma.sv:733              final_header_error 1       fired
 c51    a_no_buffer_no_start                 sk_dec_ctrl.sv:161              unit dec_core              fired
 c52    a_no_buffer_no_claim                 sk_dec_ctrl.sv:143              unit dec_core              fired

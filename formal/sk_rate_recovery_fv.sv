@@ -204,7 +204,7 @@ module sk_rate_recovery_fv
     end
   end
 
-  assign ingest_active = u_dut.scaled_valid || u_dut.corner_busy || u_dut.store_wr_valid
+  assign ingest_active = u_dut.raw_valid || u_dut.scaled_valid || u_dut.corner_busy || u_dut.store_wr_valid
                       || (u_dut.state != 3'd0);
   assign gather_busy = u_dut.u_gather.d1_valid || u_dut.u_gather.d2_valid
                     || u_dut.u_gather.seq_valid || u_dut.u_gather.op_valid
@@ -271,7 +271,7 @@ module sk_rate_recovery_fv
         assert (u_dut.length_error);
       end
       if (u_dut.state == 3'd5 && !u_dut.length_error) begin
-        assert (!u_dut.scaled_valid && !u_dut.corner_busy && !u_dut.store_wr_valid);
+        assert (!u_dut.raw_valid && !u_dut.scaled_valid && !u_dut.corner_busy && !u_dut.store_wr_valid);
       end
       // tokens waiting for the load stage
       assert (u_dut.u_out_fifo.count <= 2'd2);

@@ -65,6 +65,7 @@ module sk_rate_recovery
   logic                       corner_clear;
   logic                       corner_busy;
   logic                       store_wr_valid;
+  logic                       raw_valid;
   logic                       scaled_valid;
   logic                       ingest_done;
 
@@ -82,7 +83,7 @@ module sk_rate_recovery
   assign beat_in.ready = rst_n && ((state == IN_DATA) || (state == IN_DRAIN));
   assign beat_fire     = beat_in.valid && beat_in.ready;
   assign beat_final    = (beat_count == beat_total - BEAT_W'(1));
-  assign ingest_done   = !scaled_valid && !corner_busy && !store_wr_valid;
+  assign ingest_done   = !raw_valid && !scaled_valid && !corner_busy && !store_wr_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -311,23 +312,39 @@ module sk_rate_recovery
   // ---------------------------------------------------------------------------
   // Scale and corner turn
   // ---------------------------------------------------------------------------
-  ch_t  [LANE_N-1:0] scaled;
-  logic              scaled_end;
+  // A beat is registered as it arrives and scaled in the next cycle, so that
+  // the stream port, which carries the full input delay, feeds no multiplier.
+  llr_t [ LANE_N-1:0] raw;
+  logic [SCALE_W-1:0] raw_scale;
+  logic               raw_end;
+  ch_t  [ LANE_N-1:0] scaled;
+  logic               scaled_end;
 
   always_ff @(posedge clk) begin
     if (!rst_n || corner_clear) begin
+      raw_valid    <= 1'b0;
+      raw_end      <= 1'b0;
       scaled_valid <= 1'b0;
       scaled_end   <= 1'b0;
     end else begin
-      scaled_valid <= beat_fire && (state == IN_DATA);
-      scaled_end   <= beat_final;
+      raw_valid    <= beat_fire && (state == IN_DATA);
+      raw_end      <= beat_final;
+      scaled_valid <= raw_valid;
+      scaled_end   <= raw_end;
     end
   end
 
   always_ff @(posedge clk) begin
     if (beat_fire) begin
+      raw       <= beat_in.data;
+      raw_scale <= job_q.desc.llr_scale;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (raw_valid) begin
       for (int lane = 0; lane < LANE_N; lane++) begin
-        scaled[lane] <= scale_llr(beat_in.data[lane*LLR_W+:LLR_W], job_q.desc.llr_scale);
+        scaled[lane] <= scale_llr(raw[lane], raw_scale);
       end
     end
   end
