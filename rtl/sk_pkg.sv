@@ -540,6 +540,7 @@ package sk_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h00C;
   localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS = 12'h010;
   localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_VERSION = 12'h018;
   localparam logic [APB_ADDR_W-1:0] REG_DRING_BASE_LO = 12'h020;
   localparam logic [APB_ADDR_W-1:0] REG_DRING_BASE_HI = 12'h024;
   localparam logic [APB_ADDR_W-1:0] REG_DRING_SIZE = 12'h028;
@@ -568,6 +569,13 @@ package sk_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_BUSY_CYCLES = 12'h0A8;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h534B_4C44;
+
+  // VERSION fields and the release of this tree
+  localparam int VERSION_MINOR_LSB = 0;
+  localparam int VERSION_MAJOR_LSB = 8;
+  localparam int RELEASE_MAJOR = 1;
+  localparam int RELEASE_MINOR = 1;
+  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = (RELEASE_MAJOR << VERSION_MAJOR_LSB) | (RELEASE_MINOR << VERSION_MINOR_LSB);
 
   // CTRL bits
   localparam int CTRL_ENABLE = 0;

@@ -159,6 +159,8 @@ int main(void)
     printf("cpl_trace_error %u %u\\n", (unsigned)(offsetof(sk_cpl_t, word1) / 4u),
            trace_error_mask);
     printf("cpl_stop_pos %u\\ncpl_ring_index %u\\n", stop_mask, index_mask);
+    printf("version %u %u %u\\n", SK_VERSION_VALUE, SK_VERSION_MAJOR(SK_VERSION_VALUE),
+           SK_VERSION_MINOR(SK_VERSION_VALUE));
     printf("pos100 %u %u\\npos101 %u %u\\n", SK_SOFT4_BYTE(100), SK_SOFT4_SHIFT(100),
            SK_SOFT4_BYTE(101), SK_SOFT4_SHIFT(101));
     static const unsigned ncb[] = {""" + ", ".join(map(str, ncb_values)) + """};
@@ -290,6 +292,10 @@ if None not in sizes and sizes[4] + 1 == sizes[3]:
 else:
     rtl_sizes = None
 trace_compare("trace bytes, alignment, words and beats", rtl_sizes, sw_soft.get("trace_sizes"))
+
+# VERSION: value, and the fields read back from it
+release = [package_value(name) for name in ("VERSION_VALUE", "RELEASE_MAJOR", "RELEASE_MINOR")]
+compare("VERSION value and fields", release if None not in release else None, sw_soft.get("version"))
 
 compare("position 100 of a 4-bit buffer", (82, 0), (sw_value("pos100"), sw_value("pos100", 1)))
 compare("position 101 of a 4-bit buffer", (82, 4), (sw_value("pos101"), sw_value("pos101", 1)))

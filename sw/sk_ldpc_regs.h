@@ -15,6 +15,7 @@
 #define SK_REG_STATUS          0x00Cu
 #define SK_REG_INT_STATUS      0x010u
 #define SK_REG_INT_ENABLE      0x014u
+#define SK_REG_VERSION         0x018u
 #define SK_REG_DRING_BASE_LO   0x020u
 #define SK_REG_DRING_BASE_HI   0x024u
 #define SK_REG_DRING_SIZE      0x028u
@@ -43,6 +44,7 @@
 #define SK_REG_BUSY_CYCLES     0x0A8u
 
 #define SK_ID_VALUE            0x534B4C44u
+#define SK_VERSION_VALUE       0x00000101u
 
 /* ---------------------------------------------------------------------------
  * Register fields
@@ -50,6 +52,9 @@
 #define SK_CONFIG_LANES(v)       ((v) & 0x3FFu)
 #define SK_CONFIG_ZC_MAX(v)      (((v) >> 10) & 0x3FFu)
 #define SK_CONFIG_E_MAX_LOG2(v)  (((v) >> 20) & 0x1Fu)
+
+#define SK_VERSION_MINOR(v)      ((v) & 0xFFu)
+#define SK_VERSION_MAJOR(v)      (((v) >> 8) & 0xFFu)
 
 #define SK_CTRL_ENABLE           (1u << 0)
 #define SK_CTRL_RING_RESET       (1u << 1)

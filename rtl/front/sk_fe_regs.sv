@@ -107,7 +107,7 @@ module sk_fe_regs (
     mapped    = 1'b1;
     read_only = 1'b0;
     case (reg_addr)
-      REG_ID, REG_CONFIG, REG_STATUS, REG_DRING_HEAD, REG_CRING_TAIL, REG_STRAY_COUNT,
+      REG_ID, REG_CONFIG, REG_VERSION, REG_STATUS, REG_DRING_HEAD, REG_CRING_TAIL, REG_STRAY_COUNT,
           REG_JOB_COUNT, REG_TIME_LO, REG_TIME_HI, REG_DECODE_COUNT, REG_ITER_COUNT,
           REG_ET_COUNT, REG_CRC_FAIL_COUNT, REG_SKIP_COUNT, REG_CAPPED_COUNT,
           REG_BUSY_CYCLES: begin
@@ -420,6 +420,7 @@ module sk_fe_regs (
     case (reg_addr)
       REG_ID:             reg_value = ID_VALUE;
       REG_CONFIG:         reg_value = CONFIG_VALUE;
+      REG_VERSION:        reg_value = VERSION_VALUE;
       REG_CTRL:           reg_value = ctrl_word;
       REG_STATUS:         reg_value = status_word;
       REG_INT_STATUS:     reg_value = 32'(int_status);
