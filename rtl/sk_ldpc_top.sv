@@ -92,77 +92,89 @@ module sk_ldpc_top
   localparam int JOBS_IN_FLIGHT_W = $clog2(JOBS_MAX + 1);
 
   // ===========================================================================
+  // Reset
+  // ===========================================================================
+  // The port drives this register alone, and every unit is reset from its
+  // output, so the reset tree has a whole cycle. The register needs no reset
+  // of its own, because it follows rst_n after one edge.
+  logic reset_n;
+
+  always_ff @(posedge clk) begin
+    reset_n <= rst_n;
+  end
+
+  // ===========================================================================
   // Unit links
   // ===========================================================================
   sk_axi_if desc_axi (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(reset_n)
   );
   sk_axi_if ofs_axi (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(reset_n)
   );
   sk_axi_if soft_axi (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(reset_n)
   );
   sk_axi_if cpl_axi (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(reset_n)
   );
   sk_axi_if mem_axi (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(reset_n)
   );
 
   sk_job_if ingest_job (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(reset_n)
   );
   sk_beat_if ingest_beat (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(reset_n)
   );
   sk_job_if load_job (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(reset_n)
   );
   sk_cbuf_if cbuf (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(reset_n)
   );
   sk_job_if decode_job (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(reset_n)
   );
   sk_app_load_if app_load (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(reset_n)
   );
   sk_ofs_load_if ofs_load (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(reset_n)
   );
   sk_cap_if cap_link (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(reset_n)
   );
   sk_hd_if hd (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(reset_n)
   );
   sk_job_if output_job (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(reset_n)
   );
   sk_job_if done_job (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(reset_n)
   );
 
   sk_trace_if done_trace (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(reset_n)
   );
 
   logic   [          TIME_W-1:0]               time_now;
@@ -173,6 +185,12 @@ module sk_ldpc_top
   logic                                        out_busy;
   logic                                        pair_disable;
   logic                                        decode_busy;
+
+  // Handshake outputs before the reset gate
+  logic                                        fe_pready;
+  logic                                        fe_llr_tready;
+  logic                                        fe_irq;
+  logic                                        out_hd_tvalid;
 
   // APP-write observation points
   sides_t                                      mon_app_wr_valid;
@@ -187,7 +205,7 @@ module sk_ldpc_top
   // Jobs between the front end's handoff and its completion writer
   // ===========================================================================
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n) begin
       jobs_in_flight <= '0;
     end else begin
       case ({
@@ -207,7 +225,7 @@ module sk_ldpc_top
   // ===========================================================================
   sk_time_base u_time_base (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (reset_n),
       .time_value (time_value),
       .time_load  (time_load),
       .time_now   (time_now),
@@ -216,7 +234,7 @@ module sk_ldpc_top
 
   sk_deadline_sched u_deadline (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (reset_n),
       .time_now (time_now),
       .time_load(time_loaded),
       .cap_if   (cap_link)
@@ -227,7 +245,7 @@ module sk_ldpc_top
   // ===========================================================================
   sk_front_end u_front_end (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (reset_n),
       .psel           (apb_psel),
       .penable        (apb_penable),
       .pwrite         (apb_pwrite),
@@ -235,11 +253,11 @@ module sk_ldpc_top
       .pwdata         (apb_pwdata),
       .pstrb          (apb_pstrb),
       .pprot          (apb_pprot),
-      .pready         (apb_pready),
+      .pready         (fe_pready),
       .prdata         (apb_prdata),
       .pslverr        (apb_pslverr),
       .s_llr_tvalid   (s_llr_tvalid),
-      .s_llr_tready   (s_llr_tready),
+      .s_llr_tready   (fe_llr_tready),
       .s_llr_tdata    (s_llr_tdata),
       .s_llr_tid      (s_llr_tid),
       .s_llr_tlast    (s_llr_tlast),
@@ -256,7 +274,7 @@ module sk_ldpc_top
       .decode_busy    (decode_busy),
       .ofs_load       (ofs_load),
       .pair_disable   (pair_disable),
-      .irq            (irq)
+      .irq            (fe_irq)
   );
 
   // ===========================================================================
@@ -264,7 +282,7 @@ module sk_ldpc_top
   // ===========================================================================
   sk_rate_recovery u_rate_recovery (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (reset_n),
       .job_in (ingest_job),
       .beat_in(ingest_beat),
       .job_out(load_job),
@@ -273,7 +291,7 @@ module sk_ldpc_top
 
   sk_harq_dma u_harq_dma (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (reset_n),
       .job_in (load_job),
       .job_out(decode_job),
       .cbuf   (cbuf),
@@ -286,7 +304,7 @@ module sk_ldpc_top
   // ===========================================================================
   sk_dec_core u_dec_core (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (reset_n),
       .job_in      (decode_job),
       .job_out     (output_job),
       .app_load    (app_load),
@@ -309,12 +327,12 @@ module sk_ldpc_top
   // ===========================================================================
   sk_out_stage u_out_stage (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (reset_n),
       .hd         (hd),
       .job_in     (output_job),
       .job_out    (done_job),
       .trace_out  (done_trace),
-      .m_hd_tvalid(m_hd_tvalid),
+      .m_hd_tvalid(out_hd_tvalid),
       .m_hd_tready(m_hd_tready),
       .m_hd_tdata (m_hd_tdata),
       .m_hd_tlast (m_hd_tlast),
@@ -323,11 +341,21 @@ module sk_ldpc_top
   );
 
   // ===========================================================================
+  // Port handshakes in reset
+  // ===========================================================================
+  // The units hold these low while reset_n is low. The port's own rst_n
+  // closes them in the first reset cycle too, before reset_n follows.
+  assign apb_pready   = rst_n && fe_pready;
+  assign s_llr_tready = rst_n && fe_llr_tready;
+  assign m_hd_tvalid  = rst_n && out_hd_tvalid;
+  assign irq          = rst_n && fe_irq;
+
+  // ===========================================================================
   // AXI4 manager port
   // ===========================================================================
   sk_axi_arbiter u_axi_arbiter (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (reset_n),
       .desc_axi   (desc_axi),
       .ofs_axi    (ofs_axi),
       .soft_axi   (soft_axi),
@@ -336,7 +364,7 @@ module sk_ldpc_top
       .outstanding(axi_outstanding)
   );
 
-  assign m_axi_awvalid   = mem_axi.awvalid;
+  assign m_axi_awvalid   = rst_n && mem_axi.awvalid;
   assign mem_axi.awready = m_axi_awready;
   assign m_axi_awid      = mem_axi.awid;
   assign m_axi_awaddr    = mem_axi.awaddr;
@@ -346,18 +374,18 @@ module sk_ldpc_top
   assign m_axi_awcache   = 4'b0011;
   assign m_axi_awprot    = 3'b000;
 
-  assign m_axi_wvalid    = mem_axi.wvalid;
+  assign m_axi_wvalid    = rst_n && mem_axi.wvalid;
   assign mem_axi.wready  = m_axi_wready;
   assign m_axi_wdata     = mem_axi.wdata;
   assign m_axi_wstrb     = mem_axi.wstrb;
   assign m_axi_wlast     = mem_axi.wlast;
 
   assign mem_axi.bvalid  = m_axi_bvalid;
-  assign m_axi_bready    = mem_axi.bready;
+  assign m_axi_bready    = rst_n && mem_axi.bready;
   assign mem_axi.bid     = m_axi_bid;
   assign mem_axi.bresp   = m_axi_bresp;
 
-  assign m_axi_arvalid   = mem_axi.arvalid;
+  assign m_axi_arvalid   = rst_n && mem_axi.arvalid;
   assign mem_axi.arready = m_axi_arready;
   assign m_axi_arid      = mem_axi.arid;
   assign m_axi_araddr    = mem_axi.araddr;
@@ -368,7 +396,7 @@ module sk_ldpc_top
   assign m_axi_arprot    = 3'b000;
 
   assign mem_axi.rvalid  = m_axi_rvalid;
-  assign m_axi_rready    = mem_axi.rready;
+  assign m_axi_rready    = rst_n && mem_axi.rready;
   assign mem_axi.rid     = m_axi_rid;
   assign mem_axi.rdata   = m_axi_rdata;
   assign mem_axi.rresp   = m_axi_rresp;
