@@ -137,7 +137,7 @@ module sk_dec_core
   logic        [ LANES-1:0]               lane_mask;
   logic        [ SIDES-1:0][ COUNT_W-1:0] flip_count;
   logic        [ SIDES-1:0][ COUNT_W-1:0] parity_count;
-  logic                                   dec_hd_buf;
+  logic                                   job_full;
   sides_t                                 trace_finish;
 
   // ===========================================================================
@@ -179,7 +179,7 @@ module sk_dec_core
       .row_no_flip    (row_no_flip),
       .side_job_id    (side_job_id),
       .lane_mask      (lane_mask),
-      .dec_hd_buf     (dec_hd_buf),
+      .job_full       (job_full),
       .trace_finish   (trace_finish),
       .decode_busy    (decode_busy)
   );
@@ -434,8 +434,8 @@ module sk_dec_core
       .clk         (clk),
       .rst_n       (rst_n),
       .start       (sched_start),
-      .full        (job_zc > ZC_W'(HALF_LANES)),
-      .hd_buf      (dec_hd_buf),
+      .full        (job_full),
+      .hd_buf      (hd.buf_sel),
       .wr_sides    (commit_sides),
       .wr_last     (row_done),
       .wr_iter     (commit_iter),

@@ -61,7 +61,7 @@ module sk_dec_ctrl
 
     // trace counts and busy window
     output logic   [LANES-1:0] lane_mask,
-    output logic               dec_hd_buf,
+    output logic               job_full,
     output sides_t             trace_finish,
     output logic               decode_busy
 );
@@ -568,17 +568,17 @@ module sk_dec_ctrl
   // A full job owns lanes [0, Zc). A half job, paired or alone, owns the
   // first Zc lanes of its side. The mask marks them on both sides and the
   // side write enables pick the side.
+  assign job_full        = job_zc > ZC_W'(HALF_LANES);
+
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (job_zc > ZC_W'(HALF_LANES)) begin
+      if (job_full) begin
         lane_mask[lane] <= ZC_W'(lane) < job_zc;
       end else begin
         lane_mask[lane] <= ZC_W'(lane % HALF_LANES) < job_zc;
       end
     end
   end
-
-  assign dec_hd_buf = hd_buf;
 
   // finish of a decoded job, by trace slot: upper for an upper half job
   always_comb begin
