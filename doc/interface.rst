@@ -140,12 +140,18 @@ ID    Requester                        Traffic
 -------------------
 
 The block has one clock, ``clk``, and one synchronous active-low reset,
-``rst_n``, which resets the whole block. A cycle in which ``rst_n`` is low is a
-reset cycle. In every reset cycle all valid and ready outputs (``apb_pready``,
-``m_axi_*valid``, ``m_axi_*ready``, ``s_llr_tready``, ``m_hd_tvalid``) and
-``irq`` are low, so no port accepts or offers a transfer.
+``rst_n``, which resets the whole block. The port is registered once inside
+the block, and every unit takes its reset from that register, so the
+internal reset follows ``rst_n`` one cycle later. If ``rst_n`` is low in
+cycles a to b and high in cycle b + 1, the internal reset is asserted in
+cycles a + 1 to b + 1. The reset cycles are cycles a to b + 1, the cycles in
+which ``rst_n`` is low or the internal reset is asserted. In every reset cycle
+all valid and ready outputs (``apb_pready``, ``m_axi_*valid``,
+``m_axi_*ready``, ``s_llr_tready``, ``m_hd_tvalid``) and ``irq`` are low, so
+no port accepts or offers a transfer. Inputs in cycle a may still change the
+block's state, which the internal reset then clears.
 
-At the end of a reset cycle all state returns to its reset value. This covers
+At the end of cycle b + 1 all state has returned to its reset value. This covers
 the registers of section 4, the descriptor queue, the job stages, the
 deinterleave stores' ownership, the soft-buffer ordering table, the offset bank
 valid and format bits, the APP half banks, the loaded queue, the
@@ -165,9 +171,12 @@ beats reached memory, and the job leaves no record (section 20.6). The
 demapper stream source and the output sink are expected to restart their
 packets after a reset.
 
-In the first cycle with ``rst_n`` high every port works normally and every
-register reads its reset value. An APB access phase in that cycle completes
-(``apb_pready`` is 1).
+Cycle b + 2, the second cycle with ``rst_n`` high, is the first cycle after
+reset, the first cycle in which the block can accept a transfer. In it every
+port works normally and every register reads its reset value. An APB access
+phase in that cycle completes (``apb_pready`` is 1), and a stream beat or an
+AXI response offered in it is handled as in any later cycle. Wherever this
+document speaks of the first cycle after reset, it means cycle b + 2.
 
 For a clean stop the host clears CTRL.enable and waits for STATUS.idle before
 it asserts reset. STATUS.idle holds when no descriptor is queued or being
