@@ -2224,8 +2224,11 @@ stored_deadline_between  a stored half job with a deadline too close between two
                          stream half jobs, and stored full jobs with a past       model
                          deadline and a minimum that cannot fit between stream
                          full jobs
-stored_pair_toggle       CTRL.pair_disable toggled at random while stored half    no pair started with the
-                         pairs are queued behind leaders                          bit set, model
+stored_pair_toggle       a stored half pair behind a leader with                  the first pair alone,
+                         CTRL.pair_disable set from before its descriptors to     the second paired, no
+                         its records, another with the bit clear, then the bit    pair started with the
+                         toggled at random while stored half pairs are queued     bit set, model
+                         behind leaders
 stored_time_load         time loads during stored decodes: forward so a boundary  boundary stop, LATE,
                          no longer fits, forward past the deadline in the last    model
                          iteration, and back
@@ -2266,9 +2269,14 @@ In stored_run_then_retx the new-data job must be ready before the last
 stored read beat. In stored_min_max_iter the writer must pass its
 termination test in its first iteration. In stored_time_load the first job
 must stop before max_iter and the second must run it whole. In
-stored_pair_toggle at least one pair must form and one stored half job must
-decode alone. In stored_host_buffer at least one stored byte must lie beyond
-+-31 and one nibble must be 0x8.
+stored_pair_toggle at least one pair must form, one stored half job must
+decode alone and CTRL.pair_disable must toggle at least four times. The lone
+jobs do not depend on the timing of the toggles. The bit is set before the
+first stored pair is posted and cleared after its records, so every decode
+start that could take either job starts it alone (Interface Specification,
+section 17.3). The pair that must form is the second, posted behind a leader
+with the bit clear. In stored_host_buffer at least one stored byte must lie
+beyond +-31 and one nibble must be 0x8.
 
 The tests from stored_after_flush to stored_slow_axi were run on seeds 1 and
 2, and stored_run_then_retx and stored_slow_axi also on the product build.

@@ -8686,19 +8686,52 @@ package sk_tb_tests;
     endtask
 
     // CTRL.pair_disable toggled at random while matching stored half jobs
-    // are queued and loaded behind leaders
+    // are queued and loaded behind leaders. Ahead of the toggles, one stored
+    // half pair is posted with pairing held off and one with it held on.
     task t_stored_pair_toggle();
       tb_job wa, wb;
       tb_job jobs[$];
+      tb_job lone[$];
+      tb_job held_on[$];
       bit    off = 0;
       int    toggles = 0;
       int    alone = 0;
+      int    toggled_alone = 0;
       pair_setup();
       wa = half_job(1, 8);
       wb = partner(wa);
       pair_submit(wa);
       pair_submit(wb);
       wait_records(300000);
+
+      // Set pair_disable before the lone stored jobs are posted and clear it
+      // only after their records. Every decode start that could take either
+      // of them then samples the bit set and starts it alone (Interface
+      // Specification, section 17.3).
+      pair_disable(1);
+      pair_submit(leader_job(rng.range(3, 8)));
+      for (int k = 0; k < 2; k++) begin
+        tb_job s = stored_job(k == 0 ? wa : wb);
+        s.name = "stored half, pairing held off";
+        pair_submit(s);
+        expect_alone(s);
+        lone.push_back(s);
+      end
+      wait_records(300000);
+      pair_disable(0);
+
+      // stored pair with pairing held on
+      pair_submit(leader_job(rng.range(3, 8)));
+      for (int k = 0; k < 2; k++) begin
+        tb_job s = stored_job(k == 0 ? wa : wb);
+        s.name = "stored half, pairing held on";
+        pair_submit(s);
+        held_on.push_back(s);
+      end
+      expect_pair(held_on[0], held_on[1]);
+      wait_records(300000);
+
+      // groups under random toggles
       for (int g = 0; g < 4; g++) begin
         pair_submit(leader_job(rng.range(3, 8)));
         for (int k = 0; k < 2; k++) begin
@@ -8713,7 +8746,7 @@ package sk_tb_tests;
           pair_submit(stored_job(wb));
         end
       end
-      while (sb.outstanding() > 0 && toggles < 200) begin
+      while ((sb.outstanding() > 0 || toggles < 4) && toggles < 200) begin
         cycles(rng.range(150, 1500));
         off = !off;
         pair_disable(off);
@@ -8721,10 +8754,17 @@ package sk_tb_tests;
       end
       wait_records(400000);
       pair_disable(0);
+
+      foreach (lone[i]) expect_seen_code(lone[i], ST_DECODED);
+      foreach (held_on[i]) expect_seen_code(held_on[i], ST_DECODED);
       foreach (jobs[i]) expect_seen_code(jobs[i], ST_DECODED);
-      tb_note($sformatf("pair_disable toggled %0d times, %0d paired records", toggles,
-                        sb.paired_count()));
-      foreach (jobs[i]) if (!jobs[i].paired) alone++;
+      foreach (lone[i]) if (lone[i].recorded && !lone[i].paired) alone++;
+      foreach (jobs[i]) if (!jobs[i].paired) toggled_alone++;
+      foreach (lone[i])
+        tb_note($sformatf("%s decoded alone %0b, t_start %0d", lone[i].describe(),
+                          lone[i].recorded && !lone[i].paired, lone[i].record_t_start));
+      tb_note($sformatf("pair_disable toggled %0d times, %0d paired records, %0d of %0d toggled stored jobs alone",
+                        toggles, sb.paired_count(), toggled_alone, jobs.size()));
       tb_check(toggles >= 4 && sb.paired_count() > 0 && alone > 0,
                $sformatf("stimulus: pair_disable toggled %0d times, %0d paired records, %0d stored jobs alone",
                          toggles, sb.paired_count(), alone));
