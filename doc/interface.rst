@@ -67,7 +67,7 @@ apb_paddr              in     12     byte address
 apb_pwdata             in     32     write data
 apb_pstrb              in     4      byte strobes of a write
 apb_pprot              in     3      ignored
-apb_pready             out    1      1 outside reset, 0 in reset
+apb_pready             out    1      0 in reset cycles (section 3.1), else 1
 apb_prdata             out    32     read data
 apb_pslverr            out    1      transfer error (section 5)
 m_axi_awvalid          out    1      AXI4 write address channel
@@ -219,6 +219,7 @@ Address  Name               Access  Reset        Description
 0x00C    STATUS             RO      0x00000001   idle, fatal and offset bank state
 0x010    INT_STATUS         W1C     0x00000000   interrupt causes
 0x014    INT_ENABLE         RW      0x00000000   interrupt enables
+0x018    VERSION            RO      0x00000101   release number, major and minor
 0x020    DRING_BASE_LO      RW      0x00000000   descriptor ring address [31:0]
 0x024    DRING_BASE_HI      RW      0x00000000   descriptor ring address [39:32]
 0x028    DRING_SIZE         RW      0x00000000   descriptor ring entries
@@ -264,7 +265,29 @@ Bits     Field        Access  Description
 24:20    e_max_log2   RO      E_MAX is 2 to this power
 =======  ===========  ======  ===============================================
 
-4.3 CTRL
+4.3 VERSION
+-----------
+
+VERSION gives the release of the design in the fields below. It reads
+0x00000101 (release 1.1) in both builds.
+
+=======  ===========  ======  ===============================================
+Bits     Field        Access  Description
+=======  ===========  ======  ===============================================
+7:0      minor        RO      minor release number, 1
+15:8     major        RO      major release number, 1
+=======  ===========  ======  ===============================================
+
+Release 1.0 has no VERSION register. Address 0x018 is unmapped there, so a
+read of it ends with PSLVERR and returns 0 (section 5). Software reads VERSION
+to tell a release 1.1 block, which has the decode of a stored soft buffer
+(section 19) and the convergence trace (section 20), from a release 1.0 block,
+which has neither. A read that returns 0x00000101 without PSLVERR means
+release 1.1, and a read that returns 0 with PSLVERR means release 1.0. The
+other features added after release 1.0, such as pair decoding (section 17),
+are likewise present only in release 1.1.
+
+4.4 CTRL
 --------
 
 CTRL enables descriptor fetching, resets the ring pointers, can turn pair
@@ -295,7 +318,7 @@ untouched. Because the bit resets to 0, pairing is on after reset, and a CTRL
 write that sets only enable leaves it on.
 
 A 1 written to count_clear sets STRAY_COUNT, JOB_COUNT and the seven counters
-of section 4.8 from DECODE_COUNT to BUSY_CYCLES to 0 at the end of the access
+of section 4.9 from DECODE_COUNT to BUSY_CYCLES to 0 at the end of the access
 cycle. An event counted in that same cycle is counted after the clear, so the
 counter then reads 1, ITER_COUNT reads the iters of the record and BUSY_CYCLES
 reads 1. The clear takes effect whether or not STATUS.idle is 1 and is never
@@ -306,7 +329,7 @@ BUSY_CYCLES only the cycles of its count window (section 20.5) after it. count_c
 bits of the same write. CTRL.ring_reset does not change the counters, and only
 count_clear and a reset clear them.
 
-4.4 STATUS
+4.5 STATUS
 ----------
 
 STATUS is read only.
@@ -325,7 +348,7 @@ Bit    Field         Reset  Description
 9      fatal_cpl     0      a completion record write had an error response
 =====  ============  =====  ====================================================
 
-4.5 INT_STATUS and INT_ENABLE
+4.6 INT_STATUS and INT_ENABLE
 -----------------------------
 
 INT_STATUS holds the interrupt causes below. A bit is set by the event and
@@ -342,7 +365,7 @@ Bit    Field         Access  Set when
 3      stray         W1C     a stray packet is drained
 =====  ============  ======  ====================================================
 
-4.6 Ring registers
+4.7 Ring registers
 ------------------
 
 The ring registers have the fields below. The pointers count entries, not
@@ -376,7 +399,7 @@ completion ring counts as full, so the next record waits (section 7). The
 block is then not idle, so the size can no longer be written, and only a reset
 releases the waiting job.
 
-4.7 Offset loader registers
+4.8 Offset loader registers
 ---------------------------
 
 The offset loader is programmed with the registers below. OFS_ADDR, OFS_CRC,
@@ -398,7 +421,7 @@ A start written while STATUS.ofs_busy is 1 is ignored without an error, and the
 bank and format values of that write are kept for the next load. A write of 1
 to start together with a new bank or format value loads with the new values.
 
-4.8 Counters and time
+4.9 Counters and time
 ---------------------
 
 The counters below are 32 bits wide and wrap. TIME_LO returns time[31:0] of
@@ -431,32 +454,32 @@ BUSY_CYCLES       RO      +1 in every cycle in which the decoder runs a decode
 ================  ======  =====================================================
 
 STRAY_COUNT, JOB_COUNT and the seven counters from DECODE_COUNT to
-BUSY_CYCLES are cleared by CTRL.count_clear (section 4.3).
+BUSY_CYCLES are cleared by CTRL.count_clear (section 4.4).
 
 5. APB Behaviour
 ================
 
-The APB4 port has no wait states. Outside reset ``apb_pready`` is 1, so every
-transfer takes a setup cycle and one access cycle. A write takes effect at the
-end of its access cycle, and a read returns the register value of its access
-cycle. ``apb_paddr[1:0]`` is ignored. A write updates only the bytes whose
-``apb_pstrb`` bit is set, and for W1C and W1S bits a byte whose strobe is low
-writes nothing. ``apb_pstrb`` is ignored on reads.
+The APB4 port has no wait states. Outside reset cycles ``apb_pready`` is 1,
+so every transfer takes a setup cycle and one access cycle. A write takes
+effect at the end of its access cycle, and a read returns the register value
+of its access cycle. ``apb_paddr[1:0]`` is ignored. A write updates only the
+bytes whose ``apb_pstrb`` bit is set, and for W1C and W1S bits a byte whose
+strobe is low writes nothing. ``apb_pstrb`` is ignored on reads.
 
 ``apb_pslverr`` is 1 in the access cycle of the transfers below, and is 0 in
-every other cycle outside reset. In a reset cycle ``apb_pready`` is 0 and the
-value of ``apb_pslverr`` has no meaning. A transfer with an error changes no
-state, and a read with an error returns 0.
+every other cycle that is not a reset cycle. In a reset cycle ``apb_pready``
+is 0 and the value of ``apb_pslverr`` has no meaning. A transfer with an error
+changes no state, and a read with an error returns 0.
 
 =================================================  ===============================
 Transfer                                           Result
 =================================================  ===============================
 read or write of an unmapped address               PSLVERR, read data 0
-write to ID, CONFIG, STATUS, DRING_HEAD,           PSLVERR, no effect
-CRING_TAIL, STRAY_COUNT, JOB_COUNT, TIME_LO,
-TIME_HI, DECODE_COUNT, ITER_COUNT, ET_COUNT,
-CRC_FAIL_COUNT, SKIP_COUNT, CAPPED_COUNT or
-BUSY_CYCLES
+write to ID, CONFIG, STATUS, VERSION,              PSLVERR, no effect
+DRING_HEAD, CRING_TAIL, STRAY_COUNT, JOB_COUNT,
+TIME_LO, TIME_HI, DECODE_COUNT, ITER_COUNT,
+ET_COUNT, CRC_FAIL_COUNT, SKIP_COUNT,
+CAPPED_COUNT or BUSY_CYCLES
 write to DRING_BASE_LO/HI, DRING_SIZE,             PSLVERR, no effect
 CRING_BASE_LO/HI or CRING_SIZE while STATUS.idle
 is 0
@@ -1418,7 +1441,7 @@ completion write error              record lost    none                   no    
 =============
 
 ``irq`` is a level output, high while any bit of INT_STATUS AND INT_ENABLE is
-1. It follows the registers in the same cycle and is low in reset.
+1. It follows the registers in the same cycle and is low in reset cycles.
 
 15. Concurrent Requests
 =======================
@@ -1488,8 +1511,11 @@ ring_reset while STATUS.idle is 0        no effect on the pointers, no PSLVERR, 
 W1C write in the cycle an event sets     the bit stays set
 the same INT_STATUS bit
 CTRL.enable cleared during a fetch       the fetch completes and its job runs
+APB access phase in cycle b + 1 of       ``apb_pready`` is 0 in that reset cycle, so the
+section 3.1, the first cycle with        access phase is extended and completes in cycle b + 2
+``rst_n`` high                           with reset values visible
 APB access in the first cycle after      completes with reset values visible
-reset
+reset (cycle b + 2 of section 3.1)
 packet for the ingest head while both    held until a store is freed
 deinterleave stores are in use
 packet for a descriptor that is read     held until the descriptor enters the queue
@@ -1549,7 +1575,7 @@ trace write error while later jobs are   trace_error in that job's record only. 
 queued                                   jobs write their traces and records as usual
 CTRL.count_clear in the cycle of a       the counter is cleared and the event counted after
 counted event                            the clear, so it reads 1, ITER_COUNT the iters of
-                                         the record and BUSY_CYCLES 1 (section 4.3)
+                                         the record and BUSY_CYCLES 1 (section 4.4)
 CTRL.count_clear while STATUS.idle is 0  the nine counters are cleared at once, no PSLVERR.
                                          Events after the clear are counted from 0
 CTRL.count_clear and ring_reset in one   both take effect, the ring reset only while
@@ -2488,7 +2514,7 @@ before it are ignored (section 7).
 20.5 Decode counters
 --------------------
 
-The six record counters of section 4.8, from DECODE_COUNT to CAPPED_COUNT,
+The six record counters of section 4.9, from DECODE_COUNT to CAPPED_COUNT,
 add at the record event, in the same cycle as JOB_COUNT. Once the block is
 idle, each of them therefore counts the records written since the last reset
 or count_clear that meet its condition, and ITER_COUNT holds the sum of their

@@ -126,7 +126,7 @@ decoder busy cycles over all jobs.
   SKIP_COUNT and CAPPED_COUNT count at each record's write response, and
   BUSY_CYCLES counts the decoder's busy cycles live, T(bg, R, k, b) for every
   decode start that decodes. CTRL.count_clear zeroes them together with
-  STRAY_COUNT and JOB_COUNT (Interface Specification, sections 4.3 and 20.5).
+  STRAY_COUNT and JOB_COUNT (Interface Specification, sections 4.4 and 20.5).
 - Pair decoding: two adjacent codeblocks with Zc up to half the lanes (192 in
   the product build) and the same graph, Zc, row count and offset bank decode
   at once, one in each lane half, each finishing exactly at its own
