@@ -114,8 +114,8 @@ out_stage       output stage: packets, CRC check, shares and TB CRC, split
 rate_recovery   rate recovery
 check schedule  cycle re-simulation of the committed schedule tables
 check regs      software register header against the RTL register map, the
-                descriptor and header fields and the status codes of the
-                package
+                descriptor and header fields, the status codes and the
+                VERSION value and fields of the package
 ==============  ================================================================
 
 3.1 Decoder-Core Cases
@@ -182,74 +182,78 @@ simulator on the layout build unless marked as product runs, and the
 testbench also builds and runs in Verilator. The last column names the target
 or requirement each one measures.
 
-====================  ========================================================  ======================
-Test                  Stimulus                                                  Measures
-====================  ========================================================  ======================
-smoke_bg1, smoke_bg2  one job per graph, descriptor to output                   exact timing
-back_to_back          eight codeblocks of both graphs, Zc up to 32, output      exact timing, model
-                      backpressure
-random_jobs           random jobs and tables, random per-edge offsets           exact timing, model
-repetition            E = 3 Ncb on a buffer with a saturated old value          combining
-min_zc                Zc = 2 and random small jobs                              model compare
-retx_outstanding      retransmission while the previous write-back is in        read ordering
-                      flight, 150 to 200 cycle latency
-bank_swap             offset load into the running decode's bank                table change between
-                                                                                jobs
-bank_swap_start       offset loads into bank 0 requested 300 and 40 cycles      table at decode start
-                      before and after the decode start of a job on that
-                      bank and in every cycle from 8 before to 8 after, two
-                      random per-edge tables in turn
-deadline_past         deadline before job start, then a tight deadline          no late job, cap
-deadline_cap_late     a 32-iteration job capped by its deadline, then a time    CAPPED, LATE
-                      load past the deadline in the last iteration
-time_load             time load forward during a decode                         boundary re-check
-early_term_cancel     five jobs with early termination, min_iter 1 to 3         finish cycle after
-                                                                                speculative reads
-hd_backpressure       output held for 30,000 cycles over six decodes, then      decode start, output
-                      random backpressure
-packet_before_fetch   packet presented before its descriptor is fetched, with   packet matching
-                      and without a job awaiting data
-stray_full_queue      eight queued jobs without packets, the ninth job's        no-data timeout
-                      packet held at the port, NODATA_TIMEOUT of 2,000
-flush_then_retx       new-data job without a packet between a write-back and    flush
-                      a retransmission on one buffer
-clean_stop            CTRL.enable cleared in mid-traffic, STATUS.idle, reset    clean stop
-                      with the DRAM model, retransmission after it
-reset_mid             reset in mid-traffic with the DRAM model reset            reset
-apb_first_cycle       APB access in the first cycle after reset                 reset
-err_invalid           descriptors breaking each validity rule                   status
-err_stray             packet for no queued job                                  packet matching
-err_later_packet      dropped packet, then a later job's packet                 packet matching
-err_nodata            no packet, no-data timeout                                status
-err_length            short and long packets                                    status
-err_sb_read           read error inside a soft-buffer walk                      zero-old walk
-err_sb_read_late      read error on a last burst held for 1,500 cycles, after   zero-old walk
-                      the data writes of the earlier bursts
-hdr_read_error        read error on the header beat, then a retransmission on   zero-old walk in one
-                      the same buffer                                           pass
-final_header_error    write error on the final header, then two                 pending header left,
-                      retransmissions on the same buffer                        HDR_REJECT
-flush_header_error    write error on a flush header between a write-back and    old buffer kept
-                      a retransmission on the same buffer
-err_sb_write          write errors on a data beat and on a header               header flags
-err_bank_invalid      job naming a bank with a bad CRC                          status
-err_ofs_read          read error in an offset image, then a job on that bank    bank valid, ofs_done
-err_fetch             descriptor read error                                     fatal status
-err_cpl_write         completion record write error, then a new descriptor      fatal status
-cpl_backpressure      completion ring of four entries left unread for 6,000     record order, queue
-                      cycles with eight jobs queued, then record responses      limit, exact timing
-                      held for 2,500 cycles and record addresses refused for
-                      2,000 cycles, with short jobs queued behind
-throughput            product build: six BG1 codeblocks at Zc = 384,            throughput
-                      E = 25,344, Qm 2 and 8, 8 iterations, no early
-                      termination, full-rate stream, latency 60 to 200
-smoke_zc384           product build: BG1 and BG2 at Zc = 384 with the zero      model compare
-                      table and a random per-edge table
-all_zc                product build: every Zc above 32 on both graphs, one      model compare,
-                      new-data job each plus random retransmissions, random     exact timing
-                      weighted format-1 tables in both banks, limited buffers
-                      and fillers, Qm, rv and E drawn from the seed
-====================  ========================================================  ======================
+========================  ========================================================  ======================
+Test                      Stimulus                                                  Measures
+========================  ========================================================  ======================
+smoke_bg1, smoke_bg2      one job per graph, descriptor to output                   exact timing
+back_to_back              eight codeblocks of both graphs, Zc up to 32, output      exact timing, model
+                          backpressure
+random_jobs               random jobs and tables, random per-edge offsets           exact timing, model
+repetition                E = 3 Ncb on a buffer with a saturated old value          combining
+min_zc                    Zc = 2 and random small jobs                              model compare
+retx_outstanding          retransmission while the previous write-back is in        read ordering
+                          flight, 150 to 200 cycle latency
+bank_swap                 offset load into the running decode's bank                table change between
+                                                                                    jobs
+bank_swap_start           offset loads into bank 0 requested 300 and 40 cycles      table at decode start
+                          before and after the decode start of a job on that
+                          bank and in every cycle from 8 before to 8 after, two
+                          random per-edge tables in turn
+deadline_past             deadline before job start, then a tight deadline          no late job, cap
+deadline_cap_late         a 32-iteration job capped by its deadline, then a time    CAPPED, LATE
+                          load past the deadline in the last iteration
+time_load                 time load forward during a decode                         boundary re-check
+early_term_cancel         five jobs with early termination, min_iter 1 to 3         finish cycle after
+                                                                                    speculative reads
+hd_backpressure           output held for 30,000 cycles over six decodes, then      decode start, output
+                          random backpressure
+packet_before_fetch       packet presented before its descriptor is fetched, with   packet matching
+                          and without a job awaiting data
+stray_full_queue          eight queued jobs without packets, the ninth job's        no-data timeout
+                          packet held at the port, NODATA_TIMEOUT of 2,000
+flush_then_retx           new-data job without a packet between a write-back and    flush
+                          a retransmission on one buffer
+clean_stop                CTRL.enable cleared in mid-traffic, STATUS.idle, reset    clean stop
+                          with the DRAM model, retransmission after it
+reset_mid                 reset in mid-traffic with the DRAM model reset            reset
+apb_first_cycle           APB access in the first cycle after reset                 reset
+reset_stream_first_cycle  a packet at full rate with rst_n asserted in its middle,  reset port rules,
+                          then a packet whose first beat is offered in the first    first-cycle access,
+                          cycle after reset, with an APB access and an AXI          job after reset
+                          response offered in the same cycle
+err_invalid               descriptors breaking each validity rule                   status
+err_stray                 packet for no queued job                                  packet matching
+err_later_packet          dropped packet, then a later job's packet                 packet matching
+err_nodata                no packet, no-data timeout                                status
+err_length                short and long packets                                    status
+err_sb_read               read error inside a soft-buffer walk                      zero-old walk
+err_sb_read_late          read error on a last burst held for 1,500 cycles, after   zero-old walk
+                          the data writes of the earlier bursts
+hdr_read_error            read error on the header beat, then a retransmission on   zero-old walk in one
+                          the same buffer                                           pass
+final_header_error        write error on the final header, then two                 pending header left,
+                          retransmissions on the same buffer                        HDR_REJECT
+flush_header_error        write error on a flush header between a write-back and    old buffer kept
+                          a retransmission on the same buffer
+err_sb_write              write errors on a data beat and on a header               header flags
+err_bank_invalid          job naming a bank with a bad CRC                          status
+err_ofs_read              read error in an offset image, then a job on that bank    bank valid, ofs_done
+err_fetch                 descriptor read error                                     fatal status
+err_cpl_write             completion record write error, then a new descriptor      fatal status
+cpl_backpressure          completion ring of four entries left unread for 6,000     record order, queue
+                          cycles with eight jobs queued, then record responses      limit, exact timing
+                          held for 2,500 cycles and record addresses refused for
+                          2,000 cycles, with short jobs queued behind
+throughput                product build: six BG1 codeblocks at Zc = 384,            throughput
+                          E = 25,344, Qm 2 and 8, 8 iterations, no early
+                          termination, full-rate stream, latency 60 to 200
+smoke_zc384               product build: BG1 and BG2 at Zc = 384 with the zero      model compare
+                          table and a random per-edge table
+all_zc                    product build: every Zc above 32 on both graphs, one      model compare,
+                          new-data job each plus random retransmissions, random     exact timing
+                          weighted format-1 tables in both banks, limited buffers
+                          and fillers, Qm, rv and E drawn from the seed
+========================  ========================================================  ======================
 
 The throughput target is measured in throughput. The test checks that each
 finish cycle comes no later than the decode time T plus 64 cycles after the
@@ -274,6 +278,23 @@ number. A load requested at or after the decode start must leave the decode
 on the old table and read its image only from the finish cycle on. A load
 requested earlier must hold the decode start past the last beat of the image,
 and the decode must use the new table.
+
+reset_stream_first_cycle asserts ``rst_n`` in the middle of a packet sent at
+full rate. The testbench checks the port rules of the Interface
+Specification, section 3.1, in every reset cycle, including the cycle in which
+``rst_n`` is already high again. In the first cycle after reset it offers the
+first beat of the next packet, an APB access phase and an AXI response. The
+access must complete with reset values, and the job of that packet must
+complete like any other, with its APP writes, output packet and record
+matching the model.
+
+The host model reads ID and VERSION at the start of every test and checks
+them against 0x534B4C44 and 0x00000101 (Interface Specification, sections
+4.1 and 4.3). The register header check (check regs of section 3,
+``scripts/check_regs.py``) compares the value of SK_VERSION_VALUE and the
+major and minor fields read back through SK_VERSION_MAJOR and
+SK_VERSION_MINOR with VERSION_VALUE, RELEASE_MAJOR and RELEASE_MINOR of the
+package.
 
 The accuracy target (0.3 dB against the floating-point model at 10% BLER, QPSK
 over AWGN, BG2 at a small Zc, 8 iterations, 2,000 codeblocks per point) is
@@ -524,7 +545,8 @@ and prove the checkers' own assertions, so the harness holds only the rules of
 the neighbours and the invariants on the design. Their properties are written
 as single expressions, because the proof front end takes no implication
 operator. The output-stage check that no stream beat is valid in the cycle
-after reset stays out of the proof, which checks that cycle in its harness.
+after one in which the unit's own reset is asserted stays out of the proof,
+which checks that cycle in its harness.
 
 The AW grant of the arbiter also waits for room in its W order queue, which
 only the W drain makes. Counted over every cycle, a 12-cycle AW bound fails at
@@ -728,7 +750,8 @@ section 20.7 give every row's line as it now stands.
 ``make gatesim`` runs smoke_bg2 on the synthesized netlist of ``make pnr``,
 with the kit's cell models and the project's macro models, from unknown
 register values. The testbench checks every port-level result and requires
-every control output to be known from the first cycle after reset.
+every control output to be known from the first cycle in which ``rst_n`` is
+high.
 
 13. Pair Decoding
 =================
@@ -2614,7 +2637,7 @@ between, and row c44 breaks the rule by starting the reader again instead.
 =========================================
 
 The checks and tests of this section cover the convergence trace and the
-decode counters (Skerryn-LDPC Interface Specification, sections 4.3, 4.8, 6.3
+decode counters (Skerryn-LDPC Interface Specification, sections 4.4, 4.9, 6.3
 and 20, Numerics Specification, section 7, and "Decode timing", section 10).
 They were written from the specification ahead of the RTL and run in
 ``make test`` like those of the sections above. With the trace bit 0 on every
