@@ -635,7 +635,7 @@ m94    sk_harq_cov.sv:124           datapath  stuck-at-0        killed
 m95    sk_harq_dma.sv:308           datapath  comparison        killed
 m96    sk_harq_dma.sv:309           datapath  stuck-at-0        killed
 m97    sk_harq_rd.sv:64             datapath  drop-term         killed
-m98    sk_rate_recovery.sv:279      datapath  drop-term         killed
+m98    sk_rate_recovery.sv:280      datapath  drop-term         killed
 m99    sk_rr_corner.sv:211          datapath  drop-term         killed
 m100   sk_rr_gather.sv:133          datapath  drop-term         killed
 m101   sk_rr_gather.sv:378          datapath  drop-term         killed
@@ -2481,7 +2481,7 @@ Row    Line                         Class     Operator          Result
 =====  ===========================  ========  ================  =================
 m103   sk_fe_matcher.sv:157         control   swap-and-or       killed
 m104   sk_harq_dma.sv:507           control   drop-term         proved equivalent
-m105   sk_rate_recovery.sv:197      control   drop-term         killed
+m105   sk_rate_recovery.sv:198      control   drop-term         killed
 m106   sk_rr_gather.sv:304          control   swap-and-or       killed
 m107   sk_fe_matcher.sv:98          datapath  drop-term         killed
 m108   sk_fe_matcher.sv:106         datapath  drop-term         did not build
@@ -2552,8 +2552,8 @@ c30    a_stored_new_data_invalid            sk_fe_matcher.sv:161            unit
 c31    a_stored_not_ended_at_ingest         sk_fe_matcher.sv:161            unit front_end             fired
 c32    a_stored_takes_no_packet             sk_fe_matcher.sv:162            unit front_end             fired
 c33    a_stored_no_beat (front end)         sk_fe_matcher.sv:157            unit front_end             fired
-c34    a_stored_no_beat (rate recovery)     sk_rate_recovery.sv:102         unit rate_recovery         fired
-c35    a_stored_no_store                    sk_rate_recovery.sv:163         unit rate_recovery         fired
+c34    a_stored_no_beat (rate recovery)     sk_rate_recovery.sv:103         unit rate_recovery         fired
+c35    a_stored_no_store                    sk_rate_recovery.sv:164         unit rate_recovery         fired
 c36    a_stored_zero                        sk_rr_gather.sv:125             unit rate_recovery         fired
 c37    a_stored_no_read                     sk_rr_gather.sv:304             unit rate_recovery         fired
 c38    a_handoff_gather_idle                sk_harq_dma.sv:353              stored_reject_header 1     fired
