@@ -566,7 +566,7 @@ only (``a_read_committed``).
 11. Mutants
 ===========
 
-``make mutants`` applies the 111 one-line faults of ``dv/mutants.tsv`` to
+``make mutants`` applies the 115 one-line faults of ``dv/mutants.tsv`` to
 copies of the tree and runs the test named for each. Every row, and the
 equivalence proof of every row proved equivalent, is a make target of its
 own, so ``make -j`` runs them side by side, each in one job slot. The first
@@ -684,9 +684,9 @@ row whose reason begins with "equivalent" and that has its own eqy script or
 SymbiYosys miter in ``formal/mutants/`` is proved equivalent, and
 ``make mutants`` runs its proof through ``formal/mutants/run.sh``. Every
 other listed row is a waiver, and at most two are allowed, so a third
-survivor without a proof fails the target. Of the 111 rows, 104 are killed,
-six are proved equivalent (m16, m58, m79, m87, m89 and m104) and one is
-waived (m75).
+survivor without a proof fails the target. Of the 115 rows, 107 are killed,
+six are proved equivalent (m16, m58, m79, m87, m89 and m104), one is
+waived (m75) and one has not been run (m123).
 
 Mutant m16 survives and is proved equivalent to the shipped RTL with eqy
 (``formal/mutants/run.sh m16``). Mutant m58 survives as well. It
@@ -721,6 +721,38 @@ record writer now counts record responses apart from trace responses, so its
 line is gone. The rows whose lines the feature moved were run again on their
 new lines and gave their earlier results. The tables of this section and of
 section 20.7 give every row's line as it now stands.
+
+Rows m120 to m123 were drawn the same way (``--add 4``, with ``--since`` at
+the last commit before them) over the lines that the registered input stage
+of rate recovery, the registered top-level reset, the VERSION register and
+the decode control's full-job flag added or changed, and committed before any
+run. The draw skips lines that name rst_n, among them the top level's port
+gating, and the package is not drawn from. The register file's VERSION read
+and the decoder core's port connections give none of the draw's operators a
+fault. The draw put three rows in rate recovery and one in the top
+level, two in control logic and two in the data path. The rows and their
+results are listed below.
+
+=====  ===========================  ========  ================  ==================  =======
+Row    Line                         Class     Operator          Test                Result
+=====  ===========================  ========  ================  ==================  =======
+m120   sk_rate_recovery.sv:86       control   swap-and-or       unit rate_recovery  killed
+m121   sk_rate_recovery.sv:345      control   invert-condition  unit rate_recovery  killed
+m122   sk_rate_recovery.sv:347      datapath  stuck-at-0        unit rate_recovery  killed
+m123   sk_ldpc_top.sv:208           datapath  invert-condition  clean_stop 1        not run
+=====  ===========================  ========  ================  ==================  =======
+
+The rate-recovery testbench kills all three of its rows in its compare of
+every combined position with the expected sum. In m120 the ingest counts as
+done as soon as the input register is empty, so it can end while beats are
+still being scaled and stored. In m121 the scaling register loads in
+every cycle but the one after a beat, and in m122 it scales zero in place of
+the registered beat. Row m123 inverts the reset branch of the top level's
+reset register. It runs the top-level test clean_stop, and it waits until the
+top-level testbench follows the reset timing of the Interface Specification,
+section 3.1. The rows whose lines these changes moved (m14, m29, m98, m105,
+and checker faults c34, c35, c66 and c67) now name their new lines, were run
+again there, and gave their earlier results.
 
 12. Gate-Level Simulation
 =========================
