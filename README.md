@@ -169,7 +169,7 @@ listed in tools/README.rst.
 | model | Murphi models of the soft-buffer protocol and the layer pipeline |
 | coverage | line and branch coverage of the Verilator builds of every test, gate 90% |
 | formal | proofs of the APP half banks and offset banks, soft-buffer order, deinterleave stores, column scoreboard, AXI arbiter, output stage, C2V store write buffer and the decode slot's stop rules |
-| mutants | 111 one-line faults on copies of the RTL, each against the test that should catch it, and the proofs of the rows proved equivalent |
+| mutants | 115 one-line faults on copies of the RTL, each against the test that should catch it, and the proofs of the rows proved equivalent |
 | checker-faults | 104 planted faults, one per output-stage, statistics-unit, record-writer and stored-job checker assertion and more, each of which must make its assertion fire |
 | soak | the cross-feature regression on 50 seeds of 300 jobs, outside CI |
 | accuracy | gap of the bit-true model to the floating-point model at 10% BLER, and the mean decode cycles of both termination modes |
@@ -280,7 +280,7 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | routed netlist against the RTL | equivalent | equivalent, in 1,501 s (run with make pnr's own commands after its sign-off step failed on the setup slack) | make pnr |
 | synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 348 checks, every control output known | make gatesim |
 | line and branch coverage of rtl/ | at least 90% | 99.0% of lines (3,006 of 3,035), 99.3% of branches (959 of 966), layout-build runs | make coverage |
-| mutants killed | 111 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 8 over the 4-bit storage lines, 8 over the layer-termination lines, 30 over the whole shipped RTL with all five features in, 8 over the stored-buffer lines and 1 over the two DMA fixes of its tests, 8 over the trace and counter lines, 8 gone with their lines or not built), each killed or proved equivalent, at most 2 waived | 104 killed, 6 proved equivalent (m16 by eqy, m58, m79, m87, m89 and m104 by SymbiYosys miters), 1 waived (m75) | make mutants |
+| mutants killed | 115 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 8 over the 4-bit storage lines, 8 over the layer-termination lines, 30 over the whole shipped RTL with all five features in, 8 over the stored-buffer lines and 1 over the two DMA fixes of its tests, 8 over the trace and counter lines, 4 over the rate-recovery input stage and the registered reset, 8 gone with their lines or not built), each killed or proved equivalent, at most 2 waived | 107 killed, 6 proved equivalent (m16 by eqy, m58, m79, m87, m89 and m104 by SymbiYosys miters), 1 waived (m75), 1 not run (m123, which takes a top-level test) | make mutants |
 | checker assertions seen to fire on a planted fault | every output-stage, statistics-unit and record-writer assertion, every stored-job assertion, and every other row of the table | 104 of 104 fired (the 60 rows before, and 44 on the trace and counter assertions of the statistics unit, decode control, output stage, record writer and front end) | make checker-faults |
 | cross-feature regression, bins of its job cross, of status against each error event and of the trace draws | every run passes, every required bin hit | 12 of 12 runs pass (10 walking the bins, 2 drawing every choice independently), 444 of 444 bins hit (360 job bins, 61 event bins with the trace write errors, 23 trace bins) | make test (xfeat_random) |
 | cross-feature regression, 50 seeds of 300 jobs, every choice drawn independently | every seed passes | 50 of 50 seeds passed, 18,290 records; independent draws reached 360 of 360 job bins, 61 of 61 event bins and 23 of 23 trace bins | make soak |
