@@ -174,9 +174,11 @@ packets after a reset.
 Cycle b + 2, the second cycle with ``rst_n`` high, is the first cycle after
 reset, the first cycle in which the block can accept a transfer. In it every
 port works normally and every register reads its reset value. An APB access
-phase in that cycle completes (``apb_pready`` is 1), and a stream beat or an
-AXI response offered in it is handled as in any later cycle. Wherever this
-document speaks of the first cycle after reset, it means cycle b + 2.
+phase in that cycle completes (``apb_pready`` is 1), a stream beat offered in
+it is handled as in any later cycle, and ``m_axi_bready`` and ``m_axi_rready``
+are 1. No response can be due in that cycle, because the memory is reset with
+the block. Wherever this document speaks of the first cycle after reset, it
+means cycle b + 2.
 
 For a clean stop the host clears CTRL.enable and waits for STATUS.idle before
 it asserts reset. STATUS.idle holds when no descriptor is queued or being
