@@ -85,6 +85,14 @@ foreach corner $::env(CORNERS) {
     if { $slack < 0 } {
       incr failures
     }
+
+    # worst path, named by its start and end
+    set path [lindex [find_timing_paths -path_delay $mode -corner $corner -group_path_count 1] 0]
+    if { $path ne "" } {
+      puts [format "signoff: %s %s worst path %s to %s" $corner $check \
+        [get_full_name [get_property $path startpoint]] \
+        [get_full_name [get_property $path endpoint]]]
+    }
   }
 }
 
