@@ -34,6 +34,14 @@ package sk_tb_xfeat;
   localparam int EV_TRACE_LAST = 10;
   localparam int EVENTS = 11;
 
+  // the events between jobs, which a job meets while it waits for its record
+  localparam int QUEUE_EVENTS[5] = '{
+      EV_TIME_FORWARD, EV_TIME_BACKWARD, EV_RELOAD_IDLE, EV_RELOAD_BUSY, EV_STRAY
+  };
+
+  // jobs built for one job bin in one run of the walk at most
+  localparam int MAX_TRIES = 4;
+
   localparam string EVENT_NAMES[EVENTS] = '{
       "read_error", "write_error_data", "write_error_header", "nodata_timeout", "time_forward",
       "time_backward", "reload_idle_bank", "reload_busy_bank", "stray", "trace_error_first",
@@ -168,12 +176,33 @@ package sk_tb_xfeat;
     int              job_code[int];
     int              job_events[int];
 
-    // bins each job was built for, and bins drawn again after a miss
+    // bins each job was built for
     xf_target_t      job_target[int];
     tb_job           planned[$];
     int              planned_seen = 0;
-    xf_target_t      retry[$];
-    int              retried[string];
+
+    // The walk's own tally of the bins hit so far in this run, taken from the
+    // records as they come (the report counts its bins again at the end), and
+    // the number of jobs built for each job bin
+    int unsigned     live_job[string];
+    int unsigned     live_event[string];
+    int unsigned     live_trace[string];
+    int              live_scanned = 0;
+    int              live_code[int];
+    int              live_mask[int];
+    int              live_area_jobs[longint unsigned];
+    bit              live_recorded[int];
+    int              tries[string];
+    int              walk_start = 0;
+    int              steered_picks = 0;
+
+    // the leader that a job posted just behind it waits on for its events
+    // between jobs, set for the next submission of a walk target only
+    tb_job           events_lead;
+    bit              events_armed = 0;
+
+    // the pair being posted: 1 for its first job, 2 for its second
+    int              pair_member = 0;
 
     // open transport blocks by context
     tb_transport     context_tb[TB_CONTEXTS];
@@ -229,8 +258,9 @@ package sk_tb_xfeat;
     // -------------------------------------------------------------------------
     // Targets
     // -------------------------------------------------------------------------
-    // Paired bins sit next to each other with the image format outside the
-    // marking, so the two jobs of a pair can take two neighbouring bins.
+    // The bins in list order, code outermost. The walk takes them in the
+    // order of walk_target, and the second job of a planted pair takes the
+    // first unhit paired bin of the first job's marking and image.
     function void build_targets();
       for (int code = 0; code < CODES; code++)
         for (int kind = 0; kind < 2; kind++)
@@ -252,11 +282,12 @@ package sk_tb_xfeat;
                   end
     endfunction
 
-    // Step n of the walk. A fixed stride coprime to the bin count spreads the
-    // codes and features over every stretch of the walk.
+    // Step n of the walk. A fixed stride coprime to the bin count, near the
+    // count times the golden ratio (223 for 360 bins), spreads the codes and
+    // features over every stretch of the walk.
     function xf_target_t walk_target(int n);
       int     size = targets.size();
-      int     stride = size / 2 + 1;
+      int     stride = (size * 618 + 500) / 1000;
       longint step;
       int     index;
       while (gcd(stride, size) != 1) stride++;
@@ -318,15 +349,10 @@ package sk_tb_xfeat;
       return job_bin_name(j.stored, j.sb_format, term, j.paired, j.tb_mark, image, code);
     endfunction
 
-    // a bin missed by its job, or lost with it in a reset, is drawn again,
-    // twice at most
+    // A bin missed by its job, or lost with it in a reset, stays unhit, so
+    // the walk picks it again (pick_walk).
     function void miss(xf_target_t t);
-      string name = target_name(t);
-      if (!retried.exists(name)) retried[name] = 0;
       count("bin_missed");
-      if (!walk || retried[name] >= 2) return;
-      retried[name]++;
-      retry.push_back(t);
     endfunction
 
     function void find_misses();
@@ -346,6 +372,187 @@ package sk_tb_xfeat;
     function void plan(tb_job j, xf_target_t t);
       job_target[j.job_id] = t;
       planned.push_back(j);
+      if (walk) begin
+        string name = target_name(t);
+        tries[name] = tries.exists(name) ? tries[name] + 1 : 1;
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Unhit-first walk
+    // -------------------------------------------------------------------------
+    // The records that came since the last look, counted into the walk's
+    // tally by the rules of report() and trace_report()
+    function void update_live();
+      while (live_scanned < env.sb.finished.size()) begin
+        tb_job j = env.sb.finished[live_scanned];
+        int    code = int'(j.record_raw[19:16]);
+        int    events = job_events.exists(j.job_id) ? job_events[j.job_id] : 0;
+        bit    unaligned = j.trace_addr[TRACE_ALIGN_W-1:0] != 0;
+        live_scanned++;
+        if (code >= CODES) continue;
+        live_hit(live_job, recorded_name(j));
+        live_code[j.job_id] = code;
+        live_mask[j.job_id] = 0;
+        for (int e = 0; e < EVENTS; e++) if (events[e]) live_tag(j.job_id, e);
+        if (j.trace) begin
+          if (code == ST_INVALID && unaligned)
+            live_hit(live_trace, $sformatf("xft_%s_unaligned", KIND_NAMES[j.stored]));
+          else live_hit(live_trace, trace_bin_name(j.stored, code));
+          if (code == ST_DECODED) live_hit(live_trace, side_bin_name(j.paired, j.app_sides));
+          if (code != ST_INVALID && !unaligned) begin
+            live_area_jobs[j.trace_addr] = live_area_jobs.exists(j.trace_addr) ?
+                                           live_area_jobs[j.trace_addr] + 1 : 1;
+            if (live_area_jobs[j.trace_addr] > 1) live_hit(live_trace, "xft_shared_area");
+          end
+        end else if (unaligned && code != ST_INVALID) begin
+          live_hit(live_trace, $sformatf("xft_%s_ignored_addr", KIND_NAMES[j.stored]));
+        end
+        if (j.paired && j.partner != null && live_recorded.exists(j.partner.job_id)) begin
+          if (j.trace && j.partner.trace) live_hit(live_trace, "xft_pair_both_traced");
+          else if (j.trace || j.partner.trace) live_hit(live_trace, "xft_pair_one_traced");
+        end
+        live_recorded[j.job_id] = 1;
+      end
+    endfunction
+
+    function void live_hit(ref int unsigned hits[string], input string name);
+      hits[name] = hits.exists(name) ? hits[name] + 1 : 1;
+    endfunction
+
+    // an event of a job already counted, also when it is tagged after its
+    // record (the no-data timeout)
+    function void live_tag(int id, int event_id);
+      if (!live_code.exists(id) || live_mask[id][event_id]) return;
+      live_mask[id] |= 1 << event_id;
+      if (event_bin_allowed(event_id, live_code[id]))
+        live_hit(live_event, event_bin_name(event_id, live_code[id]));
+    endfunction
+
+    function bit open_job(tb_job j);
+      return !j.recorded && !j.dropped;
+    endfunction
+
+    // The event bin of the code is still unhit in this run, and no job of
+    // the code that waits for its record carries the event already. Always 0
+    // with +walk=0, so that the independent draws stay as they were.
+    function bit want_event(int event_id, int code);
+      if (!walk || !event_bin_allowed(event_id, code)) return 0;
+      if (event_id >= EV_TRACE_FIRST && !trace_jobs) return 0;
+      if (live_event.exists(event_bin_name(event_id, code))) return 0;
+      foreach (env.sb.pending[i]) begin
+        tb_job p = env.sb.pending[i];
+        if (open_job(p) && job_code.exists(p.job_id) && job_code[p.job_id] == code &&
+            job_events.exists(p.job_id) && job_events[p.job_id][event_id])
+          return 0;
+      end
+      return 1;
+    endfunction
+
+    function bit want_trace(string name);
+      return walk && trace_jobs && !live_trace.exists(name);
+    endfunction
+
+    // the events between jobs that a job of the code can only meet while it
+    // waits for its record, as a mask of event bits
+    function int queue_wants(int code);
+      int wants = 0;
+      for (int i = 0; i < 5; i++) if (want_event(QUEUE_EVENTS[i], code)) wants |= 1 << QUEUE_EVENTS[i];
+      return wants;
+    endfunction
+
+    // bins that a job built and not yet recorded or dropped is aiming at
+    function void flying(ref bit names[string]);
+      names.delete();
+      for (int i = planned_seen; i < planned.size(); i++)
+        if (open_job(planned[i])) names[target_name(job_target[planned[i].job_id])] = 1;
+    endfunction
+
+    // The walk's pick: the first bin in walk order from the seed's start that
+    // this run has not hit, that no job in flight aims at and that has had
+    // fewer than MAX_TRIES jobs built for it. A bin missed by its job is thus
+    // picked again at once. With match set the bin must be a paired one of
+    // the marking and image of the first job of a pair (and DECODED when that
+    // one is a DEADLINE_SKIP). Returns 0 when no bin is left.
+    //
+    // When that bin serves none of the event and trace bins still unhit, and
+    // fewer than a third of the run's steps have gone that way, the pick is
+    // instead the first such bin in walk order that does: a job of a code,
+    // kind and marking on which an unhit event or trace bin can be planted.
+    function bit pick_walk(output xf_target_t t, input bit match = 0, input xf_target_t first = '{default: 0});
+      bit         names[string];
+      bit         useful[2][2][2][CODES];
+      bit         found = 0;
+      xf_target_t plain;
+      update_live();
+      flying(names);
+      if (!match) useful_bins(useful);
+      for (int n = 0; n < targets.size(); n++) begin
+        xf_target_t c = walk_target(walk_start + n);
+        string      name = target_name(c);
+        if (!stored_jobs && c.kind == STORED) continue;
+        if (live_job.exists(name) || names.exists(name)) continue;
+        if (match && name == target_name(first)) continue;
+        if (tries.exists(name) && tries[name] >= MAX_TRIES) continue;
+        if (match && !(c.paired && c.image == first.image && c.marked == first.marked &&
+                       (first.code != ST_DEADLINE || c.code == ST_DECODED)))
+          continue;
+        if (match) begin
+          t = c;
+          return 1;
+        end
+        if (!found) begin
+          found = 1;
+          plain = c;
+          if (useful[c.kind][c.paired][c.marked][c.code]) break;
+          if (steered_picks >= job_count / 3) break;
+        end else if (useful[c.kind][c.paired][c.marked][c.code]) begin
+          steered_picks++;
+          count("walk_pick_for_events");
+          t = c;
+          return 1;
+        end
+      end
+      if (found) t = plain;
+      return found;
+    endfunction
+
+    // The seed's share of the walk, its first job_count steps, still has a
+    // bin that this run has not hit and that may be tried again
+    function bit share_open();
+      update_live();
+      for (int n = 0; n < job_count && n < targets.size(); n++) begin
+        string name = target_name(walk_target(walk_start + n));
+        if (!stored_jobs && walk_target(walk_start + n).kind == STORED) continue;
+        if (!live_job.exists(name) && !(tries.exists(name) && tries[name] >= MAX_TRIES)) return 1;
+      end
+      return 0;
+    endfunction
+
+    // Which job bins can take an event or trace bin that the run has not
+    // hit, by kind, pairing, marking and code
+    function void useful_bins(ref bit useful[2][2][2][CODES]);
+      for (int code = 0; code < CODES; code++) begin
+        int  queue = queue_wants(code);
+        bit  read = want_event(EV_READ_ERROR, code);
+        bit  own = want_event(EV_WRITE_DATA, code) || want_event(EV_WRITE_HEADER, code);
+        bit  timeout = want_event(EV_TIMEOUT, code);
+        bit  traced = want_event(EV_TRACE_FIRST, code) || want_event(EV_TRACE_LAST, code);
+        for (int kind = 0; kind < 2; kind++)
+          for (int paired = 0; paired < 2; paired++)
+            for (int marked = 0; marked < 2; marked++) begin
+              bit u = traced;
+              if (!paired) begin
+                u |= queue != 0;
+                u |= want_trace(trace_bin_name(kind, code));
+                if (code == ST_INVALID) u |= want_trace($sformatf("xft_%s_unaligned", KIND_NAMES[kind]));
+                if (kind == STREAM && !marked) u |= read || own;
+                if (kind == STREAM) u |= timeout;
+                if (kind == STORED && code == ST_NO_BUFFER) u |= read;
+              end
+              useful[kind][paired][marked][code] = u;
+            end
+      end
     endfunction
 
     // -------------------------------------------------------------------------
@@ -354,7 +561,6 @@ package sk_tb_xfeat;
     task run();
       longint unsigned seed = 1;
       int              walked = 0;
-      int              next_target;
       void'($value$plusargs("jobs=%d", job_count));
       void'($value$plusargs("seed=%d", seed));
       void'($value$plusargs("stored=%d", stored_jobs));
@@ -363,11 +569,12 @@ package sk_tb_xfeat;
       env.test_name = "xfeat_random";
       build_targets();
 
-      // Each seed starts its walk over the bins where the seed before it
-      // stopped, so the seeds of the regression share the bins out.
-      next_target = int'(((seed - 1) * longint'(job_count)) % longint'(targets.size()));
+      // Each seed starts its walk over the bins where the share of the seed
+      // before it ends, so each seed takes the unhit bins of its own stretch
+      // of the walk first and the seeds of the regression share the bins out.
+      walk_start = int'(((seed - 1) * longint'(job_count)) % longint'(targets.size()));
       if (rng.chance(70)) reset_at = rng.range(job_count / 3, 2 * job_count / 3);
-      if (walk) tb_note($sformatf("XFEAT %0d walk steps from step %0d", job_count, next_target));
+      if (walk) tb_note($sformatf("XFEAT %0d walk steps from step %0d", job_count, walk_start));
       else tb_note($sformatf("XFEAT %0d jobs, every feature drawn on its own", job_count));
       env.sb.release_models = 1;
       env.host.dring_size = 32;
@@ -383,21 +590,24 @@ package sk_tb_xfeat;
         join_none
       end
 
-      while (walked < job_count) begin
+      // The walk goes on past its job_count steps while a bin of the seed's
+      // share is unhit and may be tried again, up to twice as many steps.
+      while (walked < job_count || (walk && walked < 2 * job_count && share_open())) begin
         xf_target_t t;
-        bit          again = walk && retry.size() > 0 && rng.chance(50);
-        bit          free = !walk || (!again && rng.chance(25));
+        bit          free = !walk || rng.chance(25);
+        bit          walked_pick = 0;
         find_misses();
         if (!walk) begin
           t = random_target();
           walked++;
-        end else if (again) begin
-          t = retry.pop_front();
-        end else if (free) begin
-          t = random_target();
-        end else begin
-          t = walk_target(next_target++);
+        end else if (!free && pick_walk(t)) begin
           walked++;
+          walked_pick = 1;
+        end else begin
+          // a draw feature by feature, which counts as a step when the walk
+          // has no bin left to pick
+          t = random_target();
+          if (!free) walked++;
         end
         t = streamed(t);
         draw_traffic();
@@ -406,10 +616,9 @@ package sk_tb_xfeat;
           make_pair(t, random_partner(t));
           walked++;
         end else if (t.paired) begin
-          xf_target_t second = streamed(walk_target(next_target));
-          if (!again && !free && walked < job_count && second.paired && second.image == t.image &&
-              second.marked == t.marked) begin
-            next_target++;
+          xf_target_t second;
+          if (walked_pick && walked < job_count && pick_walk(second, 1, t)) begin
+            second = streamed(second);
             walked++;
           end else begin
             second = t;
@@ -462,16 +671,13 @@ package sk_tb_xfeat;
     endtask
 
     function void tag_pending(int event_id);
-      foreach (env.sb.pending[i]) begin
-        int id = env.sb.pending[i].job_id;
-        if (!job_events.exists(id)) job_events[id] = 0;
-        job_events[id] |= 1 << event_id;
-      end
+      foreach (env.sb.pending[i]) tag_job(env.sb.pending[i], event_id);
     endfunction
 
     function void tag_job(tb_job j, int event_id);
       if (!job_events.exists(j.job_id)) job_events[j.job_id] = 0;
       job_events[j.job_id] |= 1 << event_id;
+      live_tag(j.job_id, event_id);
     endfunction
 
     task time_forward();
@@ -674,7 +880,7 @@ package sk_tb_xfeat;
       case (code)
         ST_INVALID: begin
           break_rule(j);
-          if (rng.chance(30)) begin
+          if (want_event(EV_TIMEOUT, ST_INVALID) || rng.chance(30)) begin
             j.send_packet = 0;
             j.packet_outcome = PKT_NONE;
           end
@@ -696,16 +902,27 @@ package sk_tb_xfeat;
 
     // an unmarked job on a pool buffer: a new HARQ process or the next
     // transmission of the process on it
-    function tb_job pool_job(int format, output int slot);
+    // With prefer 1 the job continues the process on its buffer when the
+    // buffer has one, and with prefer -1 it starts a new one.
+    function tb_job pool_job(int format, output int slot, input int prefer = 0);
       tb_job j, last;
       int    qms[5] = '{1, 2, 4, 6, 8};
+      int    usable[$];
       slot = rng.range(0, pool.size() - 1);
       for (int tries = 0; tries < 4; tries++) begin
         if (pool_last.exists(slot) && pool_last[slot].sb_format == format) break;
         slot = rng.range(0, pool.size() - 1);
       end
+      // a retransmission that the walk wants read takes a buffer whose header
+      // it can use, when one has
+      if (prefer > 0) begin
+        foreach (pool[p])
+          if (pool_last.exists(p) && pool_last[p].sb_format == format && header_usable(pool_last[p]))
+            usable.push_back(p);
+        if (usable.size() > 0) slot = usable[rng.range(0, usable.size() - 1)];
+      end
       last = pool_last.exists(slot) ? pool_last[slot] : null;
-      if (last != null && rng.chance(75)) begin
+      if (last != null && prefer >= 0 && (prefer > 0 || rng.chance(75))) begin
         j = new(env.next_id++, last.bg, last.zc);
         j.ncb = last.ncb;
         j.filler = last.filler;
@@ -714,7 +931,7 @@ package sk_tb_xfeat;
         j.rv = rng.range(0, 3);
         j.crc_type = last.crc_type;
         j.llr_scale = rng.chance(50) ? 16 : rng.range(1, 255);
-        if (format == last.sb_format && rng.chance(90)) env.same_table(j, last);
+        if (format == last.sb_format && (prefer > 0 || rng.chance(90))) env.same_table(j, last);
         else draw_format(j, format);
         draw_length(j);
         j.name = "retx";
@@ -764,6 +981,14 @@ package sk_tb_xfeat;
       if (kind == 0 && j.new_data) kind = 1;
       wait_buffer(j.sb_addr);
       if (kind == 0 && j.header_verdict(env.dram.read_beat(j.sb_addr)) != HDR_USABLE) kind = 1;
+      // the walk takes an error whose event bin is unhit for the code
+      if (walk && !flush) begin
+        if (want_event(EV_READ_ERROR, code) && !j.new_data &&
+            j.header_verdict(env.dram.read_beat(j.sb_addr)) == HDR_USABLE)
+          kind = 0;
+        else if (want_event(EV_WRITE_DATA, code)) kind = 1;
+        else if (want_event(EV_WRITE_HEADER, code)) kind = 2;
+      end
       case (kind)
         0: begin
           longint unsigned a = j.sb_addr + 32 * rng.range(1, data);
@@ -788,6 +1013,27 @@ package sk_tb_xfeat;
       endcase
     endtask
 
+    // an error on the job's own buffer would reach an unhit event bin
+    function bit want_buffer_error(tb_job j, int code);
+      if (code inside {ST_NO_DATA, ST_LENGTH_ERROR})
+        return j.new_data && want_event(EV_WRITE_HEADER, code);
+      return (!j.new_data && want_event(EV_READ_ERROR, code)) || want_event(EV_WRITE_DATA, code) ||
+             want_event(EV_WRITE_HEADER, code);
+    endfunction
+
+    // A leader for the events between jobs that the code still wants, posted
+    // just ahead of the job, which then keeps no deadline if it is to decode,
+    // so that neither the wait behind the leader nor a forward time load
+    // makes it skip.
+    task arm_events(tb_job j, int code);
+      tb_job lead;
+      post_leader(code, lead);
+      if (lead == null) return;
+      if (code == ST_DECODED) j.deadline = 64'hFFFF_FFFF_FFFF_FFFF;
+      events_lead = lead;
+      events_armed = 1;
+    endtask
+
     task wait_buffer(longint unsigned addr);
       int waited = 0;
       bit busy;
@@ -807,15 +1053,23 @@ package sk_tb_xfeat;
       tb_job j;
       int    slot = -1;
       int    bank;
+      int    prefer = 0;
       if (t.kind == STORED) begin
         make_stored(t);
         return;
       end
+      // a retransmission for an unhit read error bin, a new process for an
+      // unhit flush header error bin
+      if (t.code inside {ST_DECODED, ST_DEADLINE, ST_BANK_INVALID} &&
+          want_event(EV_READ_ERROR, t.code))
+        prefer = 1;
+      if (t.code inside {ST_NO_DATA, ST_LENGTH_ERROR} && want_event(EV_WRITE_HEADER, t.code))
+        prefer = -1;
       if (t.marked) begin
         j = marked_job();
         draw_format(j, t.format);
       end else begin
-        j = pool_job(t.format, slot);
+        j = pool_job(t.format, slot, prefer);
       end
       draw_termination(j, t.term);
       choose_bank(t.image, t.code == ST_BANK_INVALID ? 0 : t.code == ST_DECODED ||
@@ -823,8 +1077,10 @@ package sk_tb_xfeat;
       j.ofs_bank = bank;
       draw_deadline(j, t.code);
       realize(j, t.code);
-      if (!t.marked && rng.chance(!j.new_data ? 90 : t.code == ST_DECODED ? 20 : 50))
+      if (!t.marked && (want_buffer_error(j, t.code) ||
+                        rng.chance(!j.new_data ? 90 : t.code == ST_DECODED ? 20 : 50)))
         draw_buffer_error(j, t.code);
+      arm_events(j, t.code);
       plan(j, t);
       submit(j, t.code);
       if (slot >= 0 && t.code != ST_INVALID) begin
@@ -843,7 +1099,10 @@ package sk_tb_xfeat;
       // The leader's bank first, since its load could change the pair's bank.
       choose_bank(rng.range(0, 1), 1, lead_bank);
       choose_bank(t.image, 1, bank);
-      lead = env.leader_job(rng.range(8, 12));
+      // A pair forms only when its second job is loaded by the time the first
+      // can start, so the walk gives a pair bin that it tries again a leader
+      // of 12 iterations more.
+      lead = env.leader_job(rng.range(8, 12) + (walk && tries.exists(target_name(t)) ? 12 : 0));
       draw_format(lead, rng.range(0, 1));
       lead.ofs_bank = lead_bank;
       if (t.marked) begin
@@ -877,10 +1136,13 @@ package sk_tb_xfeat;
       if (env.host.pair_disable) env.host.set_pair_disable(0);
       submit(lead, ST_DECODED);
       plan(a, t);
+      pair_member = 1;
       submit(a, t.code);
       if (t.code == ST_DEADLINE) second.code = ST_DECODED;
       plan(b, second);
+      pair_member = 2;
       submit(b, second.code);
+      pair_member = 0;
       count("planted_pair");
     endtask
 
@@ -968,7 +1230,11 @@ package sk_tb_xfeat;
     // the qm and e rule, which does not apply to it. Rule 7 traces the job
     // to an unaligned address.
     function void break_rule(tb_job j);
-      int rule = trace_jobs && rng.chance(25) ? 7 : rng.range(0, j.tb_mark ? 6 : 5);
+      string kind = KIND_NAMES[j.stored];
+      bit    unaligned = want_trace($sformatf("xft_%s_unaligned", kind));
+      bit    aligned = want_trace(trace_bin_name(j.stored, ST_INVALID));
+      int    rule = trace_jobs && (unaligned || (!aligned && rng.chance(25))) ? 7 :
+                    rng.range(0, j.tb_mark ? 6 : 5);
       if (rule == 5 && !j.nibbles()) rule = j.stored ? 1 : 4;
       case (rule)
         0: j.zc = 17;
@@ -1045,6 +1311,7 @@ package sk_tb_xfeat;
       int    writer_format = t.format;
       if (t.code == ST_NO_BUFFER) begin
         cause = rng.range(0, t.format == SB_FORMAT_NIBBLE ? 2 : 1);
+        if (want_event(EV_READ_ERROR, ST_NO_BUFFER)) cause = 0;
         if (cause == 1) writer_format = 1 - t.format;
       end
       choose_bank(t.image, t.code == ST_BANK_INVALID ? 0 : t.code == ST_DECODED ||
@@ -1066,6 +1333,7 @@ package sk_tb_xfeat;
         j.name = {j.name, " invalid"};
       end
       if (t.code == ST_NO_BUFFER) no_buffer(j, cause, t.format);
+      arm_events(j, t.code);
       plan(j, t);
       submit(j, t.code);
       if (slot >= 0) pool_stored[slot] = 1;
@@ -1093,10 +1361,15 @@ package sk_tb_xfeat;
     // Submission, strays and the no-data timeout
     // -------------------------------------------------------------------------
     task submit(tb_job j, int code);
-      bit stray;
+      bit    stray;
+      bit    armed = events_armed;
+      tb_job lead = events_lead;
+      events_armed = 0;
+      events_lead = null;
       draw_trace(j, code);
-      stray = j.send_packet && rng.chance(5);
       job_code[j.job_id] = code;
+      stray = j.send_packet && ((pair_member == 0 && (want_event(EV_STRAY, code) || want_stray())) ||
+                                rng.chance(5));
       job_image[j.job_id] = bank_format[j.ofs_bank];
       if (!job_events.exists(j.job_id)) job_events[j.job_id] = 0;
       if (stray) begin
@@ -1108,7 +1381,106 @@ package sk_tb_xfeat;
         if (j.send_packet) trailing.delete();
         else trailing.push_back(j);
       end
-      if (trailing.size() > 0 && rng.chance(35)) wait_timeout();
+      if (armed && lead != null) queue_events(j, code, lead);
+      if (trailing.size() > 0 && (want_timeout() || rng.chance(35))) wait_timeout();
+    endtask
+
+    // A stray packet reaches an unhit bin: a job that waits for its record,
+    // or the job about to be submitted, whose code has the stray bin unhit.
+    // The walk sends none of its own with a job of a planted pair, since the
+    // wait for the descriptor read could let the first job start alone.
+    function bit want_stray();
+      if (!walk) return 0;
+      foreach (env.sb.pending[i]) begin
+        tb_job p = env.sb.pending[i];
+        if (open_job(p) && job_code.exists(p.job_id) && want_event(EV_STRAY, job_code[p.job_id]))
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    // a job without a packet whose code has the timeout bin unhit
+    function bit want_timeout();
+      if (!walk) return 0;
+      foreach (trailing[i])
+        if (open_job(trailing[i]) && want_event(EV_TIMEOUT, job_code[trailing[i].job_id])) return 1;
+      return 0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Events steered by the walk
+    // -------------------------------------------------------------------------
+    // A job of a code whose events between jobs (time loads, bank loads,
+    // strays) have unhit bins is posted behind a leader of 8 to 12 iterations
+    // whose min_iter equals its max_iter, on a valid bank, so that it waits
+    // for its record, which follows the leader's in job order, while the
+    // leader's decode surely runs on (section 18.3). Returns null when no
+    // bank is valid, or when the code wants none of these events.
+    task post_leader(int code, output tb_job lead);
+      int valid[$];
+      lead = null;
+      if (!walk || queue_wants(code) == 0) return;
+      for (int b = 0; b < 2; b++) if (bank_valid[b]) valid.push_back(b);
+      if (valid.size() == 0) return;
+      lead = env.leader_job(rng.range(8, 12));
+      lead.min_iter = lead.max_iter;
+      draw_format(lead, rng.range(0, 1));
+      lead.ofs_bank = valid[rng.range(0, valid.size() - 1)];
+      lead.name = "events leader";
+      submit(lead, ST_DECODED);
+      count("events_leader");
+    endtask
+
+    // With the job j posted behind the leader: once the leader's decode
+    // surely runs on, a load into its bank (in use), a load into the other
+    // bank when no decode on it can run (not in use), a backward time load
+    // and a forward one, each when its bin for the code is unhit and j still
+    // waits for its record. The time loads come last, since a decode no
+    // longer surely runs after one. A job without a packet then meets a
+    // stray with a job posted after it, unless it is to end by the timeout.
+    task queue_events(tb_job j, int code, tb_job lead);
+      int wants = queue_wants(code);
+      int waited = 0;
+      int other = 1 - lead.ofs_bank;
+      bit idle = 1;
+      while (open_job(j) && open_job(lead) && !surely_running(lead, 200) && waited < 60000) begin
+        env.cycles(10);
+        waited += 10;
+      end
+      if (!open_job(j) || !surely_running(lead, 200)) begin
+        count("events_leader_missed");
+        return;
+      end
+      if (wants[EV_RELOAD_BUSY]) begin
+        load_bank(lead.ofs_bank, bank_format[lead.ofs_bank], bank_valid[lead.ofs_bank],
+                  !bank_quiet(lead.ofs_bank) || rng.chance(30));
+        count("steered_reload_busy");
+      end
+      foreach (env.sb.pending[i])
+        if (env.sb.pending[i].ofs_bank == other &&
+            (maybe_running(env.sb.pending[i]) || surely_running(env.sb.pending[i], 4)))
+          idle = 0;
+      if (wants[EV_RELOAD_IDLE] && idle && open_job(j)) begin
+        load_bank(other, bank_format[other], bank_valid[other], !bank_quiet(other) || rng.chance(30));
+        count("steered_reload_idle");
+      end
+      if (wants[EV_TIME_BACKWARD] && open_job(j) && surely_running(lead, 40)) begin
+        time_backward();
+        count("steered_time_backward");
+      end
+      if (wants[EV_TIME_FORWARD] && open_job(j)) begin
+        time_forward();
+        count("steered_time_forward");
+      end
+      if (wants[EV_STRAY] && !j.send_packet && open_job(j) && open_job(lead) &&
+          !want_event(EV_TIMEOUT, code)) begin
+        tb_job carrier = env.leader_job(rng.range(2, 4));
+        draw_format(carrier, rng.range(0, 1));
+        carrier.ofs_bank = lead.ofs_bank;
+        carrier.name = "stray carrier";
+        submit(carrier, ST_DECODED);
+        count("steered_stray_carrier");
+      end
     endtask
 
     // A stray packet is drained only while a job awaits data and every
@@ -1185,23 +1557,32 @@ package sk_tb_xfeat;
     // beat, or a slow write response, is planted only on an area of its own
     // and only for a job that writes a trace. Errors come more often for the
     // codes that the walk reaches least.
+    //
+    // The walk traces a job, leaves it untraced with junk, shares an area or
+    // plants a write error whenever that reaches a trace or event bin that
+    // the run has not hit.
     function void draw_trace(tb_job j, int code);
       bit shared;
+      bit want_first = want_event(EV_TRACE_FIRST, code);
+      bit want_last = want_event(EV_TRACE_LAST, code);
+      bit want_shared = code != ST_INVALID && want_trace("xft_shared_area");
       if (!trace_jobs || j.trace) return;
-      if (!rng.chance(50)) begin
-        if (rng.chance(25))
+      if (!(want_traced(j, code) || want_first || want_last || want_shared || rng.chance(50)))
+      begin
+        if ((code != ST_INVALID && want_trace($sformatf("xft_%s_ignored_addr", KIND_NAMES[j.stored])))
+            || rng.chance(25))
           j.trace_addr = {8'(rng.range(0, 255)), 16'(rng.range(0, 65535)), 9'(rng.range(0, 511)),
                           7'(rng.range(1, 127))};
         return;
       end
       j.trace = 1;
-      shared = last_area_known && !area_ruled.exists(last_area) && rng.chance(10);
+      shared = last_area_known && !area_ruled.exists(last_area) && (want_shared || rng.chance(10));
       j.trace_addr = shared ? last_area : fresh_area();
       last_area = j.trace_addr;
       last_area_known = 1;
       if (shared || code == ST_INVALID) return;
-      if (rng.chance(code == ST_DECODED ? 15 : 40)) begin
-        bit              last = rng.chance(50);
+      if (want_first || want_last || rng.chance(code == ST_DECODED ? 15 : 40)) begin
+        bit              last = want_first != want_last ? want_last : rng.chance(50);
         longint unsigned beat = j.trace_addr + (last ? BEAT_BYTES * (TRACE_BEATS - 1) : 0);
         env.dram.error_at(beat, beat + BEAT_BYTES - 1, 1, 1);
         area_ruled[j.trace_addr] = 1;
@@ -1213,6 +1594,25 @@ package sk_tb_xfeat;
         area_ruled[j.trace_addr] = 1;
         count("trace_slow_response");
       end
+    endfunction
+
+    // A job whose trace would reach a trace bin that the run has not hit:
+    // its own code and kind, or for a DECODED job a side bin of its pairing
+    // and, in a planted pair, the bins of pairs with one or both traced.
+    function bit want_traced(tb_job j, int code);
+      bit pair = pair_member != 0;
+      if (!walk || !trace_jobs) return 0;
+      if (job_bin_allowed(j.stored, 0, code) && want_trace(trace_bin_name(j.stored, code))) return 1;
+      if (code == ST_DECODED && !pair &&
+          (want_trace(side_bin_name(0, SIDES_LOWER)) || want_trace(side_bin_name(0, SIDES_UPPER)) ||
+           want_trace(side_bin_name(0, SIDES_FULL))))
+        return 1;
+      if (pair && (want_trace(side_bin_name(1, SIDES_LOWER)) || want_trace(side_bin_name(1, SIDES_UPPER))))
+        return 1;
+      if (pair_member == 1 && (want_trace("xft_pair_one_traced") || want_trace("xft_pair_both_traced")))
+        return 1;
+      if (pair_member == 2 && want_trace("xft_pair_both_traced")) return 1;
+      return 0;
     endfunction
 
     function bit in_ring(longint unsigned addr);
@@ -1413,6 +1813,16 @@ package sk_tb_xfeat;
         end
       trace_report(tag, trace_seen, trace_bins_total);
       foreach (counts[name]) tb_note($sformatf("XFEAT %s %0d", name, counts[name]));
+      if (walk) begin
+        int share = 0, share_hit = 0;
+        for (int n = 0; n < job_count && n < targets.size(); n++) begin
+          string name = target_name(walk_target(walk_start + n));
+          if (!stored_jobs && walk_target(walk_start + n).kind == STORED) continue;
+          share++;
+          if (job_hits.exists(name)) share_hit++;
+        end
+        tb_note($sformatf("XFEAT share of the walk: %0d of %0d job bins hit", share_hit, share));
+      end
       tb_note($sformatf({"XFEAT %0d records, %s, job bins %0d of %0d hit, ",
                          "event bins %0d of %0d hit, trace bins %0d of %0d hit, %0d cycles"},
                         env.sb.finished.size(), mode, job_seen, job_bins, event_seen,
