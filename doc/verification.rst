@@ -1754,10 +1754,12 @@ compare of the case et_not_confirmed.
 The test xfeat_random runs release 1.0 and the five later features together.
 It has two modes. In the walk mode, the default, three jobs in four take the
 six features of the job cross of section 18.4 from a walk over its bins, and
-one in four draws each of the six on its own. With ``+walk=0`` every job draws
-each of the six on its own, with no walk and no second draw of a missed bin.
-In both modes every other descriptor choice is drawn on its own, and the
-events of section 18.3 are drawn between jobs.
+one in four draws each of the six on its own. The walk mode also keeps a tally
+of the bins that the records of the run have hit, and its picks, planted
+events and traces go to bins that are still unhit. With ``+walk=0`` every job
+draws each of the six on its own, and no draw depends on the bins hit. In
+both modes every other descriptor choice is drawn on its own, and the events
+of section 18.3 are drawn between jobs.
 The checks of the earlier sections apply unchanged: every APP write of every
 iteration, every output bit, every soft-buffer byte and header and every
 record field is compared with the bit-true model, the transport-block flags
@@ -1770,12 +1772,12 @@ the run.
 ---------
 
 The runs of the test are listed below. In the walk mode ``+jobs`` gives the
-number of walk steps of a run. The jobs drawn feature by feature come on top,
-a planted pair adds a leader in front of its two jobs, and a bin missed by its
-job (a different code, no pair, or the job lost in a reset) is drawn again,
-twice at most, so a run posts about two jobs a step. With ``+walk=0``
-``+jobs`` gives the number of jobs drawn, a pair counting as two, and only
-the leaders come on top.
+number of walk steps of a run. A step is a job whose bin the walk picks by the
+rules below, including the second job of a pair. The jobs drawn feature by
+feature come on top, as do the leaders of planted pairs and of planted events
+(section 18.3) and the writers of stored jobs (section 20.4). With
+``+walk=0`` ``+jobs`` gives the number of jobs drawn, a pair counting as two,
+and only the leaders come on top.
 
 ==============  ===============================  ========  =====  ====================================
 Target          Seeds                            Mode      +jobs  Pass rule
@@ -1794,14 +1796,62 @@ make soak       1001 to 1050, layout build       +walk=0   300    every run pass
 The soak takes ``SOAK_WALK=1`` to run the walk instead, and ``SOAK_SEEDS``
 and ``SOAK_JOBS`` for other seeds and lengths.
 
-Seed k starts its walk at step 80 (k - 1), so the ten seeds of ``make test``
-walk 800 steps in a row. Step n takes bin (97 n) modulo 192 of the list of
-section 18.4, so every stretch of the walk spreads over all codes and
-features. A target drawn feature by feature is paired in one job of five
-when its code allows it. In a pair drawn with ``+walk=0`` the second job
-draws its storage format and termination mode on its own, takes the marking
-and bank of the first, and ends DECODED, or DEADLINE_SKIP in half the pairs
-whose first job decodes.
+Step n of the walk is bin (s n) modulo N of the list of section 18.4, where N
+is the number of bins in the list and s is 0.618 N rounded, raised if need be
+to the next number coprime to N. The stride thus spreads every stretch of the
+walk over all codes and features. Seed k owns the stretch of 80 steps that
+starts at step 80 (k - 1), so the ten seeds of ``make test`` share 800 steps
+in a row, and each walk run takes the unhit bins of its own stretch first.
+
+The walk counts a bin as hit when a record of the run hits it, by the rules
+of section 18.4, and counts the jobs built for each bin, including those drawn
+feature by feature. A bin is in flight while a job built for it has no record
+and has not been dropped in a reset. Each walk step then picks its bin by the
+rules below.
+
+1. The walk scans all N bins in walk order from the first step of the seed's
+   stretch and takes the first bin that is unhit, is not in flight and has
+   had fewer than four jobs built for it in the run. A bin missed by its job
+   (a different code, no pair, or the job lost in a reset) is therefore picked
+   again as soon as the job is recorded or dropped, up to four jobs a run.
+2. When the bin of rule 1 can carry no event or trace bin that is still unhit
+   (sections 18.3 and 21.4), the pick is instead the first bin after it in
+   walk order that meets rule 1 and can carry one. At most a third of
+   ``+jobs`` picks (26 of 80) are steered so, and the bin of rule 1 stands
+   when no later bin can carry one.
+3. When the pick is a paired bin, the second job of the pair takes the first
+   paired bin in walk order that meets rule 1, has the marking and image
+   format of the first job and is not the first job's bin, and is DECODED when
+   the first job's bin is DEADLINE_SKIP. This second pick is one more step.
+   Once ``+jobs`` steps are reached, or when no such bin is left, the second
+   job takes the first job's bin and is no step.
+4. When rule 1 leaves no bin, the step draws its target feature by feature.
+
+A bin can carry an event or trace bin when the test would plant it on a job
+of that bin, as listed below for the job kinds of section 20.4.
+
+==============================  ============================================================
+Job bin                         Unhit bins of its code that it can carry
+==============================  ============================================================
+any                             trace write error on the first or last beat
+alone                           time loads, bank loads and stray packet; the traced bin of
+                                its kind and code; for INVALID, the trace_addr rule bin of
+                                its kind
+alone, stream                   no-data timeout
+alone, stream, unmarked         soft-buffer read error and write errors
+alone, stored, NO_BUFFER        soft-buffer read error
+==============================  ============================================================
+
+The run goes on past ``+jobs`` steps while a bin of the seed's own stretch is
+unhit and has had fewer than four jobs, up to twice as many steps (160 for
+80). A walk run prints the number of bins of its own stretch that it hit
+(``XFEAT share of the walk``).
+
+A target drawn feature by feature is paired in one job of five when its code
+allows it, and its second job takes the first job's bin in the walk mode. In a
+pair drawn with ``+walk=0`` the second job draws its storage format and
+termination mode on its own, takes the marking and bank of the first, and ends
+DECODED, or DEADLINE_SKIP in half the pairs whose first job decodes.
 
 18.2 Descriptor stimulus
 ------------------------
@@ -1846,7 +1896,10 @@ marking                   the four contexts in turn, each with a transport block
                           one in twenty leaves out the next codeblock
 pairs                     a leader of 8 to 12 iterations, then two half jobs with the
                           same graph, Zc, E, rv and bank, or two adjacent codeblocks of
-                          a pair transport block; CTRL.pair_disable is cleared before
+                          a pair transport block; CTRL.pair_disable is cleared before.
+                          In the walk mode a pair bin that has had a job built for it
+                          gets a leader 12 iterations longer, because the pair forms
+                          only if its second job is loaded when the first can start
 INVALID                   one of: Zc 17, E not a multiple of Qm, min_iter above
                           max_iter, max_iter above 32, sb_addr not 512-byte aligned,
                           4-bit levels not increasing, cb_index at or above cb_count;
@@ -1858,8 +1911,9 @@ NO_DATA, LENGTH_ERROR     no packet; a packet one beat longer or, from two beats
 18.3 Events
 -----------
 
-The events below are drawn between jobs of the same runs. The rule column
-gives the condition under which the testbench's expectations stay exact.
+The events below are drawn between jobs of the same runs, in both modes. The
+rule column gives the condition under which the testbench's expectations stay
+exact.
 
 ========================  ===================================================  ==========================
 Event                     Drawn                                                Rule
@@ -1912,6 +1966,47 @@ the request, and as into a bank not in use when no decode on that bank can
 still run. A load between the two is counted as neither. At the end of a run
 STRAY_COUNT must equal the strays sent since the last reset, and every error
 response planted must have been given.
+
+In the walk mode the test also plants an event for a job when the event's bin
+for the job's code is unhit in the run and no job of that code that awaits
+its record carries the event already. Such an event is planted as listed
+below, under the rules of the table above.
+
+========================  ====================================================================
+Event                     Planted in the walk mode
+========================  ====================================================================
+soft-buffer read error    on an unmarked stream job of a DECODED, DEADLINE_SKIP or
+                          BANK_INVALID bin, which then continues the process of its pool
+                          buffer with the buffer's format and table, on a buffer whose
+                          header it can use when one has; on the writer's usable header
+                          for a NO_BUFFER bin (section 20.4)
+soft-buffer write error   on a data beat or the pending header of an unmarked stream job of
+                          a DECODED, DEADLINE_SKIP or BANK_INVALID bin, when no read error is
+                          planted; on the flush header of an unmarked NO_DATA or
+                          LENGTH_ERROR job, which then starts a new process
+no-data timeout           an INVALID job goes without a packet, and after the submission
+                          of a stream job without a packet whose code lacks the bin, the
+                          test pauses until every job since the last packet has its
+                          record
+time loads, bank loads    a job alone is posted behind a leader of 8 to 12 iterations whose
+                          min_iter equals its max_iter, on a valid bank, and a DECODED job
+                          then has no deadline. Once the leader's decode surely runs on with
+                          more than 200 APP writes to come, within 60,000 cycles, and while
+                          the job awaits its record, the test loads the leader's bank (in
+                          use), loads the other bank if no decode on it can still run (not
+                          in use), loads the time backward, then forward. The time loads
+                          come last, because no decode surely runs on after one
+stray packet              a job with a packet outside a planted pair is sent after a stray
+                          when its own code or that of a job awaiting its record lacks
+                          the bin; a job without a packet behind an events leader gets a
+                          job of 2 to 4 iterations posted after it, sent after a stray,
+                          unless its code still lacks the no-data timeout bin
+========================  ====================================================================
+
+No stray is planted for a job of a planted pair, because the wait for its
+descriptor read could let the first job start alone. With ``+walk=0`` none of
+these plants is made, and the test draws the same random numbers as before
+they were added.
 
 18.4 Cover bins
 ---------------
@@ -1998,7 +2093,9 @@ bin it was built for.
 ------------
 
 The figures of this section were measured before the trace draws were added
-to the regression. The regression now draws traces (section 21.4).
+to the regression and before the walk picked unhit bins and planted events.
+The regression now draws traces (section 21.4) and walks as in sections 18.1
+and 18.3.
 
 The ten walk runs of ``make test`` pass and hit every one of the 235 bins,
 each at least three times, and the two runs with ``+walk=0`` pass. Seeds 1
@@ -2466,18 +2563,22 @@ timeout, because a stored job never awaits data. The event cross then has 49
 required bins, so ``cover_summary`` will require 409 bins of this test.
 
 The walk of section 18.1 then runs over the 360 required job bins, and step n
-takes bin (181 n) modulo 360. A stored target is built on a buffer whose last
+takes bin (223 n) modulo 360. A stored target is built on a buffer whose last
 job is a stream job. When no such buffer holds a usable header of the target's
 format, or when the target is marked, an unmarked writer is posted first, and
 its own record counts in the stream bins. Such a writer takes the other
 offset bank when that one is valid, because a half job with the stored job's
 bank right ahead of it would pair with it. A NO_BUFFER target gets a writer of
-the other format, other levels or a planted read error on a usable header. The
-option ``+stored=0`` builds the stream job of each bin instead, for a tree
-whose block does not yet take stored jobs.
+the other format, other levels or a planted read error on a usable header, the
+read error whenever its event bin is unhit in a walk run. The option
+``+stored=0`` skips the stored bins in the walk and builds the stream job of a
+stored target drawn feature by feature, for a tree whose block does not yet
+take stored jobs.
 
 The figures of this section were measured before the trace draws were added
-to the regression. The regression now draws traces (section 21.4).
+to the regression and before the walk picked unhit bins and planted events.
+The regression now draws traces (section 21.4) and walks as in sections 18.1
+and 18.3.
 
 A NO_BUFFER job has no decode of its own, so a backward time load or a load
 into the bank in use can meet it only while an earlier decode runs on. After
@@ -2941,12 +3042,12 @@ that some clears meet a record event in their access cycle. No clear comes
 within 2,000 cycles of a stray packet, because STRAY_COUNT counts a stray at
 its drain. STRAY_COUNT is then expected from the strays after the last reset
 or clear. The option ``+trace=0`` draws no trace, no junk and no clear, and
-draws the same random numbers as the test did before the feature, for a tree
-whose block does not yet take traces.
+draws, with ``+walk=0``, the same random numbers as the test did before the
+feature, for a tree whose block does not yet take traces.
 
-The trace and its events are drawn on their own in every job, outside the
-walk, and the bins below are counted on the records of the run, printed and
-summed with the bins of section 18.4. The job cross is unchanged.
+The trace and its events are drawn in every job, and the bins below are
+counted on the records of the run, printed and summed with the bins of
+section 18.4. The job cross is unchanged.
 
 ==============================================  =======  ========================================
 Bins                                            Count    Status
@@ -2983,9 +3084,33 @@ the job whose area carries the planted error. The event cross then has 61
 required bins, and ``cover_summary`` requires 444 bins of this test. The soak
 of section 18.1 counts the trace bins with the job bins in its summary line.
 
-The walk does not steer these draws. Their rates are set so that the ten walk
-runs reach every trace bin, the rarest codes taking the higher error rate. A
-half job decodes alone in the upper side whenever it is loaded behind a half
+The rates above apply in both modes, the rarest codes taking the higher error
+rate. In the walk mode the test also takes each choice below whenever it
+reaches a trace bin, or a trace write error bin of the job's code, that the run
+has not hit.
+
+========================  ====================================================================
+Choice                    Taken in the walk mode
+========================  ====================================================================
+trace the job             the traced bin of the job's kind and code is unhit; a DECODED job
+                          outside a planted pair, while an alone side bin is unhit; a job of
+                          a planted pair, while a paired side bin is unhit; the first job of
+                          a planted pair, while either pair bin is unhit, and the second,
+                          while the bin of a pair with both traced is unhit; or one of the
+                          choices below needs the trace
+area of the traced job    the job is not INVALID and the shared area bin is unhit, when that
+before                    area carries no planted error or held response
+trace write error         on the first or last beat, whichever bin of the job's code is
+                          unhit, or either at random when both are, for a traced job that
+                          is not INVALID on an area of its own
+junk in dw12 and dw13     for an untraced job that is not INVALID, when the bin of an
+                          unaligned trace_addr of its kind is unhit
+trace_addr rule           an INVALID target breaks this rule when the bin of its kind for
+                          the rule alone is unhit, and another rule when only its traced
+                          INVALID bin is unhit
+========================  ====================================================================
+
+A half job decodes alone in the upper side whenever it is loaded behind a half
 job that is still loading or loaded and does not pair with it (Interface
 Specification, section 17.2), which the pool's random geometry gives often.
 
