@@ -28,6 +28,22 @@ package sk_tb_pkg;
   endfunction
 
   // ===========================================================================
+  // Reset cycles
+  // ===========================================================================
+  // Interface Specification, section 3.1: the block registers rst_n once, so
+  // when rst_n is low in cycles a to b and high from cycle b + 1, the reset
+  // cycles are a to b + 1 and cycle b + 2 is the first cycle after reset.
+  // reset_release_cycle is cycle b + 1 of the last release, which the
+  // environment sets in the falling edge in which it raises rst_n.
+  longint reset_release_cycle = -1;
+
+  // The cycle in sys.cycle, the one being driven at a falling edge or ending
+  // at a rising edge, is not a reset cycle.
+  function automatic bit out_of_reset(virtual sk_tb_sys_if sys);
+    return sys.rst_n === 1'b1 && sys.cycle > reset_release_cycle;
+  endfunction
+
+  // ===========================================================================
   // Offset images
   // ===========================================================================
   // bytes a load of each format reads and checks
@@ -199,7 +215,7 @@ package sk_tb_pkg;
         @(negedge sys.clk);
         sys.time_load  = 1'b0;
         sys.time_value = '0;
-        if (load_req_cycle.size() > 0 && load_req_cycle[0] <= sys.cycle && sys.rst_n) begin
+        if (load_req_cycle.size() > 0 && load_req_cycle[0] <= sys.cycle && out_of_reset(sys)) begin
           sys.time_load  = 1'b1;
           sys.time_value = load_req_value[0];
           seg_cycle.push_back(sys.cycle + 1);
@@ -1316,7 +1332,7 @@ package sk_tb_pkg;
       vif.rlast   = 0;
       forever begin
         @(posedge vif.clk);
-        if (sys.rst_n) sample();
+        if (out_of_reset(sys)) sample();
         @(negedge vif.clk);
         drive();
       end
@@ -1486,7 +1502,7 @@ package sk_tb_pkg;
     endfunction
 
     function void drive();
-      if (!sys.rst_n) begin
+      if (!out_of_reset(sys)) begin
         vif.arready = 0;
         vif.awready = 0;
         vif.wready  = 0;
@@ -1632,7 +1648,7 @@ package sk_tb_pkg;
         @(negedge vif.clk);
         flush_req = 0;
         vif.tvalid = 0;
-        if (queue.size() == 0 || !sys.rst_n) continue;
+        if (queue.size() == 0 || !out_of_reset(sys)) continue;
         p = queue[0];
         current = p;
         for (int b = 0; b < p.data.size(); b++) begin
@@ -1645,7 +1661,7 @@ package sk_tb_pkg;
           vif.tdata  = p.data[b];
           vif.tid    = p.tid[15:0];
           vif.tlast  = p.last[b];
-          do @(posedge vif.clk); while (!(vif.tready && sys.rst_n) && !flush_req);
+          do @(posedge vif.clk); while (!(vif.tready && out_of_reset(sys)) && !flush_req);
           beat_cycle = sys.cycle;
           @(negedge vif.clk);
           vif.tvalid = 0;
@@ -1697,7 +1713,7 @@ package sk_tb_pkg;
       vif.tready = 0;
       forever begin
         @(posedge vif.clk);
-        if (sys.rst_n && vif.tvalid && vif.tready) begin
+        if (out_of_reset(sys) && vif.tvalid && vif.tready) begin
           if (current == null) begin
             current = new();
             current.job_id = vif.tuser[15:0];
@@ -1716,7 +1732,7 @@ package sk_tb_pkg;
           end
         end
         @(negedge vif.clk);
-        vif.tready = sys.rst_n && sys.cycle >= hold_until && rng.chance(ready_pct);
+        vif.tready = out_of_reset(sys) && sys.cycle >= hold_until && rng.chance(ready_pct);
       end
     endtask
   endclass
@@ -3510,19 +3526,19 @@ package sk_tb_pkg;
       do begin
         @(posedge apb.clk);
         wait_cycles++;
-      end while (!(apb.pready && sys.rst_n) && wait_cycles < 1000);
+      end while (!(apb.pready && out_of_reset(sys)) && wait_cycles < 1000);
       rdata = apb.prdata;
       slverr = apb.pslverr;
       access_cycle = sys.cycle;
-      if (write && addr == REG_CTRL && !slverr && strb[0] && sys.rst_n === 1'b1) begin
+      if (write && addr == REG_CTRL && !slverr && strb[0] && out_of_reset(sys)) begin
         ctrl_value = wdata & ((1 << CTRL_ENABLE) | (1 << CTRL_PAIR_DISABLE));
         sb.ctrl_write(access_cycle, wdata & 32'hF);
       end
-      if (write && !slverr && sys.rst_n === 1'b1 &&
+      if (write && !slverr && out_of_reset(sys) &&
           addr inside {REG_CRING_BASE_LO, REG_CRING_BASE_HI, REG_CRING_SIZE})
         cring_write(addr, wdata);
-      if (write && addr == REG_OFS_CTRL && !slverr && sys.rst_n === 1'b1) ofs_ctrl_write(wdata, strb);
-      if (!write && addr == REG_STATUS && !slverr && sys.rst_n === 1'b1) check_status_formats(rdata);
+      if (write && addr == REG_OFS_CTRL && !slverr && out_of_reset(sys)) ofs_ctrl_write(wdata, strb);
+      if (!write && addr == REG_STATUS && !slverr && out_of_reset(sys)) check_status_formats(rdata);
       @(negedge apb.clk);
       apb.psel = 0;
       apb.penable = 0;
@@ -3611,15 +3627,16 @@ package sk_tb_pkg;
       write(REG_CTRL, ctrl_value & (1 << CTRL_ENABLE));
     endtask
 
-    // CTRL returns to 0 in every reset, including a reset driven by a test
+    // CTRL returns to 0 in every reset, including a reset driven by a test.
+    // The last reset cycle noted is b + 1, in which rst_n is already high.
     task watch_reset();
       forever begin
         @(posedge apb.clk);
-        if (sys.rst_n !== 1'b1 && ctrl_value != 0) begin
+        if (!out_of_reset(sys) && ctrl_value != 0) begin
           ctrl_value = 0;
           sb.ctrl_write(sys.cycle, 0);
         end
-        if (sys.rst_n !== 1'b1) begin
+        if (!out_of_reset(sys)) begin
           sb.note_reset(sys.cycle);
           bank_formats = '{2'b01, 2'b01};
           ofs_ctrl_bank = 0;
@@ -3785,7 +3802,7 @@ package sk_tb_pkg;
         tb_note("counters not checked: +counter_check=0");
         return;
       end
-      if (sys.rst_n !== 1'b1) begin
+      if (!out_of_reset(sys)) begin
         tb_note("counters not checked: the block is in reset");
         return;
       end
@@ -3842,7 +3859,7 @@ package sk_tb_pkg;
           @(posedge apb.clk);
           waited++;
         end
-        if (!sys.rst_n || !service_on) begin
+        if (!out_of_reset(sys) || !service_on) begin
           @(posedge apb.clk);
           continue;
         end

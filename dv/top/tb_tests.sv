@@ -105,6 +105,10 @@ package sk_tb_tests;
     counter_read_t       counter_reads[$];
     tb_job               unrecorded[$];
 
+    // a packet offered from the first cycle after reset, whose cycle
+    // first_cycle_status_read() then checks with check_first_cycle_ports()
+    tb_packet            first_cycle_packet;
+
     function new(virtual sk_tb_sys_if sys, virtual sk_tb_apb_if apb, virtual sk_tb_axi_if axi,
                  virtual sk_tb_llr_if llr, virtual sk_tb_hd_if hd, longint unsigned seed);
       this.sys = sys;
@@ -148,7 +152,7 @@ package sk_tb_tests;
       tb_job j;
       longint unsigned desc_addr;
       if (p == null || p.job == null || source.current_beat != 0) return;
-      if (!(sys.rst_n && source.vif.tvalid)) begin
+      if (!(out_of_reset(sys) && source.vif.tvalid)) begin
         p.held_run = 0;
         return;
       end
@@ -180,50 +184,106 @@ package sk_tb_tests;
       repeat (n) @(posedge sys.clk);
     endtask
 
-    // reset of the block with the memory behind it
+    // reset of the block with the memory behind it, rst_n low for length
+    // cycles
     task apply_reset(int length = 8);
       assert_reset();
       repeat (length) @(negedge sys.clk);
-      sys.rst_n = 1;
-      timer.restart(sys.cycle);
+      release_reset();
       host.service_on = 1;
     endtask
 
-    // first reset cycle, with the models reset alongside
-    task assert_reset();
+    // Called at a falling edge: rst_n rises in this cycle, b + 1, which is
+    // still a reset cycle, and the time is 0 in the next one, the first cycle
+    // after reset (Interface Specification, sections 3.1 and 3.2).
+    function void release_reset();
+      sys.rst_n = 1;
+      reset_release_cycle = sys.cycle;
+      timer.restart(sys.cycle + 1);
+    endfunction
+
+    // Every valid and ready output and irq is low in a reset cycle, so no port
+    // offers or accepts a transfer. Checked at a rising edge, for the cycle
+    // that ends there.
+    function void check_ports_closed(string when);
+      logic [8:0] ports = {host.apb.pready, dram.vif.awvalid, dram.vif.wvalid, dram.vif.bready,
+                           dram.vif.arvalid, dram.vif.rready, source.vif.tready, sink.vif.tvalid,
+                           sys.irq};
+      tb_check(ports === '0,
+               $sformatf("cycle %0d %s: pready, awvalid, wvalid, bready, arvalid, rready, s_llr_tready, m_hd_tvalid, irq %b, all must be 0",
+                         sys.cycle, when, ports));
+    endfunction
+
+    // first reset cycle, with the models reset alongside. With keep_stream
+    // set the source goes on offering its beat, and the caller flushes it.
+    task assert_reset(bit keep_stream = 0);
       @(negedge sys.clk);
       if (sys.rst_n === 1'b1 && dram.outstanding() > 0) cover_hit("reset_axi_outstanding");
       sys.rst_n = 0;
       host.service_on = 0;
       dram.reset();
-      source.flush();
+      if (!keep_stream) source.flush();
       sink.flush();
       sb.drop_all();
       sk_model_reset();
       sk_model_tb_reset();
     endtask
 
-    // Called in a reset cycle at the falling edge with the APB port held. The
-    // STATUS read set up here has its access phase in the first cycle after
-    // reset, where it must complete with the reset value.
+    // Called at the falling edge of cycle b, the last cycle with rst_n low,
+    // with the APB port held. The STATUS read set up in cycle b has its access
+    // phase from cycle b + 1, in which rst_n is high and the internal reset
+    // still asserted: there it must wait with every port closed. In cycle
+    // b + 2, the first cycle after reset, it must complete with the reset
+    // value (Interface Specification, section 3.1).
     task first_cycle_status_read();
       host.apb.psel = 1;
       host.apb.penable = 0;
       host.apb.pwrite = 0;
       host.apb.paddr = REG_STATUS;
       @(negedge sys.clk);
-      sys.rst_n = 1;
-      timer.restart(sys.cycle);
+      release_reset();
       host.apb.penable = 1;
       @(posedge sys.clk);
-      tb_check(host.apb.pready == 1, "APB access in the first cycle after reset not ready");
-      tb_check(host.apb.prdata == 32'h1, $sformatf("STATUS after reset %h", host.apb.prdata));
-      tb_check(host.apb.pslverr == 0, "PSLVERR in the first cycle after reset");
+      check_ports_closed("(rst_n high, internal reset asserted)");
+      tb_check(host.apb.pready === 1'b0,
+               "APB access phase completed in the cycle after rst_n rose, a reset cycle");
+      @(posedge sys.clk);
+      tb_check(sys.cycle == reset_release_cycle + 1 && timer.time_at(sys.cycle) == 0,
+               $sformatf("first cycle after reset %0d, rst_n rose in cycle %0d", sys.cycle,
+                         reset_release_cycle));
+      tb_check(host.apb.pready === 1'b1, "APB access in the first cycle after reset not ready");
+      tb_check(host.apb.prdata === 32'h1, $sformatf("STATUS after reset %h", host.apb.prdata));
+      tb_check(host.apb.pslverr === 1'b0, "PSLVERR in the first cycle after reset");
+      if (first_cycle_packet != null) check_first_cycle_ports(first_cycle_packet);
       @(negedge sys.clk);
       host.apb.psel = 0;
       host.apb.penable = 0;
       host.apb_busy = 0;
       cover_hit("apb_first_cycle");
+    endtask
+
+    // The read-only registers after reset: ID, CONFIG (section 4.2) and
+    // VERSION. A write to VERSION gives PSLVERR and changes nothing
+    // (section 5).
+    task check_id_registers(string when);
+      logic [31:0] value;
+      logic [31:0] rdata;
+      logic [31:0] config_value;
+      bit          err;
+      // lanes in bits 9:0, zc_max in 19:10, e_max_log2 in 24:20
+      config_value = (32'(LANES) << 0) | (32'(ZC_MAX) << 10) | (32'($clog2(E_MAX)) << 20);
+      host.read(REG_ID, value);
+      tb_check(value == ID_VALUE, $sformatf("ID %s %h", when, value));
+      host.read(REG_CONFIG, value);
+      tb_check(value == config_value && value == (LANES == 384 ? 32'h00F6_0180 : 32'h00C0_8020),
+               $sformatf("CONFIG %s %h, expected %h", when, value, config_value));
+      host.read(REG_VERSION, value);
+      tb_check(value == VERSION_VALUE && value == 32'h0000_0101,
+               $sformatf("VERSION %s %h, expected %h (release 1.1)", when, value, VERSION_VALUE));
+      host.access(1, REG_VERSION, ~VERSION_VALUE, 4'hF, rdata, err);
+      tb_check(err, $sformatf("write to VERSION %s without PSLVERR", when));
+      host.read(REG_VERSION, value);
+      tb_check(value == VERSION_VALUE, $sformatf("VERSION %s reads %h after a write", when, value));
     endtask
 
     // -------------------------------------------------------------------------
@@ -427,6 +487,7 @@ package sk_tb_tests;
         "time_load":          t_time_load();
         "reset_mid":          t_reset_mid();
         "apb_first_cycle":    t_apb_first_cycle();
+        "reset_stream_first_cycle": t_reset_stream_first_cycle();
         "err_invalid":        t_err_invalid();
         "err_stray":          t_err_stray();
         "err_later_packet":   t_err_later_packet();
@@ -819,16 +880,16 @@ package sk_tb_tests;
       wait_records();
     endtask
 
-    // an access phase in the first cycle after reset completes with reset values
+    // A reset with rst_n low in one cycle b, then an access phase that waits
+    // in cycle b + 1 and completes in the first cycle after reset, b + 2, with
+    // reset values
     task apb_first_cycle_check();
-      logic [31:0] value;
       while (host.apb_busy) @(posedge sys.clk);
       host.apb_busy = 1;
       @(negedge sys.clk);
       sys.rst_n = 0;
       first_cycle_status_read();
-      host.read(REG_ID, value);
-      tb_check(value == ID_VALUE, $sformatf("ID after reset %h", value));
+      check_id_registers("after reset");
     endtask
 
     task t_apb_first_cycle();
@@ -839,6 +900,111 @@ package sk_tb_tests;
       submit_and_send(from_vector(V_SMOKE_BG2));
       wait_records();
     endtask
+
+    // -------------------------------------------------------------------------
+    // Stream port around a reset
+    // -------------------------------------------------------------------------
+    // A packet at full rate, a beat offered in every cycle with the sink always
+    // ready, has rst_n asserted in its middle. The next packet offers its first
+    // beat in the first cycle after reset, b + 2, in which an APB access phase
+    // completes. No AXI response can be offered in b + 2: the reset abandoned
+    // every transaction and reset the memory with the block, and a transaction
+    // issued in b + 2 has its response later (Interface Specification,
+    // section 3.1). The memory model therefore offers none, and m_axi_bready
+    // and m_axi_rready are checked low in every reset cycle (with the other
+    // ports) and known in b + 2. The second packet's job completes and is
+    // checked like any other.
+    task t_reset_stream_first_cycle();
+      tb_job    a, b;
+      tb_packet pb;
+      int       run = 0;
+      int       waited = 0;
+      int       half;
+      host.init();
+      load_table(0, "zero");
+      source.gap_pct = 0;
+      sink.ready_pct = 100;
+      a = from_vector(V_BG1_E4096);
+      half = a.beats() / 2;
+      submit_and_send(a);
+
+      // half of the beats taken in a row, one in every cycle
+      while (!(run >= half && !host.apb_busy) && waited < 200000) begin
+        @(posedge sys.clk);
+        waited++;
+        if (source.current != null && source.current.job == a && source.vif.tvalid === 1'b1 &&
+            source.vif.tready === 1'b1)
+          run++;
+        else if (run > 0 && run < half)
+          run = 0;
+      end
+      tb_check(run >= half && source.current != null && source.current.job == a,
+               $sformatf("stimulus: %0d beats of %s taken in a row before the reset, expected %0d of %0d",
+                         run, a.describe(), half, a.beats()));
+      tb_check(source.vif.tready === 1'b1,
+               $sformatf("stimulus: s_llr_tready %b in the cycle before the reset", source.vif.tready));
+      tb_note($sformatf("reset in cycle %0d after %0d beats of %s taken in a row", sys.cycle + 1,
+                        run, a.describe()));
+
+      // rst_n low in cycles a to b = a + 7: in cycles a and a + 1 the next
+      // beat is still offered and must not be taken, then the source drops
+      // the packet
+      host.apb_busy = 1;
+      b = from_vector(V_SMOKE_BG1);
+      pb = source.build(b);
+      assert_reset(1);
+      for (int i = 0; i < 2; i++) begin
+        if (i == 1) begin
+          @(negedge sys.clk);
+          source.flush();
+        end
+        @(posedge sys.clk);
+        tb_check(source.vif.tvalid === 1'b1,
+                 $sformatf("stimulus: no beat offered in reset cycle a + %0d", i));
+        check_ports_closed($sformatf("(reset cycle a + %0d, rst_n low, a beat offered)", i));
+      end
+      repeat (6) @(negedge sys.clk);
+
+      // The source offers the packet from the first cycle after reset on.
+      // first_cycle_status_read() checks cycle b + 1 and the APB access in
+      // b + 2, and first_cycle_packet the other ports in b + 2.
+      source.send_raw(pb);
+      first_cycle_packet = pb;
+      first_cycle_status_read();
+      first_cycle_packet = null;
+      host.service_on = 1;
+      tb_check(!a.recorded, $sformatf("%s recorded although reset", a.describe()));
+
+      host.init();
+      load_table(0, "zero");
+      host.submit(b);
+      wait_records();
+      check_after_fetch(b, pb);
+      expect_seen_code(b, ST_DECODED);
+    endtask
+
+    // Ports in the first cycle after reset, checked at its rising edge, with
+    // packet p offered from that cycle on. No job awaits data, so the packet is
+    // held (section 9.2). No requester has work after reset, and no AXI
+    // response can be due.
+    function void check_first_cycle_ports(tb_packet p);
+      tb_check(source.vif.tvalid === 1'b1 && source.vif.tid === p.tid[15:0] &&
+               source.vif.tdata === p.data[0] && source.vif.tlast === p.last[0],
+               $sformatf("first beat of the packet with TID %0d not offered in the first cycle after reset (tvalid %b, TID %0d)",
+                         p.tid, source.vif.tvalid, source.vif.tid));
+      tb_check(source.vif.tready === 1'b0,
+               $sformatf("s_llr_tready %b in the first cycle after reset with no job awaiting data",
+                         source.vif.tready));
+      tb_check({dram.vif.awvalid, dram.vif.wvalid, dram.vif.arvalid, sink.vif.tvalid, sys.irq} === '0,
+               $sformatf("awvalid, wvalid, arvalid, m_hd_tvalid, irq %b in the first cycle after reset, all must be 0",
+                         {dram.vif.awvalid, dram.vif.wvalid, dram.vif.arvalid, sink.vif.tvalid,
+                          sys.irq}));
+      tb_check({dram.vif.bvalid, dram.vif.rvalid} === 2'b00,
+               "stimulus: the memory model offers an AXI response in the first cycle after reset");
+      tb_check(!$isunknown({dram.vif.bready, dram.vif.rready}),
+               $sformatf("m_axi_bready, m_axi_rready %b in the first cycle after reset",
+                         {dram.vif.bready, dram.vif.rready}));
+    endfunction
 
     // -------------------------------------------------------------------------
     // Error table
@@ -1254,7 +1420,7 @@ package sk_tb_tests;
       end
       sb.final_check();
 
-      apply_reset();
+      reset_first_access();
       host.init();
       load_table(0, "zero");
       retx = retransmission(jobs[0], V_HARQ_RV2);
@@ -1265,9 +1431,10 @@ package sk_tb_tests;
                "retransmission after a clean stop did not combine with the written buffer");
     endtask
 
-    // a reset lands after the retransmission's first data write
+    // a reset lands after the retransmission's first data write, with an APB
+    // access in the first cycle after it
     task t_reset_writeback();
-      reset_in_writeback("", 0);
+      reset_in_writeback("", 1);
     endtask
 
     // A reset lands after a retransmission's data write to the first beat of
@@ -4197,8 +4364,9 @@ package sk_tb_tests;
     // -------------------------------------------------------------------------
     // Reset during a format-1 load
     // -------------------------------------------------------------------------
-    // reset of the block with the memory model, and a STATUS read whose access
-    // phase is the first cycle after reset
+    // reset of the block with the memory model, rst_n low for length cycles,
+    // and a STATUS read whose access phase waits in the last reset cycle and
+    // completes in the first cycle after reset
     task reset_first_access(int length = 8);
       while (host.apb_busy) @(posedge sys.clk);
       host.apb_busy = 1;
@@ -6192,13 +6360,39 @@ package sk_tb_tests;
         jobs.push_back(j);
       end
       wait_records(400000);
+      stops = inside_stops(jobs);
+
+      // Random draws depend on timing, so a seed can come out with fewer
+      // stops: probed rv-0 jobs top them up.
+      for (int extra = 0; extra < 4 && stops < 2; extra++) begin
+        tb_job j = layer_job(rng.range(1, 2), pick_zc(), 1);
+        j.ofs_bank = rng.range(0, 1);
+        j.min_iter = rng.range(1, 3);
+        j.max_iter = rng.range(j.min_iter + 1, 8);
+        for (int t = 0; t < 40; t++) begin
+          layer_noise(j, rng.range(1, 10), rng.range(1, 6), rng.range(10, 40));
+          layer_probe(j, status, iters, stop, rows);
+          if (early_stop(status) && stop < rows - 1) break;
+        end
+        tb_note($sformatf("%0d stops inside an iteration, %s added", stops, j.describe()));
+        submit_and_send(j);
+        jobs.push_back(j);
+        wait_records(400000);
+        stops = inside_stops(jobs);
+      end
+      tb_note($sformatf("%0d decodes stopped inside an iteration", stops));
+      tb_check(stops >= 2, $sformatf("stimulus: %0d stops inside an iteration, expected 2", stops));
+    endtask
+
+    // recorded jobs with et_layer whose early stop came inside an iteration
+    function int inside_stops(tb_job jobs[$]);
+      int stops = 0;
       foreach (jobs[i])
         if (jobs[i].recorded && jobs[i].et_layer && early_stop(jobs[i].record_status()) &&
             jobs[i].record_stop() != sk_model_job_rows(jobs[i].handle) - 1)
           stops++;
-      tb_note($sformatf("%0d decodes stopped inside an iteration", stops));
-      tb_check(stops >= 2, $sformatf("stimulus: %0d stops inside an iteration, expected 2", stops));
-    endtask
+      return stops;
+    endfunction
 
     // pairs whose halves stop at different positions, in both orders
     task t_et_layer_pairs();
@@ -7572,7 +7766,7 @@ package sk_tb_tests;
         waited++;
       end
       tb_check(dram.watch_hits > 0, $sformatf("stimulus: no data write of %s landed", b.describe()));
-      apply_reset();
+      reset_first_access();
       header = dram.read_beat(b.sb_addr);
       tb_note($sformatf("reset in cycle %0d, header word %h left at %h", sys.cycle, header[31:0],
                         b.sb_addr));
@@ -8323,11 +8517,7 @@ package sk_tb_tests;
         tb_note($sformatf("reset in cycle %0d with %0d bursts of %s done and %0d out", sys.cycle,
                           done, s.describe(), out));
         tb_check(done > 0 && out > 0, "stimulus: no stored job's walk under way at the reset");
-        host.apb_busy = 1;
-        assert_reset();
-        repeat (7) @(negedge sys.clk);
-        first_cycle_status_read();
-        host.service_on = 1;
+        reset_first_access();
         dram.lat_rules.delete();
 
         for (int i = 0; i < span; i++) if (dram.read_byte(base + i) !== old_bytes[i]) changed++;
@@ -10590,11 +10780,7 @@ package sk_tb_tests;
       end
       tb_check(beats > 0, "stimulus: no trace burst under way");
       tb_note($sformatf("reset in cycle %0d with %0d of 4 trace beats taken", sys.cycle + 1, beats));
-      host.apb_busy = 1;
-      assert_reset();
-      repeat (7) @(negedge sys.clk);
-      first_cycle_status_read();
-      host.service_on = 1;
+      reset_first_access();
       dram.ready_pct = 75;
       counter_since = sys.cycle;
       read_counters(values, 0);

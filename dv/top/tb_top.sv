@@ -27,6 +27,27 @@ module tb_top;
   always @(posedge clk) sys.cycle <= sys.cycle + 1;
 
   // ===========================================================================
+  // Reset cycles from the port
+  // ===========================================================================
+  // Interface Specification, section 3.1: with rst_n low in cycles a to b and
+  // high from b + 1, the reset cycles are a to b + 1, so a cycle is a reset
+  // cycle when rst_n is low in it or in the cycle before. The cycle before
+  // the first one counts as low. The environment keeps the same cycles
+  // through out_of_reset(), which this checks against the port.
+  logic rst_n_before = 1'b0;
+  logic in_reset;
+
+  assign in_reset = sys.rst_n !== 1'b1 || rst_n_before !== 1'b1;
+
+  always @(posedge clk) begin
+    if (in_reset !== !out_of_reset(sys))
+      tb_error($sformatf("cycle %0d: the environment takes it as %s, the port as %s", sys.cycle,
+                         out_of_reset(sys) ? "out of reset" : "a reset cycle",
+                         in_reset ? "a reset cycle" : "out of reset"));
+    rst_n_before <= sys.rst_n;
+  end
+
+  // ===========================================================================
   // Design under test
   // ===========================================================================
   // A netlist's registers switch in the step of their clock edge. Its clock
@@ -38,6 +59,18 @@ module tb_top;
   `define SK_TB_DUT_CLOCK clk_lagged
 `else
   `define SK_TB_DUT_CLOCK clk
+`endif
+
+`ifndef SK_GATE_LEVEL
+  // The bound checkers are disabled by the internal reset only, and the DUT
+  // starts from random register values, so the internal reset is random until
+  // the first clock edge. The checkers stay off until it has been seen
+  // asserted at a clock edge. A netlist has neither checkers nor the name.
+  initial begin
+    $assertoff(0, tb_top.dut);
+    do @(posedge clk); while (dut.reset_n !== 1'b0);
+    $asserton(0, tb_top.dut);
+  end
 `endif
 
   sk_ldpc_top dut (
@@ -168,8 +201,10 @@ module tb_top;
 `endif
 
   // ===========================================================================
-  // Control outputs known from the first cycle after reset
+  // Control outputs known from the first cycle after the first reset
   // ===========================================================================
+  // Their values in reset cycles are checked below, where that of
+  // apb_pslverr, m_axi_wlast and m_hd_tlast has no meaning.
   localparam int CONTROL_COUNT = 12;
   localparam string CONTROL_NAMES[CONTROL_COUNT] = '{
       "irq", "m_hd_tlast", "m_hd_tvalid", "s_llr_tready", "m_axi_rready", "m_axi_arvalid",
@@ -186,14 +221,14 @@ module tb_top;
 
   // Each output is reported once, on its first unknown cycle
   always @(posedge clk) begin
-    if (sys.rst_n === 1'b1 && !reset_released) begin
+    if (!in_reset && !reset_released) begin
       reset_released = 1'b1;
       release_cycle  = sys.cycle;
     end
     if (reset_released) begin
       for (int i = 0; i < CONTROL_COUNT; i++) begin
         if ($isunknown(control_outputs[i]) && !control_reported[i]) begin
-          tb_error($sformatf("%s unknown in cycle %0d, %0d cycles after the first reset ended",
+          tb_error($sformatf("%s unknown in cycle %0d, %0d cycles after the first cycle after reset",
                              CONTROL_NAMES[i], sys.cycle, sys.cycle - release_cycle));
           control_reported[i] = 1'b1;
         end
@@ -204,16 +239,16 @@ module tb_top;
   // ===========================================================================
   // No port offers or accepts a transfer in reset
   // ===========================================================================
-  logic reset_previous = 1'b1;
-
+  // Every reset cycle, from the first cycle with rst_n low (also that of the
+  // first reset, at time 0) to the first cycle with rst_n high
   always @(posedge clk) begin
-    if (sys.rst_n === 1'b0 && reset_previous === 1'b0)
+    if (in_reset)
       tb_check({apb.pready, axi.awvalid, axi.wvalid, axi.bready, axi.arvalid, axi.rready,
                 llr.tready, hd.tvalid, sys.irq} === '0,
-               $sformatf("ready, valid or irq high in reset: %b",
+               $sformatf("cycle %0d, rst_n %b: ready, valid or irq not 0 in a reset cycle: %b",
+                         sys.cycle, sys.rst_n,
                          {apb.pready, axi.awvalid, axi.wvalid, axi.bready, axi.arvalid, axi.rready,
                           llr.tready, hd.tvalid, sys.irq}));
-    reset_previous <= sys.rst_n;
   end
 
   // ===========================================================================
