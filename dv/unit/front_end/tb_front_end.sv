@@ -1688,14 +1688,17 @@ module tb_front_end;
     reg_expect(REG_CTRL, 32'h0);
     reg_expect(REG_STATUS, 32'h1, 32'h307);
     reg_expect(REG_INT_STATUS, 32'h0);
+    reg_expect(REG_VERSION, 32'h0000_0101);
     reg_expect(REG_DRING_SIZE, 32'd0);
     reg_expect(REG_CRING_SIZE, 32'd0);
 
     // unmapped and read-only
-    reg_read(12'h018, data, 1'b1);
+    reg_read(12'h01C, data, 1'b1);
     reg_read(12'h0FF, data, 1'b1);
     reg_write(12'h0FC, 32'h1, 1'b1);
     reg_write(REG_ID, 32'h1, 1'b1);
+    reg_write(REG_VERSION, 32'h1, 1'b1);
+    reg_expect(REG_VERSION, VERSION_VALUE);
     reg_write(REG_STATUS, 32'h1, 1'b1);
     reg_write(REG_DRING_HEAD, 32'h1, 1'b1);
     reg_write(REG_CRING_TAIL, 32'h1, 1'b1);
