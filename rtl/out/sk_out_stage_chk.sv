@@ -183,9 +183,12 @@ module sk_out_stage_chk
   // ---------------------------------------------------------------------------
   // Token queue properties
   // ---------------------------------------------------------------------------
-  // Tokens are accepted while fewer than two are held.
+  // Tokens are accepted while fewer than two are held. The reset term keeps
+  // the property true in the last reset cycle, whose edge the registered
+  // reset no longer disables.
   a_queue_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) job_in_ready == (count < 2'(TOKENS)))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_in_ready == (rst_n && (count < 2'(TOKENS))))
   else $error("out stage: ready %b with %0d tokens held", job_in_ready, count);
 
   // the token slots follow the model, and only a held job with a packet is packed
