@@ -11,7 +11,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang sk_cfg_formal.sv sk_pkg.sv sk_ram_pkg.sv sk_ram_1r1w_macro.sv sk_ram_1r1w.sv sk_app_load_if.sv sk_app_banks.sv sk_app_banks_chk.sv sk_app_banks_bind.sv sk_app_banks_fv.sv --top sk_app_banks_fv
+read_slang -D FORMAL sk_cfg_formal.sv sk_pkg.sv sk_ram_pkg.sv sk_ram_1r1w_macro.sv sk_ram_1r1w.sv sk_app_load_if.sv sk_app_banks.sv sk_app_banks_chk.sv sk_app_banks_bind.sv sk_app_banks_fv.sv --top sk_app_banks_fv
 prep -top sk_app_banks_fv
 memory_map
 opt -fast

@@ -1,6 +1,16 @@
 // =============================================================================
 // sk_app_banks_chk.sv : APP half-bank ownership checks
 // =============================================================================
+// Checks follow the reset as the unit's registers saw it at each edge,
+// because the registered reset changes on the edge itself. The proofs read
+// these checks too and have no sampled values, but their reset is a free
+// input that the unit sees in the same cycle.
+`ifdef FORMAL
+`define SK_CHECKED_RESET rst_n
+`else
+`define SK_CHECKED_RESET $sampled(rst_n)
+`endif
+
 module sk_app_banks_chk
   import sk_pkg::*;
 #(
@@ -185,7 +195,7 @@ module sk_app_banks_chk
   // Loader rules
   // ---------------------------------------------------------------------------
   a_claim_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !(settled && $past(
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET) !(settled && $past(
       claim_valid && !claim_ready
   )) || claim_valid && claim_need == $past(
       claim_need
@@ -193,20 +203,20 @@ module sk_app_banks_chk
   else $error("app banks: claim withdrawn or changed before its grant");
 
   a_claim_need :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
                    !claim_valid || claim_need inside {NEED_NONE, NEED_HALF, NEED_FULL})
   else $error("app banks: claim with need %0d", claim_need);
 
   a_load_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) !(settled && load_valid) || load_target != '0)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET) !(settled && load_valid) || load_target != '0)
   else $error("app banks: column write with no job loading");
 
   a_load_col :
-  assert property (@(posedge clk) disable iff (!rst_n) !load_valid || load_col < COL_W'(NCOL_MAX))
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET) !load_valid || load_col < COL_W'(NCOL_MAX))
   else $error("app banks: load column %0d out of range", load_col);
 
   a_done_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
                    !(settled && load_done) || active_loading != '0)
   else $error("app banks: done with no job loading");
 
@@ -214,23 +224,23 @@ module sk_app_banks_chk
   // Decoder rules
   // ---------------------------------------------------------------------------
   a_acquire_sides :
-  assert property (@(posedge clk) disable iff (!rst_n) !dec_acquire || dec_sides != SIDES_NONE)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET) !dec_acquire || dec_sides != SIDES_NONE)
   else $error("app banks: acquire of no side");
 
   // a release frees every DECODING half, so decodes must not overlap
   a_acquire_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
                    !(settled && dec_acquire) || is_decoding == '0 || dec_release)
   else $error("app banks: acquire while a decode still holds halves");
 
   for (genvar half = 0; half < HALVES; half++) begin : g_acquire
     a_acquire_loaded :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
                      !(settled && acquired[half]) || is_loaded[half])
     else $error("app banks: acquire of half %0d, which is not LOADED", half);
 
     a_acquire_whole :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
                      !(settled && acquired[half] && token_full[half])
                      || dec_sides == SIDES_FULL
                          && dec_index[1-half/BANKS_PER_SIDE] == token_partner[half])
@@ -238,26 +248,26 @@ module sk_app_banks_chk
   end
 
   a_release_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) !(settled && dec_release) || is_decoding != '0)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET) !(settled && dec_release) || is_decoding != '0)
   else $error("app banks: release with no half decoding");
 
   a_read_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) !(settled && dec_rd_en) || is_decoding != '0)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET) !(settled && dec_rd_en) || is_decoding != '0)
   else $error("app banks: decoder read with no half decoding");
 
   a_read_col :
-  assert property (@(posedge clk) disable iff (!rst_n) !dec_rd_en || dec_rd_col < COL_W'(NCOL_MAX))
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET) !dec_rd_en || dec_rd_col < COL_W'(NCOL_MAX))
   else $error("app banks: decoder read column out of range");
 
   // A request is for the next cycle, in which its half must still decode. A
   // request for a side the decode does not hold is allowed and writes nothing.
   a_write_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
                    !(settled && dec_wr_next_en != SIDES_NONE) || is_decoding != '0 && !dec_release)
   else $error("app banks: decoder write request with no half decoding in the next cycle");
 
   a_write_col :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
                    dec_wr_next_en == SIDES_NONE || dec_wr_next_col < COL_W'(NCOL_MAX))
   else $error("app banks: decoder write column out of range");
 
@@ -265,43 +275,43 @@ module sk_app_banks_chk
   // Claims
   // ---------------------------------------------------------------------------
   a_none_at_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
                    !(claim_valid && claim_need == NEED_NONE) || claim_ready && claim_sides == SIDES_NONE)
   else $error("app banks: NEED_NONE claim not granted at once with no sides");
 
   a_half_one_side :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
                    !grant_half || claim_sides inside {SIDES_LOWER, SIDES_UPPER})
   else $error("app banks: half claim granted sides %b", claim_sides);
 
   a_full_both_sides :
-  assert property (@(posedge clk) disable iff (!rst_n) !grant_full || claim_sides == SIDES_FULL)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET) !grant_full || claim_sides == SIDES_FULL)
   else $error("app banks: full claim granted sides %b", claim_sides);
 
   a_grant_two_jobs :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
                    !(settled && (grant_half || grant_full)) || pending_jobs < 3'd2)
   else $error("app banks: claim granted while two jobs load or wait to decode");
 
   for (genvar half = 0; half < HALVES; half++) begin : g_grant
     a_grant_free :
-    assert property (@(posedge clk) disable iff (!rst_n) !(settled && granted[half]) || is_free[half])
+    assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET) !(settled && granted[half]) || is_free[half])
     else $error("app banks: grant of half %0d, which is not FREE", half);
   end
 
   a_rule_opposite :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
                    !(settled && grant_half && opposite_rule) || grant_side != prev_side)
   else $error("app banks: half job after a pending half job granted the same side");
 
   a_rule_lower_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
                    !(settled && grant_half && !opposite_rule && free_on_side[SIDE_LOWER])
                    || grant_side == 1'(SIDE_LOWER))
   else $error("app banks: half job granted the upper side while a lower half is free");
 
   a_two_jobs :
-  assert property (@(posedge clk) disable iff (!rst_n) !settled || pending_jobs <= 3'd2)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET) !settled || pending_jobs <= 3'd2)
   else $error("app banks: more than two jobs load or wait to decode");
 
   // a claim that can be granted waits at most GRANT_WAIT cycles
@@ -318,7 +328,7 @@ module sk_app_banks_chk
   end
 
   a_grant_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) !settled || grantable_run < 4'(GRANT_WAIT))
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET) !settled || grantable_run < 4'(GRANT_WAIT))
   else $error("app banks: grantable claim waited %0d cycles", grantable_run);
 
   // ---------------------------------------------------------------------------
@@ -399,7 +409,7 @@ module sk_app_banks_chk
 
   for (genvar side = 0; side < SIDES; side++) begin : g_read
     a_read_unheld_zero :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
                      !(settled && read_due && !read_held[side])
                      || dec_rd_data[side*HALF_LANES+:HALF_LANES] == '0)
     else
@@ -408,7 +418,7 @@ module sk_app_banks_chk
       );
 
     a_read_data :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
                      !(settled && read_due && read_held[side] && read_expect_valid[side])
                      || dec_rd_data[side*HALF_LANES+:HALF_LANES] == read_expect[side])
     else $error("app banks: read of side %0d differs from the last word its owner wrote", side);
@@ -430,7 +440,7 @@ module sk_app_banks_chk
 
   for (genvar half = 0; half < HALVES; half++) begin : g_state
     a_state_token :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
                      !settled || half_state[2*half+:2] == 2'(token[half]))
     else
       $error(
@@ -438,7 +448,7 @@ module sk_app_banks_chk
       );
 
     a_state_step :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
                      !(settled && half_state[2*half+:2] != $past(
         half_state[2*half+:2]
     )) || step_allowed(
@@ -456,3 +466,5 @@ module sk_app_banks_chk
   end
 
 endmodule
+
+`undef SK_CHECKED_RESET

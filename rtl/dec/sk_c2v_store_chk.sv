@@ -17,21 +17,27 @@ module sk_c2v_store_chk
     input logic                  buffer_valid
 );
 
+  // Checks follow the reset as the unit's registers saw it at each edge,
+  // because the registered reset changes on the edge itself.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   localparam int HASH_W = 64;
 
   // ---------------------------------------------------------------------------
   // Port rules
   // ---------------------------------------------------------------------------
   a_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> !buffer_valid)
+  assert property (@(posedge clk) wr_en |-> !buffer_valid)
   else $error("c2v store: write while the write buffer is full");
 
   a_rd_row :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> rd_row < ROW_W'(NROW_MAX))
+  assert property (@(posedge clk) rd_en |-> rd_row < ROW_W'(NROW_MAX))
   else $error("c2v store: read row %0d out of range", rd_row);
 
   a_wr_row :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> wr_row < ROW_W'(NROW_MAX))
+  assert property (@(posedge clk) wr_en |-> wr_row < ROW_W'(NROW_MAX))
   else $error("c2v store: write row %0d out of range", wr_row);
 
   // ---------------------------------------------------------------------------
@@ -86,13 +92,11 @@ module sk_c2v_store_chk
   // Read returns the last write
   // ---------------------------------------------------------------------------
   a_read_hash :
-  assert property (@(posedge clk) disable iff (!rst_n) check_hash |-> word_hash(
-      rd_word
-  ) == check_value)
+  assert property (@(posedge clk) check_hash |-> word_hash(rd_word) == check_value)
   else $error("c2v store: read word differs from the last word written to its row");
 
   a_read_tracked :
-  assert property (@(posedge clk) disable iff (!rst_n) check_word |-> rd_word == check_expected)
+  assert property (@(posedge clk) check_word |-> rd_word == check_expected)
   else $error("c2v store: read of row %0d differs from its last write", TRACKED_ROW);
 
 endmodule

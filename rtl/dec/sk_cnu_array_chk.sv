@@ -22,6 +22,12 @@ module sk_cnu_array_chk
     input logic      [IDX_W-1:0] wr_pos
 );
 
+  // Checks follow the reset as the unit's registers saw it at each edge,
+  // because the registered reset changes on the edge itself.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   // ---------------------------------------------------------------------------
   // Stream state
   // ---------------------------------------------------------------------------
@@ -86,20 +92,20 @@ module sk_cnu_array_chk
   // Old C2V rebuild
   // ---------------------------------------------------------------------------
   a_pre_before_read :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> pre_seen)
+  assert property (@(posedge clk) rd_valid |-> pre_seen)
   else $error("cnu: read at position %0d without a rebuild cycle before it", rd_pos);
 
   a_pre_pos :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd_pos == pre_pos_seen)
+  assert property (@(posedge clk) rd_valid |-> rd_pos == pre_pos_seen)
   else $error("cnu: read position %0d, rebuilt for position %0d", rd_pos, pre_pos_seen);
 
   a_pre_first_iter_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) pre_valid && row_open_next
+  assert property (@(posedge clk) pre_valid && row_open_next
                    |-> pre_first_iter == row_first_iter_held)
   else $error("cnu: first-iteration flag changed inside a row");
 
   a_pre_word_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) pre_valid && row_open_next && !pre_first_iter
+  assert property (@(posedge clk) pre_valid && row_open_next && !pre_first_iter
                    |-> pre_c2v_word == row_word_held)
   else $error("cnu: old C2V word changed inside a row");
 
@@ -107,33 +113,32 @@ module sk_cnu_array_chk
   // Read stream
   // ---------------------------------------------------------------------------
   a_rd_pos :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd_pos < IDX_W'(DEG_MAX))
+  assert property (@(posedge clk) rd_valid |-> rd_pos < IDX_W'(DEG_MAX))
   else $error("cnu: read position %0d out of range", rd_pos);
 
   a_rd_framing :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd_first == !in_row)
+  assert property (@(posedge clk) rd_valid |-> rd_first == !in_row)
   else $error("cnu: rd_first %b while a row is %0s", rd_first, in_row ? "open" : "closed");
 
   // ---------------------------------------------------------------------------
   // Write stream
   // ---------------------------------------------------------------------------
   a_wr_pos :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_pos < IDX_W'(DEG_MAX))
+  assert property (@(posedge clk) wr_valid |-> wr_pos < IDX_W'(DEG_MAX))
   else $error("cnu: write position %0d out of range", wr_pos);
 
   a_wr_framing :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_first == !in_write)
+  assert property (@(posedge clk) wr_valid |-> wr_first == !in_write)
   else $error("cnu: wr_first %b while a row write is %0s", wr_first, in_write ? "open" : "closed");
 
   // A write needs the minima of a finished row, which are held from two cycles
   // after its last read.
   a_wr_has_row :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> row_pending)
+  assert property (@(posedge clk) wr_valid |-> row_pending)
   else $error("cnu: write with no finished row held");
 
   a_row_overwrite :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   upd_valid && upd_last && row_pending |-> wr_valid && wr_last)
+  assert property (@(posedge clk) upd_valid && upd_last && row_pending |-> wr_valid && wr_last)
   else $error("cnu: a row finished while the previous row still had writes to issue");
 
 endmodule

@@ -12,6 +12,12 @@ module sk_cyclic_shift_chk
     input logic            out_valid
 );
 
+  // Checks follow the reset as the unit's registers saw it at each edge,
+  // because the registered reset changes on the edge itself.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   // ---------------------------------------------------------------------------
   // Latency
   // ---------------------------------------------------------------------------
@@ -27,24 +33,22 @@ module sk_cyclic_shift_chk
   end
 
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) settled[1] |-> out_valid == $past(
-      in_valid, 2
-  ))
+  assert property (@(posedge clk) settled[1] |-> out_valid == $past(in_valid, 2))
   else $error("shifter: out_valid is not in_valid delayed by two cycles");
 
   a_no_early_output :
-  assert property (@(posedge clk) disable iff (!rst_n) !settled[1] |-> !out_valid)
+  assert property (@(posedge clk) !settled[1] |-> !out_valid)
   else $error("shifter: output valid before the pipeline filled");
 
   // ---------------------------------------------------------------------------
   // Operands
   // ---------------------------------------------------------------------------
   a_zc_range :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> zc >= ZC_W'(2) && zc <= ZC_W'(ZC_MAX))
+  assert property (@(posedge clk) in_valid |-> zc >= ZC_W'(2) && zc <= ZC_W'(ZC_MAX))
   else $error("shifter: zc %0d outside 2..%0d", zc, ZC_MAX);
 
   a_shift_range :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> shift < zc)
+  assert property (@(posedge clk) in_valid |-> shift < zc)
   else $error("shifter: shift %0d not below zc %0d", shift, zc);
 
 endmodule

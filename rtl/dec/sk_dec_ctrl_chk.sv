@@ -46,23 +46,24 @@ module sk_dec_ctrl_chk
     input logic [JOB_SLOTS-1:0][       3:0] slot_code,
     input logic                             decode_busy
 );
+
+  // Checks follow the reset as the unit's registers saw it at each edge,
+  // because the registered reset changes on the edge itself.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   import sk_sched_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Handshakes
   // ---------------------------------------------------------------------------
   a_in_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && !in_ready |=> in_valid && $stable(
-      in_job
-  ))
+  assert property (@(posedge clk) in_valid && !in_ready |=> in_valid && $stable(in_job))
   else $error("decode control: input job changed or dropped before it was taken");
 
   a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && $stable(
-      out_job
-  ))
+  assert property (@(posedge clk) out_valid && !out_ready |=> out_valid && $stable(out_job))
   else $error("decode control: output job changed or dropped before it was taken");
 
   a_reset_quiet :
@@ -70,14 +71,14 @@ module sk_dec_ctrl_chk
   else $error("decode control: handshake active in reset");
 
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= 2'd2)
+  assert property (@(posedge clk) count <= 2'd2)
   else $error("decode control: loaded queue holds more than two jobs");
 
   // ---------------------------------------------------------------------------
   // Pairing
   // ---------------------------------------------------------------------------
   a_pair_match :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       pair |-> start && (head.desc.zc <= ZC_W'(HALF_LANES)) && (head.sides != next.sides)
       && (head.sides != SIDES_NONE) && (next.sides != SIDES_NONE)
       && (head.sides != SIDES_FULL) && (next.sides != SIDES_FULL)
@@ -86,11 +87,11 @@ module sk_dec_ctrl_chk
   else $error("decode control: pair of jobs that do not match");
 
   a_second_after_first :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_slot |-> first_handed)
+  assert property (@(posedge clk) out_valid && out_slot |-> first_handed)
   else $error("decode control: second job of a pair handed on before the first");
 
   a_one_claim :
-  assert property (@(posedge clk) disable iff (!rst_n) hd_claim |=> !hd_claim)
+  assert property (@(posedge clk) hd_claim |=> !hd_claim)
   else $error("decode control: two hard-decision claims for one decode start");
 
   // ---------------------------------------------------------------------------
@@ -100,8 +101,7 @@ module sk_dec_ctrl_chk
   // bank invalid. That end stands for its decode start, so it needs a free
   // buffer as a start does.
   a_bank_invalid_hd_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      drop && (head.status.code == ST_DECODED) |-> hd_free != '0)
+  assert property (@(posedge clk) drop && (head.status.code == ST_DECODED) |-> hd_free != '0)
   else
     $error(
         "decode control: job %0d ended BANK_INVALID with both hard-decision buffers claimed",
@@ -111,7 +111,7 @@ module sk_dec_ctrl_chk
   // A NO_BUFFER job comes only from a stored job, with exactly one of
   // HDR_REJECT and READ_ERROR, and never with ZERO_OLD.
   a_no_buffer_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       in_valid && (in_job.status.code == ST_NO_BUFFER) |-> in_job.desc.stored
       && (in_job.status.flags[FL_HDR_REJECT] != in_job.status.flags[FL_READ_ERROR])
       && !in_job.status.flags[FL_ZERO_OLD])
@@ -125,7 +125,7 @@ module sk_dec_ctrl_chk
 
   // It takes no decode start and joins none as the second job of a pair.
   a_no_buffer_no_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       !(start && (head.status.code == ST_NO_BUFFER))
       && !(pair && (next.status.code == ST_NO_BUFFER)))
   else $error("decode control: NO_BUFFER job in a decode start");
@@ -133,16 +133,14 @@ module sk_dec_ctrl_chk
   // nor is it in a slot of a decode that claims a buffer
   for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_no_buffer
     a_no_buffer_no_claim :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(hd_claim && used[s] && (slot_code[s] == ST_NO_BUFFER)))
+    assert property (@(posedge clk) !(hd_claim && used[s] && (slot_code[s] == ST_NO_BUFFER)))
     else $error("decode control: slot %0d claims a hard-decision buffer for a NO_BUFFER job", s);
   end
 
   // It is ended as soon as it is the oldest job, without waiting for a
   // hard-decision buffer or its offset bank.
   a_no_buffer_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      checking && (head.status.code == ST_NO_BUFFER) |-> take)
+  assert property (@(posedge clk) checking && (head.status.code == ST_NO_BUFFER) |-> take)
   else
     $error(
         "decode control: NO_BUFFER job %0d waits with buffers free %b", head.desc.job_id, hd_free
@@ -150,7 +148,7 @@ module sk_dec_ctrl_chk
 
   // Its token holds no buffer, no pair and no decode fields.
   a_no_buffer_out :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       out_valid && (out_job.status.code == ST_NO_BUFFER) |-> !out_job.hd_valid
       && !out_job.hd_release && !out_job.paired && (out_job.iters == '0)
       && (out_job.iter_cap == '0) && (out_job.rows == '0) && (out_job.stop_pos == '0)
@@ -176,11 +174,11 @@ module sk_dec_ctrl_chk
   // it. Its exact cycle needs the table of last-write offsets.
   for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_slot
     a_stop_pos_range :
-    assert property (@(posedge clk) disable iff (!rst_n) finish[s] |-> stop_pos[s] < rows)
+    assert property (@(posedge clk) finish[s] |-> stop_pos[s] < rows)
     else $error("decode control: slot %0d stop position %0d at R %0d", s, stop_pos[s], rows);
 
     a_finish_inside :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk)
         finish[s] && (stop_pos[s] != rows - 1'b1) |-> used[s]
         && int'(rel) > decode_time(
         bg, rows, iters[s] - 1'b1
@@ -190,7 +188,7 @@ module sk_dec_ctrl_chk
     else $error("decode control: slot %0d finish at %0d outside iteration %0d", s, rel, iters[s]);
 
     a_finish_exact :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk)
         finish[s] && (stop_pos[s] == rows - 1'b1) |-> used[s] && int'(rel) == decode_time(
         bg, rows, iters[s]
     ))
@@ -230,14 +228,13 @@ module sk_dec_ctrl_chk
   end
 
   a_last_position_offset :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       row_event && (iter == ITER_W'(1)) && (row_pos == rows - 1'b1) |-> int'(rel) - T_START
       == int'(P_TABLE[bg][rows]) + int'(T_TAIL_TABLE[bg][rows]) - 1)
   else $error("decode control: last position written at offset %0d", int'(rel) - T_START);
 
   a_offset_repeats :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      row_event && (iter > ITER_W'(1)) |-> int'(rel) == iteration_start(
+  assert property (@(posedge clk) row_event && (iter > ITER_W'(1)) |-> int'(rel) == iteration_start(
       bg, rows, iter
   ) + last_write[row_pos])
   else
@@ -258,7 +255,7 @@ module sk_dec_ctrl_chk
 
   for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_stop
     a_layer_finish_cycle :
-    assert property (@(posedge clk) disable iff (!rst_n) finish[s] |-> int'(rel) == row_decode_time(
+    assert property (@(posedge clk) finish[s] |-> int'(rel) == row_decode_time(
         bg, rows, iters[s], stop_pos[s]
     ))
     else
@@ -276,7 +273,7 @@ module sk_dec_ctrl_chk
       );
 
     a_finish_after_write :
-    assert property (@(posedge clk) disable iff (!rst_n) finish[s] |-> int'(rel) == iteration_start(
+    assert property (@(posedge clk) finish[s] |-> int'(rel) == iteration_start(
         bg, rows, iters[s]
     ) + last_write[stop_pos[s]] + 1)
     else
@@ -290,23 +287,21 @@ module sk_dec_ctrl_chk
   end
 
   a_decode_ends_last :
-  assert property (@(posedge clk) disable iff (!rst_n) decode_finish |-> live == '0)
+  assert property (@(posedge clk) decode_finish |-> live == '0)
   else $error("decode control: decode ended while a slot still runs");
 
   a_no_stall :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      running && cap_known |-> int'(rel) <= decode_time(
+  assert property (@(posedge clk) running && cap_known |-> int'(rel) <= decode_time(
       bg, rows, job_cap
   ))
   else $error("decode control: decode runs past T at its cap");
 
   a_cap_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      start |-> ##(CAP_LATENCY + 1) cap_known || !running)
+  assert property (@(posedge clk) start |-> ##(CAP_LATENCY+1) cap_known || !running)
   else $error("decode control: no iteration cap %0d cycles after start", CAP_LATENCY);
 
   a_acquire_release :
-  assert property (@(posedge clk) disable iff (!rst_n) !(dec_acquire && dec_release))
+  assert property (@(posedge clk) !(dec_acquire && dec_release))
   else $error("decode control: APP halves acquired and released in one cycle");
 
   // ---------------------------------------------------------------------------
@@ -330,25 +325,19 @@ module sk_dec_ctrl_chk
   end
 
   a_busy_on_claim :
-  assert property (@(posedge clk) disable iff (!rst_n) hd_claim |=> decode_busy)
+  assert property (@(posedge clk) hd_claim |=> decode_busy)
   else $error("decode control: busy window not open after a claim");
 
   a_busy_opens_on_claim :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(decode_busy) |-> $past(hd_claim))
+  assert property (@(posedge clk) $rose(decode_busy) |-> $past(hd_claim))
   else $error("decode control: busy window opened without a claim");
 
   a_busy_closes_after_finish :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
-      decode_busy
-  ) |-> $past(
-      decode_finish, CAP_LATENCY + 1
-  ))
+  assert property (@(posedge clk) $fell(decode_busy) |-> $past(decode_finish, CAP_LATENCY + 1))
   else $error("decode control: busy window closed %0d cycles after no finish", CAP_LATENCY + 1);
 
   a_busy_length :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
-      decode_busy
-  ) |-> busy_run == decode_cycles)
+  assert property (@(posedge clk) $fell(decode_busy) |-> busy_run == decode_cycles)
   else
     $error(
         "decode control: busy window of %0d cycles for a decode of %0d", busy_run, decode_cycles

@@ -26,6 +26,12 @@ module sk_dec_slot_chk
     input logic   [ ROW_W-1:0] clean_rows
 );
 
+  // Checks follow the reset as the unit's registers saw it at each edge,
+  // because the registered reset changes on the edge itself.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   // ---------------------------------------------------------------------------
   // Clean-row count after the current row
   // ---------------------------------------------------------------------------
@@ -63,18 +69,16 @@ module sk_dec_slot_chk
   // Stop rule
   // ---------------------------------------------------------------------------
   a_stop_on_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       stop_next |-> live && row_done && (decide || (layer_on && full_after && min_met)))
   else $error("decode slot: stop outside a row's last write or without the row test");
 
   a_layer_stop_counter :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stop_next && layer_on && !boundary_end |-> full_after)
+  assert property (@(posedge clk) stop_next && layer_on && !boundary_end |-> full_after)
   else $error("decode slot: layer-level stop at iteration %0d with the count below R", iter);
 
   a_layer_stop_min_iter :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stop_next && layer_on && !boundary_end |-> min_met)
+  assert property (@(posedge clk) stop_next && layer_on && !boundary_end |-> min_met)
   else
     $error(
         "decode slot: layer-level stop at iteration %0d position %0d before min_iter %0d",
@@ -84,21 +88,21 @@ module sk_dec_slot_chk
     );
 
   a_layer_counter_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) clean_rows <= rows)
+  assert property (@(posedge clk) clean_rows <= rows)
   else $error("decode slot: clean-row counter %0d above R %0d", clean_rows, rows);
 
   a_layer_stop_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       live && row_done && layer_on && full_after && min_met |-> stop_next)
   else
     $error("decode slot: row test met at iteration %0d position %0d without a stop", iter, row_pos);
 
   a_no_layer_stop_off :
-  assert property (@(posedge clk) disable iff (!rst_n) stop_next && !layer_on |-> decide)
+  assert property (@(posedge clk) stop_next && !layer_on |-> decide)
   else $error("decode slot: stop inside an iteration with et_layer off");
 
   a_stop_pos :
-  assert property (@(posedge clk) disable iff (!rst_n) finish |-> stop_pos == expect_pos)
+  assert property (@(posedge clk) finish |-> stop_pos == expect_pos)
   else $error("decode slot: stop position %0d, expected %0d", stop_pos, expect_pos);
 
 endmodule

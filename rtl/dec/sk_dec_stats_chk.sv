@@ -46,6 +46,13 @@ module sk_dec_stats_chk
     input trace_word_t [        SIDES-1:0] trace_word,
     input sides_t                          trace_done
 );
+
+  // Checks follow the reset as the unit's registers saw it at each edge,
+  // because the registered reset changes on the edge itself.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   import sk_sched_pkg::*;
 
   localparam int SETTLE_W = $clog2(TRACE_LATENCY + 1);
@@ -98,12 +105,12 @@ module sk_dec_stats_chk
   assign upper_mask = lane_mask[SIDE_UPPER*HALF_LANES+:HALF_LANES];
 
   a_lane_mask_prefix :
-  assert property (@(posedge clk) disable iff (!rst_n) decoding |-> ((lower_mask & (lower_mask + 1'b1)) == '0)
+  assert property (@(posedge clk) decoding |-> ((lower_mask & (lower_mask + 1'b1)) == '0)
       && ((upper_mask & (upper_mask + 1'b1)) == '0))
   else $error("stats: lane mask %h is not a prefix of each side", lane_mask);
 
   a_lane_mask_count :
-  assert property (@(posedge clk) disable iff (!rst_n) decoding |-> $countones(
+  assert property (@(posedge clk) decoding |-> $countones(
       lower_mask
   ) == (full ? HALF_LANES : int'(job_zc)) && $countones(
       upper_mask
@@ -193,7 +200,7 @@ module sk_dec_stats_chk
   // ---------------------------------------------------------------------------
   for (genvar side = 0; side < SIDES; side++) begin : g_side
     a_acc_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk)
         open[side] |-> (acc_unsat[side] <= SIDE_UNSAT_W'(SIDE_UNSAT_MAX))
         && (acc_flips[side] <= SIDE_FLIPS_W'(SIDE_FLIPS_MAX)))
     else
@@ -208,7 +215,7 @@ module sk_dec_stats_chk
 
     // R rows and the edges of R rows, over the Zc own lanes
     a_word_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk)
         trace_valid[side] |-> int'(trace_word[side].unsat) <= int'(job_rows) * int'(job_zc)
         && int'(trace_word[side].flips) <= int'(job_zc) * ((job_rows >= BG_ROWS[job_bg]) ?
         int'(BG_EDGES[job_bg]) : int'(ROW_FIRST_EDGE[job_bg][job_rows])))
@@ -223,7 +230,7 @@ module sk_dec_stats_chk
       );
 
     a_word_value :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk)
         settled && trace_valid[side] |-> (32'(trace_word[side].unsat) == $past(
         expect_unsat[side], TRACE_LATENCY - 1
     )) && (32'(trace_word[side].flips) == $past(
@@ -247,9 +254,7 @@ module sk_dec_stats_chk
   // A row's word is written exactly TRACE_LATENCY - 1 cycles after the row's
   // last write took effect, and no other slot write happens.
   a_word_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> trace_valid == $past(
-      expect_valid, TRACE_LATENCY - 1
-  ))
+  assert property (@(posedge clk) settled |-> trace_valid == $past(expect_valid, TRACE_LATENCY - 1))
   else
     $error(
         "stats: slot writes %b, rows ended with writes %b, %0d cycles before",
@@ -261,7 +266,7 @@ module sk_dec_stats_chk
     );
 
   a_word_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       settled && (trace_valid != SIDES_NONE) |-> trace_index == TRACE_INDEX_W'($past(
       wr_iter, TRACE_LATENCY - 1
   ) - 1'b1))
@@ -279,19 +284,18 @@ module sk_dec_stats_chk
   end
 
   a_write_in_decode :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       (trace_valid != SIDES_NONE) || (trace_done != SIDES_NONE) |-> decoding || (since_end != '0))
   else $error("stats: slot write %b or done %b outside a decode", trace_valid, trace_done);
 
   a_write_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       (trace_valid != SIDES_NONE) || (trace_done != SIDES_NONE) |-> trace_buf == claimed_buf)
   else $error("stats: slot write to buffer %0d, the decode claimed %0d", trace_buf, claimed_buf);
 
   // The running sums of a decode start clean.
   a_start_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      start |-> since_write == SETTLE_W'(TRACE_LATENCY))
+  assert property (@(posedge clk) start |-> since_write == SETTLE_W'(TRACE_LATENCY))
   else $error("stats: decode start %0d cycles after a counted write", since_write);
 
   // ---------------------------------------------------------------------------
@@ -325,9 +329,7 @@ module sk_dec_stats_chk
   end
 
   a_done_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> trace_done == $past(
-      finish_side, TRACE_LATENCY - 2
-  ))
+  assert property (@(posedge clk) settled |-> trace_done == $past(finish_side, TRACE_LATENCY - 2))
   else
     $error(
         "stats: done %b, finishes %b %0d cycles before",
@@ -339,15 +341,15 @@ module sk_dec_stats_chk
     );
 
   a_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) (trace_done & ~pending) == SIDES_NONE)
+  assert property (@(posedge clk) (trace_done & ~pending) == SIDES_NONE)
   else $error("stats: done %b for a slot with no decoded job waiting, %b", trace_done, pending);
 
   a_done_with_word :
-  assert property (@(posedge clk) disable iff (!rst_n) (trace_done & ~trace_valid) == SIDES_NONE)
+  assert property (@(posedge clk) (trace_done & ~trace_valid) == SIDES_NONE)
   else $error("stats: done %b without the slot's last word, writes %b", trace_done, trace_valid);
 
   a_done_before_start :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> pending == SIDES_NONE)
+  assert property (@(posedge clk) start |-> pending == SIDES_NONE)
   else $error("stats: decode start while slots %b still wait for their last word", pending);
 
 endmodule

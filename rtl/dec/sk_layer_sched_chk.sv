@@ -38,6 +38,12 @@ module sk_layer_sched_chk
     input logic [EDGE_W-1:0] side_wr_edge
 );
 
+  // Checks follow the reset as the unit's registers saw it at each edge,
+  // because the registered reset changes on the edge itself.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   // ---------------------------------------------------------------------------
   // Shadow scoreboard
   // ---------------------------------------------------------------------------
@@ -58,12 +64,11 @@ module sk_layer_sched_chk
   end
 
   a_no_read_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> outstanding[issue_col] == '0)
+  assert property (@(posedge clk) issue |-> outstanding[issue_col] == '0)
   else $error("layer schedule: column %0d read while its update is in the pipeline", issue_col);
 
   a_commit_was_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit_valid |-> outstanding[commit_col] != '0)
+  assert property (@(posedge clk) commit_valid |-> outstanding[commit_col] != '0)
   else $error("layer schedule: column %0d written without a read", commit_col);
 
   // A read waits at most for the rest of its row, held behind the previous
@@ -106,12 +111,12 @@ module sk_layer_sched_chk
   end
 
   a_read_committed :
-  assert property (@(posedge clk) disable iff (!rst_n) !late)
+  assert property (@(posedge clk) !late)
   else
     $error("layer schedule: column %0d read %0d cycles ago and not committed", late_col, age_max);
 
   a_first_read :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> rel >= 16'(sk_sched_pkg::T_START))
+  assert property (@(posedge clk) issue |-> rel >= 16'(sk_sched_pkg::T_START))
   else $error("layer schedule: read before the first iteration start");
 
   // ---------------------------------------------------------------------------
@@ -128,44 +133,42 @@ module sk_layer_sched_chk
   end
 
   a_window_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      issue_any && issue_last |-> ##8 (write_valid && write_first))
+  assert property (@(posedge clk) issue_any && issue_last |-> ##8 (write_valid && write_first))
   else $error("layer schedule: row writes do not start 8 cycles after the last read");
 
   a_window_no_overlap :
-  assert property (@(posedge clk) disable iff (!rst_n) write_valid && write_first |-> !in_window)
+  assert property (@(posedge clk) write_valid && write_first |-> !in_window)
   else $error("layer schedule: write windows of two rows overlap");
 
   a_window_no_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) in_window |-> write_valid)
+  assert property (@(posedge clk) in_window |-> write_valid)
   else $error("layer schedule: gap inside a row's write window");
 
   a_sequencer_free :
-  assert property (@(posedge clk) disable iff (!rst_n) row_record_valid |-> !writer_active || writer_end)
+  assert property (@(posedge clk) row_record_valid |-> !writer_active || writer_end)
   else $error("layer schedule: row record while the write sequencer is busy");
 
   // ---------------------------------------------------------------------------
   // Compressed C2V timing
   // ---------------------------------------------------------------------------
   a_c2v_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_last |-> ##2 cnu_c2v_wr_valid)
+  assert property (@(posedge clk) rd_valid && rd_last |-> ##2 cnu_c2v_wr_valid)
   else $error("layer schedule: compressed C2V write not two cycles after the row's last read");
 
   // one register holds the row of the word in flight
   a_rows_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       rd_valid && rd_last |=> !(rd_valid && rd_last) ##1 !(rd_valid && rd_last))
   else $error("layer schedule: rows ended less than three reads apart");
 
   // the store's one-entry write buffer drains in the cycle after it fills
   a_c2v_buffer_drains :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      c2v_rd_en && c2v_wr_en |=> !c2v_rd_en && !c2v_wr_en)
+  assert property (@(posedge clk) c2v_rd_en && c2v_wr_en |=> !c2v_rd_en && !c2v_wr_en)
   else $error("layer schedule: C2V access in the cycle after a write met a read");
 
   // the read data of a row holds until the next row's read
   a_c2v_reads_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) c2v_rd_en |=> !c2v_rd_en ##1 !c2v_rd_en)
+  assert property (@(posedge clk) c2v_rd_en |=> !c2v_rd_en ##1 !c2v_rd_en)
   else $error("layer schedule: C2V reads less than three cycles apart");
 
   // A row's word is pending from its last read up to and including the cycle
@@ -190,21 +193,18 @@ module sk_layer_sched_chk
   end
 
   a_c2v_read_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      c2v_rd_en && c2v_pending |-> c2v_rd_row != c2v_pending_row)
+  assert property (@(posedge clk) c2v_rd_en && c2v_pending |-> c2v_rd_row != c2v_pending_row)
   else $error("layer schedule: C2V read of row %0d before its pending write", c2v_rd_row);
 
   // ---------------------------------------------------------------------------
   // Old C2V rebuild stream
   // ---------------------------------------------------------------------------
   a_pre_stream :
-  assert property (@(posedge clk) disable iff (!rst_n) pre_valid |=> rd_valid && rd_pos == $past(
-      pre_pos
-  ))
+  assert property (@(posedge clk) pre_valid |=> rd_valid && rd_pos == $past(pre_pos))
   else $error("layer schedule: rebuild stream not one cycle ahead of its read");
 
   a_pre_before_read :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> $past(pre_valid))
+  assert property (@(posedge clk) rd_valid |-> $past(pre_valid))
   else $error("layer schedule: read without a rebuild cycle before it");
 
   // ---------------------------------------------------------------------------
@@ -240,7 +240,7 @@ module sk_layer_sched_chk
   end
 
   a_side_read_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       side_read_check && side_rd_edge < EDGE_W'(EDGES_BG1) |-> visits[side_rd_edge] < VISIT_W'(2))
   else
     $error("layer schedule: side-store read of edge %0d before its previous write", side_rd_edge);

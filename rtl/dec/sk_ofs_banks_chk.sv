@@ -22,33 +22,39 @@ module sk_ofs_banks_chk
     input logic [5:0] rd_iter
 );
 
+  // Checks follow the reset as the unit's registers saw it at each edge,
+  // because the registered reset changes on the edge itself.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   // ===========================================================================
   // Lock and load exclusion
   // ===========================================================================
   for (genvar b = 0; b < 2; b++) begin : g_bank
     a_no_write_locked :
-    assert property (@(posedge clk) disable iff (!rst_n) ram_we[b] |-> !bank_locked[b])
+    assert property (@(posedge clk) ram_we[b] |-> !bank_locked[b])
     else $error("offset banks: write to bank %0d while a decode holds it", b);
 
     a_not_both :
-    assert property (@(posedge clk) disable iff (!rst_n) !(bank_locked[b] && bank_loading[b]))
+    assert property (@(posedge clk) !(bank_locked[b] && bank_loading[b]))
     else $error("offset banks: bank %0d locked while loading", b);
 
     a_load_bank :
-    assert property (@(posedge clk) disable iff (!rst_n) bank_loading[b] |-> load_bank == b[0])
+    assert property (@(posedge clk) bank_loading[b] |-> load_bank == b[0])
     else $error("offset banks: bank %0d loading, load bank %0d", b, load_bank);
   end
 
   a_grant_unlocked :
-  assert property (@(posedge clk) disable iff (!rst_n) grant |-> !bank_locked[req_bank])
+  assert property (@(posedge clk) grant |-> !bank_locked[req_bank])
   else $error("offset banks: load granted into the locked bank");
 
   a_one_load :
-  assert property (@(posedge clk) disable iff (!rst_n) bank_loading != 2'b11)
+  assert property (@(posedge clk) bank_loading != 2'b11)
   else $error("offset banks: both banks loading");
 
   a_locked_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) lock_valid |-> bank_valid[lock_bank])
+  assert property (@(posedge clk) lock_valid |-> bank_valid[lock_bank])
   else $error("offset banks: bank %0d held by a decode is not valid", lock_bank);
 
   // ===========================================================================
@@ -56,11 +62,11 @@ module sk_ofs_banks_chk
   // ===========================================================================
   for (genvar b = 0; b < 2; b++) begin : g_format
     a_format_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) bank_format[b] |-> bank_valid[b])
+    assert property (@(posedge clk) bank_format[b] |-> bank_valid[b])
     else $error("offset banks: format bit of bank %0d set while the bank is not valid", b);
 
     a_format_loading :
-    assert property (@(posedge clk) disable iff (!rst_n) bank_loading[b] |-> !bank_format[b])
+    assert property (@(posedge clk) bank_loading[b] |-> !bank_format[b])
     else $error("offset banks: format bit of bank %0d set while it loads", b);
   end
 
@@ -69,9 +75,7 @@ module sk_ofs_banks_chk
   assign locked_format = bank_format[lock_bank];
 
   a_format_locked :
-  assert property (@(posedge clk) disable iff (!rst_n) lock_valid ##1 lock_valid |-> $stable(
-      locked_format
-  ))
+  assert property (@(posedge clk) lock_valid ##1 lock_valid |-> $stable(locked_format))
   else $error("offset banks: format of bank %0d changed during a decode", lock_bank);
 
   // ===========================================================================
@@ -87,7 +91,7 @@ module sk_ofs_banks_chk
   assign startable = bank_valid[lock_bank] && !dec_pending[lock_bank];
 
   a_lock_start :
-  assert property (@(posedge clk) disable iff (!rst_n) !lock_valid ##1 lock_valid |-> $past(
+  assert property (@(posedge clk) !lock_valid ##1 lock_valid |-> $past(
       startable
   ) && $stable(
       lock_bank
@@ -95,21 +99,18 @@ module sk_ofs_banks_chk
   else $error("offset banks: decode start on bank %0d while loading or not valid", lock_bank);
 
   a_lock_held :
-  assert property (@(posedge clk) disable iff (!rst_n) lock_valid ##1 lock_valid |-> $stable(
-      lock_bank
-  ))
+  assert property (@(posedge clk) lock_valid ##1 lock_valid |-> $stable(lock_bank))
   else $error("offset banks: locked bank changed during a decode");
 
   // ===========================================================================
   // Decode reads
   // ===========================================================================
   a_read_locked :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> lock_valid && rd_bank == lock_bank)
+  assert property (@(posedge clk) rd_en |-> lock_valid && rd_bank == lock_bank)
   else $error("offset banks: decode read of a bank it does not hold");
 
   a_read_iteration :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_en |-> rd_iter >= 6'd1 && rd_iter <= 6'(ITER_MAX))
+  assert property (@(posedge clk) rd_en |-> rd_iter >= 6'd1 && rd_iter <= 6'(ITER_MAX))
   else $error("offset banks: read of iteration %0d", rd_iter);
 
 endmodule

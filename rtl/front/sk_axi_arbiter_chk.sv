@@ -65,7 +65,11 @@ module sk_axi_arbiter_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // Checks follow the reset as the unit's registers saw it at each edge,
+  // because the registered reset changes on the edge itself.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Manager side stability

@@ -13,7 +13,13 @@ module sk_input_fifo_chk (
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); a_no_overflow :
+  // Checks follow the reset as the unit's registers saw it at each edge,
+  // because the registered reset changes on the edge itself.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
+  a_no_overflow :
   assert property (push && full |-> pop);
 
   a_no_underflow :

@@ -1,6 +1,16 @@
 // =============================================================================
 // sk_out_stage_chk.sv : assertions on the output stage
 // =============================================================================
+// Checks follow the reset as the unit's registers saw it at each edge,
+// because the registered reset changes on the edge itself. The proofs read
+// these checks too and have no sampled values, but their reset is a free
+// input that the unit sees in the same cycle.
+`ifdef FORMAL
+`define SK_CHECKED_RESET rst_n
+`else
+`define SK_CHECKED_RESET $sampled(rst_n)
+`endif
+
 module sk_out_stage_chk
   import sk_pkg::*;
 (
@@ -46,7 +56,7 @@ module sk_out_stage_chk
 
   // stream held stable under backpressure
   a_stream_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET) !$past(
       rst_n && m_hd_tvalid && !m_hd_tready
   ) || m_hd_tvalid && {m_hd_tdata, m_hd_tlast, m_hd_tuser} == $past(
       {m_hd_tdata, m_hd_tlast, m_hd_tuser}
@@ -54,15 +64,15 @@ module sk_out_stage_chk
 
   // a claimed buffer must be free
   a_claim_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !hd_claim || !reserved[hd_claim_buf]);
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET) !hd_claim || !reserved[hd_claim_buf]);
 
   // hard decisions only into a reserved buffer
   a_write_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) hd_valid == '0 || reserved[hd_buf_sel]);
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET) hd_valid == '0 || reserved[hd_buf_sel]);
 
   // job held until the next stage takes it
   a_job_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET) !$past(
       rst_n && job_out_valid && !job_out_ready
   ) || job_out_valid && job_out_job == $past(
       job_out_job
@@ -150,14 +160,14 @@ module sk_out_stage_chk
   // Ownership properties
   // ---------------------------------------------------------------------------
   a_free_not_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) hd_free == ~owned)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET) hd_free == ~owned)
   else $error("out stage: free %b with owned buffers %b", hd_free, owned);
 
   a_pending_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) (pending & ~owned) == '0);
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET) (pending & ~owned) == '0);
 
   a_release_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
     !(out_fire && out_frees) || owned[job_out_job.hd_buf] && !pending[job_out_job.hd_buf])
   else
     $error(
@@ -167,7 +177,7 @@ module sk_out_stage_chk
   // Every queued job with a packet has its buffer held, and a job behind a
   // releasing job holds the other buffer.
   a_stage_buffer_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
     (!(count >= 2'd1 && queue[0].hd_valid) || owned[queue[0].hd_buf])
     && (!(count >= 2'd2 && queue[1].hd_valid) || owned[queue[1].hd_buf])
     && (!(count >= 2'd2 && queue[0].frees && queue[1].hd_valid)
@@ -175,7 +185,7 @@ module sk_out_stage_chk
 
   // a queued releasing job has taken its buffer out of pending
   a_stage_release_entered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
     (!(count >= 2'd1 && queue[0].hd_valid && queue[0].frees) || !pending[queue[0].hd_buf])
     && (!(count >= 2'd2 && queue[1].hd_valid && queue[1].frees)
         || !pending[queue[1].hd_buf]));
@@ -187,42 +197,42 @@ module sk_out_stage_chk
   // the property true in the last reset cycle, whose edge the registered
   // reset no longer disables.
   a_queue_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
     job_in_ready == (rst_n && (count < 2'(TOKENS))))
   else $error("out stage: ready %b with %0d tokens held", job_in_ready, count);
 
   // the token slots follow the model, and only a held job with a packet is packed
   a_queue_tracked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
     count <= 2'(TOKENS)
     && token_valid == ((count == 2'd0) ? 2'b00 : (count == 2'd1) ? 2'b01 : 2'b11)
     && (engine_active -> count != '0)
     && (engine_active && !job_out_valid -> queue[0].hd_valid));
 
   a_handoff_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) !job_out_valid || count != '0);
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET) !job_out_valid || count != '0);
 
   // the oldest token leaves first, with the buffer marks it came with
   a_queue_order :
-  assert property (@(posedge clk) disable iff (!rst_n) count == '0 || out_mark == queue[0])
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET) count == '0 || out_mark == queue[0])
   else
     $error("out stage: job %0d offered ahead of job %0d", job_out_job.desc.job_id, queue[0].job_id);
 
   // A packet belongs to the oldest token, which has hard decisions and is
   // handed on only after the packet's last beat has left.
   a_packet_of_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
     !m_hd_tvalid || count != '0 && queue[0].hd_valid
                     && m_hd_tuser[JOB_ID_W-1:0] == queue[0].job_id && !job_out_valid);
 
   // a NO_BUFFER job sends no packet
   a_no_buffer_no_packet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
     !(m_hd_tvalid && count != '0 && job_out_job.status.code == ST_NO_BUFFER))
   else $error("out stage: packet of NO_BUFFER job %0d", job_out_job.desc.job_id);
 
   a_busy_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) count == '0 || busy);
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET) count == '0 || busy);
 
   // ---------------------------------------------------------------------------
   // Transport blocks
@@ -272,7 +282,7 @@ module sk_out_stage_chk
 
   // a context closes only on the step of its TB's last codeblock
   a_tb_close_last :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET) !$past(
       rst_n
   ) || ($past(
       tb_open
@@ -285,11 +295,11 @@ module sk_out_stage_chk
   )));
 
   a_tb_closed_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
     !(head_held && job_out_job.status.flags[FL_TB_CLOSED]) || head_last);
 
   a_tb_crc_fail_closed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
     (!(head_held && job_out_job.status.flags[FL_TB_CRC_FAIL])
      || job_out_job.status.flags[FL_TB_CLOSED])
     && (!(m_hd_tvalid && m_hd_tlast && m_hd_tuser[USER_FLAGS+FL_TB_CRC_FAIL])
@@ -297,20 +307,20 @@ module sk_out_stage_chk
 
   // a marked job that was not decoded leaves its TB incomplete
   a_tb_not_decoded_incomplete :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
     !(head_held && head_marked && job_out_job.status.code != ST_DECODED
       && job_out_job.status.flags[FL_TB_CLOSED]) || job_out_job.status.flags[FL_TB_INCOMPLETE]);
 
   // no TB flag on an unmarked or INVALID job, in its token or its TUSER
   a_tb_flags_marked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
     (!(head_held && !head_marked)
      || job_out_job.status.flags[FL_TB_INCOMPLETE:FL_TB_CLOSED] == '0)
     && (!(m_hd_tvalid && head_held && !head_marked)
         || m_hd_tuser[USER_FLAGS+FL_TB_CLOSED+:3] == '0));
 
   a_tb_packet_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
     !(m_hd_tvalid && m_hd_tready && m_hd_tlast && head_held && head_marked)
     || packet_beats + SHARE_BEATS_W'(1) == share_beats)
   else
@@ -363,12 +373,12 @@ module sk_out_stage_chk
 
   // a slot write stays within the slot
   a_trace_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
     hd_trace_valid == SIDES_NONE || int'(hd_trace_index) < TRACE_WORDS);
 
   // no trace write into a settled slot
   a_trace_write_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
     (hd_trace_valid & slot_settled[hd_trace_buf]) == SIDES_NONE)
   else
     $error(
@@ -377,13 +387,13 @@ module sk_out_stage_chk
 
   // a traced decode is offered only from its settled slot
   a_trace_settled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
     !(job_out_valid && job_out_job.desc.trace && out_decoded) || out_settled)
   else $error("out stage: traced job %0d offered before its slot settled", job_out_job.desc.job_id);
 
   // no word past the iterations run, and none without a decode
   a_trace_masked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
     !job_out_valid || (trace_words & ~words_kept) == '0)
   else
     $error(
@@ -400,7 +410,7 @@ module sk_out_stage_chk
   // free and does not read this check.
 `ifndef FORMAL
   a_trace_not_confirmed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!`SK_CHECKED_RESET)
     !(out_fire && out_decoded && !(job_out_job.desc.et_enable && job_out_job.desc.et_layer)
       && job_out_job.iters != '0 && out_settled)
     || job_out_job.status.flags[FL_NOT_CONFIRMED] == (out_last_word != '0))
@@ -451,3 +461,5 @@ bind sk_out_stage sk_out_stage_chk u_chk (
     .out_slots        (trace_store[job_out.job.hd_buf]),
     .trace_words      (trace_out.words)
 );
+
+`undef SK_CHECKED_RESET
