@@ -84,14 +84,6 @@ module sk_ldpc_top
 );
 
   // ===========================================================================
-  // Constants
-  // ===========================================================================
-  // Every job between the front end's handoff and its completion holds one of
-  // the eight descriptor queue entries.
-  localparam int JOBS_MAX = 8;
-  localparam int JOBS_IN_FLIGHT_W = $clog2(JOBS_MAX + 1);
-
-  // ===========================================================================
   // Reset
   // ===========================================================================
   // The port drives this register alone, and every unit is reset from its
@@ -177,48 +169,27 @@ module sk_ldpc_top
       .rst_n(reset_n)
   );
 
-  logic   [          TIME_W-1:0]               time_now;
-  logic                                        time_loaded;
-  logic                                        axi_outstanding;
-  logic                                        pipe_busy;
-  logic   [JOBS_IN_FLIGHT_W-1:0]               jobs_in_flight;
-  logic                                        out_busy;
-  logic                                        pair_disable;
-  logic                                        decode_busy;
+  logic   [     TIME_W-1:0]               time_now;
+  logic                                   time_loaded;
+  logic                                   axi_outstanding;
+  logic                                   out_busy;
+  logic                                   pair_disable;
+  logic                                   decode_busy;
 
   // Handshake outputs before the reset gate
-  logic                                        fe_pready;
-  logic                                        fe_llr_tready;
-  logic                                        fe_irq;
-  logic                                        out_hd_tvalid;
+  logic                                   fe_pready;
+  logic                                   fe_llr_tready;
+  logic                                   fe_irq;
+  logic                                   out_hd_tvalid;
 
   // APP-write observation points
-  sides_t                                      mon_app_wr_valid;
-  logic   [           SIDES-1:0][JOB_ID_W-1:0] mon_app_wr_job;
-  logic   [          ITER_W-1:0]               mon_app_wr_iter;
-  logic   [           ROW_W-1:0]               mon_app_wr_row;
-  logic   [           COL_W-1:0]               mon_app_wr_col;
-  logic   [            ZC_W-1:0]               mon_app_wr_rot;
-  logic   [     LANES*APP_W-1:0]               mon_app_wr_data;
-
-  // ===========================================================================
-  // Jobs between the front end's handoff and its completion writer
-  // ===========================================================================
-  always_ff @(posedge clk) begin
-    if (!reset_n) begin
-      jobs_in_flight <= '0;
-    end else begin
-      case ({
-        ingest_job.valid && ingest_job.ready, done_job.valid && done_job.ready
-      })
-        2'b10:   jobs_in_flight <= jobs_in_flight + 1'b1;
-        2'b01:   jobs_in_flight <= jobs_in_flight - 1'b1;
-        default: jobs_in_flight <= jobs_in_flight;
-      endcase
-    end
-  end
-
-  assign pipe_busy = (jobs_in_flight != '0) || out_busy;
+  sides_t                                 mon_app_wr_valid;
+  logic   [      SIDES-1:0][JOB_ID_W-1:0] mon_app_wr_job;
+  logic   [     ITER_W-1:0]               mon_app_wr_iter;
+  logic   [      ROW_W-1:0]               mon_app_wr_row;
+  logic   [      COL_W-1:0]               mon_app_wr_col;
+  logic   [       ZC_W-1:0]               mon_app_wr_rot;
+  logic   [LANES*APP_W-1:0]               mon_app_wr_data;
 
   // ===========================================================================
   // Time base and deadline scheduler
@@ -262,7 +233,7 @@ module sk_ldpc_top
       .s_llr_tid      (s_llr_tid),
       .s_llr_tlast    (s_llr_tlast),
       .time_now       (time_now),
-      .pipe_busy      (pipe_busy),
+      .pipe_busy      (out_busy),
       .axi_outstanding(axi_outstanding),
       .desc_axi       (desc_axi),
       .ofs_axi        (ofs_axi),
