@@ -219,8 +219,10 @@ reset_mid                 reset in mid-traffic with the DRAM model reset        
 apb_first_cycle           APB access in the first cycle after reset                 reset
 reset_stream_first_cycle  a packet at full rate with rst_n asserted in its middle,  reset port rules,
                           then a packet whose first beat is offered in the first    first-cycle access,
-                          cycle after reset, with an APB access and an AXI          job after reset
-                          response offered in the same cycle
+                          cycle after reset, with an APB access in the same cycle   job after reset
+                          and both AXI response readies checked high
+idle_until_record         STATUS.idle and CRING_TAIL read back to back from a       STATUS.idle
+                          job's descriptor fetch until idle, with 50% stream gaps
 err_invalid               descriptors breaking each validity rule                   status
 err_stray                 packet for no queued job                                  packet matching
 err_later_packet          dropped packet, then a later job's packet                 packet matching
@@ -283,7 +285,9 @@ reset_stream_first_cycle asserts ``rst_n`` in the middle of a packet sent at
 full rate. The testbench checks the port rules of the Interface
 Specification, section 3.1, in every reset cycle, including the cycle in which
 ``rst_n`` is already high again. In the first cycle after reset it offers the
-first beat of the next packet, an APB access phase and an AXI response. The
+first beat of the next packet and an APB access phase, and m_axi_bready and
+m_axi_rready must be 1 there. No AXI response can be due in that cycle,
+because the memory model is reset with the block, so none is offered. The
 access must complete with reset values, and the job of that packet must
 complete like any other, with its APP writes, output packet and record
 matching the model.
@@ -706,9 +710,9 @@ row whose reason begins with "equivalent" and that has its own eqy script or
 SymbiYosys miter in ``formal/mutants/`` is proved equivalent, and
 ``make mutants`` runs its proof through ``formal/mutants/run.sh``. Every
 other listed row is a waiver, and at most two are allowed, so a third
-survivor without a proof fails the target. Of the 115 rows, 107 are killed,
-six are proved equivalent (m16, m58, m79, m87, m89 and m104), one is
-waived (m75) and one has not been run (m123).
+survivor without a proof fails the target. Of the 115 rows, 108 are killed,
+six are proved equivalent (m16, m58, m79, m87, m89 and m104) and one is
+waived (m75).
 
 Mutant m16 survives and is proved equivalent to the shipped RTL with eqy
 (``formal/mutants/run.sh m16``). Mutant m58 survives as well. It
@@ -761,7 +765,8 @@ Row    Line                         Class     Operator          Test            
 m120   sk_rate_recovery.sv:86       control   swap-and-or       unit rate_recovery  killed
 m121   sk_rate_recovery.sv:345      control   invert-condition  unit rate_recovery  killed
 m122   sk_rate_recovery.sv:347      datapath  stuck-at-0        unit rate_recovery  killed
-m123   sk_ldpc_top.sv:208           datapath  invert-condition  clean_stop 1        not run
+m123   sk_ldpc_top.sv:208           datapath  invert-condition  clean_stop 1        survived, left the table
+m124   sk_rate_recovery.sv:330      control   swap-and-or       unit rate_recovery  killed
 =====  ===========================  ========  ================  ==================  =======
 
 The rate-recovery testbench kills all three of its rows in its compare of
@@ -769,10 +774,18 @@ every combined position with the expected sum. In m120 the ingest counts as
 done as soon as the input register is empty, so it can end while beats are
 still being scaled and stored. In m121 the scaling register loads in
 every cycle but the one after a beat, and in m122 it scales zero in place of
-the registered beat. Row m123 inverts the reset branch of the top level's
-reset register. It runs the top-level test clean_stop, and it waits until the
-top-level testbench follows the reset timing of the Interface Specification,
-section 3.1. The rows whose lines these changes moved (m14, m29, m98, m105,
+the registered beat. Row m123 inverted the reset branch of the top level's
+count of jobs between the hand-off to rate recovery and the completion
+writer, so that the count stayed 0. It survived clean_stop and the new test
+idle_until_record, which reads STATUS.idle back to back from a job's
+descriptor fetch to its record. The count turned out to repeat the
+descriptor reader's entries, which every such job holds and STATUS.idle
+already waits for, so the count was removed from the top level and m123 left
+the table with its line. Row m124 was then drawn the same way (``--add 2``,
+one row a class, no data-path line being left) and committed before its run.
+In m124 the input register loads in every cycle of the data state, and the
+rate-recovery testbench kills it in its compare of combined positions.
+The rows whose lines these changes moved (m14, m29, m98, m105,
 and checker faults c34, c35, c66 and c67) now name their new lines, were run
 again there, and gave their earlier results.
 

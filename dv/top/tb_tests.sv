@@ -487,6 +487,7 @@ package sk_tb_tests;
         "time_load":          t_time_load();
         "reset_mid":          t_reset_mid();
         "apb_first_cycle":    t_apb_first_cycle();
+        "idle_until_record":  t_idle_until_record();
         "reset_stream_first_cycle": t_reset_stream_first_cycle();
         "err_invalid":        t_err_invalid();
         "err_stray":          t_err_stray();
@@ -892,6 +893,35 @@ package sk_tb_tests;
       check_id_registers("after reset");
     endtask
 
+    // STATUS.idle read back to back from the descriptor fetch to the record:
+    // idle may read 1 only once CRING_TAIL shows the record
+    task t_idle_until_record();
+      tb_job           j;
+      logic     [31:0] status;
+      logic     [31:0] tail;
+      longint unsigned desc_addr;
+      int              reads = 0;
+      int              busy_reads = 0;
+      host.init();
+      load_table(0, "zero");
+      source.gap_pct = 50;
+      j = from_vector(V_SMOKE_BG1);
+      submit_and_send(j);
+      desc_addr = host.dring_base + 64 * j.ring_index;
+      while (!dram.desc_done.exists(desc_addr)) @(posedge sys.clk);
+      do begin
+        host.read(REG_STATUS, status);
+        host.read(REG_CRING_TAIL, tail);
+        reads++;
+        if (!status[STAT_IDLE]) busy_reads++;
+        else tb_check(tail == 32'(j.ring_index + 1),
+                      $sformatf("STATUS.idle read 1 before the record, CRING_TAIL %0d", tail));
+      end while (!status[STAT_IDLE] && reads < 50000);
+      wait_records();
+      tb_note($sformatf("idle_until_record: %0d reads, %0d not idle", reads, busy_reads));
+      tb_check(busy_reads > 0, "stimulus: STATUS.idle never read 0 after the fetch");
+    endtask
+
     task t_apb_first_cycle();
       apply_reset();
       apb_first_cycle_check();
@@ -912,7 +942,7 @@ package sk_tb_tests;
     // issued in b + 2 has its response later (Interface Specification,
     // section 3.1). The memory model therefore offers none, and m_axi_bready
     // and m_axi_rready are checked low in every reset cycle (with the other
-    // ports) and known in b + 2. The second packet's job completes and is
+    // ports) and high in b + 2. The second packet's job completes and is
     // checked like any other.
     task t_reset_stream_first_cycle();
       tb_job    a, b;
@@ -1001,8 +1031,8 @@ package sk_tb_tests;
                           sys.irq}));
       tb_check({dram.vif.bvalid, dram.vif.rvalid} === 2'b00,
                "stimulus: the memory model offers an AXI response in the first cycle after reset");
-      tb_check(!$isunknown({dram.vif.bready, dram.vif.rready}),
-               $sformatf("m_axi_bready, m_axi_rready %b in the first cycle after reset",
+      tb_check({dram.vif.bready, dram.vif.rready} === 2'b11,
+               $sformatf("m_axi_bready, m_axi_rready %b in the first cycle after reset, both must be 1",
                          {dram.vif.bready, dram.vif.rready}));
     endfunction
 
