@@ -179,9 +179,18 @@ listed in tools/README.rst.
 
 ## Releases
 
-Release 1.0 of the block is tagged v1.0. Pair decoding, the first feature of
-the requirements' later work, followed it: the Interface Specification,
-section 17, gives its rules, and the descriptor queue grew from four to eight
+A clone carries no tags, so each release is recorded here with its VERSION
+value and the subject of the commit that holds it (`git log --grep` finds
+it). Release 1.0 has no VERSION register, and a read of 0x018 there ends
+with PSLVERR and returns 0, as for any unmapped address.
+
+| release | VERSION | commit subject |
+| --- | --- | --- |
+| 1.0 | none | README: release 1.0, with every figure measured on the release tree and the known issues it keeps |
+| 1.1 | 0x00000101 | README: release 1.1, with every figure measured on the release tree and the known issues it keeps |
+
+Pair decoding, the first feature of the requirements' later work, followed
+release 1.0. The Interface Specification, section 17, gives its rules, and the descriptor queue grew from four to eight
 entries for it. Per-edge weights, the second feature, came next: the
 Numerics Specification, section 4.3, gives the arithmetic and the Interface
 Specification, section 8, the two image formats. Transport-block
@@ -237,16 +246,39 @@ decode start decodes is known only with its caps, and still adds exactly
 T(bg, R, k, b) per decode start. The feature's tests found no fault in the
 RTL.
 
-The figures below were measured on this tree. make synth, make pnr, make
-gatesim and make accuracy ran on commit dbca0ae, whose RTL differs from this
-tree's only by one whitespace line of the package; the model and testbench
-changes after it do not enter those runs, except make accuracy, which was run
-again on this tree.
+Release 1.1 holds all of the above and closes the layout, which the tree of
+the convergence trace had missed by 24.5 ps of setup slack on two paths from
+input ports. Rate recovery now registers each stream beat before its scaling
+arithmetic, so the LLR port feeds registers only. A beat reaches its
+deinterleave store one cycle later, and the stream still runs at one beat a
+cycle. The port rst_n now drives one register, and every unit is reset from
+that register's output, so the reset tree has a whole cycle. The block is
+therefore in reset one cycle longer: the first cycle after reset, the first
+in which a port accepts a transfer, is the second cycle with rst_n high
+(Interface Specification, section 3.1). A read-only VERSION register at
+0x018 tells release 1.1 from 1.0 (section 4.3). Decode timing is unchanged
+from every decode start. The cross-feature regression's walk now picks each
+job's draws, its planted events and its traces from the bins still unhit, so
+that its bins no longer depend on the ingest latency (Verification Plan,
+section 18), and stored_pair_toggle builds its lone stored job with pairing
+held off. The registered reset made the bound checkers check the last reset
+cycle, at whose closing edge the internal reset is already released, and two
+assertions fired there. Every checker is now disabled by the reset as its
+unit's registers sampled it. A mutant of the top level's count of jobs
+between the hand-off and the completion writer survived every test, also a
+new one that reads STATUS.idle back to back (idle_until_record), because
+each such job holds a descriptor reader entry, which STATUS.idle already
+waits for. The count was removed. No fault was found in the RTL.
+
+The figures below were measured on this tree. make synth, make pnr and make
+gatesim ran on the RTL of commit b82c05c, which differs from this tree's RTL
+only in the output-stage checker, which synthesis does not read. make
+gatesim ran with this tree's testbench, and make accuracy on this tree.
 
 ## Measured results
 
 Each figure names the make target that measured it. The layout runs the whole
-32-lane build in one piece (406,776 cells after synthesis) from the same
+32-lane build in one piece (410,248 cells after synthesis) from the same
 config.mk and SDC, and make synth times the full 384-lane build.
 
 | quantity | target | measured | measured by |
@@ -265,9 +297,9 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | pair completion spacing at Zc 192 with the jobs marked as one transport block | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_tb, 384-lane build) |
 | pair completion spacing at Zc 192 with 4-bit soft buffers | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_sb4, 384-lane build) |
 | pair completion spacing at Zc 192 with every job traced | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_trace, 384-lane build) |
-| 160 back-to-back smallest stream jobs (BG2, Zc 2, R 4, one iteration), every job traced, against the same run untraced, default memory latency | within 10% of the untraced cycles | 75,256 against 73,939 cycles (+1.7%) | make test (trace_rate, 384-lane build) |
-| the same with 160 stored jobs | within 10% of the untraced cycles | 34,558 against 34,046 cycles (+1.5%) | make test (trace_rate_stored, 384-lane build) |
-| traces of every traced job against the bit-true model, and the nine counters against the records at every idle test end | every byte and counter equal | equal in every run of make test (28 directed trace and counter runs, 12 cross-feature runs drawing traces on about half the jobs) | make test |
+| 160 back-to-back smallest stream jobs (BG2, Zc 2, R 4, one iteration), every job traced, against the same run untraced, default memory latency | within 10% of the untraced cycles | 76,204 against 73,677 cycles (+3.4%) | make test (trace_rate, 384-lane build) |
+| the same with 160 stored jobs | within 10% of the untraced cycles | 34,367 against 34,595 cycles (-0.6%) | make test (trace_rate_stored, 384-lane build) |
+| traces of every traced job against the bit-true model, and the nine counters against the records at every idle test end | every byte and counter equal | equal in every run of make test (28 directed trace and counter runs, 12 cross-feature runs drawing traces) | make test |
 | decode finish cycle against the formula | zero deviation | zero deviation on every job of the regression, paired or not, every lifting size on the 384-lane build | make test (top-level and dec_core tests, all_zc) |
 | finish cycle with layer-level termination against t_s + T(bg, R, k, b) and the published W table | zero deviation | zero deviation on every job of the et_layer tests, stops after every position of R = 4 and after positions 0 and R - 1 of R = 46 (BG1) and 42 (BG2), in pairs, and on every lifting size of the 384-lane build | make test (et_layer and dec_core tests, all_zc_layer) |
 | mean decode cycles at 10% BLER with early termination, min_iter 1, cap 8, T = 908 without termination | a measurement, no target | 671.2 with iteration-level termination (et_layer 0), 619.4 with layer-level termination (et_layer 1), BG2, Zc 16, R 9, Es/N0 3.21 dB, 2,000 codeblocks a point | make accuracy |
@@ -275,15 +307,15 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | gap to the floating-point weighted model at 10% BLER, uniform weight 0.75 and offset 0 | at most 0.3 dB | 0.09 dB (same conditions) | make accuracy |
 | gap to the floating-point model with unquantized combining at 10% BLER of the second decode (rv 0, then rv 2 with new noise), 4-bit buffers with the recommended table | at most 0.3 dB | 0.10 dB (byte-format buffers 0.07 dB at the same point) | make accuracy |
 | one check-node lane of the product build at 2,500 ps, slow corner | no negative setup slack | +935.8 ps worst setup slack with the SDC's port delays, 660 cells | make synth TOP=sk_cnu_lane |
-| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +253.2 ps worst setup slack, 0 total negative slack, 602,145 cells (113,341 registers) | make synth |
-| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | not met: 496,962 of 496,962 nets routed, 0 DRC violations, setup -24.5 ps (WC, total -25.0 ps) and +774.9 ps (BC), hold +37.0 ps (WC) and +10.4 ps (BC); see Known issues | make pnr |
-| routed netlist against the RTL | equivalent | equivalent, in 1,501 s (run with make pnr's own commands after its sign-off step failed on the setup slack) | make pnr |
-| synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 348 checks, every control output known | make gatesim |
-| line and branch coverage of rtl/ | at least 90% | 99.0% of lines (3,006 of 3,035), 99.3% of branches (959 of 966), layout-build runs | make coverage |
-| mutants killed | 115 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 8 over the 4-bit storage lines, 8 over the layer-termination lines, 30 over the whole shipped RTL with all five features in, 8 over the stored-buffer lines and 1 over the two DMA fixes of its tests, 8 over the trace and counter lines, 4 over the rate-recovery input stage and the registered reset, 8 gone with their lines or not built), each killed or proved equivalent, at most 2 waived | 107 killed, 6 proved equivalent (m16 by eqy, m58, m79, m87, m89 and m104 by SymbiYosys miters), 1 waived (m75), 1 not run (m123, which takes a top-level test) | make mutants |
+| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +169.0 ps worst setup slack, 0 total negative slack, 605,316 cells (113,637 registers) | make synth |
+| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | met: 463,260 of 463,260 nets routed, 0 DRC violations, setup +65.3 ps (WC) and +820.2 ps (BC), hold +33.5 ps (WC) and +10.9 ps (BC); the worst WC setup path runs from the port apb_pstrb[0] to the offset loader's state register (u_front_end.u_ofs_loader.state[0]) | make pnr |
+| routed netlist against the RTL | equivalent | equivalent, in 1,160 s | make pnr |
+| synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 380 checks, every control output known | make gatesim |
+| line and branch coverage of rtl/ | at least 90% | 99.1% of lines (3,010 of 3,037), 99.3% of branches (959 of 966), layout-build runs | make coverage |
+| mutants killed | 115 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 8 over the 4-bit storage lines, 8 over the layer-termination lines, 30 over the whole shipped RTL with all five features in, 8 over the stored-buffer lines and 1 over the two DMA fixes of its tests, 8 over the trace and counter lines, 5 over the rate-recovery input stage and the registered reset, 9 gone with their lines or not built), each killed or proved equivalent, at most 2 waived | 108 killed, 6 proved equivalent (m16 by eqy, m58, m79, m87, m89 and m104 by SymbiYosys miters), 1 waived (m75) | make mutants |
 | checker assertions seen to fire on a planted fault | every output-stage, statistics-unit and record-writer assertion, every stored-job assertion, and every other row of the table | 104 of 104 fired (the 60 rows before, and 44 on the trace and counter assertions of the statistics unit, decode control, output stage, record writer and front end) | make checker-faults |
-| cross-feature regression, bins of its job cross, of status against each error event and of the trace draws | every run passes, every required bin hit | 12 of 12 runs pass (10 walking the bins, 2 drawing every choice independently), 444 of 444 bins hit (360 job bins, 61 event bins with the trace write errors, 23 trace bins) | make test (xfeat_random) |
-| cross-feature regression, 50 seeds of 300 jobs, every choice drawn independently | every seed passes | 50 of 50 seeds passed, 18,290 records; independent draws reached 360 of 360 job bins, 61 of 61 event bins and 23 of 23 trace bins | make soak |
+| cross-feature regression, bins of its job cross, of status against each error event and of the trace draws | every run passes, every required bin hit | 12 of 12 runs pass (10 walking the bins, 2 drawing every choice independently), 444 of 444 bins hit (360 job bins, 61 event bins with the trace write errors, 23 trace bins), every job bin at least twice and every event bin at least 11 times | make test (xfeat_random) |
+| cross-feature regression, 50 seeds of 300 jobs, every choice drawn independently | every seed passes | 50 of 50 seeds passed, 18,166 records; independent draws reached 360 of 360 job bins, 61 of 61 event bins and 23 of 23 trace bins | make soak |
 
 ## Verification
 
@@ -323,27 +355,21 @@ open beside the order of reads after writes.
 
 ## Known issues
 
-- make pnr misses its setup target on the tree with the convergence trace:
-  setup slack -24.5 ps at WC (total -25.0 ps), everything else met
-  (every net routed, no DRC violation, hold met at both corners, the routed
-  netlist equivalent). Neither failing path is in the new logic. Both start
-  at an input port with its 500 ps input delay and end behind about 1 ns of
-  hold buffers: s_llr_tdata to rate recovery's scaled LLR register (-24.5
-  ps, 31 cells of scaling arithmetic) and rst_n to OFS_CRC (-0.5 ps). The
-  grown design (406,776 cells against 378,424) took 61,892 hold buffers, and
-  the s_llr_tdata endpoint keeps +444.5 ps of hold slack, so the hold repair
-  buffered more than routing needed. A second attempt registered each LLR beat in rate recovery
-  before the scaling arithmetic, so that no port feeds the multiplier. Its
-  layout met every target (484,126 of 484,126 nets routed, 0 DRC, setup
-  +35.5 ps WC and +832.8 ps BC, hold +38.1 ps and +11.6 ps, equivalent in
-  1,361 s; make synth +249.9 ps; make gatesim passed). It is not in this
-  tree, because the cycle of ingest latency it adds moved the cross-feature
-  regression's random stream so that two event bins
-  (xfe_reload_busy_bank_no_data and xfe_reload_busy_bank_no_buffer) went
-  unhit over its seeds, and stored_pair_toggle's random pair_disable toggles
-  found no stored job decoding alone. Both are stimulus gaps, not design
-  faults, and need the regression's walk and that test's stimulus made
-  independent of the ingest latency before the stage can land.
+- Every bound checker is disabled by the reset that its unit's registers
+  sampled at the edge ($sampled), because the registered reset changes on
+  the edge itself and a plain disable would check the last reset cycle. The
+  output-stage and APP-bank checkers, which proofs also read, take the plain
+  reset when the proof tools compile them, since they have no sampled values.
+  The simulator and Verilator were seen to differ on the plain form, and only
+  the simulator fired on it (output-stage a_queue_ready and decode-control
+  a_busy_closes_after_finish, in reset_stream_first_cycle and xfeat_random
+  seed 8), so a checker written later with the plain form would pass in
+  Verilator alone.
+- In the first reset cycle, while rst_n is low but the internal reset is not
+  yet asserted, inputs can still change the block's state, which the
+  internal reset clears a cycle later. The port handshakes are closed in that
+  cycle (Interface Specification, section 3.1), and no test tries to make
+  such a change visible after reset.
 - BUSY_CYCLES counts from five cycles after a decode start to four cycles
   after its finish, not from the start to the cycle before the finish,
   because whether a start decodes is known only when its caps arrive. Each decode start still adds exactly T(bg, R, k, b), and the
@@ -375,9 +401,6 @@ open beside the order of reads after writes.
   no record, so its BUSY_CYCLES check is skipped there and the log says so.
 - The record writer does not zero the words of jobs that are not DECODED. It
   relies on the output stage, whose checker asserts it (a_trace_masked).
-- With the trace draws in the cross-feature regression, six earlier bins are
-  hit once each over the ten walk seeds, so a change in the random stream
-  could leave one unhit and fail the test.
 - The testbench's own check that no write reaches a stored job's buffer
   starts at the job's header read, because earlier write-backs on the buffer
   may run until then. A write of the bytes already there between the job's
