@@ -6367,15 +6367,7 @@ package sk_tb_tests;
         // model until one stops inside an iteration, because random noise
         // alone leaves some seeds with too few such stops.
         if (rng.chance(40)) begin
-          j = layer_job(rng.range(1, 2), pick_zc(), rng.chance(50));
-          j.ofs_bank = rng.range(0, 1);
-          j.min_iter = rng.range(1, 3);
-          j.max_iter = rng.range(j.min_iter + 1, 8);
-          for (int t = 0; t < 40; t++) begin
-            layer_noise(j, rng.range(1, 10), rng.range(1, 6), rng.range(10, 40));
-            layer_probe(j, status, iters, stop, rows);
-            if (early_stop(status) && stop < rows - 1) break;
-          end
+          j = probed_stop_job(1);
           submit_and_send(j);
           jobs.push_back(j);
           continue;
@@ -6395,15 +6387,7 @@ package sk_tb_tests;
       // Random draws depend on timing, so a seed can come out with fewer
       // stops: probed rv-0 jobs top them up.
       for (int extra = 0; extra < 4 && stops < 2; extra++) begin
-        tb_job j = layer_job(rng.range(1, 2), pick_zc(), 1);
-        j.ofs_bank = rng.range(0, 1);
-        j.min_iter = rng.range(1, 3);
-        j.max_iter = rng.range(j.min_iter + 1, 8);
-        for (int t = 0; t < 40; t++) begin
-          layer_noise(j, rng.range(1, 10), rng.range(1, 6), rng.range(10, 40));
-          layer_probe(j, status, iters, stop, rows);
-          if (early_stop(status) && stop < rows - 1) break;
-        end
+        tb_job j = probed_stop_job(0);
         tb_note($sformatf("%0d stops inside an iteration, %s added", stops, j.describe()));
         submit_and_send(j);
         jobs.push_back(j);
@@ -6413,6 +6397,24 @@ package sk_tb_tests;
       tb_note($sformatf("%0d decodes stopped inside an iteration", stops));
       tb_check(stops >= 2, $sformatf("stimulus: %0d stops inside an iteration, expected 2", stops));
     endtask
+
+    // An rv-0 job whose noise is redrawn on the model, up to 40 times, until
+    // its decode stops inside an iteration. Without random_rows it uses all
+    // rows of its graph.
+    function tb_job probed_stop_job(bit random_rows);
+      tb_job j;
+      int    status, iters, stop, rows;
+      j = layer_job(rng.range(1, 2), pick_zc(), random_rows ? rng.chance(50) : 1);
+      j.ofs_bank = rng.range(0, 1);
+      j.min_iter = rng.range(1, 3);
+      j.max_iter = rng.range(j.min_iter + 1, 8);
+      for (int t = 0; t < 40; t++) begin
+        layer_noise(j, rng.range(1, 10), rng.range(1, 6), rng.range(10, 40));
+        layer_probe(j, status, iters, stop, rows);
+        if (early_stop(status) && stop < rows - 1) break;
+      end
+      return j;
+    endfunction
 
     // recorded jobs with et_layer whose early stop came inside an iteration
     function int inside_stops(tb_job jobs[$]);
