@@ -122,7 +122,11 @@ def build_library(out_dir):
     source = os.path.join(HERE, "sk_model.c")
     newest = max(os.path.getmtime(source), os.path.getmtime(os.path.join(HERE, "sk_model.h")))
     if not os.path.exists(target) or os.path.getmtime(target) < newest:
-        subprocess.run(["gcc", "-O2", "-fPIC", "-shared", "-o", target, source], check=True)
+        # Checks run in parallel and may rebuild at once, so each builds its
+        # own file and renames it into place whole.
+        partial = "%s.%d" % (target, os.getpid())
+        subprocess.run(["gcc", "-O2", "-fPIC", "-shared", "-o", partial, source], check=True)
+        os.replace(partial, target)
     return target
 
 
