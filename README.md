@@ -370,6 +370,13 @@ open beside the order of reads after writes.
   internal reset clears a cycle later. The port handshakes are closed in that
   cycle (Interface Specification, section 3.1), and no test tries to make
   such a change visible after reset.
+- The scoreboard's BUSY_CYCLES expectation at an idle test end leaves out
+  the decode starts of jobs that expect no record and that a later record
+  passed over, because the record matcher drops them from its pending jobs.
+  No test on this tree reaches that case with the counters checked (every
+  run of make test passes). A test of the soft output, not in this tree, did
+  (a completion write error with later jobs decoding), and its branch counts
+  those jobs.
 - BUSY_CYCLES counts from five cycles after a decode start to four cycles
   after its finish, not from the start to the cycle before the finish,
   because whether a start decodes is known only when its caps arrive. Each decode start still adds exactly T(bg, R, k, b), and the
