@@ -355,6 +355,8 @@ open beside the order of reads after writes.
 
 ## Known issues
 
+- Not built: the soft output, which writes the final APP of every
+  information bit of a job to DRAM on request.
 - Every bound checker is disabled by the reset that its unit's registers
   sampled at the edge ($sampled), because the registered reset changes on
   the edge itself and a plain disable would check the last reset cycle. The
@@ -374,9 +376,9 @@ open beside the order of reads after writes.
   the decode starts of jobs that expect no record and that a later record
   passed over, because the record matcher drops them from its pending jobs.
   No test on this tree reaches that case with the counters checked (every
-  run of make test passes). A test of the soft output, not in this tree, did
-  (a completion write error with later jobs decoding), and its branch counts
-  those jobs.
+  run of make test passes). The case came up in a test of the soft output,
+  which is not built in this tree, with a completion write error and later
+  jobs decoding.
 - BUSY_CYCLES counts from five cycles after a decode start to four cycles
   after its finish, not from the start to the cycle before the finish,
   because whether a start decodes is known only when its caps arrive. Each decode start still adds exactly T(bg, R, k, b), and the
