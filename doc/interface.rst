@@ -53,7 +53,12 @@ are specified in the timing document ("Decode timing").
 ========
 
 The top level ``sk_ldpc_top`` has the flat ports below. Every input is
-sampled, and every output changes, on the rising edge of ``clk``.
+sampled on the rising edge of ``clk``, and every output is driven from
+registers, with two exceptions. The port ``rst_n`` forces the valid and
+ready outputs and ``irq`` low in the first reset cycle (section 3.1), and
+``apb_prdata`` and ``apb_pslverr`` are formed in the access cycle from that
+cycle's APB inputs, as APB4 allows. No other output depends on an input
+within a cycle.
 
 =====================  =====  =====  ==========================================
 Port                   Dir    Width  Description
@@ -485,9 +490,9 @@ CAPPED_COUNT or BUSY_CYCLES
 write to DRING_BASE_LO/HI, DRING_SIZE,             PSLVERR, no effect
 CRING_BASE_LO/HI or CRING_SIZE while STATUS.idle
 is 0
-write to DRING_TAIL with bits 15:0 at or above     PSLVERR, no effect
-DRING_SIZE, or to CRING_HEAD with bits 15:0 at or
-above CRING_SIZE
+write that would leave DRING_TAIL bits 15:0 at     PSLVERR, no effect
+or above DRING_SIZE, or CRING_HEAD bits 15:0 at
+or above CRING_SIZE, after its byte strobes
 any other transfer                                 completes normally
 =================================================  ===============================
 
@@ -516,9 +521,11 @@ passed it. Until then a packet for the descriptor is held, not drained
 
 If a descriptor read returns an error response, the descriptor is dropped,
 DRING_HEAD stays on it, STATUS.fatal_desc and INT_STATUS.fatal are set and no
-further descriptor is fetched. Descriptors whose reads were issued after it
-are dropped as well, even with OKAY responses, and give their entries back.
-Jobs already queued run to the end.
+descriptor read is issued after the cycle that follows the last beat of the
+failed read. A read issued in that cycle is dropped like the other reads
+issued after the failed one. The descriptors of these reads are dropped even
+with OKAY responses and give their entries back. Jobs already queued run to
+the end.
 
 6.2 Descriptor layout
 ---------------------
@@ -730,14 +737,16 @@ DEADLINE_SKIP, and the two records of a pair are consecutive and carry the same
 t_start.
 
 If a record write returns an error response, STATUS.fatal_cpl and
-INT_STATUS.fatal are set and CRING_TAIL stays. Later jobs run to the end and
-leave without a record, and no further descriptor is fetched. The jobs in the
-record writer's queue and every job handed on later are dropped without a
-trace or a record and give back their descriptor queue entries, and no trace
-is issued after the error response. Responses that arrive after the error,
-for records or traces issued before it, are ignored. They advance neither
+INT_STATUS.fatal are set and CRING_TAIL stays. Later jobs run to the end, and
+no further descriptor is fetched. Responses that arrive after the error, for
+records or traces issued before it, are ignored. They advance neither
 CRING_TAIL nor JOB_COUNT and set no interrupt, although their records and
-traces may have reached memory.
+traces may have reached memory. A record can still be issued in the cycle
+after the error response. It is written like the records issued before the
+error, and its response is ignored in the same way. Apart from that record,
+the jobs in the record writer's queue and every job handed on later are
+dropped without a trace or a record and give back their descriptor queue
+entries, and no trace is issued after the error response.
 
 8. Offset Tables
 ================
@@ -895,7 +904,9 @@ awaits data                            awaits data end with NO_DATA (INVALID for
                                        over, the packet is kept for its job
 matches no job awaiting data, some     drained as a stray packet: ``s_llr_tready``
 job awaits data and DRING_HEAD         high, beats discarded up to TLAST, STRAY_COUNT
-equals DRING_TAIL                      and INT_STATUS.stray set
+equals DRING_TAIL, both as they stand  and INT_STATUS.stray set
+in the cycle in which the packet is
+offered
 any other case                         held, ``s_llr_tready`` low
 =====================================  =================================================
 
@@ -918,12 +929,13 @@ decoded. A stored job therefore never ends NO_DATA or LENGTH_ERROR.
 -------------------
 
 A timeout counter ends a job whose packet never comes. It is cleared when the
-ingest head changes. It counts the cycles in which the ingest head awaits data,
-a deinterleave store is free, no packet is being accepted or drained, and
-either ``s_llr_tvalid`` is low or the packet at the port is held by the last
-row of the table in section 9.2. When it reaches a nonzero NODATA_TIMEOUT, the
-ingest head ends with NO_DATA, or with INVALID for an invalid job. The count
-then starts again for the next job.
+ingest head changes. It counts the cycles in which NODATA_TIMEOUT is nonzero,
+the ingest head awaits data, a deinterleave store is free, no packet is being
+accepted or drained, and either ``s_llr_tvalid`` is low or the packet at the
+port is held by the last row of the table in section 9.2. When it reaches or
+passes a nonzero NODATA_TIMEOUT, also one written below the count, the ingest
+head ends with NO_DATA, or with INVALID for an invalid job. The count then
+starts again for the next job.
 
 The count runs only for the ingest head, so it never ends a stored job, and a
 stored job ahead of the ingest head neither clears nor holds it. While a
@@ -940,8 +952,10 @@ queue while the load stage is busy, and the count then pauses with it.
 
 The count during a held packet prevents a hang. When eight jobs await data,
 the queue is full, so the descriptor of the packet at the port cannot be read.
-The timeout ends the eight jobs one by one, NODATA_TIMEOUT cycles apart, and
-the descriptor is read once the first of their records has its write response.
+The timeout ends the jobs one at a time until the descriptor of the held
+packet, read once the first of their records has its write response, enters
+the queue. The packet then ends the jobs still waiting ahead of its own job at
+once (section 9.2).
 
 A passed deadline never ends a job at ingest. It only makes the decode skip
 (section 11).
@@ -1075,9 +1089,10 @@ usable, every position is combined with its old value, which is the
 position's byte in the byte format and the value of its code in the 4-bit
 format. If not, the old buffer is taken as zero for the whole walk, status
 flags HDR_REJECT and ZERO_OLD are set, and the remaining beats of the first
-burst are discarded without a further read. A job with new_data reads
-nothing, takes the old buffer as zero and starts with empty coverage, with no
-flag.
+burst are discarded. Read bursts can still be offered up to the third cycle
+after the header beat, and their beats are read and discarded. No read burst
+is offered later. A job with new_data reads nothing, takes the old buffer as
+zero and starts with empty coverage, with no flag.
 
 A stored job reads the header and checks it by the same rule. When the header
 is usable, the walk reads every data beat, and every position takes a new
@@ -1122,14 +1137,18 @@ of +5, which stands for +4. Data writes of the first pass that were already
 issued are overwritten by the second pass at the same addresses, in order. A
 restart never splits a 4-bit data beat between the passes, so no data beat
 written mixes walk beats of the two. Read data still arriving for the first
-pass is discarded, and error responses on discarded beats are ignored. A stored
-job never restarts its walk (section 19.3).
+pass is discarded, and error responses on discarded beats are ignored. The
+final coverage is that of this transmission alone. A stored job never
+restarts its walk (section 19.3).
 
 In a stream job, a read error response on the header beat leaves the header
 unchecked. The old buffer is taken as zero from the first position, so the
-walk runs once, and the remaining beats of the first burst are discarded. Status flags READ_ERROR
-and ZERO_OLD are set and HDR_REJECT is not. The final header carries zero_old
-1, and the next job combines with it as with any usable header.
+walk runs once, and the remaining beats of the first burst are discarded. Read
+bursts can still be offered up to the second cycle after the header beat, and
+their beats are read and discarded. No read burst is offered later. Status
+flags READ_ERROR and ZERO_OLD are set and HDR_REJECT is not. The final header
+carries zero_old 1, and the next job combines with it as with any usable
+header.
 
 The final coverage gives the active row count R (Skerryn-LDPC Numerics
 Specification, section 3.7).
@@ -1499,9 +1518,13 @@ one soft buffer                          job's write-back as above. Both can the
 deadline already past at job start       DEADLINE_SKIP at decode start, buffer combined and
                                          written back, no output packet, never a job ended at
                                          ingest
-APB write to DRING_TAIL while the block  free order. The block compares DRING_HEAD with the
-advances DRING_HEAD                      DRING_TAIL value of the previous cycle, the host owns
-                                         TAIL and the block owns HEAD
+APB write to DRING_TAIL while the block  free order. The host owns TAIL and the block owns
+advances DRING_HEAD                      HEAD. The stray rule compares DRING_TAIL as it
+                                         stands in the cycle in which the packet is offered
+                                         (section 9.2). With DRING_HEAD equal to the old
+                                         DRING_TAIL, a packet for no job awaiting data is
+                                         drained when offered up to the access cycle of the
+                                         write, and held when offered in the next cycle
 APB read of DRING_HEAD or CRING_TAIL in  returns the value before the advance
 the cycle the block advances it
 APB write to CRING_HEAD while the block  free order. A slot freed by the write is used from
@@ -1512,7 +1535,10 @@ ring_reset while STATUS.idle is 0        no effect on the pointers, no PSLVERR, 
                                          enable bit of the write takes effect
 W1C write in the cycle an event sets     the bit stays set
 the same INT_STATUS bit
-CTRL.enable cleared during a fetch       the fetch completes and its job runs
+CTRL.enable cleared during a fetch       the fetch completes and its job runs. A descriptor
+                                         read can still be issued in the cycle after the
+                                         access cycle of the write that clears enable. It
+                                         completes and its job runs
 APB access phase in cycle b + 1 of       ``apb_pready`` is 0 in that reset cycle, so the
 section 3.1, the first cycle with        access phase is extended and completes in cycle b + 2
 ``rst_n`` high                           with reset values visible
@@ -1800,14 +1826,21 @@ when every condition below holds in that cycle:
 
 Otherwise A starts alone. The decode stage never waits for B, so pairing
 never delays a job's start or costs it an iteration. A job counts as loaded
-from the cycle after its load stage hands it on, which happens after the
-write response of its final header (section 10.3). Whether B is loaded when A
-can start therefore depends on the DRAM's write latency, and a B handed on in
-the very cycle in which A starts is not taken along. At decode start the
-deadline scheduler computes the cap of each job of a pair from its own
-deadline, min_iter and max_iter (section 11). A job of a pair whose minimum
-iterations do not fit ends with DEADLINE_SKIP, its lanes change nothing, and
-the other job decodes. When neither job fits, both end with DEADLINE_SKIP.
+from the cycle after its load stage hands it on. A stream job is handed on in
+the third cycle after the write response of its final header (section 10.3),
+so whether B is loaded when A can start depends on the DRAM's write latency.
+A stored job with a usable header is handed on when its APP load has drained,
+some cycles after its last data beat. The delay depends on the geometry and
+on how far the walk lags the reads, and no bound is given for it, so whether
+such a B is taken along by an A that can start after B's last data beat is
+left free. A B handed on in the very cycle in which A starts is not taken
+along.
+
+At decode start the deadline scheduler computes the cap of each job of a pair
+from its own deadline, min_iter and max_iter (section 11). A job of a pair
+whose minimum iterations do not fit ends with DEADLINE_SKIP, its lanes change
+nothing, and the other job decodes. When neither job fits, both end with
+DEADLINE_SKIP.
 
 17.4 Finish and hand-on
 -----------------------
@@ -2321,8 +2354,9 @@ The load of a stored job reads 1 + ceil(Ncb / 32) beats in the byte format
 and 1 + ceil(Ncb / 64) beats in the 4-bit format, and writes none. At BG1
 with Zc = 384 and Ncb = 25,344 that is 793 or 397 beats. Back-to-back stored
 jobs at Zc = 384, BG1 and 8 iterations therefore load well inside a decode
-of T(BG1, 46, 8) = 2,908 cycles, and their completions come no further apart
-than T + 64 = 2,972 cycles, as those of stream jobs do.
+of T(BG1, 46, 8) = 2,908 cycles, and the finish cycles of consecutive jobs
+(their t_finish) come no further apart than T + 64 = 2,972 cycles, as those of
+stream jobs do.
 
 19.6 Host use
 -------------
@@ -2418,6 +2452,8 @@ BANK_INVALID or NO_BUFFER
 INVALID                                    none, the area is not touched
 in the record writer's queue at a record   only if issued before the error
 write error                                response, and then without a record
+                                           unless the record is issued in the
+                                           cycle after the error response
                                            (section 7)
 handed on after a record write error       none
 =========================================  ======================================
