@@ -177,9 +177,9 @@ otherwise                                  combined value of position p
 =========================================  ==========================================
 
 The coverage bitmap has bit c set when column c holds a covered position in
-this transmission, or in the old coverage when the old header is usable. A
-stored job covers nothing itself, so its bitmap is the coverage of the header
-it reads. With c_max the highest covered column and Kb = 22 for BG1 and 10
+this transmission, or in the old coverage when the old header is usable and
+no data beat of the walk had a read error. A stored job covers nothing
+itself, so its bitmap is the coverage of the header it reads. With c_max the highest covered column and Kb = 22 for BG1 and 10
 for BG2, the active row count is R = min(R_max, max(4, c_max - Kb + 1)),
 with R_max = 46 for BG1 and 42 for BG2, and R = 4 when nothing is covered.
 Only a header written by the host can cover a column past the graph's last
