@@ -248,6 +248,24 @@ ZC_SET, ZC_A, ZC_J                 size            Set index, a and j with Zc = 
 T_START, WRITE_DELAY, LOOP_DEPTH   none            8, 8 and 9
 ================================== =============== =====================================================
 
+The row order of each graph (ROW_ORDER) is listed in the following table.
+Each line gives the rows at schedule positions Position + 0 to Position + 9.
+
+=====  ========  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===
+Graph  Position  +0   +1   +2   +3   +4   +5   +6   +7   +8   +9
+=====  ========  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===
+BG1    0          13   18   20   10   14   23   34   41   32   37
+BG1    10         42   27   44   33   36   39   22   16   15    7
+BG1    20          9    8    4   12    3    1    2    0   11    6
+BG1    30          5   19   17   45   40   31   30   29   24   21
+BG1    40         26   43   38   25   28   35
+BG2    0          37   28   27   16   25   22   34   38   33    8
+BG2    10          1   13   30   19   26    4    3   10   40   35
+BG2    20         29    7    0   21   12   39   41   36   14   32
+BG2    30          9   11   17   18   20   23   24   15   31    6
+BG2    40          2    5
+=====  ========  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===
+
 Graph edge ids number the edges of a base graph row by row, and by column
 within a row (0 to 315 for BG1, 0 to 196 for BG2). The base graphs and shift
 coefficients are those of 3GPP TS 38.212 Tables 5.3.2-2 and 5.3.2-3, and the
