@@ -285,18 +285,18 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | --- | --- | --- | --- |
 | P(BG1, 46), cycles per full BG1 iteration | at most 363 (1.15 per edge) | 361 (1.14 per edge) | make test (schedule check, throughput) |
 | P(BG2, 42) | | 243 | make test (schedule check) |
-| completion spacing, back-to-back BG1 at Zc 384, 8 iterations | at most T + 64 (T = 2,908) | T + 8 (2,916) | make test (throughput, 384-lane build) |
+| spacing of the finish cycles (t_finish) of consecutive jobs, back-to-back BG1 at Zc 384, 8 iterations | at most T + 64 (T = 2,908) | T + 8 (2,916) | make test (throughput, 384-lane build) |
 | the same with the jobs marked as one transport block | at most T + 64 | T + 8 (2,916) | make test (throughput_tb, 384-lane build) |
 | the same with 4-bit soft buffers, retransmissions from the third job on | at most T + 64 | T + 8 (2,916) | make test (throughput_sb4, 384-lane build) |
 | the same with back-to-back stored jobs on buffers that earlier retransmissions wrote, byte format | at most T + 64 | T + 8 (2,916) | make test (throughput_stored, 384-lane build) |
 | the same with stored jobs on 4-bit buffers | at most T + 64 | T + 8 (2,916) | make test (throughput_stored_sb4, 384-lane build) |
 | the same with every job traced | at most T + 64 | T + 8 (2,916) | make test (throughput_trace, 384-lane build) |
 | the same with back-to-back stored jobs, every job traced | at most T + 64 | T + 8 (2,916) | make test (throughput_stored_trace, 384-lane build) |
-| pair completion spacing, back-to-back BG1 pairs at Zc 192, 8 iterations | at most T + 64 (T = 2,908) | T + 9 (2,917), every job after the first paired | make test (pair_throughput, 384-lane build) |
-| pair completion spacing at Zc 16 | at most T + 64 | T + 9 (2,917) | make test (pair_throughput, layout build) |
-| pair completion spacing at Zc 192 with the jobs marked as one transport block | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_tb, 384-lane build) |
-| pair completion spacing at Zc 192 with 4-bit soft buffers | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_sb4, 384-lane build) |
-| pair completion spacing at Zc 192 with every job traced | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_trace, 384-lane build) |
+| spacing of the finish cycles of consecutive pairs (the later t_finish of each pair), back-to-back BG1 pairs at Zc 192, 8 iterations | at most T + 64 (T = 2,908) | T + 9 (2,917), every job after the first paired | make test (pair_throughput, 384-lane build) |
+| pair finish spacing at Zc 16 | at most T + 64 | T + 9 (2,917) | make test (pair_throughput, layout build) |
+| pair finish spacing at Zc 192 with the jobs marked as one transport block | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_tb, 384-lane build) |
+| pair finish spacing at Zc 192 with 4-bit soft buffers | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_sb4, 384-lane build) |
+| pair finish spacing at Zc 192 with every job traced | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_trace, 384-lane build) |
 | 160 back-to-back smallest stream jobs (BG2, Zc 2, R 4, one iteration), every job traced, against the same run untraced, default memory latency | within 10% of the untraced cycles | 76,204 against 73,677 cycles (+3.4%) | make test (trace_rate, 384-lane build) |
 | the same with 160 stored jobs | within 10% of the untraced cycles | 34,367 against 34,595 cycles (-0.6%) | make test (trace_rate_stored, 384-lane build) |
 | traces of every traced job against the bit-true model, and the nine counters against the records at every idle test end | every byte and counter equal | equal in every run of make test (28 directed trace and counter runs, 12 cross-feature runs drawing traces) | make test |
