@@ -461,7 +461,9 @@ module sk_out_stage
     end
   end
 
-  assign m_hd_tvalid   = o_valid;
+  // The output register clears only at the end of the last reset cycle, so
+  // the unit's reset closes the stream while it is asserted.
+  assign m_hd_tvalid   = rst_n && o_valid;
   assign m_hd_tdata    = o_data;
   assign m_hd_tlast    = o_last;
   assign m_hd_tuser    = o_user;
