@@ -3,10 +3,12 @@
 # =============================================================================
 # Runs on the flow's final database with the flow's variables set, writes the
 # netlist for the equivalence check and prints one "signoff:" line per figure.
-# Exits 1 when a net is open, the router left a DRC violation or a corner has
-# negative slack.
+# Exits 1 when a net is open, the router left a DRC violation, a corner has
+# negative slack or a combinational path between ports is outside the allowed
+# set.
 
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [file normalize [info script]]] port_paths.tcl]
 load_design 6_final.odb 6_final.sdc
 
 # -----------------------------------------------------------------------------
@@ -94,6 +96,13 @@ foreach corner $::env(CORNERS) {
         [get_full_name [get_property $path endpoint]]]
     }
   }
+}
+
+# -----------------------------------------------------------------------------
+# Input-to-output paths
+# -----------------------------------------------------------------------------
+if { [port_paths_check signoff] > 0 } {
+  incr failures
 }
 
 if { $failures > 0 } {

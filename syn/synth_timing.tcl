@@ -5,7 +5,8 @@
 # netlist NETLIST of DESIGN_NAME and the SDC_FILE. High-fanout nets are
 # buffered first, as layout will, with all cells unplaced, so the figures
 # have ideal clocks and no wires. Hold is repaired only in layout, so its
-# figure here is for information. Exits 1 on negative setup slack.
+# figure here is for information. Exits 1 on negative setup slack or on a
+# combinational path between ports outside the allowed set.
 
 read_lef $::env(TECH_LEF)
 read_lef $::env(SC_LEF)
@@ -19,6 +20,7 @@ read_verilog $::env(NETLIST)
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 source $::env(PLATFORM_DIR)/setRC.tcl
+source [file join [file dirname [file normalize [info script]]] port_paths.tcl]
 set_dont_use $::env(DONT_USE_CELLS)
 
 # -----------------------------------------------------------------------------
@@ -38,7 +40,20 @@ puts [format "timing: hold worst slack %.1f tns %.1f (before hold repair)" $hold
 report_checks -path_delay max -group_path_count 5 -format end
 report_checks -path_delay max
 
+# -----------------------------------------------------------------------------
+# Input-to-output paths
+# -----------------------------------------------------------------------------
+set port_failures [port_paths_check timing]
+
+set failures 0
 if { $setup < 0 } {
   puts "timing: setup failed"
+  incr failures
+}
+if { $port_failures > 0 } {
+  puts "timing: input-to-output paths failed"
+  incr failures
+}
+if { $failures > 0 } {
   exit 1
 }
