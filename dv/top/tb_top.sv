@@ -176,9 +176,11 @@ module tb_top;
   assign monitor_sides = dut.mon_app_wr_valid;
 
   // A full job writes both sides with one job ID. Each side of a pair is
-  // compared with the model of its own job.
+  // compared with the model of its own job. Writes in reset cycles are left
+  // out, also in cycle b + 1 with rst_n already high, because inputs of cycle
+  // a may still move the pipeline before the internal reset clears it.
   always @(posedge clk) begin
-    if (sys.rst_n === 1'b1 && env != null) begin
+    if (!in_reset && env != null) begin
       if ($isunknown(monitor_sides) && !monitor_unknown_seen) begin
         tb_error($sformatf("APP-write valid unknown in cycle %0d", sys.cycle));
         monitor_unknown_seen = 1'b1;
