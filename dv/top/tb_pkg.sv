@@ -1696,6 +1696,7 @@ package sk_tb_pkg;
     tb_rng               rng;
     int                  ready_pct = 70;
     longint              hold_until = 0;
+    longint              ready_cycle = -1;
     tb_out_packet        current;
     tb_out_packet        done[$];
 
@@ -1732,7 +1733,10 @@ package sk_tb_pkg;
           end
         end
         @(negedge vif.clk);
-        vif.tready = out_of_reset(sys) && sys.cycle >= hold_until && rng.chance(ready_pct);
+        // ready_cycle offers TREADY in one cycle whatever the reset, to try a
+        // transfer in a reset cycle
+        vif.tready = sys.cycle == ready_cycle ||
+                     (out_of_reset(sys) && sys.cycle >= hold_until && rng.chance(ready_pct));
       end
     endtask
   endclass
@@ -3870,6 +3874,405 @@ package sk_tb_pkg;
         drain_completions();
       end
     endtask
+  endclass
+
+  // ===========================================================================
+  // Combinational path probe
+  // ===========================================================================
+  // Interface Specification, section 2: every input is sampled, and every
+  // output changes, on the rising edge of clk. One time unit after the
+  // falling edge, when the models have driven the cycle's inputs, the probe
+  // takes every output and applies three sets of other input values, one
+  // unit each, comparing the outputs after each. The inputs are restored one
+  // unit before the rising edge. apb_prdata and apb_pslverr may follow the
+  // APB inputs (APB4), and rst_n is left alone.
+  typedef struct {
+    logic         psel;
+    logic         penable;
+    logic         pwrite;
+    logic [11:0]  paddr;
+    logic [31:0]  pwdata;
+    logic [3:0]   pstrb;
+    logic [2:0]   pprot;
+    logic         awready;
+    logic         wready;
+    logic         bvalid;
+    logic [3:0]   bid;
+    logic [1:0]   bresp;
+    logic         arready;
+    logic         rvalid;
+    logic [3:0]   rid;
+    logic [255:0] rdata;
+    logic [1:0]   rresp;
+    logic         rlast;
+    logic         tvalid;
+    logic [255:0] tdata;
+    logic [15:0]  tid;
+    logic         tlast;
+    logic         hd_tready;
+    logic [63:0]  time_value;
+    logic         time_load;
+  } probe_inputs_t;
+
+  localparam int PROBE_OUTPUTS = 31;
+  localparam int PROBE_PRDATA = 1;
+  localparam int PROBE_PSLVERR = 2;
+  localparam string PROBE_OUTPUT_NAMES[PROBE_OUTPUTS] = '{
+      "apb_pready", "apb_prdata", "apb_pslverr", "m_axi_awvalid", "m_axi_awid", "m_axi_awaddr",
+      "m_axi_awlen", "m_axi_awsize", "m_axi_awburst", "m_axi_awcache", "m_axi_awprot",
+      "m_axi_wvalid", "m_axi_wdata", "m_axi_wstrb", "m_axi_wlast", "m_axi_bready", "m_axi_arvalid",
+      "m_axi_arid", "m_axi_araddr", "m_axi_arlen", "m_axi_arsize", "m_axi_arburst",
+      "m_axi_arcache", "m_axi_arprot", "m_axi_rready", "s_llr_tready", "m_hd_tvalid",
+      "m_hd_tdata", "m_hd_tlast", "m_hd_tuser", "irq"
+  };
+
+  // single-input changes, one kind a cycle in turn
+  localparam int PROBE_KINDS = 12;
+
+  typedef logic [255:0] probe_outputs_t[PROBE_OUTPUTS];
+
+  class tb_comb_probe;
+    virtual sk_tb_sys_if sys;
+    virtual sk_tb_apb_if apb;
+    virtual sk_tb_axi_if axi;
+    virtual sk_tb_llr_if llr;
+    virtual sk_tb_hd_if  hd;
+    tb_dram              dram;
+    tb_scoreboard        sb;
+    bit                  on = 0;
+    bit                  started = 0;
+    longint              cycles = 0;
+    longint              changes = 0;
+
+    // first cycle and count of each output change, by change and output
+    longint              first_seen[string];
+    int                  seen_count[string];
+
+    // stimulus seen: rid 2 offered while a descriptor read is out, a packet
+    // with the TID of no queued job offered, held and taken, output held,
+    // completion writer responses
+    int                  rid2_desc_out = 0;
+    int                  rid0_offered = 0;
+    int                  stray_held = 0;
+    int                  stray_taken = 0;
+    int                  hd_held = 0;
+    int                  cpl_responses = 0;
+
+    function new(virtual sk_tb_sys_if sys, virtual sk_tb_apb_if apb, virtual sk_tb_axi_if axi,
+                 virtual sk_tb_llr_if llr, virtual sk_tb_hd_if hd, tb_dram dram,
+                 tb_scoreboard sb);
+      this.sys  = sys;
+      this.apb  = apb;
+      this.axi  = axi;
+      this.llr  = llr;
+      this.hd   = hd;
+      this.dram = dram;
+      this.sb   = sb;
+    endfunction
+
+    function probe_inputs_t take_inputs();
+      probe_inputs_t v;
+      v.psel       = apb.psel;
+      v.penable    = apb.penable;
+      v.pwrite     = apb.pwrite;
+      v.paddr      = apb.paddr;
+      v.pwdata     = apb.pwdata;
+      v.pstrb      = apb.pstrb;
+      v.pprot      = apb.pprot;
+      v.awready    = axi.awready;
+      v.wready     = axi.wready;
+      v.bvalid     = axi.bvalid;
+      v.bid        = axi.bid;
+      v.bresp      = axi.bresp;
+      v.arready    = axi.arready;
+      v.rvalid     = axi.rvalid;
+      v.rid        = axi.rid;
+      v.rdata      = axi.rdata;
+      v.rresp      = axi.rresp;
+      v.rlast      = axi.rlast;
+      v.tvalid     = llr.tvalid;
+      v.tdata      = llr.tdata;
+      v.tid        = llr.tid;
+      v.tlast      = llr.tlast;
+      v.hd_tready  = hd.tready;
+      v.time_value = sys.time_value;
+      v.time_load  = sys.time_load;
+      return v;
+    endfunction
+
+    function void drive_inputs(probe_inputs_t v);
+      apb.psel        = v.psel;
+      apb.penable     = v.penable;
+      apb.pwrite      = v.pwrite;
+      apb.paddr       = v.paddr;
+      apb.pwdata      = v.pwdata;
+      apb.pstrb       = v.pstrb;
+      apb.pprot       = v.pprot;
+      axi.awready     = v.awready;
+      axi.wready      = v.wready;
+      axi.bvalid      = v.bvalid;
+      axi.bid         = v.bid;
+      axi.bresp       = v.bresp;
+      axi.arready     = v.arready;
+      axi.rvalid      = v.rvalid;
+      axi.rid         = v.rid;
+      axi.rdata       = v.rdata;
+      axi.rresp       = v.rresp;
+      axi.rlast       = v.rlast;
+      llr.tvalid      = v.tvalid;
+      llr.tdata       = v.tdata;
+      llr.tid         = v.tid;
+      llr.tlast       = v.tlast;
+      hd.tready       = v.hd_tready;
+      sys.time_value  = v.time_value;
+      sys.time_load   = v.time_load;
+    endfunction
+
+    function void take_outputs(output probe_outputs_t v);
+      v[0]  = 256'(apb.pready);
+      v[1]  = 256'(apb.prdata);
+      v[2]  = 256'(apb.pslverr);
+      v[3]  = 256'(axi.awvalid);
+      v[4]  = 256'(axi.awid);
+      v[5]  = 256'(axi.awaddr);
+      v[6]  = 256'(axi.awlen);
+      v[7]  = 256'(axi.awsize);
+      v[8]  = 256'(axi.awburst);
+      v[9]  = 256'(axi.awcache);
+      v[10] = 256'(axi.awprot);
+      v[11] = 256'(axi.wvalid);
+      v[12] = axi.wdata;
+      v[13] = 256'(axi.wstrb);
+      v[14] = 256'(axi.wlast);
+      v[15] = 256'(axi.bready);
+      v[16] = 256'(axi.arvalid);
+      v[17] = 256'(axi.arid);
+      v[18] = 256'(axi.araddr);
+      v[19] = 256'(axi.arlen);
+      v[20] = 256'(axi.arsize);
+      v[21] = 256'(axi.arburst);
+      v[22] = 256'(axi.arcache);
+      v[23] = 256'(axi.arprot);
+      v[24] = 256'(axi.rready);
+      v[25] = 256'(llr.tready);
+      v[26] = 256'(hd.tvalid);
+      v[27] = 256'(hd.tdata);
+      v[28] = 256'(hd.tlast);
+      v[29] = 256'(hd.tuser);
+      v[30] = 256'(sys.irq);
+    endfunction
+
+    // the handshake inputs that a change touched, as from -> to
+    function string change_text(probe_inputs_t from, probe_inputs_t to);
+      string text = "";
+      if (to.rvalid !== from.rvalid || to.rid !== from.rid)
+        text = {text, $sformatf(" rvalid/rid %b/%0d -> %b/%0d", from.rvalid, from.rid, to.rvalid,
+                                to.rid)};
+      if (to.rlast !== from.rlast) text = {text, $sformatf(" rlast %b -> %b", from.rlast, to.rlast)};
+      if (to.bvalid !== from.bvalid || to.bid !== from.bid)
+        text = {text, $sformatf(" bvalid/bid %b/%0d -> %b/%0d", from.bvalid, from.bid, to.bvalid,
+                                to.bid)};
+      if (to.awready !== from.awready || to.wready !== from.wready || to.arready !== from.arready)
+        text = {text, $sformatf(" awready/wready/arready %b%b%b -> %b%b%b", from.awready,
+                                from.wready, from.arready, to.awready, to.wready, to.arready)};
+      if (to.tvalid !== from.tvalid || to.tid !== from.tid || to.tlast !== from.tlast)
+        text = {text, $sformatf(" s_llr tvalid/tid/tlast %b/%0d/%b -> %b/%0d/%b", from.tvalid,
+                                from.tid, from.tlast, to.tvalid, to.tid, to.tlast)};
+      if (to.hd_tready !== from.hd_tready)
+        text = {text, $sformatf(" m_hd_tready %b -> %b", from.hd_tready, to.hd_tready)};
+      if (to.time_load !== from.time_load)
+        text = {text, $sformatf(" time_load %b -> %b", from.time_load, to.time_load)};
+      if (to.psel !== from.psel || to.penable !== from.penable || to.paddr !== from.paddr)
+        text = {text, $sformatf(" psel/penable/paddr %b/%b/%h -> %b/%b/%h", from.psel,
+                                from.penable, from.paddr, to.psel, to.penable, to.paddr)};
+      return text;
+    endfunction
+
+    // every non-APB input changed at once
+    function probe_inputs_t all_stream_axi(probe_inputs_t v);
+      probe_inputs_t c = v;
+      c.awready    = ~v.awready;
+      c.wready     = ~v.wready;
+      c.bvalid     = ~v.bvalid;
+      c.bid        = v.bid ^ 4'd1;
+      c.bresp      = ~v.bresp;
+      c.arready    = ~v.arready;
+      c.rvalid     = ~v.rvalid;
+      c.rid        = v.rid ^ 4'd2;
+      c.rdata      = ~v.rdata;
+      c.rresp      = ~v.rresp;
+      c.rlast      = ~v.rlast;
+      c.tvalid     = ~v.tvalid;
+      c.tdata      = ~v.tdata;
+      c.tid        = ~v.tid;
+      c.tlast      = ~v.tlast;
+      c.hd_tready  = ~v.hd_tready;
+      c.time_value = ~v.time_value;
+      c.time_load  = ~v.time_load;
+      return c;
+    endfunction
+
+    function probe_inputs_t all_apb(probe_inputs_t v);
+      probe_inputs_t c = v;
+      c.psel    = ~v.psel;
+      c.penable = ~v.penable;
+      c.pwrite  = ~v.pwrite;
+      c.paddr   = ~v.paddr;
+      c.pwdata  = ~v.pwdata;
+      c.pstrb   = ~v.pstrb;
+      c.pprot   = ~v.pprot;
+      return c;
+    endfunction
+
+    // One input, or one pair, changed alone, so that a change names it. The
+    // TID of a queued job is offered with TVALID high.
+    function probe_inputs_t one_input(probe_inputs_t v, int kind, output string name);
+      probe_inputs_t c = v;
+      case (kind)
+        0: begin
+          c.rid = v.rid ^ 4'd2;
+          name = "m_axi_rid";
+        end
+        1: begin
+          c.rvalid = ~v.rvalid;
+          name = "m_axi_rvalid";
+        end
+        2: begin
+          c.rlast = ~v.rlast;
+          c.rresp = ~v.rresp;
+          c.rdata = ~v.rdata;
+          name = "m_axi_rlast, m_axi_rresp and m_axi_rdata";
+        end
+        3: begin
+          c.bid = v.bid ^ 4'd1;
+          name = "m_axi_bid";
+        end
+        4: begin
+          c.bvalid = ~v.bvalid;
+          c.bresp  = ~v.bresp;
+          name = "m_axi_bvalid and m_axi_bresp";
+        end
+        5: begin
+          c.tvalid = ~v.tvalid;
+          name = "s_llr_tvalid";
+        end
+        6: begin
+          c.tvalid = 1'b1;
+          c.tid = sb.pending.size() > 0 ?
+              16'(sb.pending[(cycles / PROBE_KINDS) % sb.pending.size()].tid) : ~v.tid;
+          name = "s_llr_tid to a queued job's with s_llr_tvalid 1";
+        end
+        7: begin
+          c.tid = ~v.tid;
+          c.tlast = ~v.tlast;
+          c.tdata = ~v.tdata;
+          name = "s_llr_tid, s_llr_tlast and s_llr_tdata";
+        end
+        8: begin
+          c.hd_tready = ~v.hd_tready;
+          name = "m_hd_tready";
+        end
+        9: begin
+          c.awready = ~v.awready;
+          c.wready  = ~v.wready;
+          c.arready = ~v.arready;
+          name = "m_axi_awready, m_axi_wready and m_axi_arready";
+        end
+        10: begin
+          c.rid = v.rid ^ 4'd1;
+          name = "m_axi_rid";
+        end
+        default: begin
+          c.time_value = ~v.time_value;
+          c.time_load  = ~v.time_load;
+          name = "time_value and time_load";
+        end
+      endcase
+      return c;
+    endfunction
+
+    function void compare(probe_outputs_t held_outputs, probe_inputs_t from, probe_inputs_t to,
+                          string what, bit apb_changed);
+      probe_outputs_t new_outputs;
+      take_outputs(new_outputs);
+      for (int i = 0; i < PROBE_OUTPUTS; i++) begin
+        string key;
+        if (apb_changed && i inside {PROBE_PRDATA, PROBE_PSLVERR}) continue;
+        if (new_outputs[i] === held_outputs[i]) continue;
+        changes++;
+        key = {PROBE_OUTPUT_NAMES[i], " follows ", what};
+        if (first_seen.exists(key)) begin
+          seen_count[key]++;
+          continue;
+        end
+        first_seen[key] = sys.cycle;
+        seen_count[key] = 1;
+        tb_error($sformatf("cycle %0d: %s changed from %0h to %0h within the cycle, with the clock held, when %s changed (%s), expected no change",
+                           sys.cycle, PROBE_OUTPUT_NAMES[i], held_outputs[i], new_outputs[i], what,
+                           change_text(from, to).substr(1, change_text(from, to).len() - 1)));
+      end
+    endfunction
+
+    function void note_stimulus(probe_inputs_t v);
+      bit desc_out = 0;
+      bit queued = 0;
+      foreach (dram.rd_q[i]) if (dram.rd_q[i].id == AXI_ID_DESC) desc_out = 1;
+      if (v.rvalid === 1'b1 && v.rid == AXI_ID_SOFT && desc_out) rid2_desc_out++;
+      if (v.rvalid === 1'b1 && v.rid == AXI_ID_DESC) rid0_offered++;
+      foreach (sb.pending[i]) if (sb.pending[i].tid[15:0] == v.tid) queued = 1;
+      if (v.tvalid === 1'b1 && !queued && llr.tready === 1'b0) stray_held++;
+      if (v.tvalid === 1'b1 && !queued && llr.tready === 1'b1) stray_taken++;
+      if (hd.tvalid === 1'b1 && v.hd_tready === 1'b0) hd_held++;
+      if (v.bvalid === 1'b1 && v.bid == AXI_ID_CPL) cpl_responses++;
+    endfunction
+
+    task probe_cycle();
+      probe_outputs_t held_outputs;
+      probe_inputs_t  base;
+      probe_inputs_t  changed;
+      string          name;
+      base = take_inputs();
+      take_outputs(held_outputs);
+      if (out_of_reset(sys)) note_stimulus(base);
+
+      changed = all_stream_axi(base);
+      drive_inputs(changed);
+      #1;
+      compare(held_outputs, base, changed, "the AXI, stream, time and m_hd_tready inputs", 0);
+
+      changed = all_apb(base);
+      drive_inputs(changed);
+      #1;
+      compare(held_outputs, base, changed, "the APB inputs", 1);
+
+      changed = one_input(base, int'(cycles % PROBE_KINDS), name);
+      drive_inputs(changed);
+      #1;
+      compare(held_outputs, base, changed, name, 0);
+
+      drive_inputs(base);
+      cycles++;
+    endtask
+
+    // Probes from the first cycle after the first reset, while on is set
+    task run();
+      forever begin
+        @(negedge sys.clk);
+        if (!started && out_of_reset(sys)) started = 1;
+        if (!on || !started) continue;
+        #1;
+        probe_cycle();
+      end
+    endtask
+
+    function void report();
+      tb_note($sformatf("COMB_PROBE %0d cycles probed, %0d output changes; stimulus: rid 2 with a descriptor read out %0d, rid 0 %0d, TID of no queued job held %0d and taken %0d, m_hd_tvalid held %0d, completion responses %0d",
+                        cycles, changes, rid2_desc_out, rid0_offered, stray_held, stray_taken,
+                        hd_held, cpl_responses));
+      foreach (seen_count[key])
+        tb_note($sformatf("COMB_PROBE %s: %0d cycles from cycle %0d", key, seen_count[key],
+                          first_seen[key]));
+    endfunction
   endclass
 
 endpackage
