@@ -221,6 +221,22 @@ reset_stream_first_cycle  a packet at full rate with rst_n asserted in its middl
                           then a packet whose first beat is offered in the first    first-cycle access,
                           cycle after reset, with an APB access in the same cycle   job after reset
                           and both AXI response readies checked high
+hd_valid_one_cycle_reset  an output packet waiting with m_hd_tready low, rst_n low  reset port rules
+                          in one cycle a and m_hd_tready high in a + 1, then the
+                          next job
+no_comb_path              the combinational path probe over back-to-back            no combinational
+                          descriptors with soft-buffer reads returning, packets     path
+                          with the TID of no job at an idle port and while jobs
+                          await data, output backpressure and record responses
+                          delayed by 400 cycles
+reset_cuts_decode         BG1 at Zc 8 with 20 iterations, reset for one to three    reset, counters
+                          cycles 300 cycles after the final header's response,
+                          halfway through the decode and 300 cycles before its
+                          end, then the counters and a later job
+llr_withdraw_in_reset     a packet held with no job queued, withdrawn in the        reset port rules
+                          first reset cycle for resets of one, two and three
+                          cycles, then the job posted and the packet offered
+                          again
 idle_until_record         STATUS.idle and CRING_TAIL read back to back from a       STATUS.idle
                           job's descriptor fetch until idle, with 50% stream gaps
 err_invalid               descriptors breaking each validity rule                   status
@@ -291,6 +307,35 @@ because the memory model is reset with the block, so none is offered. The
 access must complete with reset values, and the job of that packet must
 complete like any other, with its APP writes, output packet and record
 matching the model.
+
+hd_valid_one_cycle_reset holds ``rst_n`` low in one cycle a, with an output
+packet waiting, and offers ``m_hd_tready`` in a + 1. Both cycles are reset
+cycles, so ``m_hd_tvalid`` must be 0 in them and no beat may be taken. The
+testbench counts a cycle as a reset cycle when ``rst_n`` is low in it or in
+the cycle before, so its port check covers a reset of one cycle as well.
+llr_withdraw_in_reset drops ``s_llr_tvalid`` in cycle a, as a demapper reset
+with the block may, and the bound checkers must accept that.
+
+no_comb_path switches on the combinational path probe, which any test can
+switch on with ``+comb_probe`` (the word probe after the seed in
+``dv/top/tests.txt``). One time unit after the falling edge of every cycle
+from the first reset on, when the models have driven the cycle's inputs, the
+probe takes every output and then applies three sets of other input values
+for one unit each: every AXI, stream, time and ``m_hd_tready`` input changed
+at once, every APB input changed at once, and one input alone, chosen in turn
+from cycle to cycle (``m_axi_rid`` swapped between 0 and 2 or 1 and 3, the TID
+of a queued job with ``s_llr_tvalid`` high, and others). Any output that
+changes fails the test, except ``apb_prdata`` and ``apb_pslverr`` under a
+change of the APB inputs. The inputs are restored one unit before the rising
+edge, so the traffic is not disturbed. ``rst_n`` is not probed. The test
+fails unless the probe saw ``m_axi_rid`` 2 offered while a descriptor read
+was outstanding, a packet with the TID of no queued job both held and drained,
+``m_hd_tvalid`` held and completion responses.
+
+reset_cuts_decode reads every counter in the first cycles after each reset and
+BUSY_CYCLES again 200 cycles later, and all must read 0. Each case fails
+unless the decode was running at the reset, with APP writes seen and no
+record.
 
 The host model reads ID and VERSION at the start of every test and checks
 them against 0x534B4C44 and 0x00000101 (Interface Specification, sections

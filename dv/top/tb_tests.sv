@@ -83,6 +83,7 @@ package sk_tb_tests;
     tb_hd_sink           sink;
     tb_scoreboard        sb;
     tb_host              host;
+    tb_comb_probe        probe;
     int unsigned         vec[VEC_COUNT][$];
     int unsigned         tb_words[$];
     tb_transport         transports[$];
@@ -119,6 +120,8 @@ package sk_tb_tests;
       sink = new(hd, sys, rng);
       sb = new(sys, timer, dram);
       host = new(apb, sys, dram, sb, rng);
+      probe = new(sys, apb, axi, llr, hd, dram, sb);
+      probe.on = $test$plusargs("comb_probe");
     endfunction
 
     // -------------------------------------------------------------------------
@@ -132,6 +135,7 @@ package sk_tb_tests;
         sink.run();
         host.service();
         collect();
+        probe.run();
       join_none
     endtask
 
@@ -456,6 +460,7 @@ package sk_tb_tests;
       sb.final_check();
       tb_note($sformatf("%s: %0d records, %0d APP writes compared, %0d checks, %0d errors",
                         test_name, sb.records, sb.app_writes, check_count, error_count));
+      if (probe.on) probe.report();
       cover_report();
       if ($test$plusargs("axi_log")) dump_axi_log();
     endtask
@@ -489,6 +494,10 @@ package sk_tb_tests;
         "apb_first_cycle":    t_apb_first_cycle();
         "idle_until_record":  t_idle_until_record();
         "reset_stream_first_cycle": t_reset_stream_first_cycle();
+        "hd_valid_one_cycle_reset": t_hd_valid_one_cycle_reset();
+        "no_comb_path":       t_no_comb_path();
+        "reset_cuts_decode":  t_reset_cuts_decode();
+        "llr_withdraw_in_reset": t_llr_withdraw_in_reset();
         "err_invalid":        t_err_invalid();
         "err_stray":          t_err_stray();
         "err_later_packet":   t_err_later_packet();
@@ -1035,6 +1044,278 @@ package sk_tb_tests;
                $sformatf("m_axi_bready, m_axi_rready %b in the first cycle after reset, both must be 1",
                          {dram.vif.bready, dram.vif.rready}));
     endfunction
+
+    // -------------------------------------------------------------------------
+    // Port timing and short resets
+    // -------------------------------------------------------------------------
+    // A decoded job's output packet waits with m_hd_tready low. rst_n is low in
+    // cycle a alone and m_hd_tready is offered in a + 1, which is still a
+    // reset cycle, so m_hd_tvalid must be 0 in a and a + 1 and no beat may be
+    // taken (Interface Specification, section 3.1). The next job's packet
+    // must then come whole.
+    task t_hd_valid_one_cycle_reset();
+      tb_job  a, b;
+      longint first;
+      int     held = 0;
+      int     waited = 0;
+      host.init();
+      load_table(0, "zero");
+      sink.hold_until = 64'h7FFF_FFFF_FFFF_FFFF;
+      a = from_vector(V_SMOKE_BG2);
+      submit_and_send(a);
+      while (!(held >= 20 && !host.apb_busy) && waited < 200000) begin
+        @(posedge sys.clk);
+        waited++;
+        if (sink.vif.tvalid === 1'b1 && sink.vif.tready === 1'b0) held++;
+        else held = 0;
+      end
+      host.apb_busy = 1;
+      tb_check(held >= 20 && sink.vif.tvalid === 1'b1,
+               $sformatf("stimulus: output packet of %s waiting %0d cycles before the reset in cycle %0d, expected 20",
+                         a.describe(), held, sys.cycle + 1));
+
+      // rst_n low in cycle a only, m_hd_tready high in a + 1
+      assert_reset();
+      first = sys.cycle;
+      sink.ready_cycle = first + 1;
+      tb_note($sformatf("rst_n low in cycle %0d alone with the output packet of %s waiting", first,
+                        a.describe()));
+      @(posedge sys.clk);
+      tb_check(sink.vif.tvalid === 1'b0,
+               $sformatf("cycle %0d (reset cycle a, rst_n low): m_hd_tvalid %b, expected 0", sys.cycle,
+                         sink.vif.tvalid));
+      @(negedge sys.clk);
+      release_reset();
+      @(posedge sys.clk);
+      tb_check(sys.cycle == first + 1 && sink.vif.tready === 1'b1,
+               $sformatf("stimulus: m_hd_tready %b in cycle %0d, expected 1 in reset cycle a + 1 = %0d",
+                         sink.vif.tready, sys.cycle, first + 1));
+      tb_check(sink.vif.tvalid === 1'b0,
+               $sformatf("cycle %0d (reset cycle a + 1, rst_n high, m_hd_tready 1): m_hd_tvalid %b, expected 0, a beat was offered in reset",
+                         sys.cycle, sink.vif.tvalid));
+      sink.ready_cycle = -1;
+      sink.hold_until = 0;
+      host.apb_busy = 0;
+      host.service_on = 1;
+
+      host.init();
+      load_table(0, "zero");
+      b = from_vector(V_SMOKE_BG1);
+      submit_and_send(b);
+      wait_records();
+      tb_check(!a.recorded, $sformatf("%s recorded although reset", a.describe()));
+      expect_seen_code(b, ST_DECODED);
+      tb_check(b.tlast_cycle > first,
+               $sformatf("output packet of %s after the reset: TLAST cycle %0d, expected one after cycle %0d",
+                         b.describe(), b.tlast_cycle, first));
+    endtask
+
+    // Traffic for the combinational path probe (tb_comb_probe). A packet with
+    // the TID of no job is offered while the block is idle and held, then
+    // drained once jobs await data. Four new-data jobs write their buffers,
+    // and their retransmissions follow with descriptors posted back to back
+    // while the first decodes, so that descriptor beats (ID 0) and soft-buffer
+    // read beats (ID 2) interleave. A second stray packet comes while those
+    // jobs await data, the output is held and then throttled, and the
+    // completion records get slow write responses.
+    task t_no_comb_path();
+      tb_job       firsts[$];
+      tb_job       retx[$];
+      tb_packet    stray;
+      logic [31:0] value;
+      int          polls = 0;
+      probe.on = 1;
+      host.init();
+      load_table(0, "zero");
+      dram.latency_at(host.cring_base, host.cring_base + 32 * host.cring_size - 1, 1, 400, 6);
+
+      stray = stray_packet(16'hBEEF, 24);
+      source.send_raw(stray);
+      cycles(200);
+      for (int i = 0; i < 4; i++) begin
+        tb_job j = from_vector(i % 2 == 0 ? V_HARQ_RV0 : V_BG2_ZC32);
+        firsts.push_back(j);
+        submit_and_send(j);
+      end
+      wait_records();
+
+      sink.hold_until = sys.cycle + 4000;
+      for (int i = 0; i < 4; i++)
+        retx.push_back(retransmission(firsts[i], i % 2 == 0 ? V_HARQ_RV2 : V_BG2_ZC32));
+      for (int i = 0; i < 4; i++) begin
+        int waited = 0;
+        host.submit(retx[i]);
+        if (i < 3) source.send(retx[i]);
+        while (!soft_read_out() && waited < 5000) begin
+          @(posedge sys.clk);
+          waited++;
+        end
+      end
+      do begin
+        cycles(50);
+        host.read(REG_DRING_HEAD, value);
+        polls++;
+      end while (value != host.tail && polls < 200);
+      source.send_raw(stray_packet(16'hBEEE, 24));
+      source.send(retx[3]);
+      while (sys.cycle < sink.hold_until) @(posedge sys.clk);
+      sink.ready_pct = 40;
+      wait_records();
+      host.read(REG_STRAY_COUNT, value);
+      tb_check(value == 2, $sformatf("STRAY_COUNT %0d, expected 2", value));
+
+      tb_check(probe.cycles > 10000, $sformatf("stimulus: %0d cycles probed", probe.cycles));
+      tb_check(probe.rid2_desc_out > 0 && probe.rid0_offered > 0,
+               $sformatf("stimulus: %0d cycles with m_axi_rid 2 offered while a descriptor read was out, %0d with rid 0, both must be nonzero",
+                         probe.rid2_desc_out, probe.rid0_offered));
+      tb_check(probe.stray_held > 0 && probe.stray_taken > 0,
+               $sformatf("stimulus: packet with the TID of no queued job held in %0d cycles and drained in %0d, both must be nonzero",
+                         probe.stray_held, probe.stray_taken));
+      tb_check(probe.hd_held > 0 && probe.cpl_responses > 0,
+               $sformatf("stimulus: m_hd_tvalid held in %0d cycles, %0d completion responses offered",
+                         probe.hd_held, probe.cpl_responses));
+    endtask
+
+    function bit soft_read_out();
+      foreach (dram.rd_q[i]) if (dram.rd_q[i].id == AXI_ID_SOFT) return 1;
+      return 0;
+    endfunction
+
+    function tb_packet stray_packet(int tid, int beats);
+      tb_packet p = new();
+      p.tid = tid;
+      for (int b = 0; b < beats; b++) begin
+        p.data.push_back({8{32'hA5A5_5A5A}});
+        p.last.push_back(b == beats - 1);
+      end
+      return p;
+    endfunction
+
+    // BG1 at Zc 8, every row active, 20 iterations without early termination
+    function tb_job long_decode_job();
+      tb_job j = new(next_id++, 1, 8);
+      j.e = qm_multiple(j.ncb);
+      j.qm = 2;
+      j.min_iter = 1;
+      j.max_iter = 20;
+      j.et_enable = 0;
+      j.name = "long decode";
+      j.sb_addr = new_buffer();
+      noisy_zero_codeword(j);
+      return j;
+    endfunction
+
+    // A reset of one to three cycles cuts a running decode (Interface
+    // Specification, section 3.1). The first three cases reset 300 cycles
+    // after the final header's write response, the others halfway through the
+    // decode and shortly before its end. Every counter must read 0 after the
+    // reset, BUSY_CYCLES also 200 cycles later, and a later job must decode.
+    task t_reset_cuts_decode();
+      string       points[5] = '{"header", "header", "header", "half", "end"};
+      int          lengths[5] = '{1, 2, 3, 1, 2};
+      logic [31:0] values[TB_COUNTERS];
+      logic [31:0] busy;
+      host.init();
+      load_table(0, "zero");
+      foreach (points[c]) begin
+        tb_job  j = long_decode_job();
+        tb_job  later;
+        longint at;
+        longint decode;
+        int     waited = 0;
+        submit_and_send(j);
+        while (!(dram.final_header_b.exists(j.sb_addr) && j.writes_seen > 0) && waited < 100000) begin
+          @(posedge sys.clk);
+          waited++;
+        end
+        decode = decode_time(j, j.max_iter);
+        case (points[c])
+          "header": at = dram.final_header_b[j.sb_addr] + 300;
+          "half":   at = j.write_cycle[0] + decode / 2;
+          default:  at = j.write_cycle[0] + decode - 300;
+        endcase
+        while (sys.cycle < at || host.apb_busy) @(posedge sys.clk);
+        tb_check(j.writes_seen > 0 && !j.recorded && j.finish_cycle < 0,
+                 $sformatf("stimulus: case %0d: reset in cycle %0d with %0d APP writes of %s, decode of %0d cycles from cycle %0d, recorded %0b, expected the decode running",
+                           c, sys.cycle + 1, j.writes_seen, j.describe(), decode, j.write_cycle[0],
+                           j.recorded));
+        tb_note($sformatf("case %0d: rst_n low for %0d cycles from cycle %0d, %0d cycles into a decode of %0d, %0d APP writes",
+                          c, lengths[c], sys.cycle + 1, sys.cycle + 1 - j.write_cycle[0], decode,
+                          j.writes_seen));
+        reset_first_access(lengths[c]);
+        counter_since = reset_release_cycle;
+        read_counters(values, 0);
+        foreach (values[i])
+          tb_check(values[i] == 0,
+                   $sformatf("case %0d: %s %0d in cycle %0d after a reset in mid-decode, expected 0", c,
+                             COUNTER_NAMES[i], values[i], host.access_cycle));
+        cycles(200);
+        host.read(REG_BUSY_CYCLES, busy);
+        tb_check(busy == 0, $sformatf("case %0d: BUSY_CYCLES %0d in cycle %0d, expected 0", c, busy,
+                                      host.access_cycle));
+
+        host.init();
+        load_table(0, "zero");
+        later = from_vector(V_SMOKE_BG2);
+        submit_and_send(later);
+        wait_records();
+        tb_check(!j.recorded, $sformatf("case %0d: %s recorded although reset", c, j.describe()));
+        expect_seen_code(later, ST_DECODED);
+      end
+    endtask
+
+    // A packet held at the port with no job queued is withdrawn in the first
+    // reset cycle a, as by a demapper reset with the block, for resets of one,
+    // two and three cycles. s_llr_tready is low in a (Interface
+    // Specification, section 3.1), so no beat is lost. The job is then posted
+    // and its packet offered again.
+    task t_llr_withdraw_in_reset();
+      host.init();
+      load_table(0, "zero");
+      source.gap_pct = 0;
+      for (int length = 1; length <= 3; length++) begin
+        tb_job  j = from_vector(V_SMOKE_BG2);
+        longint first;
+        int     held = 0;
+        int     waited = 0;
+        source.send(j);
+        while (!(held >= 20 && !host.apb_busy) && waited < 20000) begin
+          @(posedge sys.clk);
+          waited++;
+          if (source.vif.tvalid === 1'b1 && source.vif.tready === 1'b0 && source.current_beat == 0)
+            held++;
+          tb_check(!(source.vif.tvalid === 1'b1 && source.vif.tready === 1'b1),
+                   $sformatf("cycle %0d: s_llr_tready 1 with no job queued, expected 0", sys.cycle));
+        end
+        host.apb_busy = 1;
+        tb_check(held >= 20 && source.vif.tvalid === 1'b1,
+                 $sformatf("stimulus: packet of %s held %0d cycles before the reset, expected 20",
+                           j.describe(), held));
+
+        // TVALID withdrawn with rst_n low from cycle a
+        assert_reset();
+        source.vif.tvalid = 1'b0;
+        first = sys.cycle;
+        tb_note($sformatf("rst_n low for %0d cycles from cycle %0d, the held packet withdrawn",
+                          length, first));
+        repeat (length) @(negedge sys.clk);
+        release_reset();
+        host.apb_busy = 0;
+        host.service_on = 1;
+        tb_check(source.vif.tvalid === 1'b0,
+                 $sformatf("stimulus: s_llr_tvalid %b in cycle %0d, expected 0 from cycle %0d",
+                           source.vif.tvalid, sys.cycle, first));
+
+        host.init();
+        load_table(0, "zero");
+        submit_and_send(j);
+        wait_records();
+        expect_seen_code(j, ST_DECODED);
+        tb_check(j.tlast_cycle > first,
+                 $sformatf("output packet of %s after a reset of %0d cycles: TLAST cycle %0d, expected one after cycle %0d",
+                           j.describe(), length, j.tlast_cycle, first));
+      end
+    endtask
 
     // -------------------------------------------------------------------------
     // Error table
