@@ -318,7 +318,7 @@ with the block may, and the bound checkers must accept that.
 
 no_comb_path switches on the combinational path probe, which any test can
 switch on with ``+comb_probe`` (the word probe after the seed in
-``dv/top/tests.txt``). One time unit after the falling edge of every cycle
+``dv/top/tests.txt``, as in the run back_to_back 3 probe). One time unit after the falling edge of every cycle
 from the first reset on, when the models have driven the cycle's inputs, the
 probe takes every output and then applies three sets of other input values
 for one unit each: every AXI, stream, time and ``m_hd_tready`` input changed
