@@ -208,9 +208,7 @@ module sk_fe_matcher #(
         S_IDLE: begin
           if (offer_fire && start_forward) begin
             state <= S_FORWARD;
-          end else if (offer_fire && start_drain) begin
-            state <= S_DRAIN;
-          end else if (stray_start && !s_llr_tlast) begin
+          end else if ((offer_fire && start_drain) || stray_start) begin
             state <= S_DRAIN;
           end
         end
@@ -226,12 +224,14 @@ module sk_fe_matcher #(
     end
   end
 
-  // A stray packet's first beat is taken in the decision cycle.
+  // Ready follows the state alone, so no stream input reaches it within a
+  // cycle. A stray packet therefore gives up its first beat in the cycle
+  // after the decision, also when that beat carries TLAST.
   always_comb begin
     case (state)
       S_FORWARD: s_llr_tready = rst_n && beat_out.ready;
       S_DRAIN:   s_llr_tready = rst_n;
-      default:   s_llr_tready = rst_n && stray_start;
+      default:   s_llr_tready = 1'b0;
     endcase
   end
 
