@@ -1135,6 +1135,34 @@ module tb_front_end;
     @(posedge clk);
   endtask
 
+  // A one-beat packet whose TVALID and TID change between clock edges. Ready
+  // must hold its value until the next edge, because the block has no path
+  // from a stream input to s_llr_tready.
+  task automatic send_beat_between_edges(input int tid);
+    logic ready;
+    @(negedge clk);
+    ready        = s_llr_tready;
+    s_llr_tdata  = beat_pattern(tid, 0);
+    s_llr_tlast  = 1'b1;
+    s_llr_tid    = 16'(tid + 1);
+    s_llr_tvalid = 1'b1;
+    #0.2;
+    if (s_llr_tready !== ready) fail("s_llr_tready follows s_llr_tvalid between edges");
+    s_llr_tid = 16'(tid);
+    #0.2;
+    if (s_llr_tready !== ready) fail("s_llr_tready follows s_llr_tid between edges");
+    s_llr_tvalid = 1'b0;
+    #0.2;
+    if (s_llr_tready !== ready) fail("s_llr_tready follows s_llr_tvalid between edges");
+    s_llr_tvalid = 1'b1;
+    do begin
+      @(posedge clk);
+    end while (!s_llr_tready);
+    s_llr_tvalid <= 1'b0;
+    s_llr_tlast  <= 1'b0;
+    @(posedge clk);
+  endtask
+
   function automatic int packet_beats(input fields_t f);
     return (f.e + 31) / 32;
   endfunction
@@ -2156,6 +2184,8 @@ module tb_front_end;
     if (!irq) fail("stray interrupt not raised");
     reg_write(REG_INT_STATUS, 32'h8);
     reg_expect(REG_INT_STATUS, 32'h0, 32'h8);
+    send_beat_between_edges(998);
+    reg_expect(REG_STRAY_COUNT, data + 2);
     expect_no_token(20);
     send_packet(a.job_id, packet_beats(a));
     expect_token(a, base % DRING_SIZE, ST_DECODED);
