@@ -902,11 +902,11 @@ equals the ID of a later job that      the ingest head and every job between tha
 awaits data                            awaits data end with NO_DATA (INVALID for
                                        invalid jobs), stored jobs between are passed
                                        over, the packet is kept for its job
-matches no job awaiting data, some     drained as a stray packet: ``s_llr_tready``
-job awaits data and DRING_HEAD         high, beats discarded up to TLAST, STRAY_COUNT
-equals DRING_TAIL, both as they stand  and INT_STATUS.stray set
-in the cycle in which the packet is
-offered
+matches no job awaiting data, some     drained as a stray packet: STRAY_COUNT and
+job awaits data and DRING_HEAD         INT_STATUS.stray set at the end of that cycle,
+equals DRING_TAIL, both as they stand  ``s_llr_tready`` low in it and high from the
+in the cycle in which the packet is    next cycle up to the TLAST beat, beats
+offered                                discarded
 any other case                         held, ``s_llr_tready`` low
 =====================================  =================================================
 

@@ -3097,8 +3097,8 @@ reset clears them with the other planted errors. In 4% of the steps
 CTRL.count_clear is written. The clear waits up to 2,000 cycles for the write
 response of a record that the DRAM model holds and is aimed at its cycle, so
 that some clears meet a record event in their access cycle. No clear comes
-within 2,000 cycles of a stray packet, because STRAY_COUNT counts a stray at
-its drain. STRAY_COUNT is then expected from the strays after the last reset
+within 2,000 cycles of a stray packet, because STRAY_COUNT counts a stray in
+its decision cycle, the cycle before its first beat is drained. STRAY_COUNT is then expected from the strays after the last reset
 or clear. The option ``+trace=0`` draws no trace, no junk and no clear, and
 draws, with ``+walk=0``, the same random numbers as the test did before the
 feature, for a tree whose block does not yet take traces.

@@ -2958,7 +2958,8 @@ package sk_tb_pkg;
       foreach (completed_packets[i]) begin
         tb_packet p = completed_packets[i];
         if (p.first_cycle <= reset_cycle || p.last_cycle < from || !packet_stray(p)) continue;
-        if (p.first_cycle >= from) expected[C_STRAY]++;
+        // counted in its decision cycle, the cycle before its first beat
+        if (p.first_cycle - 1 >= from) expected[C_STRAY]++;
         stray_high++;
       end
     endfunction
