@@ -310,8 +310,9 @@ Bit    Field         Access  Reset  Description
 =====  ============  ======  =====  ===========================================
 
 Clearing enable stops the fetching of new descriptors. A descriptor read
-already issued completes and its job runs to the end. Jobs already queued
-still need their packets or the no-data timeout.
+issued up to the cycle after the access cycle of that write completes and its
+job runs to the end. Jobs already queued still need their packets or the
+no-data timeout.
 
 A 1 written to ring_reset while STATUS.idle is 1 sets DRING_TAIL, DRING_HEAD,
 CRING_HEAD and CRING_TAIL to 0 and clears STATUS.fatal_desc and
@@ -508,8 +509,9 @@ its descriptor read is issued and gives it back when the write response of its
 completion record arrives, or when its record is dropped after a completion
 write error (section 7). While CTRL.enable is 1, DRING_SIZE is at least 2,
 STATUS.fatal is 0 and an entry is free, the block reads the descriptors from
-DRING_HEAD up to DRING_TAIL in ring order, one 2-beat burst (ID 0) each. Up to
-eight descriptor reads can be outstanding.
+DRING_HEAD up to DRING_TAIL in ring order, one 2-beat burst (ID 0) each. A
+read is offered in the cycle after the one in which these conditions held. Up
+to eight descriptor reads can be outstanding.
 
 When both beats of a descriptor have arrived with OKAY, the descriptor is
 checked against the rules of section 6.3. The checker takes one descriptor at
@@ -737,16 +739,17 @@ DEADLINE_SKIP, and the two records of a pair are consecutive and carry the same
 t_start.
 
 If a record write returns an error response, STATUS.fatal_cpl and
-INT_STATUS.fatal are set and CRING_TAIL stays. Later jobs run to the end, and
-no further descriptor is fetched. Responses that arrive after the error, for
-records or traces issued before it, are ignored. They advance neither
-CRING_TAIL nor JOB_COUNT and set no interrupt, although their records and
-traces may have reached memory. A record can still be issued in the cycle
-after the error response. It is written like the records issued before the
-error, and its response is ignored in the same way. Apart from that record,
-the jobs in the record writer's queue and every job handed on later are
-dropped without a trace or a record and give back their descriptor queue
-entries, and no trace is issued after the error response.
+INT_STATUS.fatal are set and CRING_TAIL stays. Later jobs run to the end. No
+descriptor read is issued after the cycle that follows the error response, and
+the job of a read issued in that cycle runs like the other later jobs.
+Responses that arrive after the error, for records or traces issued before it,
+are ignored. They advance neither CRING_TAIL nor JOB_COUNT and set no
+interrupt, although their records and traces may have reached memory. A record
+can still be issued in the cycle after the error response. It is written like
+the records issued before the error, and its response is ignored in the same
+way. Apart from that record, the jobs in the record writer's queue and every
+job handed on later are dropped without a trace or a record and give back their
+descriptor queue entries, and no trace is issued after the error response.
 
 8. Offset Tables
 ================
