@@ -1250,8 +1250,8 @@ generator packed from py3gpp's payload. Over a whole TB it then checks CRC24A
 across these bytes and the TB CRC that py3gpp attached.
 
 throughput_tb and pair_throughput_tb keep the limits of throughput and
-pair_throughput. Finish cycles, and completions of consecutive pairs, must
-come no further apart than T + 64 cycles, which is 2,972 cycles at
+pair_throughput. Finish cycles of consecutive jobs, and the later finish
+cycles of consecutive pairs, must come no further apart than T + 64 cycles, which is 2,972 cycles at
 T(BG1, 46, 8) = 2,908, and the TB of throughput_tb must close without
 TB_CRC_FAIL or TB_INCOMPLETE. Both print their figures on lines starting with
 ``THROUGHPUT``.
@@ -1409,8 +1409,8 @@ a level below the one before it) at several positions of the table. In
 sb4_reject_levels one case changes a single level by one.
 
 throughput_sb4 and pair_throughput_sb4 keep the limits of throughput and
-pair_throughput. Finish cycles, and completions of consecutive pairs, must
-come no further apart than T + 64 cycles, which is 2,972 cycles at
+pair_throughput. Finish cycles of consecutive jobs, and the later finish
+cycles of consecutive pairs, must come no further apart than T + 64 cycles, which is 2,972 cycles at
 T(BG1, 46, 8) = 2,908. Both print their figures on lines starting with
 ``THROUGHPUT``.
 
@@ -2237,7 +2237,7 @@ Numerics Specification, section 3.10). They were written from the
 specification ahead of the RTL and run in ``make test`` like those above. On
 the final tree of the feature, .ci/run passed with make test in full (235
 tests and script checks, none listed as known failures), and
-throughput_stored and throughput_stored_sb4 gave completions 2,916 cycles
+throughput_stored and throughput_stored_sb4 gave finish cycles 2,916 cycles
 apart against the limit of 2,972 (T + 64).
 
 20.1 Checks
@@ -2539,7 +2539,8 @@ job's last burst 1,200 cycles after its address, so that the walk stalls with
 a read open.
 
 throughput_stored and throughput_stored_sb4 keep the limit of throughput.
-Completions must come no further apart than T + 64 cycles, which is 2,972
+The finish cycles of consecutive jobs must come no further apart than T + 64
+cycles, which is 2,972
 cycles at T(BG1, 46, 8) = 2,908. Both print their figures on lines starting
 with ``THROUGHPUT``.
 
@@ -3015,7 +3016,8 @@ fall between the trace's first and last W beat. In count_clear_mid one clear
 must share its access cycle with a record event and one with a busy cycle.
 
 throughput_trace, pair_throughput_trace and throughput_stored_trace keep the
-limit of throughput, so completions come no further apart than T + 64 cycles,
+limit of throughput, so the finish cycles of consecutive jobs come no further
+apart than T + 64 cycles,
 and exact timing holds on every job. trace_rate and trace_rate_stored run the
 same jobs twice, once traced and once untraced, and pass when the traced run
 ends within 10% of the cycles of the untraced run. Each prints its figures on
