@@ -332,12 +332,18 @@ module sk_dec_ctrl_chk
   assert property (@(posedge clk) $rose(decode_busy) |-> $past(hd_claim))
   else $error("decode control: busy window opened without a claim");
 
+  // A reset closes the window without a finish. After a one-cycle reset the
+  // window falls at the first edge that the registered reset no longer
+  // disables, so the reset term leaves that edge out.
+  // verilog_format: off
   a_busy_closes_after_finish :
-  assert property (@(posedge clk) $fell(decode_busy) |-> $past(decode_finish, CAP_LATENCY + 1))
+  assert property (@(posedge clk)
+      $fell(decode_busy) && $past(rst_n) |-> $past(decode_finish, CAP_LATENCY + 1))
   else $error("decode control: busy window closed %0d cycles after no finish", CAP_LATENCY + 1);
+  // verilog_format: on
 
   a_busy_length :
-  assert property (@(posedge clk) $fell(decode_busy) |-> busy_run == decode_cycles)
+  assert property (@(posedge clk) $fell(decode_busy) && $past(rst_n) |-> busy_run == decode_cycles)
   else
     $error(
         "decode control: busy window of %0d cycles for a decode of %0d", busy_run, decode_cycles
