@@ -98,9 +98,12 @@ module sk_front_end_chk
   // ---------------------------------------------------------------------------
   // APB
   // ---------------------------------------------------------------------------
-  // requester side of the protocol
+  // Requester side of the protocol. A requester reset with the block can drop
+  // its setup phase in the first reset cycle, which the registered reset
+  // follows one cycle later, so a missing access phase fails only if no reset
+  // follows it.
   a_apb_setup_then_access :
-  assert property (psel && !penable |=> psel && penable);
+  assert property (psel && !penable ##1 !(psel && penable) |=> !rst_n);
 
   a_apb_access_stable :
   assert property (psel && penable && !pready |=> $stable(
@@ -125,12 +128,14 @@ module sk_front_end_chk
   // ---------------------------------------------------------------------------
   // Stream and handoff handshakes
   // ---------------------------------------------------------------------------
+  // A source in reset can withdraw its waiting beat in the first reset cycle,
+  // so as above the failure is decided one cycle later, unless the registered
+  // reset follows.
+  // verilog_format: off
   a_llr_source_stable :
-  assert property (s_llr_tvalid && !s_llr_tready |=> s_llr_tvalid && $stable(
-      s_llr_tid
-  ) && $stable(
-      s_llr_tlast
-  ));
+  assert property (s_llr_tvalid && !s_llr_tready
+                   ##1 !(s_llr_tvalid && $stable(s_llr_tid) && $stable(s_llr_tlast)) |=> !rst_n);
+  // verilog_format: on
 
   a_job_stable :
   assert property (job_valid && !job_ready |=> job_valid && $stable(job));
