@@ -56,26 +56,11 @@ module sk_harq_dma_fv
   // ===========================================================================
   // Design
   // ===========================================================================
-  sk_job_if job_in (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_job_if job_out (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_cbuf_if cbuf (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_app_load_if app (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_axi_if axi (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  sk_job_if job_in ();
+  sk_job_if job_out ();
+  sk_cbuf_if cbuf ();
+  sk_app_load_if app ();
+  sk_axi_if axi ();
 
   assign job_in.valid    = job_in_valid;
   assign job_in.job      = job_in_job;

@@ -44,10 +44,7 @@ module sk_ofs_banks_fv
   // ===========================================================================
   // Design
   // ===========================================================================
-  sk_ofs_load_if load (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  sk_ofs_load_if load ();
 
   logic  [1:0] dec_valid;
   logic  [1:0] dec_pending;

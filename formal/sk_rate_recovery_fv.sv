@@ -41,22 +41,10 @@ module sk_rate_recovery_fv
   // ===========================================================================
   // Design
   // ===========================================================================
-  sk_job_if job_in (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_job_if job_out (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_beat_if beat_in (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_cbuf_if cbuf (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  sk_job_if job_in ();
+  sk_job_if job_out ();
+  sk_beat_if beat_in ();
+  sk_cbuf_if cbuf ();
 
   assign job_in.valid       = job_in_valid;
   assign job_in.job         = job_in_job;

@@ -98,76 +98,25 @@ module sk_ldpc_top
   // ===========================================================================
   // Unit links
   // ===========================================================================
-  sk_axi_if desc_axi (
-      .clk  (clk),
-      .rst_n(reset_n)
-  );
-  sk_axi_if ofs_axi (
-      .clk  (clk),
-      .rst_n(reset_n)
-  );
-  sk_axi_if soft_axi (
-      .clk  (clk),
-      .rst_n(reset_n)
-  );
-  sk_axi_if cpl_axi (
-      .clk  (clk),
-      .rst_n(reset_n)
-  );
-  sk_axi_if mem_axi (
-      .clk  (clk),
-      .rst_n(reset_n)
-  );
+  sk_axi_if desc_axi ();
+  sk_axi_if ofs_axi ();
+  sk_axi_if soft_axi ();
+  sk_axi_if cpl_axi ();
+  sk_axi_if mem_axi ();
 
-  sk_job_if ingest_job (
-      .clk  (clk),
-      .rst_n(reset_n)
-  );
-  sk_beat_if ingest_beat (
-      .clk  (clk),
-      .rst_n(reset_n)
-  );
-  sk_job_if load_job (
-      .clk  (clk),
-      .rst_n(reset_n)
-  );
-  sk_cbuf_if cbuf (
-      .clk  (clk),
-      .rst_n(reset_n)
-  );
-  sk_job_if decode_job (
-      .clk  (clk),
-      .rst_n(reset_n)
-  );
-  sk_app_load_if app_load (
-      .clk  (clk),
-      .rst_n(reset_n)
-  );
-  sk_ofs_load_if ofs_load (
-      .clk  (clk),
-      .rst_n(reset_n)
-  );
-  sk_cap_if cap_link (
-      .clk  (clk),
-      .rst_n(reset_n)
-  );
-  sk_hd_if hd (
-      .clk  (clk),
-      .rst_n(reset_n)
-  );
-  sk_job_if output_job (
-      .clk  (clk),
-      .rst_n(reset_n)
-  );
-  sk_job_if done_job (
-      .clk  (clk),
-      .rst_n(reset_n)
-  );
+  sk_job_if ingest_job ();
+  sk_beat_if ingest_beat ();
+  sk_job_if load_job ();
+  sk_cbuf_if cbuf ();
+  sk_job_if decode_job ();
+  sk_app_load_if app_load ();
+  sk_ofs_load_if ofs_load ();
+  sk_cap_if cap_link ();
+  sk_hd_if hd ();
+  sk_job_if output_job ();
+  sk_job_if done_job ();
 
-  sk_trace_if done_trace (
-      .clk  (clk),
-      .rst_n(reset_n)
-  );
+  sk_trace_if done_trace ();
 
   logic   [     TIME_W-1:0]               time_now;
   logic                                   time_loaded;

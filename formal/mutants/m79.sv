@@ -65,26 +65,11 @@ module sk_m79_side
     output logic        outstanding
 );
 
-  sk_axi_if desc_axi (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_axi_if ofs_axi (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_axi_if soft_axi (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_axi_if cpl_axi (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_axi_if mem_axi (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  sk_axi_if desc_axi ();
+  sk_axi_if ofs_axi ();
+  sk_axi_if soft_axi ();
+  sk_axi_if cpl_axi ();
+  sk_axi_if mem_axi ();
 
   // requesters
   assign desc_axi.awvalid = req_awvalid[0];

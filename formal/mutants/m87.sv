@@ -55,38 +55,14 @@ module sk_m87_out_fv
   // ===========================================================================
   // Shipped and mutated output stages
   // ===========================================================================
-  sk_hd_if gold_hd (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_job_if gold_job_in (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_job_if gold_job_out (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_trace_if gold_trace_out (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_hd_if gate_hd (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_job_if gate_job_in (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_job_if gate_job_out (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_trace_if gate_trace_out (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  sk_hd_if gold_hd ();
+  sk_job_if gold_job_in ();
+  sk_job_if gold_job_out ();
+  sk_trace_if gold_trace_out ();
+  sk_hd_if gate_hd ();
+  sk_job_if gate_job_in ();
+  sk_job_if gate_job_out ();
+  sk_trace_if gate_trace_out ();
 
   assign gold_hd.claim       = claim;
   assign gold_hd.claim_buf   = claim_buf;

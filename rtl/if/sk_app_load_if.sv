@@ -1,10 +1,7 @@
 // =============================================================================
 // sk_app_load_if.sv : load-stage claims and column writes into APP half banks
 // =============================================================================
-interface sk_app_load_if (
-    input logic clk,
-    input logic rst_n
-);
+interface sk_app_load_if;
   import sk_pkg::*;
 
   // claim, one per job in job order, held until ready

@@ -3,9 +3,6 @@
 // =============================================================================
 interface sk_axi_if #(
     parameter int ID_W = sk_pkg::AXI_ID_W
-) (
-    input logic clk,
-    input logic rst_n
 );
   import sk_pkg::*;
 

@@ -1,10 +1,7 @@
 // =============================================================================
 // sk_beat_if.sv : accepted LLR packet beats into ingest
 // =============================================================================
-interface sk_beat_if (
-    input logic clk,
-    input logic rst_n
-);
+interface sk_beat_if;
   import sk_pkg::*;
 
   logic                 valid;

@@ -1,10 +1,7 @@
 // =============================================================================
 // sk_cap_if.sv : iteration caps and boundary checks from the deadline scheduler
 // =============================================================================
-interface sk_cap_if (
-    input logic clk,
-    input logic rst_n
-);
+interface sk_cap_if;
   import sk_pkg::*;
 
   // Slot 0 is the job of a decode start, or the first job of a pair, and

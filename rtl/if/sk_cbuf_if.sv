@@ -1,10 +1,7 @@
 // =============================================================================
 // sk_cbuf_if.sv : circular-buffer beat gather, combiner to rate recovery
 // =============================================================================
-interface sk_cbuf_if (
-    input logic clk,
-    input logic rst_n
-);
+interface sk_cbuf_if;
   import sk_pkg::*;
 
   // request: the sums of positions 32*req_beat .. 32*req_beat+31

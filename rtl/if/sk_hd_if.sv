@@ -1,10 +1,7 @@
 // =============================================================================
 // sk_hd_if.sv : hard-decision buffer and trace slot writes from the decoder
 // =============================================================================
-interface sk_hd_if (
-    input logic clk,
-    input logic rst_n
-);
+interface sk_hd_if;
   import sk_pkg::*;
 
   // buffer reservation for a decode start

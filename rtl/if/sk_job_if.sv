@@ -1,10 +1,7 @@
 // =============================================================================
 // sk_job_if.sv : job token handoff between pipeline stages
 // =============================================================================
-interface sk_job_if (
-    input logic clk,
-    input logic rst_n
-);
+interface sk_job_if;
   import sk_pkg::*;
 
   logic valid;

@@ -1,10 +1,7 @@
 // =============================================================================
 // sk_ofs_load_if.sv : offset table loader to the offset banks
 // =============================================================================
-interface sk_ofs_load_if (
-    input logic clk,
-    input logic rst_n
-);
+interface sk_ofs_load_if;
   import sk_pkg::*;
 
   // bank request, held until granted; a bank locked by a decode is granted at its end

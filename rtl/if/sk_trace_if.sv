@@ -3,10 +3,7 @@
 // =============================================================================
 // Valid with the job handshake that it accompanies. Words of iterations that
 // did not run, and every word of a job without a decode, are 0.
-interface sk_trace_if (
-    input logic clk,
-    input logic rst_n
-);
+interface sk_trace_if;
   import sk_pkg::*;
 
   trace_t words;

@@ -20,10 +20,7 @@ module tb_deadline;
   logic [TIME_W-1:0] time_now;
   logic              time_loaded;
 
-  sk_cap_if cap_if (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  sk_cap_if cap_if ();
 
   sk_time_base u_time (
       .clk        (clk),

@@ -44,30 +44,12 @@ module tb_dec_core #(
   // ===========================================================================
   // Interfaces and design
   // ===========================================================================
-  sk_job_if job_in (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_job_if job_out (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_app_load_if app_load (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_ofs_load_if ofs_load (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_cap_if cap_if (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_hd_if hd_if (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  sk_job_if job_in ();
+  sk_job_if job_out ();
+  sk_app_load_if app_load ();
+  sk_ofs_load_if ofs_load ();
+  sk_cap_if cap_if ();
+  sk_hd_if hd_if ();
 
   logic                              pair_disable;
   logic                              decode_busy;

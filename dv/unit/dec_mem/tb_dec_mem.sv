@@ -25,10 +25,7 @@ module tb_dec_mem;
   // ---------------------------------------------------------------------------
   // APP half banks
   // ---------------------------------------------------------------------------
-  sk_app_load_if load (
-      .clk  (clk),
-      .rst_n(bank_rst_n)
-  );
+  sk_app_load_if load ();
 
   logic                    dec_acquire;
   sides_t                  dec_sides;

@@ -54,46 +54,16 @@ module tb_front_end;
   logic                  irq;
   logic                  decode_busy;
 
-  sk_axi_if desc_axi (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_axi_if ofs_axi (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_axi_if soft_axi (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_axi_if cpl_axi (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_axi_if mem_axi (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_job_if job_out (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_job_if done_in (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_beat_if beat_out (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_trace_if done_trace (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_ofs_load_if ofs_load (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  sk_axi_if desc_axi ();
+  sk_axi_if ofs_axi ();
+  sk_axi_if soft_axi ();
+  sk_axi_if cpl_axi ();
+  sk_axi_if mem_axi ();
+  sk_job_if job_out ();
+  sk_job_if done_in ();
+  sk_beat_if beat_out ();
+  sk_trace_if done_trace ();
+  sk_ofs_load_if ofs_load ();
 
   sk_front_end u_dut (
       .clk            (clk),

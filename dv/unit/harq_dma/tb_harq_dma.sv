@@ -32,26 +32,11 @@ module tb_harq_dma;
   logic clk;
   logic rst_n;
 
-  sk_job_if job_in (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_job_if job_out (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_cbuf_if cbuf (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_app_load_if app (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_axi_if axi (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  sk_job_if job_in ();
+  sk_job_if job_out ();
+  sk_cbuf_if cbuf ();
+  sk_app_load_if app ();
+  sk_axi_if axi ();
 
   sk_harq_dma dut (
       .clk    (clk),

@@ -41,25 +41,13 @@ module tb_out_stage;
   // ---------------------------------------------------------------------------
   // Unit under test
   // ---------------------------------------------------------------------------
-  sk_hd_if hd (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  sk_hd_if hd ();
 
-  sk_job_if job_in (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  sk_job_if job_in ();
 
-  sk_job_if job_out (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  sk_job_if job_out ();
 
-  sk_trace_if trace_out (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  sk_trace_if trace_out ();
 
   logic                  m_hd_tvalid;
   logic                  m_hd_tready;

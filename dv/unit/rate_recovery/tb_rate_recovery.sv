@@ -29,22 +29,10 @@ module tb_rate_recovery;
   logic clk;
   logic rst_n;
 
-  sk_job_if job_in (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_job_if job_out (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_beat_if beat (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  sk_cbuf_if cbuf (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  sk_job_if job_in ();
+  sk_job_if job_out ();
+  sk_beat_if beat ();
+  sk_cbuf_if cbuf ();
 
   sk_rate_recovery dut (
       .clk    (clk),
