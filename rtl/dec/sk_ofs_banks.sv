@@ -85,7 +85,6 @@ module sk_ofs_banks
   assign dec_valid = bank_valid;
 
   assign load.bank_valid = bank_valid;
-  assign load.bank_loading = bank_loading;
   assign load.bank_format = bank_format;
 
   // ===========================================================================

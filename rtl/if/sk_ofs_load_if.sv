@@ -23,7 +23,6 @@ interface sk_ofs_load_if;
   // bank state, for status registers; a format bit is 1 only on a valid
   // bank that holds a format-1 image
   logic [            1:0] bank_valid;
-  logic [            1:0] bank_loading;
   logic [            1:0] bank_format;
 
   modport loader(
@@ -31,7 +30,7 @@ interface sk_ofs_load_if;
       input grant,
       output wr_valid, wr_addr, wr_data,
       output done, ok,
-      input bank_valid, bank_loading, bank_format
+      input bank_valid, bank_format
   );
 
   modport banks(
@@ -39,12 +38,12 @@ interface sk_ofs_load_if;
       output grant,
       input wr_valid, wr_addr, wr_data,
       input done, ok,
-      output bank_valid, bank_loading, bank_format
+      output bank_valid, bank_format
   );
 
   modport mon(
       input req, req_bank, req_format, grant, wr_valid, wr_addr, wr_data, done, ok, bank_valid,
-      bank_loading, bank_format
+      bank_format
   );
 
 endinterface

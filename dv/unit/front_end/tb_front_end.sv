@@ -512,9 +512,8 @@ module tb_front_end;
   logic [            1:0] bank_valid_model;
   logic [            1:0] bank_format_model;
 
-  assign ofs_load.bank_valid   = bank_valid_model;
-  assign ofs_load.bank_format  = bank_format_model;
-  assign ofs_load.bank_loading = 2'b00;
+  assign ofs_load.bank_valid  = bank_valid_model;
+  assign ofs_load.bank_format = bank_format_model;
 
   always @(posedge clk) begin
     if (!rst_n) begin
