@@ -10,8 +10,6 @@ package sk_pkg;
   localparam int ZC_MAX = sk_cfg_pkg::CFG_ZC_MAX;
   localparam int E_MAX = sk_cfg_pkg::CFG_E_MAX;
 
-  localparam int LANE_W = $clog2(LANES);
-
   // ---------------------------------------------------------------------------
   // Lane halves, APP half banks and pair slots
   // ---------------------------------------------------------------------------
