@@ -11,10 +11,9 @@ BUILDS            := product layout
 BUILD_DIR         := build
 JOBS              ?= $(shell nproc)
 
-# Tops of lint and elab while units are still outside $(TOP). The word all
-# lets the linters take every module that nothing instantiates.
-LINT_TOPS ?= all
-ELAB_TOPS ?= $(TOP) sk_cyclic_shift sk_out_stage sk_ram_1p sk_ram_1r1w
+# Tops of lint and elab, each checked on every build
+LINT_TOPS ?= $(TOP)
+ELAB_TOPS ?= $(TOP)
 
 RAM_MODELS_LIST   := rtl/ram/models.f
 RAM_MODELS        := $(shell cat $(RAM_MODELS_LIST))
@@ -36,16 +35,13 @@ all: lint test elab
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-verilator_top = $(if $(filter all,$(LINT_TOPS)),rtl/lint/verilator_multitop.vlt,--top-module $(1))
-slang_top     = $(if $(filter all,$(LINT_TOPS)),-f rtl/lint/slang_multitop.f,--top $(1))
-
 lint: lint-verilator lint-slang
 
 lint-verilator:
 	@command -v verilator > /dev/null || { echo "lint: verilator not found"; exit 1; }
 	@set -e; for build in $(BUILDS); do for top in $(LINT_TOPS); do \
 	  echo "lint: verilator $$build $$top"; \
-	  verilator --lint-only -Wall $(VERILATOR_WAIVERS) $(call verilator_top,$$top) \
+	  verilator --lint-only -Wall $(VERILATOR_WAIVERS) --top-module $$top \
 	    -f $(RAM_MODELS_LIST) -f rtl/$$build.f -f $(CHECKERS_LIST); \
 	done; done
 
@@ -53,7 +49,7 @@ lint-slang:
 	@command -v slang > /dev/null || { echo "lint: slang not found"; exit 1; }
 	@set -e; for build in $(BUILDS); do for top in $(LINT_TOPS); do \
 	  echo "lint: slang $$build $$top"; \
-	  slang -q -f $(SLANG_OPTIONS) $(call slang_top,$$top) -f $(RAM_MODELS_LIST) -f rtl/$$build.f \
+	  slang -q -f $(SLANG_OPTIONS) --top $$top -f $(RAM_MODELS_LIST) -f rtl/$$build.f \
 	    -f $(CHECKERS_LIST); \
 	done; done
 

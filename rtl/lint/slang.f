@@ -4,5 +4,6 @@
 -Wextra
 -Werror
 
-// Width casts in parameterized code are same-type only for some parameter values.
+// A width cast to a named width stays where that width equals its operand's,
+// which in parameterized code holds for some builds or parameter values only.
 -Wno-useless-cast
