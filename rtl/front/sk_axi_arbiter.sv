@@ -228,15 +228,89 @@ module sk_axi_arbiter #(
   end
 
   // ---------------------------------------------------------------------------
-  // Responses routed by ID
+  // Response skid buffers
   // ---------------------------------------------------------------------------
-  sel_t r_route;
-  sel_t b_route;
+  // RREADY and BREADY come from the skid registers alone, so no response
+  // input reaches them in the same cycle. A beat passes straight to its
+  // requester while the skid is empty. A beat its requester does not take is
+  // held and offered from the skid, and the port stays closed until it is taken.
+  logic                  r_skid_full;
+  logic [  AXI_ID_W-1:0] r_skid_id;
+  logic [AXI_DATA_W-1:0] r_skid_data;
+  logic [           1:0] r_skid_resp;
+  logic                  r_skid_last;
 
-  assign r_route          = mem_axi.rid[SEL_W-1:0];
-  assign b_route          = mem_axi.bid[SEL_W-1:0];
-  assign mem_axi.rready   = rst_n && r_ready[r_route];
-  assign mem_axi.bready   = rst_n && b_ready[b_route];
+  logic                  r_valid;
+  logic [  AXI_ID_W-1:0] r_id;
+  logic [AXI_DATA_W-1:0] r_data;
+  logic [           1:0] r_resp;
+  logic                  r_last;
+  sel_t                  r_route;
+  logic                  r_taken;
+  logic                  r_fire;
+
+  assign mem_axi.rready = rst_n && !r_skid_full;
+  assign r_fire         = mem_axi.rvalid && mem_axi.rready;
+
+  assign r_valid        = r_skid_full || r_fire;
+  assign r_id           = r_skid_full ? r_skid_id : mem_axi.rid;
+  assign r_data         = r_skid_full ? r_skid_data : mem_axi.rdata;
+  assign r_resp         = r_skid_full ? r_skid_resp : mem_axi.rresp;
+  assign r_last         = r_skid_full ? r_skid_last : mem_axi.rlast;
+  assign r_route        = r_id[SEL_W-1:0];
+  assign r_taken        = r_valid && r_ready[r_route];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_skid_full <= 1'b0;
+    end else begin
+      r_skid_full <= r_valid && !r_taken;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_fire) begin
+      r_skid_id   <= mem_axi.rid;
+      r_skid_data <= mem_axi.rdata;
+      r_skid_resp <= mem_axi.rresp;
+      r_skid_last <= mem_axi.rlast;
+    end
+  end
+
+  logic                b_skid_full;
+  logic [AXI_ID_W-1:0] b_skid_id;
+  logic [         1:0] b_skid_resp;
+
+  logic                b_valid;
+  logic [AXI_ID_W-1:0] b_id;
+  logic [         1:0] b_resp;
+  sel_t                b_route;
+  logic                b_taken;
+  logic                b_fire;
+
+  assign mem_axi.bready = rst_n && !b_skid_full;
+  assign b_fire         = mem_axi.bvalid && mem_axi.bready;
+
+  assign b_valid        = b_skid_full || b_fire;
+  assign b_id           = b_skid_full ? b_skid_id : mem_axi.bid;
+  assign b_resp         = b_skid_full ? b_skid_resp : mem_axi.bresp;
+  assign b_route        = b_id[SEL_W-1:0];
+  assign b_taken        = b_valid && b_ready[b_route];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_skid_full <= 1'b0;
+    end else begin
+      b_skid_full <= b_valid && !b_taken;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_fire) begin
+      b_skid_id   <= mem_axi.bid;
+      b_skid_resp <= mem_axi.bresp;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Requester side
@@ -256,41 +330,41 @@ module sk_axi_arbiter #(
   assign soft_axi.wready  = w_ready[2];
   assign cpl_axi.wready   = w_ready[3];
 
-  assign desc_axi.rvalid  = mem_axi.rvalid && (r_route == 2'd0);
-  assign ofs_axi.rvalid   = mem_axi.rvalid && (r_route == 2'd1);
-  assign soft_axi.rvalid  = mem_axi.rvalid && (r_route == 2'd2);
-  assign cpl_axi.rvalid   = mem_axi.rvalid && (r_route == 2'd3);
+  assign desc_axi.rvalid  = r_valid && (r_route == 2'd0);
+  assign ofs_axi.rvalid   = r_valid && (r_route == 2'd1);
+  assign soft_axi.rvalid  = r_valid && (r_route == 2'd2);
+  assign cpl_axi.rvalid   = r_valid && (r_route == 2'd3);
 
-  assign desc_axi.bvalid  = mem_axi.bvalid && (b_route == 2'd0);
-  assign ofs_axi.bvalid   = mem_axi.bvalid && (b_route == 2'd1);
-  assign soft_axi.bvalid  = mem_axi.bvalid && (b_route == 2'd2);
-  assign cpl_axi.bvalid   = mem_axi.bvalid && (b_route == 2'd3);
+  assign desc_axi.bvalid  = b_valid && (b_route == 2'd0);
+  assign ofs_axi.bvalid   = b_valid && (b_route == 2'd1);
+  assign soft_axi.bvalid  = b_valid && (b_route == 2'd2);
+  assign cpl_axi.bvalid   = b_valid && (b_route == 2'd3);
 
-  assign desc_axi.rid     = mem_axi.rid;
-  assign desc_axi.rdata   = mem_axi.rdata;
-  assign desc_axi.rresp   = mem_axi.rresp;
-  assign desc_axi.rlast   = mem_axi.rlast;
-  assign ofs_axi.rid      = mem_axi.rid;
-  assign ofs_axi.rdata    = mem_axi.rdata;
-  assign ofs_axi.rresp    = mem_axi.rresp;
-  assign ofs_axi.rlast    = mem_axi.rlast;
-  assign soft_axi.rid     = mem_axi.rid;
-  assign soft_axi.rdata   = mem_axi.rdata;
-  assign soft_axi.rresp   = mem_axi.rresp;
-  assign soft_axi.rlast   = mem_axi.rlast;
-  assign cpl_axi.rid      = mem_axi.rid;
-  assign cpl_axi.rdata    = mem_axi.rdata;
-  assign cpl_axi.rresp    = mem_axi.rresp;
-  assign cpl_axi.rlast    = mem_axi.rlast;
+  assign desc_axi.rid     = r_id;
+  assign desc_axi.rdata   = r_data;
+  assign desc_axi.rresp   = r_resp;
+  assign desc_axi.rlast   = r_last;
+  assign ofs_axi.rid      = r_id;
+  assign ofs_axi.rdata    = r_data;
+  assign ofs_axi.rresp    = r_resp;
+  assign ofs_axi.rlast    = r_last;
+  assign soft_axi.rid     = r_id;
+  assign soft_axi.rdata   = r_data;
+  assign soft_axi.rresp   = r_resp;
+  assign soft_axi.rlast   = r_last;
+  assign cpl_axi.rid      = r_id;
+  assign cpl_axi.rdata    = r_data;
+  assign cpl_axi.rresp    = r_resp;
+  assign cpl_axi.rlast    = r_last;
 
-  assign desc_axi.bid     = mem_axi.bid;
-  assign desc_axi.bresp   = mem_axi.bresp;
-  assign ofs_axi.bid      = mem_axi.bid;
-  assign ofs_axi.bresp    = mem_axi.bresp;
-  assign soft_axi.bid     = mem_axi.bid;
-  assign soft_axi.bresp   = mem_axi.bresp;
-  assign cpl_axi.bid      = mem_axi.bid;
-  assign cpl_axi.bresp    = mem_axi.bresp;
+  assign desc_axi.bid     = b_id;
+  assign desc_axi.bresp   = b_resp;
+  assign ofs_axi.bid      = b_id;
+  assign ofs_axi.bresp    = b_resp;
+  assign soft_axi.bid     = b_id;
+  assign soft_axi.bresp   = b_resp;
+  assign cpl_axi.bid      = b_id;
+  assign cpl_axi.bresp    = b_resp;
 
   // ---------------------------------------------------------------------------
   // Outstanding transactions
@@ -314,6 +388,6 @@ module sk_axi_arbiter #(
   end
 
   assign outstanding = (reads_open != '0) || (writes_open != '0) || !order_empty
-      || mem_axi.arvalid || mem_axi.awvalid;
+      || mem_axi.arvalid || mem_axi.awvalid || r_skid_full || b_skid_full;
 
 endmodule

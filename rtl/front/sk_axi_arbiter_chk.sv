@@ -28,10 +28,13 @@ module sk_axi_arbiter_chk
     input logic                  rvalid,
     input logic                  rready,
     input logic [  AXI_ID_W-1:0] rid,
+    input logic [AXI_DATA_W-1:0] rdata,
+    input logic [           1:0] rresp,
     input logic                  rlast,
     input logic                  bvalid,
     input logic                  bready,
     input logic [  AXI_ID_W-1:0] bid,
+    input logic [           1:0] bresp,
 
     // requester side
     input logic [           3:0] req_arvalid,
@@ -48,8 +51,14 @@ module sk_axi_arbiter_chk
     input logic [           3:0] req_wlast,
     input logic [           3:0] req_rvalid,
     input logic [           3:0] req_rready,
+    input logic [  AXI_ID_W-1:0] req_rid    [4],
+    input logic [AXI_DATA_W-1:0] req_rdata  [4],
+    input logic [           1:0] req_rresp  [4],
+    input logic [           3:0] req_rlast,
     input logic [           3:0] req_bvalid,
     input logic [           3:0] req_bready,
+    input logic [  AXI_ID_W-1:0] req_bid    [4],
+    input logic [           1:0] req_bresp  [4],
     input logic [           1:0] w_owner,
     input logic [           7:0] reads_open,
     input logic [           7:0] writes_open,
@@ -59,7 +68,11 @@ module sk_axi_arbiter_chk
     input logic [  ORDER_W:0] order_count,
     input logic [ORDER_W-1:0] order_rd,
     input logic [ORDER_W-1:0] order_wr,
-    input logic [        1:0] order_mem  [ORDER_DEPTH]
+    input logic [        1:0] order_mem  [ORDER_DEPTH],
+
+    // response skids
+    input logic r_skid_full,
+    input logic b_skid_full
 );
 
   default clocking cb @(posedge clk);
@@ -144,29 +157,11 @@ module sk_axi_arbiter_chk
   end
 
   // ---------------------------------------------------------------------------
-  // Responses to the requester named by their ID
-  // ---------------------------------------------------------------------------
-  for (genvar i = 0; i < 4; i++) begin : g_response
-    a_r_route :
-    assert property (rid[3:2] == '0 |-> req_rvalid[i] == (rvalid && rid[1:0] == 2'(i)))
-    else $error("R valid of requester %0d does not follow RID %0d", i, rid);
-
-    a_b_route :
-    assert property (bid[3:2] == '0 |-> req_bvalid[i] == (bvalid && bid[1:0] == 2'(i)))
-    else $error("B valid of requester %0d does not follow BID %0d", i, bid);
-  end
-
-  a_r_ready :
-  assert property (rvalid |-> rready == req_rready[rid[1:0]]);
-
-  a_b_ready :
-  assert property (bvalid |-> bready == req_bready[bid[1:0]]);
-
-  // ---------------------------------------------------------------------------
   // Quiet in reset
   // ---------------------------------------------------------------------------
   a_reset_quiet :
-  assert property (disable iff (1'b0) !rst_n |-> !arvalid && !awvalid && !wvalid);
+  assert property (disable iff (1'b0) !rst_n |-> !arvalid && !awvalid && !wvalid && !rready
+                   && !bready);
 
   // ---------------------------------------------------------------------------
   // Reference order of presented write addresses
@@ -366,6 +361,144 @@ module sk_axi_arbiter_chk
     a_aw_progress :
     assert property (aw_wait[i] < WAIT_W'(AW_BOUND))
     else $error("AW request of requester %0d waits %0d cycles", i, aw_wait[i]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Response skids
+  // ---------------------------------------------------------------------------
+  // Each channel is modelled as one beat in flight: a beat accepted at the
+  // port is offered to the requester named by its ID in the same cycle, and
+  // held until that requester takes it. Port readies must follow the skid
+  // register alone, so no response input reaches them within a cycle.
+  localparam int COUNT_W = 4;
+
+  logic                  r_accept;
+  logic                  r_offered;
+  logic                  r_held;
+  logic [  AXI_ID_W-1:0] r_held_id;
+  logic [AXI_DATA_W-1:0] r_held_data;
+  logic [           1:0] r_held_resp;
+  logic                  r_held_last;
+  logic [  AXI_ID_W-1:0] r_expect_id;
+  logic [AXI_DATA_W-1:0] r_expect_data;
+  logic [           1:0] r_expect_resp;
+  logic                  r_expect_last;
+  logic [           3:0] r_taken;
+  logic [   COUNT_W-1:0] r_accepted    [4];
+  logic [   COUNT_W-1:0] r_delivered   [4];
+
+  logic                  b_accept;
+  logic                  b_offered;
+  logic                  b_held;
+  logic [  AXI_ID_W-1:0] b_held_id;
+  logic [           1:0] b_held_resp;
+  logic [  AXI_ID_W-1:0] b_expect_id;
+  logic [           1:0] b_expect_resp;
+  logic [           3:0] b_taken;
+  logic [   COUNT_W-1:0] b_accepted    [4];
+  logic [   COUNT_W-1:0] b_delivered   [4];
+
+  assign r_accept      = rvalid && rready;
+  assign r_offered     = r_held || r_accept;
+  assign r_expect_id   = r_held ? r_held_id : rid;
+  assign r_expect_data = r_held ? r_held_data : rdata;
+  assign r_expect_resp = r_held ? r_held_resp : rresp;
+  assign r_expect_last = r_held ? r_held_last : rlast;
+  assign r_taken       = req_rvalid & req_rready;
+
+  assign b_accept      = bvalid && bready;
+  assign b_offered     = b_held || b_accept;
+  assign b_expect_id   = b_held ? b_held_id : bid;
+  assign b_expect_resp = b_held ? b_held_resp : bresp;
+  assign b_taken       = req_bvalid & req_bready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_held <= 1'b0;
+      b_held <= 1'b0;
+      for (int i = 0; i < 4; i++) begin
+        r_accepted[i]  <= '0;
+        r_delivered[i] <= '0;
+        b_accepted[i]  <= '0;
+        b_delivered[i] <= '0;
+      end
+    end else begin
+      r_held <= r_offered && r_taken == '0;
+      b_held <= b_offered && b_taken == '0;
+      for (int i = 0; i < 4; i++) begin
+        r_accepted[i]  <= r_accepted[i] + COUNT_W'(r_accept && rid[1:0] == 2'(i));
+        r_delivered[i] <= r_delivered[i] + COUNT_W'(r_taken[i]);
+        b_accepted[i]  <= b_accepted[i] + COUNT_W'(b_accept && bid[1:0] == 2'(i));
+        b_delivered[i] <= b_delivered[i] + COUNT_W'(b_taken[i]);
+      end
+    end
+    if (r_accept) begin
+      r_held_id   <= rid;
+      r_held_data <= rdata;
+      r_held_resp <= rresp;
+      r_held_last <= rlast;
+    end
+    if (b_accept) begin
+      b_held_id   <= bid;
+      b_held_resp <= bresp;
+    end
+  end
+
+  // port ready from the skid register
+  a_r_ready_registered :
+  assert property (rready == !r_skid_full && r_skid_full == r_held)
+  else $error("RREADY %0d with skid full %0d, expected held %0d", rready, r_skid_full, r_held);
+
+  a_b_ready_registered :
+  assert property (bready == !b_skid_full && b_skid_full == b_held)
+  else $error("BREADY %0d with skid full %0d, expected held %0d", bready, b_skid_full, b_held);
+
+  // full rate while the requester takes each beat
+  a_r_full_rate :
+  assert property (r_accept && req_rready[rid[1:0]] |=> rready);
+
+  a_b_full_rate :
+  assert property (b_accept && req_bready[bid[1:0]] |=> bready);
+
+  for (genvar i = 0; i < 4; i++) begin : g_response
+    logic [AXI_ID_W+AXI_DATA_W+2:0] r_payload;
+    logic [           AXI_ID_W+1:0] b_payload;
+
+    assign r_payload = {req_rid[i], req_rdata[i], req_rresp[i], req_rlast[i]};
+    assign b_payload = {req_bid[i], req_bresp[i]};
+
+    a_r_offer :
+    assert property (req_rvalid[i] == (r_offered && r_expect_id[1:0] == 2'(i)))
+    else $error("R valid of requester %0d does not follow the beat of ID %0d", i, r_expect_id);
+
+    a_r_payload :
+    assert property (req_rvalid[i] |-> req_rid[i] == r_expect_id && req_rdata[i] == r_expect_data
+                     && req_rresp[i] == r_expect_resp && req_rlast[i] == r_expect_last)
+    else $error("R beat offered to requester %0d differs from the beat accepted", i);
+
+    a_r_stable :
+    assert property (req_rvalid[i] && !req_rready[i] |=> req_rvalid[i] && $stable(r_payload));
+
+    a_r_balance :
+    assert property (COUNT_W'(r_accepted[i] - r_delivered[i])
+                     == COUNT_W'(r_held && r_held_id[1:0] == 2'(i)))
+    else $error("requester %0d took %0d of %0d R beats", i, r_delivered[i], r_accepted[i]);
+
+    a_b_offer :
+    assert property (req_bvalid[i] == (b_offered && b_expect_id[1:0] == 2'(i)))
+    else $error("B valid of requester %0d does not follow the response of ID %0d", i, b_expect_id);
+
+    a_b_payload :
+    assert property (req_bvalid[i] |-> req_bid[i] == b_expect_id && req_bresp[i] == b_expect_resp)
+    else $error("B response offered to requester %0d differs from the response accepted", i);
+
+    a_b_stable :
+    assert property (req_bvalid[i] && !req_bready[i] |=> req_bvalid[i] && $stable(b_payload));
+
+    a_b_balance :
+    assert property (COUNT_W'(b_accepted[i] - b_delivered[i])
+                     == COUNT_W'(b_held && b_held_id[1:0] == 2'(i)))
+    else $error("requester %0d took %0d of %0d B responses", i, b_delivered[i], b_accepted[i]);
   end
 
   // ---------------------------------------------------------------------------
