@@ -296,6 +296,50 @@ module sk_axi_arbiter_fv
   end
 
   // ===========================================================================
+  // Reference of the response skids
+  // ===========================================================================
+  // One beat at most is in flight on each response channel: a beat accepted
+  // at the port goes to the requester of its ID in the same cycle, or is held
+  // until that requester takes it, and the port is closed while it is held.
+  logic                  r_held;
+  logic [  AXI_ID_W-1:0] r_held_id;
+  logic [AXI_DATA_W-1:0] r_held_data;
+  logic [           1:0] r_held_resp;
+  logic                  r_held_last;
+  logic                  r_offered;
+  logic [  AXI_ID_W-1:0] r_expect_id;
+  logic                  b_held;
+  logic [  AXI_ID_W-1:0] b_held_id;
+  logic [           1:0] b_held_resp;
+  logic                  b_offered;
+  logic [  AXI_ID_W-1:0] b_expect_id;
+
+  assign r_offered   = r_held || (rvalid && mem_axi.rready);
+  assign r_expect_id = r_held ? r_held_id : rid;
+  assign b_offered   = b_held || (bvalid && mem_axi.bready);
+  assign b_expect_id = b_held ? b_held_id : bid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_held <= 1'b0;
+      b_held <= 1'b0;
+    end else begin
+      r_held <= r_offered && (req_rvalid & req_rready) == '0;
+      b_held <= b_offered && (req_bvalid & req_bready) == '0;
+    end
+    if (rvalid && mem_axi.rready) begin
+      r_held_id   <= rid;
+      r_held_data <= rdata;
+      r_held_resp <= rresp;
+      r_held_last <= rlast;
+    end
+    if (bvalid && mem_axi.bready) begin
+      b_held_id   <= bid;
+      b_held_resp <= bresp;
+    end
+  end
+
+  // ===========================================================================
   // Waiting times
   // ===========================================================================
   // The subordinate stalls a request for one cycle at most, and a requester
@@ -388,19 +432,31 @@ module sk_axi_arbiter_fv
         assert (req_awvalid[mem_axi.awid[1:0]]);
       end
 
-      // responses to the requester named by their ID
+      // responses to the requester named by their ID, through the skids
       for (int i = 0; i < REQS; i++) begin
-        assert (req_rvalid[i] == (rvalid && rid[1:0] == 2'(i)));
-        assert (req_bvalid[i] == (bvalid && bid[1:0] == 2'(i)));
+        assert (req_rvalid[i] == (r_offered && r_expect_id[1:0] == 2'(i)));
+        assert (req_bvalid[i] == (b_offered && b_expect_id[1:0] == 2'(i)));
       end
-      if (rvalid) begin
-        assert (mem_axi.rready == req_rready[rid[1:0]]);
+      assert (mem_axi.rready == !r_held);
+      assert (mem_axi.bready == !b_held);
+      if (r_held) begin
+        assert (desc_axi.rid == r_held_id && soft_axi.rid == r_held_id);
+        assert (desc_axi.rdata == r_held_data && cpl_axi.rdata == r_held_data);
+        assert (ofs_axi.rresp == r_held_resp && soft_axi.rresp == r_held_resp);
+        assert (desc_axi.rlast == r_held_last && cpl_axi.rlast == r_held_last);
+      end else begin
+        assert (desc_axi.rid == rid && soft_axi.rid == rid);
+        assert (desc_axi.rdata == rdata && cpl_axi.rdata == rdata);
+        assert (ofs_axi.rresp == rresp && soft_axi.rresp == rresp);
+        assert (desc_axi.rlast == rlast && cpl_axi.rlast == rlast);
       end
-      if (bvalid) begin
-        assert (mem_axi.bready == req_bready[bid[1:0]]);
+      if (b_held) begin
+        assert (cpl_axi.bid == b_held_id && soft_axi.bid == b_held_id);
+        assert (cpl_axi.bresp == b_held_resp && desc_axi.bresp == b_held_resp);
+      end else begin
+        assert (cpl_axi.bid == bid && soft_axi.bid == bid);
+        assert (cpl_axi.bresp == bresp && desc_axi.bresp == bresp);
       end
-      assert (desc_axi.rdata == rdata && cpl_axi.rdata == rdata);
-      assert (desc_axi.rlast == rlast && soft_axi.rresp == rresp);
 
       // progress within a bound
       if (PROGRESS) begin
@@ -411,6 +467,7 @@ module sk_axi_arbiter_fv
       end
     end else begin
       assert (!mem_axi.arvalid && !mem_axi.awvalid && !mem_axi.wvalid);
+      assert (!mem_axi.rready && !mem_axi.bready);
     end
   end
 
@@ -432,6 +489,14 @@ module sk_axi_arbiter_fv
   always_comb begin
     if (rst_n) begin
       assert (aw_held_m == u_dut.aw_locked);
+      assert (r_held == u_dut.r_skid_full && b_held == u_dut.b_skid_full);
+      if (r_held) begin
+        assert (r_held_id == u_dut.r_skid_id && r_held_data == u_dut.r_skid_data);
+        assert (r_held_resp == u_dut.r_skid_resp && r_held_last == u_dut.r_skid_last);
+      end
+      if (b_held) begin
+        assert (b_held_id == u_dut.b_skid_id && b_held_resp == u_dut.b_skid_resp);
+      end
       assert (queue_count == u_dut.order_count);
       assert (queue_count <= 8);
       assert (u_dut.order_wr == 3'(u_dut.order_rd + 3'(u_dut.order_count)));
