@@ -538,8 +538,11 @@ sk_app_banks        13 cover points, among them a pair          cover, reached w
                     claim held by two waiting jobs
 sk_axi_arbiter      W data in address order, each beat once,    k-induction, depth 8
                     address channels carry the granted
-                    requester, responses routed by ID, for
-                    every subordinate and W timing
+                    requester, responses routed by ID
+                    through a one-beat skid with RREADY and
+                    BREADY from its register, none lost or
+                    duplicated, for every subordinate and W
+                    timing
 sk_axi_arbiter      the same, and grant within 8 cycles (AR)    bounded, 30 cycles from
 (progress)          and within 12 cycles that the W order       reset
                     queue has room (AW), under one-cycle
@@ -687,7 +690,7 @@ m75    sk_layer_sched.sv:613        control   drop-term         waived
 m76    sk_layer_sched.sv:639        control   drop-term         killed
 m77    sk_axi_arbiter.sv:180        control   constant          killed, new case
 m78    sk_axi_arbiter.sv:224        control   drop-term         killed
-m79    sk_axi_arbiter.sv:250        control   stuck-at-0        proved equivalent
+m79    sk_axi_arbiter.sv:324        control   stuck-at-0        proved equivalent
 m80    sk_fe_cpl_writer.sv:323      control   swap-and-or       killed
 m81    sk_fe_matcher.sv:165         control   invert-condition  killed
 m82    sk_ofs_loader.sv:104         control   drop-term         killed
@@ -699,7 +702,7 @@ m87    sk_out_stage.sv:133          control   swap-and-or       proved equivalen
 m88    sk_dec_ctrl.sv:154           datapath  comparison        killed
 m89    sk_dec_slot.sv:93            datapath  drop-term         proved equivalent
 m90    sk_layer_sched.sv:515        datapath  invert-condition  killed
-m91    sk_ofs_banks.sv:148          datapath  drop-term         killed
+m91    sk_ofs_banks.sv:147          datapath  drop-term         killed
 m92    sk_fe_cpl_writer.sv:128      datapath  swap-and-or       killed, left the table
 m93    sk_harq_app.sv:130           datapath  constant          killed
 m94    sk_harq_cov.sv:124           datapath  stuck-at-0        killed
