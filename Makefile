@@ -205,8 +205,8 @@ synth:
 
 # The layout build (32 lanes) of $(TOP): synthesis, the OpenROAD flow on the
 # router from syn/config.mk, the sign-off figures of syn/signoff.tcl (routed
-# nets, route DRC, setup and hold slack at both corners), then equivalence of
-# the routed netlist to the RTL. Each step prints its wall-clock time.
+# nets, route DRC, setup and hold slack at both corners, paths from input to
+# output ports), then equivalence of the routed netlist to the RTL. Each step prints its wall-clock time.
 PNR_DIR     := $(BUILD_DIR)/pnr/$(TOP)
 PNR_CONFIG  := syn/config.mk
 PNR_SIGNOFF := syn/signoff.tcl
