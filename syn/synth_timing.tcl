@@ -43,7 +43,15 @@ report_checks -path_delay max
 # -----------------------------------------------------------------------------
 # Input-to-output paths
 # -----------------------------------------------------------------------------
-set port_failures [port_paths_check timing]
+# The allowed set holds the ports of the block's top level. A unit timed on
+# its own has combinational paths between its ports by design, so the check
+# is skipped there, and the log says so.
+set port_failures 0
+if { $::env(DESIGN_NAME) == "sk_ldpc_top" } {
+  set port_failures [port_paths_check timing]
+} else {
+  puts "timing: input-to-output paths not checked, $::env(DESIGN_NAME) is not the top level"
+}
 
 set failures 0
 if { $setup < 0 } {
