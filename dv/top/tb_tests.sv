@@ -8195,7 +8195,8 @@ package sk_tb_tests;
     endfunction
 
     // errors on the header beat, a data beat of the first burst and one of a
-    // later burst, each with a stored job behind it on the same buffer
+    // later burst, each with a stored job behind it on the same buffer. The
+    // walk's last beat is left out, because no read can be open behind it.
     task t_stored_read_error();
       string shapes[2] = '{"", "recommended"};
       host.init();
@@ -8212,7 +8213,7 @@ package sk_tb_tests;
         for (int c = 0; c < 3; c++) begin
           tb_job s = stored_job(w);
           tb_job after = stored_job(w);
-          longint unsigned beat = c == 0 ? 0 : c == 1 ? rng.range(1, 15) : rng.range(17, data);
+          longint unsigned beat = c == 0 ? 0 : c == 1 ? rng.range(1, 15) : rng.range(17, data - 1);
           tb_check(data >= 17, $sformatf("stimulus: %s has %0d data beats, no later burst",
                                          w.describe(), data));
           s.read_error = c == 0 ? RERR_HEADER : RERR_DATA;
