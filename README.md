@@ -163,7 +163,7 @@ listed in tools/README.rst.
 
 | target | what it does |
 | --- | --- |
-| lint | Verilator -Wall and slang on the product and layout builds |
+| lint | Verilator -Wall and slang on the product and layout builds, each with sk_ldpc_top as its top |
 | test | unit tests, script checks and top-level tests in the simulator |
 | elab | synthesis lint: no latch, loop, undriven or multiply driven net |
 | model | Murphi models of the soft-buffer protocol and the layer pipeline |
@@ -270,10 +270,36 @@ new one that reads STATUS.idle back to back (idle_until_record), because
 each such job holds a descriptor reader entry, which STATUS.idle already
 waits for. The count was removed. No fault was found in the RTL.
 
+Repairs followed release 1.1 on this tree, with no new release, so VERSION
+still reads 0x00000101. In a one-cycle reset the output stage offered a
+waiting hard-decision beat in the internal reset cycle. Its own reset now
+closes m_hd_tvalid. Two outputs followed inputs within a cycle: m_axi_rready
+followed m_axi_rid, and s_llr_tready followed s_llr_tvalid and s_llr_tid at
+an idle packet matcher. The AXI arbiter now passes R beats and B responses
+through a one-entry skid whose register drives RREADY and BREADY, which adds
+no latency, and the matcher registers its stray decision, so a stray packet's
+first beat is taken in the cycle after the decision (Interface Specification,
+sections 2 and 9.2). Synthesis timing and sign-off now fail on a path from an
+input port to an output port outside two allowed sets, the reset gating of
+the handshakes and the APB read data and error. Two checker properties fired
+on legal resets, one cutting a decode short and one in which the stream
+source withdrew its beat in the first reset cycle, and now accept them. make
+lint now takes sk_ldpc_top as the top of each build, so the waivers for
+modules outside a top are gone, and the interfaces' unused clock and reset
+ports and two unused signals were removed. The tests hd_valid_one_cycle_reset,
+no_comb_path, reset_cuts_decode and llr_withdraw_in_reset cover the four
+faults, and back_to_back also runs with the testbench's path probe. The
+documents now state several cycles exactly, among them the descriptor read
+that can follow a fatal error or a cleared enable, the no-data count and the
+pairing of loaded jobs, and the Decode timing document lists the row order of
+both schedules.
+
 The figures below were measured on this tree. make synth, make pnr and make
-gatesim ran on the RTL of commit b82c05c, which differs from this tree's RTL
-only in the output-stage checker, which synthesis does not read. make
-gatesim ran with this tree's testbench, and make accuracy on this tree.
+gatesim ran on commit 471735a, whose RTL is this tree's (the synthesis
+timing script changed after it only for tops other than sk_ldpc_top, and
+make synth TOP=sk_cnu_lane ran on commit 5492578). make test, coverage,
+mutants, checker-faults and formal ran in a clean clone of commit 8939e5c,
+make soak and make accuracy on the same commit.
 
 ## Measured results
 
@@ -297,8 +323,8 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | pair finish spacing at Zc 192 with the jobs marked as one transport block | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_tb, 384-lane build) |
 | pair finish spacing at Zc 192 with 4-bit soft buffers | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_sb4, 384-lane build) |
 | pair finish spacing at Zc 192 with every job traced | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_trace, 384-lane build) |
-| 160 back-to-back smallest stream jobs (BG2, Zc 2, R 4, one iteration), every job traced, against the same run untraced, default memory latency | within 10% of the untraced cycles | 76,204 against 73,677 cycles (+3.4%) | make test (trace_rate, 384-lane build) |
-| the same with 160 stored jobs | within 10% of the untraced cycles | 34,367 against 34,595 cycles (-0.6%) | make test (trace_rate_stored, 384-lane build) |
+| 160 back-to-back smallest stream jobs (BG2, Zc 2, R 4, one iteration), every job traced, against the same run untraced, default memory latency | within 10% of the untraced cycles | 76,795 against 73,931 cycles (+3.9%) | make test (trace_rate, 384-lane build) |
+| the same with 160 stored jobs | within 10% of the untraced cycles | 34,618 against 34,184 cycles (+1.3%) | make test (trace_rate_stored, 384-lane build) |
 | traces of every traced job against the bit-true model, and the nine counters against the records at every idle test end | every byte and counter equal | equal in every run of make test (28 directed trace and counter runs, 12 cross-feature runs drawing traces) | make test |
 | decode finish cycle against the formula | zero deviation | zero deviation on every job of the regression, paired or not, every lifting size on the 384-lane build | make test (top-level and dec_core tests, all_zc) |
 | finish cycle with layer-level termination against t_s + T(bg, R, k, b) and the published W table | zero deviation | zero deviation on every job of the et_layer tests, stops after every position of R = 4 and after positions 0 and R - 1 of R = 46 (BG1) and 42 (BG2), in pairs, and on every lifting size of the 384-lane build | make test (et_layer and dec_core tests, all_zc_layer) |
@@ -307,14 +333,15 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | gap to the floating-point weighted model at 10% BLER, uniform weight 0.75 and offset 0 | at most 0.3 dB | 0.09 dB (same conditions) | make accuracy |
 | gap to the floating-point model with unquantized combining at 10% BLER of the second decode (rv 0, then rv 2 with new noise), 4-bit buffers with the recommended table | at most 0.3 dB | 0.10 dB (byte-format buffers 0.07 dB at the same point) | make accuracy |
 | one check-node lane of the product build at 2,500 ps, slow corner | no negative setup slack | +935.8 ps worst setup slack with the SDC's port delays, 660 cells | make synth TOP=sk_cnu_lane |
-| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +169.0 ps worst setup slack, 0 total negative slack, 605,316 cells (113,637 registers) | make synth |
-| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | met: 463,260 of 463,260 nets routed, 0 DRC violations, setup +65.3 ps (WC) and +820.2 ps (BC), hold +33.5 ps (WC) and +10.9 ps (BC); the worst WC setup path runs from the port apb_pstrb[0] to the offset loader's state register (u_front_end.u_ofs_loader.state[0]) | make pnr |
-| routed netlist against the RTL | equivalent | equivalent, in 1,160 s | make pnr |
+| synthesis of the 384-lane build at 2,500 ps, slow corner | no negative setup slack | +176.9 ps worst setup slack, 0 total negative slack, 604,458 cells (113,904 registers) | make synth |
+| layout of the whole 32-lane build at 2,500 ps | every net routed, no router DRC violation, no negative slack at either corner | met: 476,024 of 476,024 nets routed, 0 DRC violations, setup +191.0 ps (WC) and +853.8 ps (BC), hold +30.2 ps (WC) and +5.2 ps (BC); the worst WC setup path runs within the time base (u_time_base.time_now[1] to time_now[58]) | make pnr |
+| routed netlist against the RTL | equivalent | equivalent, in 633 s | make pnr |
+| combinational paths from an input port to an output port | none outside the reset gating of the handshakes and the APB read data and error (Interface Specification, section 2) | none outside them, 456 inside, in the routed layout and in the synthesized 384-lane netlist | make pnr, make synth |
 | synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 380 checks, every control output known | make gatesim |
 | line and branch coverage of rtl/ | at least 90% | 99.1% of lines (3,010 of 3,037), 99.3% of branches (959 of 966), layout-build runs | make coverage |
 | mutants killed | 115 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 8 over the 4-bit storage lines, 8 over the layer-termination lines, 30 over the whole shipped RTL with all five features in, 8 over the stored-buffer lines and 1 over the two DMA fixes of its tests, 8 over the trace and counter lines, 5 over the rate-recovery input stage and the registered reset, 9 gone with their lines or not built), each killed or proved equivalent, at most 2 waived | 108 killed, 6 proved equivalent (m16 by eqy, m58, m79, m87, m89 and m104 by SymbiYosys miters), 1 waived (m75) | make mutants |
 | checker assertions seen to fire on a planted fault | every output-stage, statistics-unit and record-writer assertion, every stored-job assertion, and every other row of the table | 104 of 104 fired (the 60 rows before, and 44 on the trace and counter assertions of the statistics unit, decode control, output stage, record writer and front end) | make checker-faults |
-| cross-feature regression, bins of its job cross, of status against each error event and of the trace draws | every run passes, every required bin hit | 12 of 12 runs pass (10 walking the bins, 2 drawing every choice independently), 444 of 444 bins hit (360 job bins, 61 event bins with the trace write errors, 23 trace bins), every job bin at least twice and every event bin at least 11 times | make test (xfeat_random) |
+| cross-feature regression, bins of its job cross, of status against each error event and of the trace draws | every run passes, every required bin hit | 12 of 12 runs pass (10 walking the bins, 2 drawing every choice independently), 444 of 444 bins hit (360 job bins, 61 event bins with the trace write errors, 23 trace bins), every job bin at least twice and every event bin at least 10 times | make test (xfeat_random) |
 | cross-feature regression, 50 seeds of 300 jobs, every choice drawn independently | every seed passes | 50 of 50 seeds passed, 18,166 records; independent draws reached 360 of 360 job bins, 61 of 61 event bins and 23 of 23 trace bins | make soak |
 
 ## Verification
@@ -372,6 +399,26 @@ open beside the order of reads after writes.
   internal reset clears a cycle later. The port handshakes are closed in that
   cycle (Interface Specification, section 3.1), and no test tries to make
   such a change visible after reset.
+- A reset that cuts a decode short can still see one APP write in its last
+  reset cycle, in which rst_n is high again and the internal reset is
+  asserted, because the write comes from a pipeline register that the reset
+  clears at the end of that cycle (seen in reset_cuts_decode). The write
+  belongs to the dropped job. The testbench compares no APP
+  write in a reset cycle, and no test has shown a later decode affected.
+- The front-end checker's a_apb_access_stable cannot fire, because its
+  antecedent needs apb_pready low, which happens only in reset cycles, where
+  the checker is disabled. An access phase that waits in the last reset
+  cycle is therefore not checked for a stable address and data.
+- No test lets the memory withdraw a waiting R beat or B response in the
+  first reset cycle. The testbench's memory model drives those valids from a
+  process whose order against the reset helper at that edge is free, so the
+  case arises only by chance. The checkers' source rules accept such a
+  withdrawal, as they do for the stream source (llr_withdraw_in_reset).
+- The B skid of the AXI arbiter never fills in simulation, because every
+  requester takes its responses at once. Only the arbiter proof covers it.
+- The port path check of make synth and make pnr searches the timing
+  graph, so a path under a timing exception would not be seen. The SDC has
+  none.
 - The scoreboard's BUSY_CYCLES expectation at an idle test end leaves out
   the decode starts of jobs that expect no record and that a later record
   passed over, because the record matcher drops them from its pending jobs.
