@@ -342,7 +342,7 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | mutants killed | 115 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 8 over the 4-bit storage lines, 8 over the layer-termination lines, 30 over the whole shipped RTL with all five features in, 8 over the stored-buffer lines and 1 over the two DMA fixes of its tests, 8 over the trace and counter lines, 5 over the rate-recovery input stage and the registered reset, 9 gone with their lines or not built), each killed or proved equivalent, at most 2 waived | 108 killed, 6 proved equivalent (m16 by eqy, m58, m79, m87, m89 and m104 by SymbiYosys miters), 1 waived (m75) | make mutants |
 | checker assertions seen to fire on a planted fault | every output-stage, statistics-unit and record-writer assertion, every stored-job assertion, and every other row of the table | 104 of 104 fired (the 60 rows before, and 44 on the trace and counter assertions of the statistics unit, decode control, output stage, record writer and front end) | make checker-faults |
 | cross-feature regression, bins of its job cross, of status against each error event and of the trace draws | every run passes, every required bin hit | 12 of 12 runs pass (10 walking the bins, 2 drawing every choice independently), 444 of 444 bins hit (360 job bins, 61 event bins with the trace write errors, 23 trace bins), every job bin at least twice and every event bin at least 10 times | make test (xfeat_random) |
-| cross-feature regression, 50 seeds of 300 jobs, every choice drawn independently | every seed passes | 50 of 50 seeds passed, 18,166 records; independent draws reached 360 of 360 job bins, 61 of 61 event bins and 23 of 23 trace bins | make soak |
+| cross-feature regression, 50 seeds of 300 jobs, every choice drawn independently | every seed passes | 50 of 50 seeds passed, 18,251 records; independent draws reached 360 of 360 job bins, 61 of 61 event bins and 23 of 23 trace bins | make soak |
 
 ## Verification
 
