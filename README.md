@@ -153,9 +153,9 @@ make lint mutants coverage formal checker-faults test elab
 ```
 
 `.ci/run` installs what the checks use and runs that command. On a clean
-clone of the release 1.1 tree with an empty HOME it passed in 25 minutes
-(1,512 s) on eight cores, with other simulations beside it, within the
-half-hour aim. Every mutant row, proof of a row and
+clone of commit 8939e5c with an empty HOME it passed in 17 minutes (1,044 s)
+on eight cores, with make soak beside it for its first quarter hour, within
+the half-hour aim ("test: 271 passed, 0 failed"). Every mutant row, proof of a row and
 checker-fault row is a make target of its own, so they run beside the tests.
 `make model`, `make synth`, `make pnr`, `make gatesim` and `make accuracy` run
 outside CI. The targets and the tools behind them are
@@ -323,8 +323,8 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | pair finish spacing at Zc 192 with the jobs marked as one transport block | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_tb, 384-lane build) |
 | pair finish spacing at Zc 192 with 4-bit soft buffers | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_sb4, 384-lane build) |
 | pair finish spacing at Zc 192 with every job traced | at most T + 64 | T + 9 (2,917) | make test (pair_throughput_trace, 384-lane build) |
-| 160 back-to-back smallest stream jobs (BG2, Zc 2, R 4, one iteration), every job traced, against the same run untraced, default memory latency | within 10% of the untraced cycles | 76,795 against 73,931 cycles (+3.9%) | make test (trace_rate, 384-lane build) |
-| the same with 160 stored jobs | within 10% of the untraced cycles | 34,618 against 34,184 cycles (+1.3%) | make test (trace_rate_stored, 384-lane build) |
+| 160 back-to-back smallest stream jobs (BG2, Zc 2, R 4, one iteration), every job traced, against the same run untraced, default memory latency | within 10% of the untraced cycles | 76,795 against 73,931 cycles (+3.8%) | make test (trace_rate, 384-lane build) |
+| the same with 160 stored jobs | within 10% of the untraced cycles | 34,618 against 34,184 cycles (+1.2%) | make test (trace_rate_stored, 384-lane build) |
 | traces of every traced job against the bit-true model, and the nine counters against the records at every idle test end | every byte and counter equal | equal in every run of make test (28 directed trace and counter runs, 12 cross-feature runs drawing traces) | make test |
 | decode finish cycle against the formula | zero deviation | zero deviation on every job of the regression, paired or not, every lifting size on the 384-lane build | make test (top-level and dec_core tests, all_zc) |
 | finish cycle with layer-level termination against t_s + T(bg, R, k, b) and the published W table | zero deviation | zero deviation on every job of the et_layer tests, stops after every position of R = 4 and after positions 0 and R - 1 of R = 46 (BG1) and 42 (BG2), in pairs, and on every lifting size of the 384-lane build | make test (et_layer and dec_core tests, all_zc_layer) |
@@ -338,7 +338,7 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | routed netlist against the RTL | equivalent | equivalent, in 633 s | make pnr |
 | combinational paths from an input port to an output port | none outside the reset gating of the handshakes and the APB read data and error (Interface Specification, section 2) | none outside them, 456 inside, in the routed layout and in the synthesized 384-lane netlist | make pnr, make synth |
 | synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 380 checks, every control output known | make gatesim |
-| line and branch coverage of rtl/ | at least 90% | 99.1% of lines (3,010 of 3,037), 99.3% of branches (959 of 966), layout-build runs | make coverage |
+| line and branch coverage of rtl/ | at least 90% | 99.1% of lines (3,034 of 3,061), 99.2% of branches (978 of 986), layout-build runs | make coverage |
 | mutants killed | 115 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 8 over the 4-bit storage lines, 8 over the layer-termination lines, 30 over the whole shipped RTL with all five features in, 8 over the stored-buffer lines and 1 over the two DMA fixes of its tests, 8 over the trace and counter lines, 5 over the rate-recovery input stage and the registered reset, 9 gone with their lines or not built), each killed or proved equivalent, at most 2 waived | 108 killed, 6 proved equivalent (m16 by eqy, m58, m79, m87, m89 and m104 by SymbiYosys miters), 1 waived (m75) | make mutants |
 | checker assertions seen to fire on a planted fault | every output-stage, statistics-unit and record-writer assertion, every stored-job assertion, and every other row of the table | 104 of 104 fired (the 60 rows before, and 44 on the trace and counter assertions of the statistics unit, decode control, output stage, record writer and front end) | make checker-faults |
 | cross-feature regression, bins of its job cross, of status against each error event and of the trace draws | every run passes, every required bin hit | 12 of 12 runs pass (10 walking the bins, 2 drawing every choice independently), 444 of 444 bins hit (360 job bins, 61 event bins with the trace write errors, 23 trace bins), every job bin at least twice and every event bin at least 10 times | make test (xfeat_random) |
