@@ -570,10 +570,10 @@ open beside the order of reads after writes.
 - A half job handed on by the load stage in the very cycle in which the job
   before it starts is not taken along as its partner (Interface
   Specification, section 17.3). No test places that cycle.
-- The equivalence step of make pnr takes 15 to 25 minutes on the whole
+- The equivalence step of make pnr takes 10 to 25 minutes on the whole
   layout build and can use up its 3,600 s budget, undecided, on a machine
   loaded by other runs. It did so once on the tree of the cross-feature
   regression (tools/README.rst, section 5). On this tree it passed at the
-  first run, with few other runs beside it.
+  first run, in 633 s beside a CI command.
 - The formatter does not align the values of package constants in columns,
   so rtl/sk_pkg.sv follows the formatter rather than the aligned style.
