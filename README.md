@@ -412,8 +412,9 @@ open beside the order of reads after writes.
 - No test lets the memory withdraw a waiting R beat or B response in the
   first reset cycle. The testbench's memory model drives those valids from a
   process whose order against the reset helper at that edge is free, so the
-  case arises only by chance. The checkers' source rules accept such a
-  withdrawal, as they do for the stream source (llr_withdraw_in_reset).
+  case arises only by chance. No checker states a stability rule for the
+  memory's R and B valids, so none would fire on such a withdrawal, while the
+  stream source's rule accepts it (llr_withdraw_in_reset).
 - The B skid of the AXI arbiter never fills in simulation, because every
   requester takes its responses at once. Only the arbiter proof covers it.
 - The port path check of make synth and make pnr searches the timing
