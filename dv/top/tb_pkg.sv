@@ -4195,6 +4195,7 @@ package sk_tb_pkg;
     function void compare(probe_outputs_t held_outputs, probe_inputs_t from, probe_inputs_t to,
                           string what, bit apb_changed);
       probe_outputs_t new_outputs;
+      string          changed_text;
       take_outputs(new_outputs);
       for (int i = 0; i < PROBE_OUTPUTS; i++) begin
         string key;
@@ -4208,9 +4209,10 @@ package sk_tb_pkg;
         end
         first_seen[key] = sys.cycle;
         seen_count[key] = 1;
+        changed_text = change_text(from, to);
         tb_error($sformatf("cycle %0d: %s changed from %0h to %0h within the cycle, with the clock held, when %s changed (%s), expected no change",
                            sys.cycle, PROBE_OUTPUT_NAMES[i], held_outputs[i], new_outputs[i], what,
-                           change_text(from, to).substr(1, change_text(from, to).len() - 1)));
+                           changed_text.substr(1, changed_text.len() - 1)));
       end
     endfunction
 
