@@ -129,19 +129,20 @@ module sk_front_end_chk
   // Stream and handoff handshakes
   // ---------------------------------------------------------------------------
   // A source in reset can withdraw its waiting beat in the first reset cycle,
-  // so as above the failure is decided one cycle later, unless the registered
-  // reset follows.
+  // and the job offer and the forwarded beat follow the stream within the
+  // cycle. As above, each failure is decided one cycle later, unless the
+  // registered reset follows.
   // verilog_format: off
   a_llr_source_stable :
   assert property (s_llr_tvalid && !s_llr_tready
                    ##1 !(s_llr_tvalid && $stable(s_llr_tid) && $stable(s_llr_tlast)) |=> !rst_n);
-  // verilog_format: on
 
   a_job_stable :
-  assert property (job_valid && !job_ready |=> job_valid && $stable(job));
+  assert property (job_valid && !job_ready ##1 !(job_valid && $stable(job)) |=> !rst_n);
 
   a_beat_stable :
-  assert property (beat_valid && !beat_ready |=> beat_valid && $stable(beat_last));
+  assert property (beat_valid && !beat_ready ##1 !(beat_valid && $stable(beat_last)) |=> !rst_n);
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Ring pointers
