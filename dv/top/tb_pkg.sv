@@ -1637,6 +1637,20 @@ package sk_tb_pkg;
       flush_req = 1;
     endfunction
 
+    // A beat offered and not taken in the cycle that ended at this rising
+    // edge
+    function bit waiting();
+      return vif.tvalid === 1'b1 && vif.tready === 1'b0;
+    endfunction
+
+    // Called at the falling edge where rst_n goes low, after the flush, while
+    // a beat waits: TVALID drops in cycle a, as a demapper reset with the
+    // block drops it. The run loop below leaves a waiting beat only at the
+    // next rising edge, so it does not drive TVALID again in cycle a.
+    function void withdraw();
+      vif.tvalid = 0;
+    endfunction
+
     task run();
       vif.tvalid = 0;
       vif.tdata  = '0;

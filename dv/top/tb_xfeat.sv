@@ -42,6 +42,16 @@ package sk_tb_xfeat;
   // jobs built for one job bin in one run of the walk at most
   localparam int MAX_TRIES = 4;
 
+  // resets of a run with +withdraw=1, the share that withdraws the waiting
+  // beat, the share placed at any waiting beat rather than one that waits on
+  // rate recovery, the most such cycles let pass before one, and the cycles
+  // searched
+  localparam int WITHDRAW_RESETS = 3;
+  localparam int WITHDRAW_PERCENT = 70;
+  localparam int WITHDRAW_ANY_PERCENT = 25;
+  localparam int WITHDRAW_SKIP = 15;
+  localparam int WITHDRAW_SEARCH = 3000;
+
   localparam string EVENT_NAMES[EVENTS] = '{
       "read_error", "write_error_data", "write_error_header", "nodata_timeout", "time_forward",
       "time_backward", "reload_idle_bank", "reload_busy_bank", "stray", "trace_error_first",
@@ -214,6 +224,15 @@ package sk_tb_xfeat;
     int              nodata_timeout;
     int              strays_since_reset = 0;
     int              reset_at = -1;
+
+    // Resets at a waiting stream beat, each drawing whether the source
+    // withdraws it in cycle a (+withdraw=1): resets still to come, resets
+    // placed, and those whose beat was withdrawn
+    int              withdraw = 0;
+    int              resets_left = 0;
+    int              waiting_resets = 0;
+    int              withdrawn_resets = 0;
+    int              withdrawn_on_store = 0;
 
     // traces and counter clears (+trace=0 leaves both out); rules are
     // planted only on an area that one job writes
@@ -566,6 +585,7 @@ package sk_tb_xfeat;
       void'($value$plusargs("stored=%d", stored_jobs));
       void'($value$plusargs("walk=%d", walk));
       void'($value$plusargs("trace=%d", trace_jobs));
+      void'($value$plusargs("withdraw=%d", withdraw));
       env.test_name = "xfeat_random";
       build_targets();
 
@@ -574,6 +594,10 @@ package sk_tb_xfeat;
       // of the walk first and the seeds of the regression share the bins out.
       walk_start = int'(((seed - 1) * longint'(job_count)) % longint'(targets.size()));
       if (rng.chance(70)) reset_at = rng.range(job_count / 3, 2 * job_count / 3);
+      if (withdraw) begin
+        resets_left = WITHDRAW_RESETS;
+        reset_at = rng.range(job_count / 8, job_count / 4);
+      end
       if (walk) tb_note($sformatf("XFEAT %0d walk steps from step %0d", job_count, walk_start));
       else tb_note($sformatf("XFEAT %0d jobs, every feature drawn on its own", job_count));
       env.sb.release_models = 1;
@@ -628,12 +652,25 @@ package sk_tb_xfeat;
           make_single(t);
         end
         if (reset_at >= 0 && walked >= reset_at) begin
+          bit placed;
           reset_at = -1;
-          mid_reset();
+          mid_reset(placed);
+          if (withdraw && !placed) begin
+            reset_at = walked + 1;
+          end else if (withdraw) begin
+            resets_left--;
+            if (resets_left > 0) reset_at = walked + rng.range(job_count / 8, job_count / 4);
+          end
         end
       end
       env.wait_records(400000);
       final_checks();
+      if (withdraw) begin
+        tb_note($sformatf({"XFEAT %0d resets at a waiting beat, %0d with the beat withdrawn in ",
+                           "cycle a, %0d of these waiting on rate recovery"},
+                          waiting_resets, withdrawn_resets, withdrawn_on_store));
+        tb_check(withdrawn_resets > 0, "stimulus: no reset of the run withdrew a waiting beat");
+      end
       env.finish_test();
       report();
     endtask
@@ -1724,11 +1761,17 @@ package sk_tb_xfeat;
     // -------------------------------------------------------------------------
     // Reset in mid-traffic
     // -------------------------------------------------------------------------
-    task mid_reset();
+    task mid_reset(output bit placed);
       int span = 32 * (1 + (66 * ZC_MAX + 31) / 32);
-      env.cycles(rng.range(0, 3000));
-      tb_note($sformatf("XFEAT reset with %0d jobs outstanding", env.sb.outstanding()));
-      env.reset_first_access(rng.range(2, 12));
+      placed = 1;
+      if (withdraw) begin
+        reset_at_waiting_beat(placed);
+        if (!placed) return;
+      end else begin
+        env.cycles(rng.range(0, 3000));
+        tb_note($sformatf("XFEAT reset with %0d jobs outstanding", env.sb.outstanding()));
+        env.reset_first_access(rng.range(2, 12));
+      end
       count("reset");
 
       // the model dropped every job, and buffers are taken as memory holds them
@@ -1754,6 +1797,97 @@ package sk_tb_xfeat;
       load_bank(1, rng.range(0, 1), 1);
     endtask
 
+    // The source's beat, offered and not taken in the cycle that ended at
+    // this rising edge, waits on rate recovery: it is a later beat of its
+    // packet, or the first beat of the ingest head's packet 16 cycles or more
+    // after the head's descriptor came, which is held only for a free
+    // deinterleave store (Interface Specification, section 9.2).
+    function bit waits_on_store();
+      tb_packet        p = env.source.current;
+      tb_job           j;
+      longint unsigned desc_addr;
+      if (!env.source.waiting() || p == null || p.job == null) return 0;
+      if (env.source.current_beat > 0) return 1;
+      j = p.job;
+      if (j.handle < 0 || !sk_model_job_valid(j.handle)) return 0;
+      desc_addr = env.host.dring_base + 64 * j.ring_index;
+      if (!env.dram.desc_done.exists(desc_addr) || env.dram.desc_done[desc_addr] < j.submit_cycle)
+        return 0;
+      if (env.sys.cycle - env.dram.desc_done[desc_addr] < 16) return 0;
+      foreach (env.sb.pending[i]) begin
+        if (env.sb.pending[i] == j) return 1;
+        if (!env.sb.pending[i].send_packet && !env.sb.pending[i].stored) return 0;
+      end
+      return 0;
+    endfunction
+
+    // The reset of reset_first_access in a cycle a whose cycle a - 1 has the
+    // source's beat waiting (s_llr_tvalid 1, s_llr_tready 0), on rate
+    // recovery in most resets, after a drawn number of earlier such cycles.
+    // With no packet queued, or no such cycle in WITHDRAW_SEARCH cycles, the
+    // reset is not placed and the caller tries again after the next job.
+    // Each placed reset draws whether the source withdraws the beat in cycle
+    // a, and the last one of the run withdraws when none before it has.
+    // Interface Specification, section 3.1, holds s_llr_tready low in cycle
+    // a, so the withdrawal loses no transfer.
+    task reset_at_waiting_beat(output bit placed);
+      bit     any_wait;
+      bit     on_store;
+      int     skip;
+      int     seen = 0;
+      int     searched = 0;
+      int     length;
+      bit     withdrawing;
+      int     beat;
+      int     outstanding;
+      longint first;
+      string  wait_kind = "held";
+      string  action = "s_llr_tvalid held";
+      placed = 0;
+      if (env.source.queue.size() == 0) return;
+      any_wait = rng.chance(WITHDRAW_ANY_PERCENT);
+      skip = rng.range(0, WITHDRAW_SKIP);
+      forever begin
+        @(posedge env.sys.clk);
+        searched++;
+        on_store = waits_on_store();
+        if (on_store || (any_wait && env.source.waiting())) begin
+          seen++;
+          if (seen > skip && !env.host.apb_busy) break;
+        end
+        if (searched >= WITHDRAW_SEARCH || env.source.queue.size() == 0) begin
+          tb_note($sformatf("XFEAT reset put off, %0d of %0d waiting cycles in %0d cycles", seen,
+                            skip + 1, searched));
+          return;
+        end
+      end
+      placed = 1;
+      beat = env.source.current_beat;
+      if (on_store) wait_kind = "waiting on rate recovery";
+      length = rng.range(2, 12);
+      withdrawing = rng.chance(WITHDRAW_PERCENT) || (resets_left == 1 && withdrawn_resets == 0);
+      if (withdrawing) action = "s_llr_tvalid low from cycle a";
+
+      // rst_n low at the falling edge that starts cycle a
+      env.host.apb_busy = 1;
+      outstanding = env.sb.outstanding();
+      env.assert_reset();
+      if (withdrawing) env.source.withdraw();
+      first = env.sys.cycle;
+      tb_note($sformatf("XFEAT reset with %0d jobs outstanding, rst_n low for %0d cycles from cycle %0d, beat %0d %s, %s",
+                        outstanding, length, first, beat, wait_kind, action));
+      @(posedge env.sys.clk);
+      tb_check(env.source.vif.tvalid === (withdrawing ? 1'b0 : 1'b1),
+               $sformatf("stimulus: s_llr_tvalid %b in cycle %0d, expected %b", env.source.vif.tvalid,
+                         first, !withdrawing));
+      waiting_resets++;
+      if (withdrawing) withdrawn_resets++;
+      if (withdrawing && on_store) withdrawn_on_store++;
+      repeat (length - 1) @(negedge env.sys.clk);
+      env.first_cycle_status_read();
+      env.host.service_on = 1;
+    endtask
+
     // -------------------------------------------------------------------------
     // End of run
     // -------------------------------------------------------------------------
@@ -1768,12 +1902,13 @@ package sk_tb_xfeat;
                            env.dram.rules[i].hi));
     endtask
 
-    // The bins of a run without the walk are printed under a tag of their
-    // own, so that cover_summary requires them of the walk runs alone.
+    // The bins of a run without the walk or with resets at a waiting beat are
+    // printed under a tag of their own, so that cover_summary requires them
+    // of the plain walk runs alone.
     function void report();
       int    job_bins = 0, job_seen = 0, event_bins = 0, event_seen = 0;
       int    trace_seen, trace_bins_total;
-      string tag = walk ? "COVER" : "COVER_INDEPENDENT";
+      string tag = walk && !withdraw ? "COVER" : "COVER_INDEPENDENT";
       string mode = walk ? "walk" : "independent draws";
       foreach (env.sb.finished[i]) begin
         tb_job j = env.sb.finished[i];
