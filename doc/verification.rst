@@ -1849,6 +1849,11 @@ make test       1 to 8 on the layout build, 9    walk      80     every run pass
 make test       11 and 12 on the layout build    +walk=0   80     every run passes, and the bins are
                 (the word independent in                          printed but not required
                 dv/top/tests.txt)
+make test       13 and 16 on the layout build    walk      80     every run passes, at least one reset
+                (the word withdraw), and 15                       withdraws a waiting beat, and the
+                with +walk=0 (the words                           bins are printed but not required
+                independent and withdraw),
+                all with +withdraw=1
 make soak       1001 to 1050, layout build       +walk=0   300    every run passes, and one line gives
                                                                   the passed and failed seeds and the
                                                                   required bins hit over all seeds
@@ -2017,6 +2022,17 @@ reset                     in seven seeds of ten, once, between a third and     t
                           two thirds of the walk, 0 to 3,000 cycles after a    taken as memory holds
                           submission, with a STATUS read whose access phase    them, and both banks are
                           is the first cycle after reset                       loaded again
+reset at a waiting beat   with ``+withdraw=1`` instead of the reset above:     as for the reset above
+                          three resets, the first between an eighth and a
+                          quarter of the run and each later one as far
+                          again, each in a cycle a whose cycle a - 1 has
+                          ``s_llr_tvalid`` 1 and ``s_llr_tready`` 0, in
+                          three resets of four at a beat that waits on rate
+                          recovery (a later beat of its packet, or the first
+                          beat of the ingest head's packet 16 cycles or
+                          more after its descriptor was read). The source
+                          drops ``s_llr_tvalid`` in cycle a in 70% of them,
+                          and in the last one if no earlier one did
 ========================  ===================================================  ==========================
 
 A decode surely runs on when it has more than 40 APP writes to come within
@@ -2075,9 +2091,9 @@ they were added.
 The bins are counted by the testbench on the records of the run, printed as
 ``COVER`` lines and summed by ``cover_summary`` over the ten walk runs like the
 cover points of section 5. Every bin listed as required must have a hit, or
-``make test`` fails. A run with ``+walk=0`` prints its bins as
-``COVER_INDEPENDENT`` lines instead, which ``cover_summary`` does not count,
-so the bins stay required of the walk runs alone. The soak sums those lines
+``make test`` fails. A run with ``+walk=0`` or ``+withdraw=1`` prints its
+bins as ``COVER_INDEPENDENT`` lines instead, which ``cover_summary`` does not
+count, so the bins stay required of the ten walk runs alone. The soak sums those lines
 over its seeds. The job cross takes one bin per record from the features
 below.
 
