@@ -498,6 +498,7 @@ package sk_tb_tests;
         "no_comb_path":       t_no_comb_path();
         "reset_cuts_decode":  t_reset_cuts_decode();
         "llr_withdraw_in_reset": t_llr_withdraw_in_reset();
+        "withdraw_waiting_beat": t_withdraw_waiting_beat();
         "err_invalid":        t_err_invalid();
         "err_stray":          t_err_stray();
         "err_later_packet":   t_err_later_packet();
@@ -1315,6 +1316,167 @@ package sk_tb_tests;
                  $sformatf("output packet of %s after a reset of %0d cycles: TLAST cycle %0d, expected one after cycle %0d",
                            j.describe(), length, j.tlast_cycle, first));
       end
+    endtask
+
+    function bit descriptors_read(tb_job jobs[$]);
+      foreach (jobs[i]) begin
+        longint unsigned desc_addr = host.dring_base + 64 * jobs[i].ring_index;
+        if (!dram.desc_done.exists(desc_addr) || dram.desc_done[desc_addr] < jobs[i].submit_cycle)
+          return 0;
+      end
+      return 1;
+    endfunction
+
+    // every job queued: DRING_HEAD up to the tail (Interface Specification,
+    // section 6.1)
+    task wait_queued(int limit = 5000);
+      logic [31:0] head;
+      int          polls = 0;
+      do begin
+        host.read(REG_DRING_HEAD, head);
+        polls++;
+      end while (head != host.tail && polls < limit);
+      tb_check(head == host.tail, $sformatf("stimulus: DRING_HEAD %0d after %0d reads, expected %0d",
+                                            head, polls, host.tail));
+    endtask
+
+    // Four stream jobs are queued with memory reads of 5 to 60 cycles, and
+    // their packets then follow with gaps at the source. A first beat that
+    // waits with s_llr_tready low in cycle a - 1 is withdrawn in the first
+    // reset cycle a, as by a demapper reset with the block, with rst_n low
+    // for one to three cycles. s_llr_tready is low in a (Interface
+    // Specification, section 3.1), so no beat is lost, and fresh jobs must
+    // decode after every reset.
+    //
+    // Rounds alternate between two reset points, both on first beats. A held
+    // reset comes 16 to 40 cycles into the hold of a first beat that waits
+    // for a deinterleave store (section 9.2). An accepting reset comes in one
+    // of the last two cycles before the first packet's first beat is taken,
+    // at the latency measured on the first packets of the held rounds. The
+    // closing note also counts the cycles in which a later beat waited.
+    task t_withdraw_waiting_beat();
+      int rounds = 8;
+      int held_resets = 0;
+      int accepting_resets = 0;
+      int later_waits = 0;
+      int latency = -1;
+      void'($value$plusargs("rounds=%d", rounds));
+      dram.lat_min = 5;
+      dram.lat_max = 60;
+      host.init();
+      load_table(0, "zero");
+      for (int round = 0; round < rounds; round++) begin
+        tb_job    jobs[$];
+        tb_job    fresh[2];
+        tb_packet p;
+        bit       accepting = round % 2 == 1 && latency > 0;
+        int       hold_target = rng.range(16, 40);
+        int       length = rng.range(1, 3);
+        int       hold = 0;
+        int       waited = 0;
+        bit       found = 0;
+        longint   offered = -1;
+        longint   target = -1;
+        longint   first;
+
+        // four jobs queued, then their packets
+        for (int i = 0; i < 4; i++) begin
+          tb_job j = random_job(pick_small_zc());
+          j.ofs_bank = 0;
+          jobs.push_back(j);
+          host.submit(j);
+        end
+        wait_queued();
+        host.service_on = 0;
+        while (host.apb_busy) @(posedge sys.clk);
+        source.gap_pct = rng.range(0, 30);
+        foreach (jobs[i]) source.send(jobs[i]);
+
+        // cycle a - 1
+        while (!found && (source.queue.size() > 0 || source.current != null) && waited < 200000) begin
+          bit waiting;
+          @(posedge sys.clk);
+          waited++;
+          p = source.current;
+          if (p == null || p.job == null || source.vif.tvalid !== 1'b1) continue;
+          waiting = source.vif.tready === 1'b0;
+          if (waiting && source.current_beat > 0) later_waits++;
+          if (source.current_beat != 0) continue;
+          if (p.job == jobs[0]) begin
+            if (offered < 0) begin
+              offered = sys.cycle;
+              if (accepting) target = offered + latency - 1 - rng.range(0, 1);
+            end
+            if (!waiting && !accepting) begin
+              if (latency < 0 || sys.cycle - offered < latency) latency = sys.cycle - offered;
+            end
+            if (accepting) begin
+              tb_check(waiting || sys.cycle > target,
+                       $sformatf("stimulus: round %0d: first beat of %s offered from cycle %0d taken in cycle %0d, expected after cycle %0d",
+                                 round, p.job.describe(), offered, sys.cycle, target));
+              if (sys.cycle == target) found = waiting;
+              if (!waiting) break;
+            end
+          end else if (!accepting) begin
+            hold = waiting ? hold + 1 : 0;
+            found = hold == hold_target;
+          end
+        end
+        if (!found) begin
+          tb_note($sformatf("round %0d: no %s reset point before the packets went in", round,
+                            accepting ? "accepting" : "held"));
+          host.service_on = 1;
+          wait_records();
+          continue;
+        end
+        host.apb_busy = 1;
+        tb_check(source.vif.tvalid === 1'b1 && source.vif.tready === 1'b0 && source.current_beat == 0,
+                 $sformatf("stimulus: round %0d: in cycle %0d beat %0d, s_llr_tvalid %b, s_llr_tready %b, expected a first beat waiting",
+                           round, sys.cycle, source.current_beat, source.vif.tvalid,
+                           source.vif.tready));
+        tb_check(descriptors_read(jobs),
+                 $sformatf("stimulus: round %0d: descriptors not all read by cycle %0d", round,
+                           sys.cycle));
+        if (accepting) accepting_resets++;
+        else held_resets++;
+        tb_note($sformatf("round %0d: first beat of %s waits in cycle %0d, %s, rst_n low for %0d cycles from cycle %0d",
+                          round, p.job.describe(), sys.cycle,
+                          accepting ? $sformatf("offered from cycle %0d, taken %0d cycles on", offered, latency) :
+                                   $sformatf("held %0d cycles", hold),
+                          length, sys.cycle + 1));
+
+        // TVALID withdrawn with rst_n low from cycle a
+        assert_reset();
+        source.vif.tvalid = 1'b0;
+        first = sys.cycle;
+        for (int i = 0; i <= length; i++) begin
+          if (i == length) release_reset();
+          @(posedge sys.clk);
+          tb_check(source.vif.tvalid === 1'b0,
+                   $sformatf("stimulus: s_llr_tvalid %b in cycle %0d, expected 0 from cycle %0d",
+                             source.vif.tvalid, sys.cycle, first));
+          @(negedge sys.clk);
+        end
+        host.apb_busy = 0;
+        host.service_on = 1;
+
+        // fresh jobs after the reset
+        host.init();
+        load_table(0, "zero");
+        fresh[0] = from_vector(V_SMOKE_BG2);
+        fresh[1] = from_vector(round % 2 == 0 ? V_BG2_ZC32 : V_SMOKE_BG1);
+        foreach (fresh[i]) submit_and_send(fresh[i]);
+        wait_records();
+        foreach (jobs[i])
+          tb_check(!jobs[i].recorded || jobs[i].record_cycle < first,
+                   $sformatf("round %0d: %s recorded in cycle %0d after the reset in cycle %0d",
+                             round, jobs[i].describe(), jobs[i].record_cycle, first));
+        foreach (fresh[i]) expect_seen_code(fresh[i], ST_DECODED);
+      end
+      tb_note($sformatf("resets: %0d held, %0d accepting, first beat taken %0d cycles after its offer, later beats waited in %0d cycles",
+                        held_resets, accepting_resets, latency, later_waits));
+      tb_check(held_resets > 0, "stimulus: no reset in the hold of a first beat");
+      tb_check(accepting_resets > 0, "stimulus: no reset just before a first beat was taken");
     endtask
 
     // -------------------------------------------------------------------------
