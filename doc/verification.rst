@@ -237,6 +237,12 @@ llr_withdraw_in_reset     a packet held with no job queued, withdrawn in the    
                           first reset cycle for resets of one, two and three
                           cycles, then the job posted and the packet offered
                           again
+withdraw_waiting_beat     four queued stream jobs, memory reads of 5 to 60          reset port rules
+                          cycles; eight resets of one to three cycles, each at
+                          a first beat that waits with s_llr_tready low (held
+                          for a deinterleave store, or in the last two cycles
+                          before it is taken), withdrawn in the first reset
+                          cycle, then two fresh jobs
 idle_until_record         STATUS.idle and CRING_TAIL read back to back from a       STATUS.idle
                           job's descriptor fetch until idle, with 50% stream gaps
 err_invalid               descriptors breaking each validity rule                   status
@@ -313,8 +319,10 @@ packet waiting, and offers ``m_hd_tready`` in a + 1. Both cycles are reset
 cycles, so ``m_hd_tvalid`` must be 0 in them and no beat may be taken. The
 testbench counts a cycle as a reset cycle when ``rst_n`` is low in it or in
 the cycle before, so its port check covers a reset of one cycle as well.
-llr_withdraw_in_reset drops ``s_llr_tvalid`` in cycle a, as a demapper reset
-with the block may, and the bound checkers must accept that.
+llr_withdraw_in_reset and withdraw_waiting_beat drop ``s_llr_tvalid`` in cycle
+a, as a demapper reset with the block may, and the bound checkers must accept
+that, also while a job offer or a forwarded beat inside the block waits on
+it.
 
 no_comb_path switches on the combinational path probe, which any test can
 switch on with ``+comb_probe`` (the word probe after the seed in
