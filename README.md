@@ -153,10 +153,10 @@ make lint mutants coverage formal checker-faults test elab
 ```
 
 `.ci/run` installs what the checks use and runs that command. On a clean
-clone of commit 8939e5c with an empty HOME it passed in 17 minutes (1,044 s)
-on eight cores, with make soak beside it for its first quarter hour, within
-the half-hour aim ("test: 271 passed, 0 failed"). Every mutant row, proof of a row and
-checker-fault row is a make target of its own, so they run beside the tests.
+clone of commit c49200a with an empty HOME it passed in 17 minutes (1,019 s)
+on eight cores, within the half-hour aim ("test: 279 passed, 0 failed").
+Every mutant row, proof of a row and checker-fault row is a make target of
+its own, so they run beside the tests.
 `make model`, `make synth`, `make pnr`, `make gatesim` and `make accuracy` run
 outside CI. The targets and the tools behind them are
 listed in tools/README.rst.
@@ -170,7 +170,7 @@ listed in tools/README.rst.
 | coverage | line and branch coverage of the Verilator builds of every test, gate 90% |
 | formal | proofs of the APP half banks and offset banks, soft-buffer order, deinterleave stores, column scoreboard, AXI arbiter, output stage, C2V store write buffer and the decode slot's stop rules |
 | mutants | 115 one-line faults on copies of the RTL, each against the test that should catch it, and the proofs of the rows proved equivalent |
-| checker-faults | 104 planted faults, one per output-stage, statistics-unit, record-writer and stored-job checker assertion and more, each of which must make its assertion fire |
+| checker-faults | 106 planted faults, one per output-stage, statistics-unit, record-writer and stored-job checker assertion and more, each of which must make its assertion fire |
 | soak | the cross-feature regression on 50 seeds of 300 jobs, outside CI |
 | accuracy | gap of the bit-true model to the floating-point model at 10% BLER, and the mean decode cycles of both termination modes |
 | synth | synthesis and timing of the 384-lane product build |
@@ -294,12 +294,24 @@ that can follow a fatal error or a cleared enable, the no-data count and the
 pairing of loaded jobs, and the Decode timing document lists the row order of
 both schedules.
 
+Two more properties of the front-end checker, a_job_stable and a_beat_stable,
+fired when the stream source withdrew a waiting beat in the first reset
+cycle, because the packet matcher's job offer and forwarded beat follow the
+stream within the cycle. They now decide a failure one cycle later unless the
+registered reset follows, as a_llr_source_stable does. The test
+withdraw_waiting_beat and three cross-feature runs that place their resets at
+a waiting beat (the word withdraw in dv/top/tests.txt) cover it. The
+Interface Specification, section 10.3, now states which read bursts can
+follow a read error on a data beat of a stream job.
+
 The figures below were measured on this tree. make synth, make pnr and make
-gatesim ran on commit 471735a, whose RTL is this tree's (the synthesis
-timing script changed after it only for tops other than sk_ldpc_top, and
-make synth TOP=sk_cnu_lane ran on commit 5492578). make test, coverage,
-mutants, checker-faults and formal ran in a clean clone of commit 8939e5c,
-make soak and make accuracy on the same commit.
+gatesim ran on commit 471735a, whose synthesized RTL is this tree's. Since
+then the RTL differs only in the bound checker rtl/front/sk_front_end_chk.sv,
+which synthesis, the layout and the gate-level run do not read, and the
+synthesis timing script changed only for tops other than sk_ldpc_top. make
+synth TOP=sk_cnu_lane ran on commit 5492578. make test, coverage, mutants,
+checker-faults and formal ran in a clean clone of commit c49200a, make soak
+and make accuracy on the same commit.
 
 ## Measured results
 
@@ -338,10 +350,10 @@ config.mk and SDC, and make synth times the full 384-lane build.
 | routed netlist against the RTL | equivalent | equivalent, in 633 s | make pnr |
 | combinational paths from an input port to an output port | none outside the reset gating of the handshakes and the APB read data and error (Interface Specification, section 2) | none outside them, 456 inside, in the routed layout and in the synthesized 384-lane netlist | make pnr, make synth |
 | synthesized layout-build netlist, smoke test from unknown state | passes, every control output known after reset | passes, 380 checks, every control output known | make gatesim |
-| line and branch coverage of rtl/ | at least 90% | 99.1% of lines (3,034 of 3,061), 99.2% of branches (978 of 986), layout-build runs | make coverage |
+| line and branch coverage of rtl/ | at least 90% | 99.2% of lines (3,038 of 3,061), 99.3% of branches (979 of 986), layout-build runs | make coverage |
 | mutants killed | 115 rows (30 drawn at release 1.0, 10 over the pair-decoding lines, 8 over the weight lines, 8 over the transport-block lines, 8 over the 4-bit storage lines, 8 over the layer-termination lines, 30 over the whole shipped RTL with all five features in, 8 over the stored-buffer lines and 1 over the two DMA fixes of its tests, 8 over the trace and counter lines, 5 over the rate-recovery input stage and the registered reset, 9 gone with their lines or not built), each killed or proved equivalent, at most 2 waived | 108 killed, 6 proved equivalent (m16 by eqy, m58, m79, m87, m89 and m104 by SymbiYosys miters), 1 waived (m75) | make mutants |
-| checker assertions seen to fire on a planted fault | every output-stage, statistics-unit and record-writer assertion, every stored-job assertion, and every other row of the table | 104 of 104 fired (the 60 rows before, and 44 on the trace and counter assertions of the statistics unit, decode control, output stage, record writer and front end) | make checker-faults |
-| cross-feature regression, bins of its job cross, of status against each error event and of the trace draws | every run passes, every required bin hit | 12 of 12 runs pass (10 walking the bins, 2 drawing every choice independently), 444 of 444 bins hit (360 job bins, 61 event bins with the trace write errors, 23 trace bins), every job bin at least twice and every event bin at least 10 times | make test (xfeat_random) |
+| checker assertions seen to fire on a planted fault | every output-stage, statistics-unit and record-writer assertion, every stored-job assertion, and every other row of the table | 106 of 106 fired (the 60 rows before, 44 on the trace and counter assertions of the statistics unit, decode control, output stage, record writer and front end, and 2 on the front end's job and beat stability) | make checker-faults |
+| cross-feature regression, bins of its job cross, of status against each error event and of the trace draws | every run passes, every required bin hit | 15 of 15 runs pass (10 walking the bins, 2 drawing every choice independently, 3 with resets at a waiting stream beat whose bins are not counted), 444 of 444 bins hit (360 job bins, 61 event bins with the trace write errors, 23 trace bins), every job bin at least twice and every event bin at least 10 times | make test (xfeat_random) |
 | cross-feature regression, 50 seeds of 300 jobs, every choice drawn independently | every seed passes | 50 of 50 seeds passed, 18,251 records; independent draws reached 360 of 360 job bins, 61 of 61 event bins and 23 of 23 trace bins | make soak |
 
 ## Verification
@@ -362,10 +374,12 @@ The features are also tested together. The cross-feature regression
 xfeat_random draws every descriptor choice per job, with errors, time loads,
 offset reloads, backpressure and resets between jobs, and its job cross and
 error-event cross must hit every bin that the specification allows
-(Verification Plan, section 18). Ten of its make test seeds walk the bins and
-two draw every choice independently, and make soak runs 50 independent seeds
-of 300 jobs. tb_3gpp runs transport blocks of 3GPP sizes with several
-codeblocks and random payloads on the 384-lane build.
+(Verification Plan, section 18). Ten of its make test seeds walk the bins,
+two draw every choice independently, and three place their resets at a
+waiting stream beat, which the source withdraws in the first reset cycle in
+most of them. make soak runs 50 independent seeds of 300 jobs. tb_3gpp runs
+transport blocks of 3GPP sizes with several codeblocks and random payloads on
+the 384-lane build.
 
 The block's own invariants are proved at two lanes with SymbiYosys: APP and
 offset bank ownership, soft-buffer read and write order, deinterleave store
@@ -414,7 +428,19 @@ open beside the order of reads after writes.
   process whose order against the reset helper at that edge is free, so the
   case arises only by chance. No checker states a stability rule for the
   memory's R and B valids, so none would fire on such a withdrawal, while the
-  stream source's rule accepts it (llr_withdraw_in_reset).
+  stream source's rule and the rules on the job offer and beat that follow
+  it accept it (llr_withdraw_in_reset, withdraw_waiting_beat).
+- The stream withdrawal tests reset the block at a waiting first beat, either
+  before its job is handed on or in the packet matcher's forward state. No
+  run made a later beat of a packet wait, because rate recovery took every
+  later beat at once, so no run has shown a_beat_stable accepting a
+  withdrawal at a later beat.
+- The rate recovery proof assumes that a job offered and not taken stays
+  offered, which a stream source withdrawing its beat in the first reset
+  cycle does not keep. The proof resets only at its first step, so it never
+  meets that cycle. A trial copy of the proof without the assumption, with
+  the reset registered as at the top and free at every step, also passed
+  (not kept in the tree).
 - The B skid of the AXI arbiter never fills in simulation, because every
   requester takes its responses at once. Only the arbiter proof covers it.
 - The port path check of make synth and make pnr searches the timing
