@@ -1283,7 +1283,7 @@ package sk_tb_tests;
         while (!(held >= 20 && !host.apb_busy) && waited < 20000) begin
           @(posedge sys.clk);
           waited++;
-          if (source.vif.tvalid === 1'b1 && source.vif.tready === 1'b0 && source.current_beat == 0)
+          if (source.waiting() && source.current_beat == 0)
             held++;
           tb_check(!(source.vif.tvalid === 1'b1 && source.vif.tready === 1'b1),
                    $sformatf("cycle %0d: s_llr_tready 1 with no job queued, expected 0", sys.cycle));
@@ -1295,7 +1295,7 @@ package sk_tb_tests;
 
         // TVALID withdrawn with rst_n low from cycle a
         assert_reset();
-        source.vif.tvalid = 1'b0;
+        source.withdraw();
         first = sys.cycle;
         tb_note($sformatf("rst_n low for %0d cycles from cycle %0d, the held packet withdrawn",
                           length, first));
@@ -1316,28 +1316,6 @@ package sk_tb_tests;
                  $sformatf("output packet of %s after a reset of %0d cycles: TLAST cycle %0d, expected one after cycle %0d",
                            j.describe(), length, j.tlast_cycle, first));
       end
-    endtask
-
-    function bit descriptors_read(tb_job jobs[$]);
-      foreach (jobs[i]) begin
-        longint unsigned desc_addr = host.dring_base + 64 * jobs[i].ring_index;
-        if (!dram.desc_done.exists(desc_addr) || dram.desc_done[desc_addr] < jobs[i].submit_cycle)
-          return 0;
-      end
-      return 1;
-    endfunction
-
-    // every job queued: DRING_HEAD up to the tail (Interface Specification,
-    // section 6.1)
-    task wait_queued(int limit = 5000);
-      logic [31:0] head;
-      int          polls = 0;
-      do begin
-        host.read(REG_DRING_HEAD, head);
-        polls++;
-      end while (head != host.tail && polls < limit);
-      tb_check(head == host.tail, $sformatf("stimulus: DRING_HEAD %0d after %0d reads, expected %0d",
-                                            head, polls, host.tail));
     endtask
 
     // Four stream jobs are queued with memory reads of 5 to 60 cycles, and
@@ -1386,7 +1364,7 @@ package sk_tb_tests;
           jobs.push_back(j);
           host.submit(j);
         end
-        wait_queued();
+        wait_head(host.tail);
         host.service_on = 0;
         while (host.apb_busy) @(posedge sys.clk);
         source.gap_pct = rng.range(0, 30);
@@ -1399,7 +1377,7 @@ package sk_tb_tests;
           waited++;
           p = source.current;
           if (p == null || p.job == null || source.vif.tvalid !== 1'b1) continue;
-          waiting = source.vif.tready === 1'b0;
+          waiting = source.waiting();
           if (waiting && source.current_beat > 0) later_waits++;
           if (source.current_beat != 0) continue;
           if (p.job == jobs[0]) begin
@@ -1430,13 +1408,14 @@ package sk_tb_tests;
           continue;
         end
         host.apb_busy = 1;
-        tb_check(source.vif.tvalid === 1'b1 && source.vif.tready === 1'b0 && source.current_beat == 0,
+        tb_check(source.waiting() && source.current_beat == 0,
                  $sformatf("stimulus: round %0d: in cycle %0d beat %0d, s_llr_tvalid %b, s_llr_tready %b, expected a first beat waiting",
                            round, sys.cycle, source.current_beat, source.vif.tvalid,
                            source.vif.tready));
-        tb_check(descriptors_read(jobs),
-                 $sformatf("stimulus: round %0d: descriptors not all read by cycle %0d", round,
-                           sys.cycle));
+        foreach (jobs[i])
+          tb_check(descriptor_read(jobs[i]) >= 0,
+                   $sformatf("stimulus: round %0d: descriptor of %s not read by cycle %0d", round,
+                             jobs[i].describe(), sys.cycle));
         if (accepting) accepting_resets++;
         else held_resets++;
         tb_note($sformatf("round %0d: first beat of %s waits in cycle %0d, %s, rst_n low for %0d cycles from cycle %0d",
@@ -1447,7 +1426,7 @@ package sk_tb_tests;
 
         // TVALID withdrawn with rst_n low from cycle a
         assert_reset();
-        source.vif.tvalid = 1'b0;
+        source.withdraw();
         first = sys.cycle;
         for (int i = 0; i <= length; i++) begin
           if (i == length) release_reset();

@@ -1803,17 +1803,15 @@ package sk_tb_xfeat;
     // after the head's descriptor came, which is held only for a free
     // deinterleave store (Interface Specification, section 9.2).
     function bit waits_on_store();
-      tb_packet        p = env.source.current;
-      tb_job           j;
-      longint unsigned desc_addr;
+      tb_packet p = env.source.current;
+      tb_job    j;
+      longint   fetched;
       if (!env.source.waiting() || p == null || p.job == null) return 0;
       if (env.source.current_beat > 0) return 1;
       j = p.job;
       if (j.handle < 0 || !sk_model_job_valid(j.handle)) return 0;
-      desc_addr = env.host.dring_base + 64 * j.ring_index;
-      if (!env.dram.desc_done.exists(desc_addr) || env.dram.desc_done[desc_addr] < j.submit_cycle)
-        return 0;
-      if (env.sys.cycle - env.dram.desc_done[desc_addr] < 16) return 0;
+      fetched = env.descriptor_read(j);
+      if (fetched < 0 || env.sys.cycle - fetched < 16) return 0;
       foreach (env.sb.pending[i]) begin
         if (env.sb.pending[i] == j) return 1;
         if (!env.sb.pending[i].send_packet && !env.sb.pending[i].stored) return 0;
