@@ -1134,21 +1134,23 @@ restarts the walk from the first position with the old buffer taken as zero,
 without a re-read. The walk restarts once it has combined the rest of the burst
 that it is in when the error response arrives. Read bursts of the first pass
 can still be offered up to the restart, and their beats are read and discarded.
-How many cycles that takes depends on how fast the memory returns read data and
-accepts writes, so no fixed number of cycles after the beat with the error
-response bounds it. Every read burst of the first pass is accepted before the
-second pass offers its first write burst. Status flags READ_ERROR and ZERO_OLD
-are set. The data beats are written again, so the loaded APP bank holds exactly
-the new values, and the written buffer holds them in the byte format and their
-codes in the 4-bit format. For example, with the levels 2, 4, 7, 11, 16, 22 and
-31, a position whose new value is +5 is loaded into the APP bank as +5 and
-written as the code of +5, which stands for +4. Data writes of the first pass
-that were already issued are overwritten by the second pass at the same
-addresses, in order. A restart never splits a 4-bit data beat between the
-passes, so no data beat written mixes walk beats of the two. Read data still
-arriving for the first pass is discarded, and error responses on discarded
-beats are ignored. The final coverage is that of this transmission alone. A
-stored job never restarts its walk (section 19.3).
+Each of them is one of the eight bursts of the buffer that follow the burst
+holding the beat with the error response. How many cycles the restart takes
+depends on how fast the memory returns read data and accepts writes, so no
+fixed number of cycles after the beat with the error response bounds it. Every
+read burst of the first pass is accepted before the second pass offers its
+first write burst. Status flags READ_ERROR and ZERO_OLD are set. The data beats
+are written again, so the loaded APP bank holds exactly the new values, and the
+written buffer holds them in the byte format and their codes in the 4-bit
+format. For example, with the levels 2, 4, 7, 11, 16, 22 and 31, a position
+whose new value is +5 is loaded into the APP bank as +5 and written as the code
+of +5, which stands for +4. Data writes of the first pass that were already
+issued are overwritten by the second pass at the same addresses, in order. A
+restart never splits a 4-bit data beat between the passes, so no data beat
+written mixes walk beats of the two. Read data still arriving for the first
+pass is discarded, and error responses on discarded beats are ignored. The
+final coverage is that of this transmission alone. A stored job never restarts
+its walk (section 19.3).
 
 In a stream job, a read error response on the header beat leaves the header
 unchecked. The old buffer is taken as zero from the first position, so the
