@@ -148,13 +148,27 @@ package sk_tb_tests;
       end
     endtask
 
-    // The ingest head's packet held for 16 cycles in a row, its descriptor
-    // having arrived 16 cycles before the hold, can only be waiting for a
+    // The first beat of job j's packet at the ingest head, with j's
+    // descriptor read 16 or more cycles before cycle since and no pending job
+    // ahead of j that still waits for its packet, can only be waiting for a
     // deinterleave store.
+    function bit head_waits_on_store(tb_job j, longint since);
+      longint fetched;
+      if (j.handle < 0 || !sk_model_job_valid(j.handle)) return 0;
+      fetched = descriptor_read(j);
+      if (fetched < 0 || since - fetched < 16) return 0;
+      foreach (sb.pending[i]) begin
+        if (sb.pending[i] == j) return 1;
+        if (!sb.pending[i].send_packet && !sb.pending[i].stored) return 0;
+      end
+      return 0;
+    endfunction
+
+    // The ingest head's packet held for 16 cycles in a row from such a state
     function void watch_ingest();
       tb_packet p = source.current;
       tb_job j;
-      longint unsigned desc_addr;
+      longint from;
       if (p == null || p.job == null || source.current_beat != 0) return;
       if (!(out_of_reset(sys) && source.vif.tvalid)) begin
         p.held_run = 0;
@@ -168,20 +182,12 @@ package sk_tb_tests;
       end
       p.held_cycles++;
       p.held_run++;
-      if (p.held_run < 16) return;
-      if (p.held_seen || j.handle < 0 || !sk_model_job_valid(j.handle)) return;
-      desc_addr = host.dring_base + 64 * j.ring_index;
-      if (!dram.desc_done.exists(desc_addr) || dram.desc_done[desc_addr] < j.submit_cycle) return;
-      if (sys.cycle - p.held_run - dram.desc_done[desc_addr] < 16) return;
-      foreach (sb.pending[i]) begin
-        if (sb.pending[i] == j) break;
-        if (!sb.pending[i].send_packet && !sb.pending[i].stored) return;
-      end
+      from = sys.cycle - p.held_run;
+      if (p.held_run < 16 || p.held_seen || !head_waits_on_store(j, from)) return;
       p.held_seen = 1;
       cover_hit("stores_full_packet_waits");
       tb_note($sformatf("%s packet held from cycle %0d, %0d cycles after its descriptor arrived",
-                        j.describe(), sys.cycle - p.held_run,
-                        sys.cycle - p.held_run - dram.desc_done[desc_addr]));
+                        j.describe(), from, from - descriptor_read(j)));
     endfunction
 
     task cycles(int n);

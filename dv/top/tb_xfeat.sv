@@ -1804,19 +1804,9 @@ package sk_tb_xfeat;
     // deinterleave store (Interface Specification, section 9.2).
     function bit waits_on_store();
       tb_packet p = env.source.current;
-      tb_job    j;
-      longint   fetched;
       if (!env.source.waiting() || p == null || p.job == null) return 0;
       if (env.source.current_beat > 0) return 1;
-      j = p.job;
-      if (j.handle < 0 || !sk_model_job_valid(j.handle)) return 0;
-      fetched = env.descriptor_read(j);
-      if (fetched < 0 || env.sys.cycle - fetched < 16) return 0;
-      foreach (env.sb.pending[i]) begin
-        if (env.sb.pending[i] == j) return 1;
-        if (!env.sb.pending[i].send_packet && !env.sb.pending[i].stored) return 0;
-      end
-      return 0;
+      return env.head_waits_on_store(p.job, env.sys.cycle);
     endfunction
 
     // The reset of reset_first_access in a cycle a whose cycle a - 1 has the
