@@ -153,7 +153,7 @@ make lint mutants coverage formal checker-faults test elab
 ```
 
 `.ci/run` installs what the checks use and runs that command. On a clean
-clone of commit c49200a with an empty HOME it passed in 17 minutes (1,019 s)
+clone of commit 6a7e331 with an empty HOME it passed in 16 minutes (932 s)
 on eight cores, within the half-hour aim ("test: 279 passed, 0 failed").
 Every mutant row, proof of a row and checker-fault row is a make target of
 its own, so they run beside the tests.
@@ -310,7 +310,7 @@ then the RTL differs only in the bound checker rtl/front/sk_front_end_chk.sv,
 which synthesis, the layout and the gate-level run do not read, and the
 synthesis timing script changed only for tops other than sk_ldpc_top. make
 synth TOP=sk_cnu_lane ran on commit 5492578. make test, coverage, mutants,
-checker-faults and formal ran in a clean clone of commit c49200a, make soak
+checker-faults and formal ran in a clean clone of commit 6a7e331, make soak
 and make accuracy on the same commit.
 
 ## Measured results
